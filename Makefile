@@ -1,0 +1,103 @@
+# -----------------------------------------------------------------------------
+# Makefile : lint, elaboration, tests and mutants
+# -----------------------------------------------------------------------------
+
+SHELL      := /bin/bash
+PYTHON     ?= python3
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+JOBS       ?= $(shell nproc)
+VL_JOBS    ?= 2
+BUILD      := build
+
+export PYTHONPATH := $(CURDIR)/dv/model
+export TMPDIR     ?= /tmp
+
+BENCHES    :=
+TESTS      :=
+include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+
+RTL_SRCS   := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+DV_SRCS    := $(shell find dv -name '*.sv' -o -name '*.svh')
+FORMAT_SRCS:= $(shell find rtl dv -name '*.sv' -o -name '*.svh')
+
+# ============================================================================
+# Builds
+# ============================================================================
+
+# benches of a whole shipped build bring their own common list
+flist_args = $(if $(filter rtl/tg_top.f rtl/tg_backend.f,$(1)),,+incdir+rtl/common -f rtl/common/common.f) \
+             $(addprefix -f ,$(1))
+
+VL_BENCH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  +incdir+rtl/common +incdir+dv/common --x-assign unique --x-initial unique \
+                  -j $(VL_JOBS)
+
+.PHONY: all ci lint elab test run-test mutants trials clean
+all: ci
+ci: lint elab test
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+VL_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt
+
+lint:
+	$(VL_LINT) -f rtl/tg_top.f --top-module tg_top
+	$(VL_LINT) -f rtl/tg_backend.f --top-module tg_core
+	$(VL_LINT) -f rtl/tg_backend.f --top-module tg_chan_branch
+	$(SLANG) --quiet -f rtl/tg_top.f --top tg_top
+	$(SLANG) --quiet -f rtl/tg_backend.f --top tg_core --top tg_chan_branch
+	verible-verilog-format --verify $(FORMAT_SRCS)
+	@echo "lint: clean"
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	ELAB_TOPS=tg_top ELAB_FLIST=rtl/tg_top.f $(YOSYS) -q -l $(BUILD)/elab/top.log -c syn/elab.tcl
+	ELAB_TOPS="tg_core tg_chan_branch" ELAB_FLIST=rtl/tg_backend.f $(YOSYS) -q -l $(BUILD)/elab/backend.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+.SECONDEXPANSION:
+
+$(BUILD)/bench/%/stamp: $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if $(VERILATOR) $(VL_BENCH_FLAGS) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
+	     --top-module $($*_TOP) -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1; \
+	 then echo ok > $@; else echo failed > $@; echo "bench $* failed to build, see $(@D)/build.log"; fi
+
+$(BUILD)/tests/%/status: $(BUILD)/bench/$$($$*_BENCH)/stamp FORCE
+	@$(PYTHON) dv/scripts/run_test.py --name $* --bench-dir $(BUILD)/bench/$($*_BENCH) \
+	  --args '$($*_ARGS)' --pre '$($*_PRE)' --post '$($*_POST)' --timeout '$($*_TIMEOUT)'
+
+FORCE:
+
+test:
+	@rm -rf $(BUILD)/tests
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(BUILD)/tests/,$(addsuffix /status,$(TESTS))) || true
+	@$(PYTHON) dv/scripts/summary.py $(TESTS)
+
+run-test:
+	@rm -rf $(BUILD)/tests/$(T)
+	@$(MAKE) --no-print-directory $(BUILD)/tests/$(T)/status
+	@$(PYTHON) dv/scripts/summary.py $(T)
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+mutants:
+	$(PYTHON) dv/scripts/run_mutants.py dv/mutants.tsv
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,184 @@
+=============
+Design Review
+=============
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design by reading it against the requirements and
+working concrete cases through it. Each row below gives the failing case, its
+severity, the fix now in the design, and the test or run that covers it. A row
+whose test has not run yet says so and stands in the known-issues list of the
+README until it has.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 5 8 35 30 22
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR1
+     - Serious
+     - An atan2 PLL discriminator on one loop-branch sample has a mean slope
+       of 0.32 at 38 dB-Hz (0.23 at 35 dB-Hz) because the per-sample SNR is
+       about -14 dB. The 30 and 100 Hz loops lose lock and the 10 Hz loop
+       shows 0.118 rad rms against 0.052 rad in theory.
+     - Linear PLL discriminator, Q times the reciprocal of a slow in-phase
+       amplitude estimate. FLL cross-product normalized by the slow power
+       estimate. Gain independent of C/N0 over the stated range.
+     - Not yet run. Back-end trials: rms phase error per bandwidth, lock at
+       35 dB-Hz in the 10 Hz loop, loop gain at 35, 38 and 60 dB-Hz.
+   * - DR2
+     - Serious
+     - Two carriers 3 kHz apart start together. With equal power the
+       peak-to-second-peak ratio is 0 dB and neither detects. With a 3 dB
+       imbalance both channels take the stronger carrier.
+     - Partner rule at other channels' nominal spacing, nearest qualifying
+       peak, windows claimed from detection onward with their tone
+       sidebands, detections inside a claimed window discarded, SEARCH
+       time-out event.
+     - Not yet run. Use case 5 at the top level with equal powers and with a
+       3 dB imbalance. tg_acq unit bench partner case.
+   * - DR3
+     - Serious
+     - A presence check at one sideband position cannot tell a carrier from a
+       sideband at 1.4 rad, where the carrier and first sidebands differ by
+       0.4 dB. With two tones a lock on tone B's sideband is symmetric about
+       tone A.
+     - Pattern test at ± every enabled tone offset against the patterns of a
+       carrier lock and of sideband locks from the programmed indices, in
+       tg_acq and in the tg_sup sideband test. rms index defined as
+       sqrt(Σ m_i²/2).
+     - Not yet run. Use case 2, 200 trials with one tone at 0.8 to 1.4 rad
+       and two tones at 1.8 rad rms.
+   * - DR4
+     - Serious
+     - A carrier at +250 kHz with a check tone above about 70 kHz puts the
+       upper check position outside the branch passband. The carrier is
+       taken for a sideband and nothing recentres the NCO.
+     - A test position outside the branch passband gives no decision and
+       reports the candidate for recentring, as a guard-band maximum does.
+     - Not yet run. Corner cases: carrier in the guard band with a sideband
+       outside, carrier at ±250 kHz with 100 and 200 kHz tones.
+   * - DR5
+     - Serious
+     - A modulation commit in TRACK restarted pull-in at FLL_WIDE and lost
+       phase lock and the integrated phase count. In COAST it started the
+       FLL on noise and lost the frequency memory.
+     - A modulation commit changes only the discriminator, PLL to Costas on
+       one tick with the integrators kept, and no state change otherwise.
+     - Not yet run. Use case 5 commit test in TRACK and in COAST.
+   * - DR6
+     - Serious
+     - A bandwidth commit from 300 Hz to 10 Hz at 38 dB-Hz and 10 kHz/s
+       carries about 3.3 kHz/s rms of rate noise into the 10 Hz loop, about
+       1 rad of phase error. It slipped in 20 of 20 simulated trials.
+     - Narrowing one table step at a time, each held for a dwell of several
+       time constants, with the rate integrator reseeded from a smoothed
+       estimate. Widening at once.
+     - Not yet run. 300 Hz to 10 Hz and 100 Hz to 10 Hz at 38 dB-Hz and
+       10 kHz/s, at least 20 trials each, no slip.
+   * - DR7
+     - Serious
+     - A DDS word taken from the per-tick NCO word jitters with the
+       proportional term, about 1 Hz rms in the 10 Hz loop and 270 Hz rms in
+       the 2 kHz loop, tens of LSBs of a 32-bit DDS word.
+     - DDS word from the frequency integrator plus rate times the time since
+       the tick.
+     - Not yet run. Use case 3, DDS word against the plant's true carrier
+       within one LSB in the 10 Hz and 2 kHz loops.
+   * - DR8
+     - Serious
+     - An x² line search at R_CH leaves a 35 dB-Hz BPSK carrier about
+       -15.5 dB per bin, so suppressed-carrier acquisition at 35 dB-Hz is
+       impossible.
+     - Template search on the x periodogram below a programmed symbol-rate
+       crossover, line search above it.
+     - Not yet run. Use case 4, one trial with line search at a high symbol
+       rate and one at 35 dB-Hz with template search.
+   * - DR9
+     - Moderate
+     - During a fade the rate integrator integrates noise until the lock
+       indicator falls, so the memory is 4.4 kHz off after a 50 ms fade in
+       the 1 kHz loop.
+     - Frequency and rate kept from D ticks earlier and restored on COAST
+       entry.
+     - Not yet run. Use case 2 fade trials in the 100 Hz, 300 Hz and 1 kHz
+       loops.
+   * - DR10
+     - Moderate
+     - When other channels detect, a searching channel's looks come closer
+       together, so its peak positions no longer lie on a line against look
+       index. The variance test rejects a good carrier or the rate is wrong
+       by up to a factor of 3.
+     - Each result carries its look start time, and trend and rate are
+       fitted against time.
+     - Not yet run. Acquisition with channels detecting at different times
+       at 10 kHz/s.
+   * - DR11
+     - Serious
+     - The tone phase at an epoch is the received phase only. With the
+       uplink tone at zero phase on each PPS and three epochs per second, the
+       transmitted 100 kHz tone has advanced 33,333.33 cycles at the second
+       epoch, so a fixed range moves by about 500 m. Rounding epochs to the
+       R_CH frame adds up to 17 m.
+     - Uplink reference phase per tone, programmed as frequency and phase at
+       an ADC sample index, evaluated at the epoch's sample and subtracted
+       before ambiguity resolution.
+     - Not yet run. Top-level ranging test at fixed range with N = 3.
+   * - DR12
+     - Serious
+     - tg_demod removes the residual phase before forming the symbol I and Q
+       that the Costas loop reads. The Costas loop then sees no error, the
+       NCO does not follow the carrier, and Doppler, integrated phase and
+       DDS word are wrong while the symbols stay aligned.
+     - In the suppressed-carrier modes the rotation angle is held at zero
+       through the same fixed-latency pipeline.
+     - Not yet run. Use case 4, Doppler count against the plant in BPSK and
+       QPSK.
+   * - DR13
+     - Serious
+     - At 256 ksym/s one loop tick spans 2.8 symbols, so loop-branch samples
+       carry random data and the FLL cross-product hardly depends on the
+       frequency offset. Pull-in times out to SEARCH.
+     - In the suppressed-carrier modes symbol timing is acquired first and
+       the FLLs run on unrotated symbol-rate I and Q raised to the second or
+       fourth power.
+     - Not yet run. Use case 4, BPSK at 256 ksym/s locked from ±250 kHz.
+   * - DR14
+     - Serious
+     - With two tones at 1.8 rad peak each, the cross-products ±f1±f2 are
+       9.3 dB above the carrier. A second-peak pass that skips only the
+       carrier window and its first sidebands finds a cross-product, so every
+       look fails the ratio test.
+     - The second-peak pass also skips the harmonics and cross-products of
+       the enabled tones whose expected power from the programmed indices is
+       significant.
+     - Not yet run. tg_acq unit bench with two tones at 1.8 rad, and use
+       case 2.
+   * - DR15
+     - Serious
+     - A lock on the +f1+f2 cross-product gives a power pattern nearer the
+       carrier pattern than any single-sideband pattern, so the pattern tests
+       accept it as a carrier.
+     - Patterns for locks on ±f1±f2 of every enabled tone pair are added to
+       the tg_acq and tg_sup tests, and the supervisor steps by the matching
+       combined offset.
+     - Not yet run. Use case 2 two-tone trials.
+   * - DR16
+     - Moderate
+     - In the 1 kHz loop at 40 dB-Hz the raw rate integrator carries about
+       38 kHz/s rms of noise. Restored for COAST, it leaves the frequency
+       1.9 kHz off after a 50 ms fade, outside the narrow FLL's range.
+     - A smoothed frequency and rate are kept and the values from before the
+       fade are restored in COAST instead of the raw integrators.
+     - Not yet run. Use case 2 fade trials in the 1 kHz loop.
+
+The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
+10.714 ns period. This is not a fault, and every RAM output is registered
+before any logic.

@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# run_mutants.py : apply each table mutant to a copy and run its test
+# -----------------------------------------------------------------------------
+
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path.cwd()
+WORK = ROOT / "build" / "mutants"
+TIMEOUT = 1500
+
+
+def known_failures():
+    path = ROOT / "dv" / "known_failures.txt"
+    if not path.exists():
+        return set()
+    return {line.split("#", 1)[0].strip() for line in path.read_text().splitlines()} - {""}
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "syn", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, copy / item)
+
+    target = copy / row["file"]
+    if not target.exists():
+        return row, "gone", "file no longer exists"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return row, "gone", "line no longer matches"
+    lines[index] = row["new"]
+    target.write_text("\n".join(lines))
+
+    env = dict(os.environ, JOBS="1", VL_JOBS="1")
+    try:
+        subprocess.run(["make", "--no-print-directory", "run-test", f"T={row['test']}"],
+                       cwd=copy, env=env, stdout=subprocess.DEVNULL,
+                       stderr=subprocess.DEVNULL, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "no-kill", "wall-clock time-out"
+    status_file = copy / "build" / "tests" / row["test"] / "status"
+    status = status_file.read_text().strip() if status_file.exists() else "FAIL no status"
+    if status.startswith("PASS"):
+        return row, "survived", status
+    if "did not build" in status:
+        return row, "no-build", status
+    if "wall-clock" in status:
+        return row, "no-kill", status
+    return row, "killed", status
+
+
+def main():
+    table = Path(sys.argv[1])
+    with table.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+    if not rows:
+        print("mutant table is empty")
+        return 1
+    WORK.mkdir(parents=True, exist_ok=True)
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, outcome, detail in pool.map(run_one, rows):
+            results.append((row, outcome))
+            print(f"{row['id']:5s} {row['unit']:6s} {row['kind']:8s} {outcome:9s} "
+                  f"{row['file']}:{row['line']} {row['test']} : {detail}")
+
+    known = known_failures()
+    killed = sum(1 for _, outcome in results if outcome == "killed")
+    bad = [row["id"] for row, outcome in results
+           if outcome != "killed" and f"mutant:{row['id']}" not in known]
+    print(f"{killed} killed, {len(results) - killed} not killed")
+    if bad:
+        print("not killed and not listed: " + " ".join(bad))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

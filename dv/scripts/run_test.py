@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# run_test.py : run one registered test and record its status
+# -----------------------------------------------------------------------------
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+FAIL_PATTERNS = re.compile(r"%Error|%Fatal|TEST FAILED|Assertion failed|assertion .* failed",
+                           re.IGNORECASE)
+PASS_PATTERN = "TEST PASSED"
+
+
+def run(cmd, log, env, timeout):
+    log.write(f"$ {cmd}\n")
+    log.flush()
+    try:
+        proc = subprocess.run(cmd, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                              env=env, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        log.write(f"\nwall-clock time-out after {timeout} s\n")
+        return None
+    return proc.returncode
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--bench-dir", required=True)
+    parser.add_argument("--args", default="")
+    parser.add_argument("--pre", default="")
+    parser.add_argument("--post", default="")
+    parser.add_argument("--timeout", default="")
+    opts = parser.parse_args()
+
+    test_dir = Path("build/tests") / opts.name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    timeout = int(opts.timeout) if opts.timeout.strip() else 900
+    env = dict(os.environ, TEST_DIR=str(test_dir.resolve()))
+    status = "FAIL"
+    reason = ""
+    start = time.time()
+
+    with open(test_dir / "log", "w") as log:
+        stamp = Path(opts.bench_dir) / "stamp"
+        if not stamp.exists() or stamp.read_text().strip() != "ok":
+            reason = "bench did not build"
+        elif opts.pre and run(opts.pre, log, env, timeout) != 0:
+            reason = "pre step failed"
+        else:
+            sim = (f"{opts.bench_dir}/Vtb +verilator+rand+reset+2 "
+                   f"+test_dir={test_dir.resolve()} {opts.args}")
+            code = run(sim, log, env, timeout)
+            log.flush()
+            text = (test_dir / "log").read_text(errors="replace")
+            sim_text = text.split(f"$ {sim}", 1)[-1]
+            if code is None:
+                reason = "wall-clock time-out"
+            elif code != 0:
+                reason = f"simulation exit code {code}"
+            elif FAIL_PATTERNS.search(sim_text):
+                reason = "failure reported in log"
+            elif PASS_PATTERN not in sim_text:
+                reason = "no TEST PASSED line"
+            elif opts.post and run(opts.post, log, env, timeout) != 0:
+                reason = "post check failed"
+            else:
+                status = "PASS"
+
+    elapsed = time.time() - start
+    (test_dir / "status").write_text(f"{status} {elapsed:.1f}s {reason}\n")
+    print(f"{status:4s} {opts.name} ({elapsed:.1f} s){' : ' + reason if reason else ''}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

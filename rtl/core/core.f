@@ -1,0 +1,1 @@
+rtl/core/tg_core.sv

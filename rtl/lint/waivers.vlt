@@ -1,0 +1,8 @@
+// -----------------------------------------------------------------------------
+// waivers.vlt : lint waivers, each with its reason
+// -----------------------------------------------------------------------------
+
+`verilator_config
+
+// the package holds constants for every unit, so each build uses only some
+lint_off -rule UNUSEDPARAM -file "*rtl/common/tg_pkg.sv"
