@@ -34,7 +34,7 @@ VL_BENCH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   +incdir+rtl/common +incdir+dv/common --x-assign unique --x-initial unique \
                   -j $(VL_JOBS)
 
-.PHONY: all ci lint elab test run-test mutants trials clean
+.PHONY: all ci lint elab test run-test formal mutants clean
 all: ci
 ci: lint elab test
 
@@ -91,6 +91,22 @@ run-test:
 	@rm -rf $(BUILD)/tests/$(T)
 	@$(MAKE) --no-print-directory $(BUILD)/tests/$(T)/status
 	@$(PYTHON) dv/scripts/summary.py $(T)
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+SBY_FILES := $(sort $(wildcard formal/*/*.sby))
+
+formal:
+	@test -n "$(SBY_FILES)" || { echo "formal: no proofs found"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for f in $(SBY_FILES); do \
+	  name=$$(basename $$f .sby); \
+	  if sby -f -d $(BUILD)/formal/$$name $$f > $(BUILD)/formal/$$name.log 2>&1 \
+	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; \
+	  then echo "PASS $$name"; else echo "FAIL $$name"; fail=1; fi; \
+	done; exit $$fail
 
 # ============================================================================
 # Mutants
