@@ -8,75 +8,79 @@ package tg_pkg;
   // Rates and time sharing
   // ===========================================================================
 
-  localparam int unsigned NumChan        = 4;
-  localparam int unsigned ChanW          = 2;
+  localparam int unsigned NumChan = 4;
+  localparam int unsigned ChanW = 2;
 
-  localparam int unsigned DecBb          = 2;     // fs to R_BB
-  localparam int unsigned DecCh          = 16;    // fs to R_CH
-  localparam int unsigned DecAcq         = 128;   // fs to R_ACQ
-  localparam int unsigned DecLoop        = 1024;  // fs to R_LOOP
+  localparam int unsigned DecBb = 2;  // fs to R_BB
+  localparam int unsigned DecCh = 16;  // fs to R_CH
+  localparam int unsigned DecAcq = 128;  // fs to R_ACQ
+  localparam int unsigned DecLoop = 1024;  // fs to R_LOOP
 
-  localparam int unsigned CyclesPerSlot  = DecCh / NumChan;    // 4
-  localparam int unsigned CyclesPerTick  = DecLoop / NumChan;  // 256
+  localparam int unsigned CyclesPerSlot = DecCh / NumChan;  // 4
+  localparam int unsigned CyclesPerTick = DecLoop / NumChan;  // 256
+
+  // fixed latencies from the ADC port, in cycles
+  localparam int unsigned FrontLatency = 15;  // to bb_o
+  localparam int unsigned ChanLatency = FrontLatency + 28;  // to cs_o, channel 0
 
   // fs = FsNum / FsDen Hz
-  localparam longint unsigned FsNum      = 64'd280_000_000;
-  localparam longint unsigned FsDen      = 64'd3;
+  localparam longint unsigned FsNum = 64'd280_000_000;
+  localparam longint unsigned FsDen = 64'd3;
 
   // ===========================================================================
   // Widths
   // ===========================================================================
 
-  localparam int unsigned AdcW           = 14;
-  localparam int unsigned BbW            = 16;    // front output, I and Q
-  localparam int unsigned CsW            = 16;    // channel stream, I and Q
-  localparam int unsigned AcqW           = 16;    // acquisition branch
-  localparam int unsigned LoopW          = 18;    // loop branch
-  localparam int unsigned DacW           = 12;
+  localparam int unsigned AdcW = 14;
+  localparam int unsigned BbW = 16;  // front output, I and Q
+  localparam int unsigned CsW = 16;  // channel stream, I and Q
+  localparam int unsigned AcqW = 16;  // acquisition branch
+  localparam int unsigned LoopW = 18;  // loop branch
+  localparam int unsigned DacW = 12;
 
-  localparam int unsigned NcoPhaseW      = 40;    // cycles, Q0.40, per R_BB sample
-  localparam int unsigned NcoFreqW       = 40;    // signed, cycles per R_BB sample, Q0.40
-  localparam int unsigned NcoCycleW      = 32;    // whole cycles
-  localparam int unsigned CarrPhaseW     = 48;    // integrated phase, cycles Q32.16
+  localparam int unsigned NcoPhaseW = 40;  // cycles, Q0.40, per R_BB sample
+  localparam int unsigned NcoFreqW = 40;  // signed, cycles per R_BB sample, Q0.40
+  localparam int unsigned NcoCycleW = 32;  // whole cycles
+  localparam int unsigned CarrPhaseW = 48;  // integrated phase, cycles Q32.16
 
-  localparam int unsigned FreqW          = 48;    // signed, NCO LSB Q40.8
-  localparam int unsigned FreqFracW      = 8;     // extra bits below the NCO word
-  localparam int unsigned RateW          = 32;    // signed, frequency units per loop tick
+  localparam int unsigned FreqW = 48;  // signed, NCO LSB Q40.8
+  localparam int unsigned FreqFracW = 8;  // extra bits below the NCO word
+  localparam int unsigned RateW = 32;  // signed, frequency units per loop tick
 
-  localparam int unsigned TimeW          = 64;    // ADC sample count
-  localparam int unsigned TickW          = 20;    // programmed intervals in loop ticks
+  localparam int unsigned TimeW = 64;  // ADC sample count
+  localparam int unsigned TickW = 20;  // programmed intervals in loop ticks
 
-  localparam int unsigned FftLog2N       = 12;
-  localparam int unsigned FftN           = 1 << FftLog2N;
-  localparam int unsigned BinW           = FftLog2N;
+  localparam int unsigned FftLog2N = 12;
+  localparam int unsigned FftN = 1 << FftLog2N;
+  localparam int unsigned BinW = FftLog2N;
 
-  localparam int unsigned NumTone        = 5;
-  localparam int unsigned ToneW          = 3;     // tone index width
-  localparam int unsigned ToneFreqW      = 32;    // tone NCO word, cycles per R_CH sample Q0.32
-  localparam int unsigned TonePhaseW     = 32;    // cycles Q0.32
-  localparam int unsigned RefFreqW       = 48;    // uplink tone, cycles per ADC sample Q0.48
-  localparam int unsigned RangeW         = 48;    // resolved major-tone phase, cycles Q16.32
+  localparam int unsigned NumTone = 5;
+  localparam int unsigned ToneW = 3;  // tone index width
+  localparam int unsigned ToneFreqW = 32;  // tone NCO word, cycles per R_CH sample Q0.32
+  localparam int unsigned TonePhaseW = 32;  // cycles Q0.32
+  localparam int unsigned RefFreqW = 48;  // uplink tone, cycles per ADC sample Q0.48
+  localparam int unsigned RangeW = 48;  // resolved major-tone phase, cycles Q16.32
 
-  localparam int unsigned SymRateW       = 32;    // symbol NCO word, cycles per R_CH sample Q0.32
-  localparam int unsigned SoftW          = 8;
-  localparam int unsigned SymIqW         = 16;
-  localparam int unsigned PmW            = 16;
+  localparam int unsigned SymRateW = 32;  // symbol NCO word, cycles per R_CH sample Q0.32
+  localparam int unsigned SoftW = 8;
+  localparam int unsigned SymIqW = 16;
+  localparam int unsigned PmW = 16;
 
-  localparam int unsigned SeqW           = 32;
-  localparam int unsigned WordW          = 32;    // record word and AXI4-Stream TDATA
-  localparam int unsigned ApbAddrW       = 16;
-  localparam int unsigned ApbDataW       = 32;
+  localparam int unsigned SeqW = 32;
+  localparam int unsigned WordW = 32;  // record word and AXI4-Stream TDATA
+  localparam int unsigned ApbAddrW = 16;
+  localparam int unsigned ApbDataW = 32;
 
   // ===========================================================================
   // Common module latencies
   // ===========================================================================
 
-  localparam int unsigned RamReadLat     = 2;     // macro read plus output register
-  localparam int unsigned SinCosLat      = 4;
-  localparam int unsigned SinCosPhaseW   = 18;
-  localparam int unsigned SinCosW        = 16;
-  localparam int unsigned CordicIter     = 16;
-  localparam int unsigned CordicLat      = CordicIter + 2;
+  localparam int unsigned RamReadLat = 2;  // macro read plus output register
+  localparam int unsigned SinCosLat = 4;
+  localparam int unsigned SinCosPhaseW = 18;
+  localparam int unsigned SinCosW = 16;
+  localparam int unsigned CordicIter = 16;
+  localparam int unsigned CordicLat = CordicIter + 2;
 
   // ===========================================================================
   // Enums
@@ -98,11 +102,11 @@ package tg_pkg;
   } sup_state_e;
 
   typedef enum logic [2:0] {
-    LoopHold       = 3'd0,
-    LoopFllWide    = 3'd1,
-    LoopFllNarrow  = 3'd2,
-    LoopPll        = 3'd3,
-    LoopCostas     = 3'd4
+    LoopHold      = 3'd0,
+    LoopFllWide   = 3'd1,
+    LoopFllNarrow = 3'd2,
+    LoopPll       = 3'd3,
+    LoopCostas    = 3'd4
   } loop_mode_e;
 
   // one-sided noise bandwidth
@@ -128,9 +132,9 @@ package tg_pkg;
   } rec_type_e;
 
   typedef enum logic [3:0] {
-    EvState       = 4'd0,   // arg: {old state, new state}
-    EvFalseLock   = 4'd1,   // arg: fitted pattern
-    EvSlip        = 4'd2,   // arg: direction
+    EvState       = 4'd0,  // arg: {old state, new state}
+    EvFalseLock   = 4'd1,  // arg: fitted pattern
+    EvSlip        = 4'd2,  // arg: direction
     EvAcqTimeout  = 4'd3,
     EvRecentre    = 4'd4,
     EvLockLoss    = 4'd5,
@@ -142,27 +146,27 @@ package tg_pkg;
   } event_e;
 
   typedef enum logic [1:0] {
-    AcqNone     = 2'd0,     // look done, no decision yet
+    AcqNone     = 2'd0,  // look done, no decision yet
     AcqDetect   = 2'd1,
     AcqRecentre = 2'd2
   } acq_kind_e;
 
   // event sources into tg_out and tg_csr
-  localparam int unsigned EvSrcSup       = 0;
-  localparam int unsigned EvSrcAcq       = 1;
-  localparam int unsigned EvSrcMeas      = 2;
-  localparam int unsigned NumEvSrc       = 3;
+  localparam int unsigned EvSrcSup = 0;
+  localparam int unsigned EvSrcAcq = 1;
+  localparam int unsigned EvSrcMeas = 2;
+  localparam int unsigned NumEvSrc = 3;
 
   // interrupt status bits
-  localparam int unsigned IrqState       = 0;
-  localparam int unsigned IrqLockLoss    = 1;
-  localparam int unsigned IrqFalseLock   = 2;
-  localparam int unsigned IrqSlip        = 3;
-  localparam int unsigned IrqAcqTimeout  = 4;
-  localparam int unsigned IrqPps         = 5;
-  localparam int unsigned IrqOverflow    = 6;
-  localparam int unsigned IrqDetect      = 7;
-  localparam int unsigned NumIrq         = 8;
+  localparam int unsigned IrqState = 0;
+  localparam int unsigned IrqLockLoss = 1;
+  localparam int unsigned IrqFalseLock = 2;
+  localparam int unsigned IrqSlip = 3;
+  localparam int unsigned IrqAcqTimeout = 4;
+  localparam int unsigned IrqPps = 5;
+  localparam int unsigned IrqOverflow = 6;
+  localparam int unsigned IrqDetect = 7;
+  localparam int unsigned NumIrq = 8;
 
   // ===========================================================================
   // Streams between units
@@ -170,18 +174,18 @@ package tg_pkg;
 
   // front output, valid every other cycle
   typedef struct packed {
-    logic                   valid;
-    logic signed [BbW-1:0]  re;
-    logic signed [BbW-1:0]  im;
+    logic                  valid;
+    logic signed [BbW-1:0] re;
+    logic signed [BbW-1:0] im;
   } bb_sample_t;
 
   // channel stream, one channel-sample per slot
   typedef struct packed {
-    logic                   valid;
-    logic [ChanW-1:0]       chan;
-    logic                   epoch;
-    logic signed [CsW-1:0]  re;
-    logic signed [CsW-1:0]  im;
+    logic                  valid;
+    logic [ChanW-1:0]      chan;
+    logic                  epoch;
+    logic signed [CsW-1:0] re;
+    logic signed [CsW-1:0] im;
   } cs_sample_t;
 
   typedef struct packed {
@@ -207,10 +211,10 @@ package tg_pkg;
 
   // PM quadrature output of the residual-phase rotation
   typedef struct packed {
-    logic                   valid;
-    logic [ChanW-1:0]       chan;
-    logic                   epoch;
-    logic signed [PmW-1:0]  value;
+    logic                  valid;
+    logic [ChanW-1:0]      chan;
+    logic                  epoch;
+    logic signed [PmW-1:0] value;
   } pm_sample_t;
 
   // symbol-rate I and Q for the Costas discriminator
@@ -237,10 +241,10 @@ package tg_pkg;
 
   // one record word, header first, no sequence word
   typedef struct packed {
-    logic              valid;
-    logic              last;
-    logic [ChanW-1:0]  chan;
-    logic [WordW-1:0]  data;
+    logic             valid;
+    logic             last;
+    logic [ChanW-1:0] chan;
+    logic [WordW-1:0] data;
   } rec_word_t;
 
   // ===========================================================================
@@ -250,17 +254,17 @@ package tg_pkg;
   typedef struct packed {
     logic                       pending;
     logic                       reacq;
-    logic signed [NcoFreqW-1:0] centre;      // NCO word held during the look
+    logic signed [NcoFreqW-1:0] centre;     // NCO word held during the look
     power_law_e                 power_law;
   } acq_req_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic [ChanW-1:0]           chan;
-    acq_kind_e                  kind;
-    logic signed [FreqW-1:0]    freq;        // estimate at t_ref
-    logic signed [RateW-1:0]    rate;
-    logic [TimeW-1:0]           t_ref;       // end of the last look
+    logic                    valid;
+    logic [ChanW-1:0]        chan;
+    acq_kind_e               kind;
+    logic signed [FreqW-1:0] freq;   // estimate at t_ref
+    logic signed [RateW-1:0] rate;
+    logic [TimeW-1:0]        t_ref;  // end of the last look
   } acq_result_t;
 
   typedef struct packed {
@@ -269,42 +273,42 @@ package tg_pkg;
   } claim_t;
 
   typedef struct packed {
-    loop_mode_e                 mode;
-    logic                       load;        // load freq and rate
-    logic                       restore;     // restore memory from D ticks back
-    logic                       step;        // add step_freq, phase continuous
-    logic signed [FreqW-1:0]    freq;
-    logic signed [RateW-1:0]    rate;
-    logic signed [FreqW-1:0]    step_freq;
+    loop_mode_e              mode;
+    logic                    load;       // load freq and rate
+    logic                    restore;    // restore memory from D ticks back
+    logic                    step;       // add step_freq, phase continuous
+    logic signed [FreqW-1:0] freq;
+    logic signed [RateW-1:0] rate;
+    logic signed [FreqW-1:0] step_freq;
   } loop_cmd_t;
 
   typedef struct packed {
-    loop_mode_e                 mode;
-    loop_bw_e                   bw;          // bandwidth now applied
-    logic                       freq_lock;
-    logic                       phase_lock;
-    logic signed [FreqW-1:0]    freq;        // frequency integrator
-    logic signed [RateW-1:0]    rate;        // rate integrator
-    logic signed [15:0]         lock_metric; // normalized I^2 - Q^2, Q1.14
-    logic [15:0]                phase_var;   // rad^2 Q4.12
-    logic [15:0]                amplitude;   // slow in-phase amplitude
-    logic [TimeW-1:0]           t_tick;      // sample count of the last tick
+    loop_mode_e              mode;
+    loop_bw_e                bw;           // bandwidth now applied
+    logic                    freq_lock;
+    logic                    phase_lock;
+    logic signed [FreqW-1:0] freq;         // frequency integrator
+    logic signed [RateW-1:0] rate;         // rate integrator
+    logic signed [15:0]      lock_metric;  // normalized I^2 - Q^2, Q1.14
+    logic [15:0]             phase_var;    // rad^2 Q4.12
+    logic [15:0]             amplitude;    // slow in-phase amplitude
+    logic [TimeW-1:0]        t_tick;       // sample count of the last tick
   } loop_status_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic [ChanW-1:0]           chan;
-    logic [NumTone-1:0]         present;
+    logic                               valid;
+    logic [ChanW-1:0]                   chan;
+    logic [NumTone-1:0]                 present;
     logic [NumTone-1:0][TonePhaseW-1:0] phase;
-    logic [NumTone-1:0][15:0]   amplitude;
-    logic                       ambiguous;
-    logic [RangeW-1:0]          range;
+    logic [NumTone-1:0][15:0]           amplitude;
+    logic                               ambiguous;
+    logic [RangeW-1:0]                  range;
   } rng_result_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic [ChanW-1:0]           chan;
-    logic signed [15:0]         snr;         // dB Q8.8
+    logic               valid;
+    logic [ChanW-1:0]   chan;
+    logic signed [15:0] snr;    // dB Q8.8
   } snr_t;
 
   // ===========================================================================
@@ -312,92 +316,92 @@ package tg_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                       agc_enable;
-    logic                       agc_hold;
-    logic [DacW-1:0]            agc_manual;      // DAC word while the loop is off
-    logic signed [15:0]         agc_target;      // dBFS Q8.8
-    logic [7:0]                 agc_gain;        // Q0.8 on the dB error
-    logic [DacW-1:0]            agc_step_limit;  // DAC LSB per update
-    logic [4:0]                 agc_block_log2;  // 8 to 20
-    logic [15:0]                agc_or_limit;    // overrange samples per block
+    logic               agc_enable;
+    logic               agc_hold;
+    logic [DacW-1:0]    agc_manual;      // DAC word while the loop is off
+    logic signed [15:0] agc_target;      // dBFS Q8.8
+    logic [7:0]         agc_gain;        // Q0.8 on the dB error
+    logic [DacW-1:0]    agc_step_limit;  // DAC LSB per update
+    logic [4:0]         agc_block_log2;  // 8 to 20
+    logic [15:0]        agc_or_limit;    // overrange samples per block
   } front_cfg_t;
 
   typedef struct packed {
-    logic                       pps_enable;
-    logic [6:0]                 epoch_count;     // N epochs per PPS interval
-    logic [47:0]                epoch_step;      // cycles per epoch Q32.16
-    logic [15:0]                pps_tolerance;   // cycles
-    logic [ChanW-1:0]           dds_chan;
-    logic [31:0]                dds_scale;       // Q0.32
+    logic             pps_enable;
+    logic [6:0]       epoch_count;    // N epochs per PPS interval
+    logic [47:0]      epoch_step;     // cycles per epoch Q32.16
+    logic [15:0]      pps_tolerance;  // cycles
+    logic [ChanW-1:0] dds_chan;
+    logic [31:0]      dds_scale;      // Q0.32
   } meas_cfg_t;
 
   typedef struct packed {
-    logic                       meas_enable;
-    logic                       symbol_enable;
-    logic                       event_enable;
+    logic meas_enable;
+    logic symbol_enable;
+    logic event_enable;
   } out_cfg_t;
 
   typedef struct packed {
-    front_cfg_t                 front;
-    meas_cfg_t                  meas;
-    out_cfg_t                   out;
+    front_cfg_t front;
+    meas_cfg_t  meas;
+    out_cfg_t   out;
   } global_cfg_t;
 
   typedef struct packed {
-    logic                       enable;
-    logic [ToneW-1:0]           tone_a;
-    logic [ToneW-1:0]           tone_b;
-    logic                       diff;            // tone_a minus tone_b
-    logic [7:0]                 ratio;           // to the previous step
+    logic             enable;
+    logic [ToneW-1:0] tone_a;
+    logic [ToneW-1:0] tone_b;
+    logic             diff;    // tone_a minus tone_b
+    logic [7:0]       ratio;   // to the previous step
   } amb_step_t;
 
   typedef struct packed {
-    logic [11:0]                search_bins;     // window half-width in FFT bins
-    logic [1:0]                 k_log2;          // K = 1, 2, 4, 8 frames per look
-    logic                       m8;              // M = 8, else 4
-    logic [15:0]                ratio_thr;       // peak to second peak, Q8.8
-    logic [15:0]                var_thr;         // bins^2 Q8.8
-    logic [SymRateW-1:0]        line_min_rate;   // line search at or above this rate
-    logic [TickW-1:0]           search_timeout;
+    logic [11:0]         search_bins;     // window half-width in FFT bins
+    logic [1:0]          k_log2;          // K = 1, 2, 4, 8 frames per look
+    logic                m8;              // M = 8, else 4
+    logic [15:0]         ratio_thr;       // peak to second peak, Q8.8
+    logic [15:0]         var_thr;         // bins^2 Q8.8
+    logic [SymRateW-1:0] line_min_rate;   // line search at or above this rate
+    logic [TickW-1:0]    search_timeout;
   } acq_cfg_t;
 
   typedef struct packed {
-    loop_bw_e                   bw;
-    logic [15:0]                lock_thr;        // Q1.14
-    logic [15:0]                flock_thr;
-    logic [7:0]                 lock_count;      // updates below threshold
-    logic [TickW-1:0]           pullin_timeout;
-    logic [TickW-1:0]           coast_timeout;
-    logic [15:0]                narrow_dwell;    // ticks per narrowing step
-    logic [15:0]                sbt_window;      // ticks per sideband test
+    loop_bw_e         bw;
+    logic [15:0]      lock_thr;        // Q1.14
+    logic [15:0]      flock_thr;
+    logic [7:0]       lock_count;      // updates below threshold
+    logic [TickW-1:0] pullin_timeout;
+    logic [TickW-1:0] coast_timeout;
+    logic [15:0]      narrow_dwell;    // ticks per narrowing step
+    logic [15:0]      sbt_window;      // ticks per sideband test
   } loop_cfg_t;
 
   typedef struct packed {
-    logic                       subcarrier;
-    logic [31:0]                sc_freq;         // cycles per R_CH sample Q0.32
-    logic [SymRateW-1:0]        sym_rate;
-    logic [2:0]                 q_rate_log2;     // UQPSK Q rate divider
-    logic [7:0]                 soft_target;     // nominal soft amplitude
+    logic                subcarrier;
+    logic [31:0]         sc_freq;      // cycles per R_CH sample Q0.32
+    logic [SymRateW-1:0] sym_rate;
+    logic [2:0]          q_rate_log2;  // UQPSK Q rate divider
+    logic [7:0]          soft_target;  // nominal soft amplitude
   } demod_cfg_t;
 
   typedef struct packed {
     logic [NumTone-1:0]                 enable;
     logic [NumTone-1:0][ToneFreqW-1:0]  freq;
-    logic [NumTone-1:0][15:0]           index;     // peak index, rad Q3.13
-    logic [NumTone-1:0][31:0]           aid;       // aiding ratio Q0.32
+    logic [NumTone-1:0][15:0]           index;        // peak index, rad Q3.13
+    logic [NumTone-1:0][31:0]           aid;          // aiding ratio Q0.32
     logic [NumTone-1:0][15:0]           amp_thr;
     logic [NumTone-1:0][RefFreqW-1:0]   ref_freq;
     logic [NumTone-1:0][TonePhaseW-1:0] ref_phase;
     logic [TimeW-1:0]                   ref_time;
     logic [NumTone-1:0]                 chain_en;
     amb_step_t [NumTone-1:0]            chain;
-    logic [15:0]                        consist_thr; // cycles Q0.16
+    logic [15:0]                        consist_thr;  // cycles Q0.16
   } tone_cfg_t;
 
   typedef struct packed {
     logic                       enable;
     mod_e                       modulation;
-    logic signed [NcoFreqW-1:0] nominal;         // NCO word
+    logic signed [NcoFreqW-1:0] nominal;     // NCO word
     acq_cfg_t                   acq;
     loop_cfg_t                  loop;
     demod_cfg_t                 demod;
@@ -409,31 +413,31 @@ package tg_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [DacW-1:0]            agc_word;
-    logic signed [15:0]         power_db;        // dBFS Q8.8
-    logic [31:0]                clip_samples;
-    logic [15:0]                clip_bursts;
+    logic [DacW-1:0]    agc_word;
+    logic signed [15:0] power_db;      // dBFS Q8.8
+    logic [31:0]        clip_samples;
+    logic [15:0]        clip_bursts;
   } front_status_t;
 
   typedef struct packed {
-    sup_state_e                 state;
-    loop_status_t               loop;
-    logic [15:0]                slips;
-    logic [15:0]                false_locks;
-    logic [15:0]                looks;
+    sup_state_e   state;
+    loop_status_t loop;
+    logic [15:0]  slips;
+    logic [15:0]  false_locks;
+    logic [15:0]  looks;
   } chan_status_t;
 
   typedef struct packed {
-    logic                       pps_valid;
-    logic [15:0]                pps_missing;
-    logic [15:0]                pps_early;
-    logic [TimeW-1:0]           sample_count;
+    logic             pps_valid;
+    logic [15:0]      pps_missing;
+    logic [15:0]      pps_early;
+    logic [TimeW-1:0] sample_count;
   } meas_status_t;
 
   typedef struct packed {
-    logic [31:0]                overflow;
-    logic [SeqW-1:0]            next_seq;   
-    logic [11:0]                fifo_words;
+    logic [31:0]     overflow;
+    logic [SeqW-1:0] next_seq;
+    logic [11:0]     fifo_words;
   } out_status_t;
 
   // ===========================================================================
@@ -441,11 +445,11 @@ package tg_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    rec_type_e                  rtype;
-    logic [ChanW-1:0]           chan;
-    logic [1:0]                 reserved;
-    logic [7:0]                 length;          // words, header and sequence included
-    logic [15:0]                info;            // per record type
+    rec_type_e        rtype;
+    logic [ChanW-1:0] chan;
+    logic [1:0]       reserved;
+    logic [7:0]       length;    // words, header and sequence included
+    logic [15:0]      info;      // per record type
   } rec_header_t;
 
 endpackage

@@ -3,17 +3,17 @@
 // -----------------------------------------------------------------------------
 
 module tg_ram_sp #(
-  parameter int unsigned Depth = 256,
-  parameter int unsigned Width = 32,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
   `include "tg_assert.svh"
@@ -29,48 +29,48 @@ module tg_ram_sp #(
   if (Depth == 4096 && Width == 32) begin : g_macro_4096x32
     for (genvar half = 0; half < 2; half++) begin : g_half
       RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-        .A_CLK       (clk_i),
-        .A_MEN       (req_i),
-        .A_WEN       (req_i & we_i),
-        .A_REN       (req_i & ~we_i),
-        .A_ADDR      (addr_i),
-        .A_DIN       (wdata_i[half*16+:16]),
-        .A_DLY       (1'b1),
-        .A_DOUT      (array_rdata[half*16+:16]),
-        .A_BM        ({16{1'b1}}),
-        .A_BIST_CLK  (1'b0),
-        .A_BIST_EN   (1'b0),
-        .A_BIST_MEN  (1'b0),
-        .A_BIST_WEN  (1'b0),
-        .A_BIST_REN  (1'b0),
-        .A_BIST_ADDR ('0),
-        .A_BIST_DIN  ('0),
-        .A_BIST_BM   ('0)
+          .A_CLK      (clk_i),
+          .A_MEN      (req_i),
+          .A_WEN      (req_i & we_i),
+          .A_REN      (req_i & ~we_i),
+          .A_ADDR     (addr_i),
+          .A_DIN      (wdata_i[half*16+:16]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (array_rdata[half*16+:16]),
+          .A_BM       ({16{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
       );
     end
   end else if (Depth == 2048 && Width == 64) begin : g_macro_2048x64
     RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-      .A_CLK       (clk_i),
-      .A_MEN       (req_i),
-      .A_WEN       (req_i & we_i),
-      .A_REN       (req_i & ~we_i),
-      .A_ADDR      (addr_i),
-      .A_DIN       (wdata_i),
-      .A_DLY       (1'b1),
-      .A_DOUT      (array_rdata),
-      .A_BM        ({64{1'b1}}),
-      .A_BIST_CLK  (1'b0),
-      .A_BIST_EN   (1'b0),
-      .A_BIST_MEN  (1'b0),
-      .A_BIST_WEN  (1'b0),
-      .A_BIST_REN  (1'b0),
-      .A_BIST_ADDR ('0),
-      .A_BIST_DIN  ('0),
-      .A_BIST_BM   ('0)
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (req_i & we_i),
+        .A_REN      (req_i & ~we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (array_rdata),
+        .A_BM       ({64{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
     );
   end else begin : g_flops
     `TG_ASSERT_INIT(a_small_array, Depth * Width <= 4096)
-    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] mem_q  [Depth];
     logic [Width-1:0] read_q;
 
     always_ff @(posedge clk_i) begin
@@ -86,7 +86,7 @@ module tg_ram_sp #(
   end
 `else
   begin : g_model
-    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] mem_q  [Depth];
     logic [Width-1:0] read_q;
 
     always_ff @(posedge clk_i) begin

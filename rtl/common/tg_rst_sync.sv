@@ -3,11 +3,11 @@
 // -----------------------------------------------------------------------------
 
 module tg_rst_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   `include "tg_assert.svh"

@@ -1,0 +1,341 @@
+3.2 tg_chan
+===========
+
+tg_chan turns the complex baseband stream of tg_front into four channel
+streams. Two mixer lanes each hold the numerically controlled oscillators
+(NCOs) of two channels and one shared sine and cosine generator and complex
+multiplier. A fourth-order CIC decimator with its integrators in the lanes and
+a compensating FIR, both decimating, bring every channel from R_BB to R_CH.
+The combs and the FIR are time-shared by the four channels. The branch section
+(tg_chan_branch) takes the channel stream and produces the acquisition branch
+at R_ACQ and the loop branch at R_LOOP. It is a separate module with its own
+file list, so the back-end testbench can instantiate it without the wideband
+section.
+
+Every decimator free-runs from reset with a fixed phase. Every sample at every
+rate therefore has a known ADC index, and the samples of all four channels at
+one rate share the same ADC indices. Every filter is linear phase and no
+pipeline depends on a mode, so every latency in this section is one fixed
+number.
+
+3.2.1 Ports
+-----------
+
+The ports of tg_chan are listed in the following table.
+
+=====================  =====  ====================================  ==========================================
+Port                   Dir    Type                                  Description
+=====================  =====  ====================================  ==========================================
+clk_i                  in     logic                                 ADC sample clock fs
+rst_ni                 in     logic                                 Asynchronous reset, active low
+bb_i                   in     bb_sample_t                           Baseband stream from tg_front
+nco_i                  in     nco_update_t                          Frequency word update from tg_cloop
+chan_enable_i          in     logic [NumChan-1:0]                   Channel enable, low is a soft reset
+epoch_req_i            in     logic                                 Epoch request pulse from tg_meas
+power_law_i            in     power_law_e [NumChan-1:0]             Acquisition power law per channel
+cs_o                   out    cs_sample_t                           Channel stream
+acq_o                  out    acq_sample_t                          Acquisition branch
+loop_o                 out    loop_sample_t                         Loop branch, one sample is one loop tick
+epoch_phase_o          out    logic [NumChan-1:0][CarrPhaseW-1:0]   Integrated carrier phase at the epoch
+epoch_phase_valid_o    out    logic                                 Pulse when epoch_phase_o is updated
+=====================  =====  ====================================  ==========================================
+
+The ports of tg_chan_branch are listed in the following table.
+
+=============  =====  ===========================  ==================================
+Port           Dir    Type                         Description
+=============  =====  ===========================  ==================================
+clk_i          in     logic                        ADC sample clock fs
+rst_ni         in     logic                        Asynchronous reset, active low
+cs_i           in     cs_sample_t                  Channel stream
+power_law_i    in     power_law_e [NumChan-1:0]    Acquisition power law per channel
+acq_o          out    acq_sample_t                 Acquisition branch
+loop_o         out    loop_sample_t                Loop branch
+=============  =====  ===========================  ==================================
+
+Both modules have one parameter that sets their timing. tg_chan has
+``FrontLat``, which must equal the latency L_F of tg_front (3.2.2), and
+tg_chan_branch has ``CsLat``, which tg_chan sets to L_CS = L_F + 28. The
+values used by tg_top are the defaults, L_F = 15 and L_CS = 43
+(tg_pkg FrontLatency and ChanLatency).
+
+3.2.2 Sample Index and Timing Reference
+---------------------------------------
+
+Cycles are counted from reset. Cycle 0 is the first cycle in which rst_ni is
+high, and tg_meas's sample counter reads t in cycle t. The ADC sample with
+index n is the one held in tg_front's port register in cycle n.
+
+An R_BB sample on bb_i carries the ADC index of its in-phase part, which is
+always even. tg_front presents the sample of ADC index n on bb_i in cycle
+n + L_F, so bb_i.valid is high exactly in the cycles t for which t - L_F is
+even. tg_chan takes bb_i.re and bb_i.im as zero in a sample cycle where
+bb_i.valid is low.
+
+The ADC index of a channel-stream sample is the index of the newest R_BB
+sample in its computation. Channel-stream samples have indices that are
+multiples of 16, acquisition samples multiples of 128 and loop samples of
+channel c indices equal to 256c modulo 1024. The R_CH frame of index n is the
+group of the four channel-stream samples with ADC index n.
+
+The output timing of every stream is given in the following table, for the
+sample with ADC index n of channel c. L_CS = L_F + 28 cycles.
+
+=========================  ===========================  ========================
+Event                      Cycle                        Index condition
+=========================  ===========================  ========================
+bb_i sample                n + L_F                      n even
+NCO step of channel c      n + L_F + 1 + s_c            n even
+cs_o sample                n + L_CS + 4c                n mod 16 = 0
+acq_o sample               n + L_CS + 53 + 32c          n mod 128 = 0
+loop_o sample              n + L_CS + 24                n mod 1024 = 256c
+epoch_phase_valid_o        E + L_F + 3                  E mod 16 = 0
+=========================  ===========================  ========================
+
+Here s_c is 0 for channels 0 and 2 (first cycle of their lanes) and 1 for
+channels 1 and 3. cs_o.valid is high in every fourth cycle from cycle L_CS
+on, with channel c in slot c of the 16-cycle frame, so cs_o.chan equals
+((t - L_CS) / 4) mod 4 in a valid cycle t. acq_o carries one sample every 32
+cycles and loop_o one sample every 256 cycles, each channel in turn. Channel
+c's loop sample appears in the cycles t with (t - L_CS) mod 1024 = 256c + 24.
+
+tg_chan_branch expects exactly this cs_i timing. A testbench that drives
+cs_i must present channel c's sample of index n in cycle n + CsLat + 4c.
+
+3.2.3 NCO and Mixer
+-------------------
+
+Each channel c has a 40-bit phase accumulator P_c (cycles, Q0.40), a 40-bit
+signed frequency word F_c (cycles per R_BB sample, Q0.40) and a 32-bit cycle
+counter N_c. The R_BB sample x(n) is mixed with the accumulator value held in
+the channel's NCO step cycle, and the accumulator then advances by the word
+held in that cycle.
+
+.. code-block:: text
+
+   y(n)     = x(n) * exp(-j 2 pi P_c(n) / 2^40)
+   P_c(n+2) = (P_c(n) + F_c) mod 2^40
+   N_c(n+2) = N_c(n) + 1   if F_c >= 0 and P_c(n) + F_c >= 2^40
+              N_c(n) - 1   if F_c <  0 and P_c(n) + F_c <  0
+              N_c(n)       otherwise              (mod 2^32)
+
+A carrier at baseband frequency f therefore appears at f - F_c R_BB / 2^40.
+The integrated carrier phase is the 48-bit value {N_c, P_c[39:24]}, cycles in
+Q32.16. N_c wraps modulo 2^32 by design, because a phase count is only used as
+a difference between epochs. P_c is never written except by a reset, so the
+phase is continuous across every frequency word change.
+
+A word presented on nco_i in cycle t (nco_i.valid high, channel nco_i.chan)
+is stored at the end of cycle t. It is first used in the step from sample n to
+sample n + 2, where n is the smallest even ADC index with
+n >= t - L_F - s_c. Sample n + 2 is the first sample whose phase contains it.
+
+The phase drives tg_sincos with phase_i = P_c[39:22] (truncated), whose
+outputs C and S have amplitude 32767. The mixer output for an input x = a + jb
+is computed exactly as follows, with floor division.
+
+.. code-block:: text
+
+   m_re = floor((a C + b S + 2^14) / 2^15)
+   m_im = floor((b C - a S + 2^14) / 2^15)
+
+The mixer output never exceeds 46,341 in magnitude and is carried in 18 bits.
+
+Chan_enable_i[c] low acts as the soft reset of channel c. In every cycle
+where it is low, P_c, N_c and F_c are cleared at the end of the cycle and an
+nco_i update for channel c is ignored. The filters of the channel keep
+running, so a disabled channel carries bb_i filtered without a frequency
+shift. rst_ni clears the same registers of all channels.
+
+3.2.4 Channel Filters
+---------------------
+
+Each channel is decimated by 4 in a fourth-order CIC (differential delay 1)
+and by 2 in an 11-tap FIR. The CIC output with ADC index n (n mod 8 = 0) is
+defined as follows, with the coefficients of ((1 - z^-4)/(1 - z^-1))^4 at
+R_BB.
+
+.. code-block:: text
+
+   b      = 1, 4, 10, 20, 31, 40, 44, 40, 31, 20, 10, 4, 1      (sum 256)
+   v(n)   = sum over k = 0..12 of b_k m(n - 2k)
+   u(n)   = floor((v(n) + 128) / 256)
+
+The integrators and combs wrap modulo 2^26. This is exact, because the
+result always fits. The FIR output for ADC index n (n mod 16 = 0) is defined
+as follows.
+
+.. code-block:: text
+
+   acc(n) = sum over i = 0..10 of h_i u(n - 8i)
+   cs(n)  = sat16(floor((acc(n) + 2^16) / 2^17))
+
+sat16 limits each part to the range -32768 to 32767. The FIR coefficients
+are symmetric (h_i = h_(10-i)) in Q0.17 and are given in the following table.
+
+=========  =========
+Tap        h_i
+=========  =========
+0, 10      1533
+1, 9       376
+2, 8       -9785
+3, 7       -3991
+4, 6       41028
+5          72750
+=========  =========
+
+The coefficients sum to 2^17, so the channel filter has unity gain at DC. A
+full-scale bb tone at DC (amplitude 32767 in re and im together) gives a
+channel-stream tone of amplitude 32766. The filter response is given in the
+following table, for the cascade of CIC and FIR from R_BB to R_CH.
+
+================================================  =============
+Property                                          Value
+================================================  =============
+Passband                                          +-1.0 MHz
+Passband ripple within +-1.0 MHz (peak to peak)   0.004 dB
+Response at +-1.5 MHz                             -0.20 dB
+Response at +-2.0 MHz                             -1.2 dB
+Alias rejection into +-1.0 MHz                    77.5 dB
+Group delay                                       52 cycles
+================================================  =============
+
+The group delay is measured back from the newest sample, so a channel-stream
+sample of ADC index n represents the signal at ADC index n - 52. The FIR
+overshoots on wideband input, so an input with magnitude near full scale can
+saturate the output.
+
+3.2.5 Epochs
+------------
+
+tg_meas raises epoch_req_i for one cycle in cycle E, where E is a multiple of
+16. tg_chan then does two things. It sets cs_o.epoch on the channel-stream
+sample of ADC index E of every channel, which is the first sample of each
+channel whose index is at least E. It also stores the integrated carrier
+phase {N_c, P_c[39:24]} of every channel, as held in the step of the R_BB
+sample of ADC index E, in epoch_phase_o[c]. epoch_phase_valid_o is high for
+one cycle in cycle E + L_F + 3, and epoch_phase_o holds its value until the
+next epoch.
+
+The latency from ADC index n to the channel-stream sample of channel c, and
+to its epoch flag, is L_CS + 4c cycles (43 + 4c with the default L_F). It is
+the same in every mode.
+
+3.2.6 Acquisition Branch
+------------------------
+
+The acquisition branch raises each channel-stream sample x = a + jb to the
+power selected by power_law_i of its channel, and then decimates by 8 in
+three half-band stages. The powers are computed exactly as follows, with
+floor division and with sat16 and sat17 limiting to 16 and 17 signed bits.
+
+.. code-block:: text
+
+   y2 = (a + b)(a - b) + j 2ab                  x^2, exact
+   x2 = sat16(floor((y2 + 2^11) / 2^12))         output for PowerX2
+   w  = sat17(floor((y2 + 2^14) / 2^15))
+   y4 = (w_re + w_im)(w_re - w_im) + j 2 w_re w_im
+   x4 = sat16(floor((y4 + 2^7) / 2^8))           output for PowerX4
+
+PowerX1 (and the unused code 3) passes x unchanged. Relative to full scale
+(32768), x2 is (x/32768)^2 with a gain of 2^3 (18.1 dB), and x4 is
+(x/32768)^4 with a gain of 2^7 (42.1 dB). The output saturates only where
+|x| exceeds 0.354 of full scale (-9.0 dBFS) for x2 and 0.297 of full scale
+(-10.5 dBFS) for x4. The scaling is chosen for a noise-dominated channel
+stream near -22 dBFS rms, where x2 lies near -23 dBFS rms and x4 near
+-32 dBFS rms, and for a strong constant-envelope signal up to -12 dBFS, which
+gives -6 dBFS in both modes. The power law has the same latency in every
+mode, and power_law_i is sampled when the channel's sample enters the branch.
+
+Half-band stage k (k = 1, 2, 3) has 4K_k - 1 taps, K = 2, 4 and 16. Its
+output for ADC index n is acc = sum of g_i s(n - 16 * 2^(k-1) * i) over all
+taps, and the stage output is sat16(floor((acc + 2^16) / 2^17)). The taps
+g_i are symmetric. The odd taps other than the centre are zero. The nonzero
+coefficients are given in the following table in Q0.17, with tap index i
+counted from the newest sample and the centre tap (i = 2K - 1) last.
+
+=============  =============  =============  ============
+Taps i         Stage 1        Stage 2        Stage 3
+=============  =============  =============  ============
+0              -4481          -376           -55
+2              37226          2385           87
+4                             -9088          -153
+6                             39842          247
+8                                            -379
+10                                           556
+12                                           -792
+14                                           1101
+16                                           -1505
+18                                           2035
+20                                           -2747
+22                                           3742
+24                                           -5240
+26                                           7817
+28                                           -13585
+30                                           41613
+centre         65536          65536          65536
+=============  =============  =============  ============
+
+Tap i equals tap 4K - 2 - i. Stage 1 runs on channel-stream samples, and the
+output of stage k with index n exists when n mod 2^(k+4) = 0. Acquisition
+samples therefore have indices that are multiples of 128, with all four
+channels at the same index. The branch response, from R_CH to R_ACQ, is given
+in the following table.
+
+=============================================  ==============
+Property                                       Value
+=============================================  ==============
+Passband                                       +-320 kHz
+Passband ripple within +-320 kHz (p-p)         0.013 dB
+DC gain                                        -0.007 dB
+Alias rejection into +-320 kHz                 68.2 dB
+Stopband of stages 1, 2 and 3 alone            69.1, 81.3, 68.0 dB
+Group delay                                    2256 cycles
+=============================================  ==============
+
+3.2.7 Loop Branch
+-----------------
+
+The loop branch decimates each channel stream by 64 in a second-order CIC
+(differential delay 1). Channel c's loop sample with ADC index n,
+n mod 1024 = 256c, is defined as follows, where x is the channel-stream
+sample and the CIC coefficients rise from 1 to 64 and fall to 1 again.
+
+.. code-block:: text
+
+   d_k    = 1, 2, ..., 63, 64, 63, ..., 2, 1        (127 taps, sum 4096)
+   v(n)   = sum over k = 0..126 of d_k x(n - 16k)
+   loop   = floor((v(n) + 512) / 1024)
+
+The gain is 4, so a DC channel stream of value x gives a loop sample of 4x,
+and the result always fits in LoopW = 18 bits. The integrators and combs wrap
+modulo 2^28, which is exact. The group delay of the CIC is 63 R_CH samples
+(1008 cycles, 10.8 us). The delay from the ADC to a loop sample, measured at
+the group-delay centre, is 52 + 1008 + L_CS + 24 cycles (1127 cycles, 12.1 us
+with the default L_F). loop_o of channel c is the loop tick of channel c.
+
+3.2.8 Reset and Start-up
+------------------------
+
+rst_ni clears every control register, the NCO registers of all channels and
+the frame counters. The datapath registers are not reset. cs_o.valid is low
+until cycle L_CS, and so are acq_o.valid and loop_o.valid. Their first
+samples then follow the schedule of 3.2.2. Samples whose computation reaches back past reset are not defined.
+A channel-stream sample is defined from ADC index 128 on, an acquisition
+sample from ADC index 6144 on and a loop sample from ADC index 4096 on,
+counting bb_i samples before ADC index 0 as zero.
+
+3.2.9 Verification Notes
+------------------------
+
+The branch section is bit-exact against the equations above, given its cs_i. The wideband
+section is bit-exact when the model uses the same sine and cosine values as
+tg_sincos. A model that uses round(32767 cos) and round(32767 sin) of the
+18-bit phase differs from cs_o by at most 3 LSB in each part, provided that
+tg_sincos is within 1 LSB of those values.
+
+The following invariants are checked by assertions in the RTL: bb_i.valid
+only in sample cycles, epochs on a multiple of 16, the NCO cycle counter
+consistent with the phase at every step, each filter line used once per
+output and never read while it is updated, and cs_i in its slot in the
+branch section.

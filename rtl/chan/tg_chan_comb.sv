@@ -1,0 +1,119 @@
+// -----------------------------------------------------------------------------
+// tg_chan_comb.sv : time-shared CIC combs for four channels
+// -----------------------------------------------------------------------------
+
+module tg_chan_comb
+  import tg_pkg::*;
+#(
+    parameter int unsigned Order = 4,
+    parameter int unsigned InW   = 26,
+    parameter int unsigned OutW  = 17,
+    parameter int unsigned Shift = 8,
+    parameter int unsigned TagW  = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                    in_valid_i,
+    input logic        [ChanW-1:0] in_chan_i,
+    input logic        [ TagW-1:0] in_tag_i,
+    input logic signed [  InW-1:0] in_re_i,
+    input logic signed [  InW-1:0] in_im_i,
+
+    output logic                    out_valid_o,
+    output logic        [ChanW-1:0] out_chan_o,
+    output logic        [ TagW-1:0] out_tag_o,
+    output logic signed [ OutW-1:0] out_re_o,
+    output logic signed [ OutW-1:0] out_im_o
+);
+
+  `include "tg_assert.svh"
+
+  // ===========================================================================
+  // Comb stages
+  // ===========================================================================
+
+  // Stage k subtracts the previous input of the same channel. Combs wrap
+  // modulo 2^InW like the integrators, which keeps the result exact.
+  logic signed [  InW-1:0] delay_re_q    [Order] [NumChan];
+  logic signed [  InW-1:0] delay_im_q    [Order] [NumChan];
+  logic signed [  InW-1:0] stage_re_q    [Order];
+  logic signed [  InW-1:0] stage_im_q    [Order];
+  logic        [ChanW-1:0] stage_chan_q  [Order];
+  logic        [ TagW-1:0] stage_tag_q   [Order];
+  logic        [Order-1:0] stage_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      stage_re_q[0]            <= in_re_i - delay_re_q[0][in_chan_i];
+      stage_im_q[0]            <= in_im_i - delay_im_q[0][in_chan_i];
+      delay_re_q[0][in_chan_i] <= in_re_i;
+      delay_im_q[0][in_chan_i] <= in_im_i;
+    end
+    stage_chan_q[0] <= in_chan_i;
+    stage_tag_q[0]  <= in_tag_i;
+
+    for (int k = 1; k < Order; k++) begin
+      if (stage_valid_q[k-1]) begin
+        stage_re_q[k]                    <= stage_re_q[k-1] - delay_re_q[k][stage_chan_q[k-1]];
+        stage_im_q[k]                    <= stage_im_q[k-1] - delay_im_q[k][stage_chan_q[k-1]];
+        delay_re_q[k][stage_chan_q[k-1]] <= stage_re_q[k-1];
+        delay_im_q[k][stage_chan_q[k-1]] <= stage_im_q[k-1];
+      end
+      stage_chan_q[k] <= stage_chan_q[k-1];
+      stage_tag_q[k]  <= stage_tag_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[Order-2:0], in_valid_i};
+    end
+  end
+
+  // ===========================================================================
+  // Gain removal
+  // ===========================================================================
+
+  logic signed [  InW-1:0] round_re;
+  logic signed [  InW-1:0] round_im;
+  logic signed [ OutW-1:0] out_re_q;
+  logic signed [ OutW-1:0] out_im_q;
+  logic        [ChanW-1:0] out_chan_q;
+  logic        [ TagW-1:0] out_tag_q;
+  logic                    out_valid_q;
+
+  assign round_re = stage_re_q[Order-1] + InW'(1 << (Shift - 1));
+  assign round_im = stage_im_q[Order-1] + InW'(1 << (Shift - 1));
+
+  always_ff @(posedge clk_i) begin
+    out_re_q   <= OutW'(round_re >>> Shift);
+    out_im_q   <= OutW'(round_im >>> Shift);
+    out_chan_q <= stage_chan_q[Order-1];
+    out_tag_q  <= stage_tag_q[Order-1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= stage_valid_q[Order-1];
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_chan_o  = out_chan_q;
+  assign out_tag_o   = out_tag_q;
+  assign out_re_o    = out_re_q;
+  assign out_im_o    = out_im_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TG_ASSERT_KNOWN(a_valid_known, out_valid_o)
+  `TG_ASSERT_IMPL(a_chan_known, in_valid_i, !$isunknown(in_chan_i))
+
+endmodule

@@ -1,0 +1,207 @@
+// -----------------------------------------------------------------------------
+// tg_chan_loop.sv : loop branch CIC decimating by 64
+// -----------------------------------------------------------------------------
+
+module tg_chan_loop
+  import tg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                    in_valid_i,
+    input logic        [ChanW-1:0] in_chan_i,
+    input logic                    in_dec_i,
+    input logic signed [  CsW-1:0] in_re_i,
+    input logic signed [  CsW-1:0] in_im_i,
+
+    input logic             emit_i,
+    input logic [ChanW-1:0] emit_chan_i,
+
+    output loop_sample_t loop_o
+);
+
+  `include "tg_assert.svh"
+
+  localparam int unsigned Order = 2;
+  localparam int unsigned Rate = DecLoop / DecCh;  // 64
+  localparam int unsigned IntW = CsW + Order * $clog2(Rate);  // 28
+  localparam int unsigned Shift = Order * $clog2(Rate) - (LoopW - CsW);
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  logic signed [  CsW-1:0] x_re_q;
+  logic signed [  CsW-1:0] x_im_q;
+  logic        [ChanW-1:0] x_chan_q;
+  logic                    x_valid_q;
+  logic                    x_dec_q;
+
+  always_ff @(posedge clk_i) begin
+    x_re_q   <= in_re_i;
+    x_im_q   <= in_im_i;
+    x_chan_q <= in_chan_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_valid_q <= 1'b0;
+      x_dec_q   <= 1'b0;
+    end else begin
+      x_valid_q <= in_valid_i;
+      x_dec_q   <= in_valid_i && in_dec_i;
+    end
+  end
+
+  // ===========================================================================
+  // Integrators
+  // ===========================================================================
+
+  // Integrators and combs wrap modulo 2^IntW by design.
+  logic signed [ IntW-1:0] int1_re_q    [NumChan];
+  logic signed [ IntW-1:0] int1_im_q    [NumChan];
+  logic signed [ IntW-1:0] int2_re_q    [NumChan];
+  logic signed [ IntW-1:0] int2_im_q    [NumChan];
+  logic        [ChanW-1:0] int1_chan_q;
+  logic        [ChanW-1:0] int2_chan_q;
+  logic                    int1_valid_q;
+  logic                    int1_dec_q;
+  logic                    int2_dec_q;
+
+  always_ff @(posedge clk_i) begin
+    if (x_valid_q) begin
+      int1_re_q[x_chan_q] <= int1_re_q[x_chan_q] + IntW'(x_re_q);
+      int1_im_q[x_chan_q] <= int1_im_q[x_chan_q] + IntW'(x_im_q);
+    end
+    if (int1_valid_q) begin
+      int2_re_q[int1_chan_q] <= int2_re_q[int1_chan_q] + int1_re_q[int1_chan_q];
+      int2_im_q[int1_chan_q] <= int2_im_q[int1_chan_q] + int1_im_q[int1_chan_q];
+    end
+    int1_chan_q <= x_chan_q;
+    int2_chan_q <= int1_chan_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int1_valid_q <= 1'b0;
+      int1_dec_q   <= 1'b0;
+      int2_dec_q   <= 1'b0;
+    end else begin
+      int1_valid_q <= x_valid_q;
+      int1_dec_q   <= x_dec_q;
+      int2_dec_q   <= int1_dec_q;
+    end
+  end
+
+  // ===========================================================================
+  // Combs at R_LOOP
+  // ===========================================================================
+
+  logic signed [ IntW-1:0] delay1_re_q   [NumChan];
+  logic signed [ IntW-1:0] delay1_im_q   [NumChan];
+  logic signed [ IntW-1:0] delay2_re_q   [NumChan];
+  logic signed [ IntW-1:0] delay2_im_q   [NumChan];
+  logic signed [ IntW-1:0] comb1_re_q;
+  logic signed [ IntW-1:0] comb1_im_q;
+  logic signed [ IntW-1:0] comb2_re_q;
+  logic signed [ IntW-1:0] comb2_im_q;
+  logic        [ChanW-1:0] comb1_chan_q;
+  logic        [ChanW-1:0] comb2_chan_q;
+  logic                    comb1_valid_q;
+  logic                    comb2_valid_q;
+  logic signed [ IntW-1:0] int2_re;
+  logic signed [ IntW-1:0] int2_im;
+
+  assign int2_re = int2_re_q[int2_chan_q];
+  assign int2_im = int2_im_q[int2_chan_q];
+
+  always_ff @(posedge clk_i) begin
+    if (int2_dec_q) begin
+      comb1_re_q               <= int2_re - delay1_re_q[int2_chan_q];
+      comb1_im_q               <= int2_im - delay1_im_q[int2_chan_q];
+      delay1_re_q[int2_chan_q] <= int2_re;
+      delay1_im_q[int2_chan_q] <= int2_im;
+      comb1_chan_q             <= int2_chan_q;
+    end
+    if (comb1_valid_q) begin
+      comb2_re_q                <= comb1_re_q - delay2_re_q[comb1_chan_q];
+      comb2_im_q                <= comb1_im_q - delay2_im_q[comb1_chan_q];
+      delay2_re_q[comb1_chan_q] <= comb1_re_q;
+      delay2_im_q[comb1_chan_q] <= comb1_im_q;
+      comb2_chan_q              <= comb1_chan_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      comb1_valid_q <= 1'b0;
+      comb2_valid_q <= 1'b0;
+    end else begin
+      comb1_valid_q <= int2_dec_q;
+      comb2_valid_q <= comb1_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Gain and output slot
+  // ===========================================================================
+
+  // The result waits for its channel's slot. The next channel's result comes
+  // at least 260 cycles later, so one register is enough.
+  logic signed  [ IntW-1:0] round_re;
+  logic signed  [ IntW-1:0] round_im;
+  logic signed  [LoopW-1:0] result_re_q;
+  logic signed  [LoopW-1:0] result_im_q;
+  logic         [ChanW-1:0] result_chan_q;
+  loop_sample_t             loop_q;
+
+  assign round_re = comb2_re_q + IntW'(1 << (Shift - 1));
+  assign round_im = comb2_im_q + IntW'(1 << (Shift - 1));
+
+  always_ff @(posedge clk_i) begin
+    if (comb2_valid_q) begin
+      result_re_q   <= LoopW'(round_re >>> Shift);
+      result_im_q   <= LoopW'(round_im >>> Shift);
+      result_chan_q <= comb2_chan_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_q <= '0;
+    end else begin
+      loop_q.valid <= emit_i;
+      loop_q.chan  <= emit_chan_i;
+      if (emit_i) begin
+        loop_q.re <= result_re_q;
+        loop_q.im <= result_im_q;
+      end
+    end
+  end
+
+  assign loop_o = loop_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  logic result_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_seen_q <= 1'b0;
+    end else if (comb2_valid_q) begin
+      result_seen_q <= 1'b1;
+    end
+  end
+
+`endif
+
+  `TG_ASSERT_INIT(a_shift, Shift == 10)
+  `TG_ASSERT_IMPL(a_emit_own_result, emit_i && result_seen_q, result_chan_q == emit_chan_i)
+  `TG_ASSERT_ONEHOT0(a_one_stage, {comb2_valid_q, emit_i})
+  `TG_ASSERT_KNOWN(a_valid_known, loop_o.valid)
+
+endmodule
