@@ -50,7 +50,7 @@ lint:
 	$(VL_LINT) -f rtl/tg_backend.f --top-module tg_chan_branch
 	$(SLANG) --quiet -f rtl/tg_top.f --top tg_top
 	$(SLANG) --quiet -f rtl/tg_backend.f --top tg_core --top tg_chan_branch
-	verible-verilog-format --verify $(FORMAT_SRCS)
+	verible-verilog-format --verify --inplace $(FORMAT_SRCS)
 	@echo "lint: clean"
 
 # ============================================================================
