@@ -2,11 +2,25 @@
 # -----------------------------------------------------------------------------
 # draw_mutants.sh : draw mutant lines of one unit into the table
 # -----------------------------------------------------------------------------
-# usage: draw_mutants.sh UNIT COUNT TEST
-set -euo pipefail
+# usage: draw_mutants.sh UNIT COUNT TESTS
+# TESTS maps file names to the test that must catch a fault there, as
+# comma-separated pairs "pattern=test", first matching pattern wins, "*" last.
+set -eu
 unit=$1
 count=$2
-test=$3
+tests=$3
+
+test_for() {
+  local file=$1 pair pattern
+  IFS=',' read -ra pairs <<< "$tests"
+  for pair in "${pairs[@]}"; do
+    pattern=${pair%%=*}
+    if [ "$pattern" = "*" ] || [[ "$file" == *"$pattern"* ]]; then
+      echo "${pair#*=}"
+      return
+    fi
+  done
+}
 table=dv/mutants.tsv
 seed_file=$(mktemp)
 trap 'rm -f "$seed_file" "$seed_file".*' EXIT
@@ -28,37 +42,41 @@ grep -E '\b(if|else|case|state|valid|ready|req|grant|pending|busy|done|count|ena
 grep -v -x -F -f "$seed_file".control "$seed_file".all > "$seed_file".data || true
 
 half=$(( (count + 1) / 2 ))
-{
-  shuf --random-source="$seed_file" "$seed_file".control | head -n "$half" | sed 's/^/control:/'
-  shuf --random-source="$seed_file" "$seed_file".data | head -n $(( count - half )) | sed 's/^/data:/'
-} > "$seed_file".drawn
 
 # fixed operator list, first match on the line wins
 operators=(
-  '==|!='  '!=|=='  '<=|<'  '>=|>'  '&&|||'  '|||&&'  ' + | - '  ' - | + '
+  '==|!='  '!=|=='  '>=|>'  '&&|||'  '|||&&'  ' + | - '  ' - | + '
   "1'b1|1'b0"  "1'b0|1'b1"  '~|'  '!|'  ' < | <= '  ' > | >= '
 )
 
-while IFS= read -r entry; do
-  kind=${entry%%:*}
-  rest=${entry#*:}
-  file=${rest%%:*}
-  rest=${rest#*:}
-  line=${rest%%:*}
-  old=${rest#*:}
-  new=""
-  for op in "${operators[@]}"; do
-    from=${op%%|*}
-    to=${op#*|}
-    [ "$op" = '&&|||' ] && { from='&&'; to='||'; }
-    [ "$op" = '|||&&' ] && { from='||'; to='&&'; }
-    if [[ "$old" == *"$from"* ]]; then
-      new=${old/"$from"/"$to"}
-      break
-    fi
-  done
-  [ -n "$new" ] || continue
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$file" "$line" "$kind" \
-    "$old" "$new" "$test" >> "$table"
-  next_id=$(( next_id + 1 ))
-done < "$seed_file".drawn
+# draw lines in shuffled order until the quota of faults is met
+draw() {
+  local kind=$1 quota=$2 list=$3 taken=0 entry file line old new from to op
+  while IFS= read -r entry && [ "$taken" -lt "$quota" ]; do
+    file=${entry%%:*}
+    entry=${entry#*:}
+    line=${entry%%:*}
+    old=${entry#*:}
+    new=""
+    for op in "${operators[@]}"; do
+      from=${op%%|*}
+      to=${op#*|}
+      [ "$op" = '&&|||' ] && { from='&&'; to='||'; }
+      [ "$op" = '|||&&' ] && { from='||'; to='&&'; }
+      if [[ "$old" == *"$from"* ]]; then
+        new=${old/"$from"/"$to"}
+        break
+      fi
+    done
+    [ -n "$new" ] || continue
+    test=$(test_for "$file")
+    [ -n "$test" ] || continue
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$file" "$line" "$kind" \
+      "$old" "$new" "$test" >> "$table"
+    next_id=$(( next_id + 1 ))
+    taken=$(( taken + 1 ))
+  done < <(shuf --random-source="$seed_file" "$list")
+}
+
+draw control "$half" "$seed_file".control
+draw data $(( count - half )) "$seed_file".data
