@@ -169,7 +169,9 @@ STEP_LIMIT       12     Largest DAC step per update, DAC LSB (reset 16)
 OR_LIMIT         16     Overrange samples per block that force the largest step down (reset 16)
 PPS_ENABLE       1      Epochs follow PPS. When off, epochs free-run
 EPOCH_COUNT      7      Epochs per PPS interval N, 1 to 100 (reset 10)
-EPOCH_STEP       48     Cycles per epoch, unsigned Q32.16, used while epochs free-run (reset fs/10)
+EPOCH_STEP       48     Cycles per epoch, unsigned Q32.16, program round(2^16 fs/N). Places the
+                        epochs after each PPS and while free-running. Below 2^31 no epoch is
+                        raised (reset fs/10)
 PPS_TOLERANCE    16     PPS period tolerance, cycles (reset 933, 10 us)
 DDS_CHAN         2      Channel whose carrier drives the DDS word
 DDS_SCALE        32     DDS reference scale, Q0.32 (reset 0, so the DDS word is 0)

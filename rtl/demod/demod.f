@@ -1,0 +1,2 @@
+rtl/demod/tg_demod_resid.sv
+rtl/demod/tg_demod.sv

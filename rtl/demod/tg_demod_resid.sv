@@ -1,0 +1,158 @@
+// -----------------------------------------------------------------------------
+// tg_demod_resid.sv : narrowband residual-phase loop per channel
+// -----------------------------------------------------------------------------
+
+module tg_demod_resid
+  import tg_pkg::*;
+#(
+    parameter int unsigned PhaseW = 40
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        [NumChan-1:0] active_i,
+    input logic                      valid_i,
+    input logic        [  ChanW-1:0] chan_i,
+    input logic signed [    PmW-1:0] re_i,
+    input logic signed [    PmW-1:0] im_i,
+
+    output logic [NumChan-1:0][PhaseW-1:0] phase_o
+);
+
+  `include "tg_assert.svh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int unsigned BlockLog2 = 6;
+  localparam int unsigned GainLog2 = 13;
+  localparam int unsigned SumW = PmW + BlockLog2;
+  localparam int unsigned AngleW = 32;
+  localparam int unsigned StepShift = GainLog2 - (PhaseW - AngleW);
+
+  // ===========================================================================
+  // Block sums
+  // ===========================================================================
+
+  logic        [NumChan-1:0][     SumW-1:0] sum_re_q;
+  logic        [NumChan-1:0][     SumW-1:0] sum_im_q;
+  logic        [NumChan-1:0][BlockLog2-1:0] count_q;
+  logic signed [   SumW-1:0]                next_re;
+  logic signed [   SumW-1:0]                next_im;
+  logic                                     block_end;
+  logic                                     det_valid_q;
+  logic signed [   SumW-1:0]                det_re_q;
+  logic signed [   SumW-1:0]                det_im_q;
+  logic        [  ChanW-1:0]                det_chan_q;
+
+  assign next_re   = $signed(sum_re_q[chan_i]) + SumW'(re_i);
+  assign next_im   = $signed(sum_im_q[chan_i]) + SumW'(im_i);
+  assign block_end = &count_q[chan_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_re_q    <= '0;
+      sum_im_q    <= '0;
+      count_q     <= '0;
+      det_valid_q <= 1'b0;
+      det_re_q    <= '0;
+      det_im_q    <= '0;
+      det_chan_q  <= '0;
+    end else begin
+      det_valid_q <= 1'b0;
+
+      for (int c = 0; c < NumChan; c++) begin
+        if (!active_i[c]) begin
+          sum_re_q[c] <= '0;
+          sum_im_q[c] <= '0;
+          count_q[c]  <= '0;
+        end
+      end
+
+      if (valid_i && active_i[chan_i]) begin
+        count_q[chan_i] <= count_q[chan_i] + BlockLog2'(1);
+        if (block_end) begin
+          sum_re_q[chan_i] <= '0;
+          sum_im_q[chan_i] <= '0;
+          det_valid_q      <= 1'b1;
+          det_re_q         <= next_re;
+          det_im_q         <= next_im;
+          det_chan_q       <= chan_i;
+        end else begin
+          sum_re_q[chan_i] <= next_re;
+          sum_im_q[chan_i] <= next_im;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tangent detector
+  // ===========================================================================
+
+  logic                                   cordic_valid;
+  logic        [       SumW:0]            cordic_mag;
+  logic        [   AngleW-1:0]            cordic_angle;
+  logic        [CordicLat-1:0][ChanW-1:0] chan_pipe_q;
+  logic signed [   AngleW-1:0]            error;
+  logic        [    ChanW-1:0]            error_chan;
+  logic                                   unused_mag;
+
+  tg_cordic #(
+      .InW(SumW)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(det_valid_q),
+      .x_i    (det_re_q),
+      .y_i    (det_im_q),
+      .valid_o(cordic_valid),
+      .mag_o  (cordic_mag),
+      .angle_o(cordic_angle)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_pipe_q <= '0;
+    end else begin
+      chan_pipe_q <= {chan_pipe_q[CordicLat-2:0], det_chan_q};
+    end
+  end
+
+  // fold the angle into [-1/4, 1/4), so the sign of I is ignored
+  assign error      = {cordic_angle[AngleW-2], cordic_angle[AngleW-2:0]};
+  assign error_chan = chan_pipe_q[CordicLat-1];
+  assign unused_mag = ^cordic_mag;
+
+  // ===========================================================================
+  // Phase update
+  // ===========================================================================
+
+  logic        [NumChan-1:0][PhaseW-1:0] phase_q;
+  logic signed [ PhaseW-1:0]             step;
+
+  assign step = PhaseW'(error) <<< (PhaseW - AngleW) >>> GainLog2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        if (!active_i[c]) begin
+          phase_q[c] <= '0;
+        end else if (cordic_valid && (error_chan == ChanW'(c))) begin
+          phase_q[c] <= phase_q[c] + step;
+        end
+      end
+    end
+  end
+
+  assign phase_o = phase_q;
+
+  `TG_ASSERT_INIT(a_gain_fits, StepShift < PhaseW)
+  `TG_ASSERT_KNOWN(a_phase_known, phase_o)
+  `TG_ASSERT_IMPL(a_detector_range, cordic_valid,
+                  (error >= -(32'sd1 <<< 30)) && (error < (32'sd1 <<< 30)))
+
+endmodule
