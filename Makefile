@@ -103,7 +103,8 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	@fail=0; for f in $(SBY_FILES); do \
 	  name=$$(basename $$f .sby); \
-	  if sby -f -d $(BUILD)/formal/$$name $$f > $(BUILD)/formal/$$name.log 2>&1 \
+	  if (cd $$(dirname $$f) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$f)) \
+	       > $(BUILD)/formal/$$name.log 2>&1 \
 	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; \
 	  then echo "PASS $$name"; else echo "FAIL $$name"; fail=1; fi; \
 	done; exit $$fail

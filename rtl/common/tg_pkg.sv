@@ -291,6 +291,7 @@ package tg_pkg;
     logic signed [RateW-1:0] rate;         // rate integrator
     logic signed [15:0]      lock_metric;  // normalized I^2 - Q^2, Q1.14
     logic [15:0]             phase_var;    // rad^2 Q4.12
+    logic signed [15:0]      phase_dev;    // NCO phase against smoothed prediction, cycles Q4.12
     logic [15:0]             amplitude;    // slow in-phase amplitude
     logic [TimeW-1:0]        t_tick;       // sample count of the last tick
   } loop_status_t;

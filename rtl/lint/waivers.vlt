@@ -4,8 +4,9 @@
 
 `verilator_config
 
-// the package holds constants for every unit, so each build uses only some
-lint_off -rule UNUSEDPARAM -file "*rtl/common/tg_pkg.sv"
+// a package holds constants for several modules, so a build with one top
+// uses only some of them
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
 // assertion macros disable on the asynchronous reset net by design
 lint_off -rule SYNCASYNCNET

@@ -52,7 +52,7 @@ module tg_meas_dds
 
   // lock and amplitude fields are read by the records only
   assign unused_sel = ^{sel.mode, sel.bw, sel.freq_lock, sel.phase_lock, sel.lock_metric,
-                        sel.phase_var, sel.amplitude};
+                        sel.phase_var, sel.phase_dev, sel.amplitude};
   assign age = (|age_full[31:AgeW]) ? '1 : age_full[AgeW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,0 +1,228 @@
+3.5 tg_sup
+==========
+
+tg_sup holds one supervisor per channel with the states IDLE, SEARCH, PULL_IN, TRACK and COAST. It alone
+decides transitions. It commands tg_cloop's mode, loads, restores and steps, requests looks from tg_acq,
+claims the carrier's window, runs the sideband test that rejects false locks in PM, counts cycle slips
+and false locks, and reports every transition and detection as an event.
+
+3.5.1 Ports
+-----------
+
+The following table lists the ports.
+
+============== ===== ============================== ===================================================
+Port           Dir   Type                           Description
+============== ===== ============================== ===================================================
+clk_i          in    logic                          ADC sample clock
+rst_ni         in    logic                          Asynchronous reset, active low
+cs_i           in    cs_sample_t                    Channel stream at R_CH, for the sideband test
+tick_valid_i   in    logic                          Loop tick (the loop-branch sample valid)
+tick_chan_i    in    logic [ChanW-1:0]              Channel of the tick
+cfg_i          in    chan_cfg_t [NumChan]           Active channel configuration
+loop_i         in    loop_status_t [NumChan]        Loop status from tg_cloop
+acq_grant_i    in    logic [NumChan-1:0]            Look granted to the channel
+acq_i          in    acq_result_t                   Look result
+time_i         in    logic [63:0]                   ADC sample count
+cmd_o          out   loop_cmd_t [NumChan]           Loop mode and strobes
+acq_req_o      out   acq_req_t [NumChan]            Look request per channel
+claim_o        out   claim_t [NumChan]              Claimed carrier NCO word per channel
+power_law_o    out   power_law_e [NumChan]          Acquisition-branch power law per channel
+state_o        out   sup_state_e [NumChan]          Supervisor state
+slips_o        out   logic [NumChan-1:0][15:0]      Cycle slips, saturating
+false_locks_o  out   logic [NumChan-1:0][15:0]      False locks, saturating
+event_o        out   event_t                        One event per cycle at most
+============== ===== ============================== ===================================================
+
+3.5.2 Operation
+---------------
+
+A channel is evaluated at each of its loop ticks (every 1024 cycles). Acquisition results are taken in
+the cycle they arrive. Commands written at a tick, or on a result, are seen by tg_cloop at the channel's
+next tick, and the strobes (load, restore, step) are cleared in the cycle after that tick. The loop
+status read at a tick is the one written after the previous tick of the channel.
+
+A lock update is every 32nd tick of the channel, counted from reset. tg_cloop updates its lock
+indicators once per 32 ticks, so every indicator value is examined exactly once. Counts of updates use
+lc = max(1, ``cfg.loop.lock_count``). The lock indicator of TRACK is phase_lock and freq_lock together.
+
+A channel whose ``cfg.enable`` is low is held in IDLE in every cycle. Its counters, requests, strobes,
+pending events and slip state are cleared, ``cmd_o`` holds HOLD with rate 0, and its claim is removed.
+The slip and false-lock counters are kept until reset.
+
+3.5.3 State Transitions
+-----------------------
+
+The following table lists every transition. Each one raises EvState with arg[5:3] the old state and
+arg[2:0] the new state (encoding of ``sup_state_e``).
+
+========== ============ ===================================================== ===========================================
+From       To           Condition                                             Action
+========== ============ ===================================================== ===========================================
+any        IDLE         enable low                                            as 3.5.2
+IDLE       SEARCH       enable high                                           load nominal, rate 0, HOLD
+SEARCH     PULL_IN      AcqDetect result                                      load extrapolated estimate, FLL_WIDE
+PULL_IN    TRACK        sub-mode PLL or COSTAS and phase_lock for lc          none
+                        consecutive updates
+PULL_IN    SEARCH       ``cfg.loop.pullin_timeout`` ticks in PULL_IN          load nominal, rate 0, HOLD, reacq
+TRACK      COAST        lock indicator low for lc consecutive updates         restore, HOLD, also EvLockLoss
+TRACK      PULL_IN      sideband test fits a non-carrier pattern              step by the implied offset, FLL_NARROW,
+                                                                              also EvFalseLock
+COAST      PULL_IN      freq_lock for lc consecutive updates, after it has    FLL_NARROW, integrators kept
+                        been low once in COAST or after 8192 ticks
+COAST      SEARCH       ``cfg.loop.coast_timeout`` ticks in COAST             load nominal, rate 0, HOLD, reacq
+========== ============ ===================================================== ===========================================
+
+Inside PULL_IN the loop moves from FLL_WIDE to FLL_NARROW after freq_lock for lc consecutive updates,
+and from FLL_NARROW to PLL (COSTAS in BPSK, QPSK and UQPSK) after a further lc consecutive updates of
+freq_lock. These changes raise no event. A time-out value of zero disables that time-out.
+
+The loss-of-lock bound is proved. Once the lock indicator is low at a lock update in TRACK, and stays
+low, the channel is in COAST after exactly lc lock updates, that is within 32 lc ticks plus one cycle.
+From the moment the carrier is lost, the detection delay adds the lock filter response of tg_cloop (3.4.8).
+
+3.5.4 Search
+------------
+
+In SEARCH ``acq_req_o[c].pending`` is high from the first cycle after the load of the centre has been
+seen by tg_cloop until a result for the channel arrives. It is low for at least one cycle after each
+result. ``centre`` is the NCO word held during the look, ``reacq`` is set when SEARCH was entered from
+PULL_IN or COAST, and ``power_law`` equals ``power_law_o[c]``.
+
+``power_law_o[c]`` is PowerX1 in PM. In BPSK and UQPSK it is PowerX2, and in QPSK PowerX4, when
+``cfg.demod.sym_rate`` >= ``cfg.acq.line_min_rate``. Below that rate it is PowerX1 (template search).
+
+The result kinds are handled as follows.
+
+============ =========================================================================================
+Kind         Action
+============ =========================================================================================
+AcqNone      request again
+AcqRecentre  load freq = ``acq_i.freq``, rate 0, HOLD, then request again with the new centre
+AcqDetect    load freq = freq + rate n and rate, with n = ((time_i - t_ref) >> 10) + 1 ticks, FLL_WIDE
+============ =========================================================================================
+
+``acq_i.freq`` is taken as the NCO setting that puts the carrier at zero frequency (Q40.8). The added
+tick covers the wait until the load is seen, within 1024 cycles. A SEARCH time-out
+(``cfg.acq.search_timeout`` ticks without detection) raises EvAcqTimeout and restarts the count, and
+the search continues.
+
+3.5.5 Coast
+-----------
+
+On entry to COAST the loop restores the smoothed frequency and rate from before the fade (tg_cloop
+3.4.7, 961 to 1024 ticks back) and extrapolates with the rate in HOLD. When freq_lock holds for lc
+consecutive updates the channel returns to PULL_IN at FLL_NARROW from the coasted frequency without a
+search. freq_lock requires the carrier power to exceed the floor of 3.4.4 and the frequency error to be
+within the freq_lock threshold. The lock filters of tg_cloop still hold the faded carrier for a few time
+constants after COAST is entered, so the return waits until freq_lock has been low at one update in
+COAST, or until 8192 ticks (89.9 ms) have passed there.
+
+3.5.6 Sideband Test
+-------------------
+
+In PM, while a channel is in TRACK with at least one tone enabled, the sideband test checks that the
+loop holds the carrier. One test engine serves the channels in turn (round robin over the eligible
+channels). A test takes the channel-stream samples of its channel, correlates them at the positions
+0 and +-f_k for every enabled tone k (f_k = ``cfg.tone.freq[k]``), integrates coherently over blocks of
+2048 channel samples and adds the block powers over W = max(1, ``cfg.loop.sbt_window`` >> 5) blocks.
+The correlators use every channel sample of the channel.
+
+The measured powers w_p are compared with the expected pattern of every hypothesis h. A hypothesis is a
+lock on the line at offset o_h = sum n_k f_k from the carrier, with n = 0 (carrier), n = +-e_k (either
+first sideband of tone k) and n = +-e_j +-e_k for j < k (every two-tone cross-product). Its expected power
+at position p is E_hp = prod_k J_{n_k + d_kp}(m_k)^2, where d_kp is +-1 for the tone of position p and
+m_k is the programmed peak index. J^2 comes from a constant table of J_0, J_1 and J_2 (Q0.16) over 0 to
+8 rad in steps of 1/32 rad, addressed by bits 15:8 of the Q3.13 index. With P positions, the fit score is
+
+    S_h = (P sum_p w_p E_hp - sum_p w_p sum_p E_hp)^2 / (P sum_p E_hp^2 - (sum_p E_hp)^2),
+
+taken only when the bracket in the numerator is positive. This is the squared correlation of the
+centred patterns, so a common noise floor and the unknown scale drop out. The measured powers are scaled
+by one power of two so that the largest has its top bit set, and so is each pattern. The squared
+numerator is kept as a mantissa and exponent, and the comparison is made by cross-multiplication, so no
+division is formed. The hypothesis with the highest score is the fit. A test in which no hypothesis has
+a positive numerator gives no verdict. The fit takes at most 40,000 cycles after the last block.
+
+At a peak index near 1.8 rad J_0 and J_2 are nearly equal, so two cross-products that differ only in
+the sign of one tone give similar patterns at low C/N0. A wrong choice among them moves the NCO onto
+another line of the set, and the next test moves it on to the carrier.
+
+If the fit is not the carrier, the lock is false. The supervisor raises EvFalseLock with the
+hypothesis code as its argument, counts it, steps the NCO by -o_h (``cmd.step``, step_freq = -sum n_k
+(f_k << 13) in frequency units) and re-enters PULL_IN at FLL_NARROW. A test whose channel left TRACK
+or changed its configuration before the end is discarded.
+
+The hypothesis codes are listed below. Codes run in this order over the enabled tones, skipping
+disabled ones.
+
+=============== =========================================================
+Code            Hypothesis
+=============== =========================================================
+0               carrier
+1 + 2k          upper sideband of tone k (n = +e_k)
+2 + 2k          lower sideband of tone k (n = -e_k)
+16 + 4 i + s    cross-product of pair i (pairs (0,1), (0,2) ... (3,4)), s = 0 for +j+k, 1 for +j-k,
+                2 for -j+k, 3 for -j-k
+=============== =========================================================
+
+3.5.7 Cycle Slips
+-----------------
+
+In TRACK the slip detector watches ``loop_i[c].phase_dev``, the NCO phase accumulated against the
+smoothed prediction (3.4.7). A slip is counted when abs(phase_dev) reaches 0.5 cycle (0.25 cycle in
+COSTAS) while the lock indicator holds. The detector is then disarmed until abs(phase_dev) falls below
+half that value. Each slip raises EvSlip with arg[0] = 1 for a positive phase jump.
+
+3.5.8 Modulation Commit
+-----------------------
+
+When ``cfg.modulation`` of a channel changes between PM and a suppressed-carrier mode, only the
+discriminator changes. In TRACK the loop mode is switched between PLL and COSTAS at the next tick and the
+integrators are kept. In PULL_IN at the PLL sub-mode the same switch is made. In the other states the
+new modulation is used from the next mode change and no state changes. A modulation change raises
+EvCommit with arg[3:2] the old and arg[1:0] the new modulation.
+
+3.5.9 Events
+------------
+
+The supervisor raises the events in the following table. EvDetect and EvRecentre are raised by tg_acq.
+
+============== ======================================================
+Code           Arg
+============== ======================================================
+EvState        arg[5:3] old state, arg[2:0] new state
+EvLockLoss     arg[0] = phase_lock, arg[1] = freq_lock at the loss
+EvFalseLock    hypothesis code of the fit (3.5.6)
+EvSlip         arg[0] = 1 for a positive phase jump
+EvAcqTimeout   0
+EvCommit       arg[3:2] old modulation, arg[1:0] new modulation
+============== ======================================================
+
+Each channel holds one pending flag and argument per event code. Events of one channel raised at the
+same tick are all kept. ``event_o`` carries at most one event per cycle. A round-robin pointer over the
+channels picks the next channel with a pending event, and within a channel the lowest code goes first.
+A channel raises at most three events per tick and tick of different channels are 256 cycles apart,
+so every event leaves within 12 cycles and no flag is set again before it has been sent.
+
+3.5.10 Claims and Outputs
+-------------------------
+
+``claim_o[c].valid`` is high in PULL_IN, TRACK and COAST, and ``claim_o[c].freq`` is the frequency
+integrator's NCO word (``loop_i[c].freq`` bits 47:8). ``slips_o`` and ``false_locks_o`` saturate at
+65535 and are cleared only by reset.
+
+3.5.11 Assertions and Formal Proof
+----------------------------------
+
+The supervisor asserts that at most one strobe of a command is set, that ``acq_req_o.pending`` of a
+channel is low in every state but SEARCH, that a load is never issued while a look of the channel is
+granted and unanswered, and that the TRACK exit bound below holds.
+
+The proof in ``formal/sup_exit`` takes one channel's supervisor with free inputs. An observer counts
+the consecutive lock updates with the lock indicator low while ``state_o`` is TRACK. The proved
+properties are that this count never exceeds lc, and that the channel is not in TRACK in the cycle
+after the count reaches lc. A third property ties the count to the supervisor's own counter. All three
+are proved by k-induction of depth 4 for any ``lock_count`` held constant, with reset applied in the
+first cycle only. The assertions that depend on the acquisition and event handshakes are left to
+simulation, because the proof drives those inputs freely.

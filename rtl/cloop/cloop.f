@@ -1,0 +1,8 @@
+rtl/cloop/tg_cloop_pkg.sv
+rtl/cloop/tg_cloop_gain_rom.sv
+rtl/cloop/tg_cloop_shift_rom.sv
+rtl/cloop/tg_cloop_recip_rom.sv
+rtl/cloop/tg_cloop_hist.sv
+rtl/cloop/tg_cloop_costas.sv
+rtl/cloop/tg_cloop_disc.sv
+rtl/cloop/tg_cloop.sv

@@ -1,0 +1,562 @@
+// -----------------------------------------------------------------------------
+// tg_cloop.sv : time-shared carrier loop engine
+// -----------------------------------------------------------------------------
+
+module tg_cloop
+  import tg_pkg::*;
+  import tg_cloop_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input loop_sample_t               loop_i,
+    input sym_iq_t                    sym_i,
+    input chan_cfg_t    [NumChan-1:0] cfg_i,
+    input loop_cmd_t    [NumChan-1:0] cmd_i,
+    input logic         [  TimeW-1:0] time_i,
+
+    output nco_update_t                nco_o,
+    output loop_status_t [NumChan-1:0] status_o
+);
+
+  `include "tg_assert.svh"
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned WideW = IntW + 2;
+  localparam int unsigned GprodW = ErrW + MantW + 1;
+
+  // schedule, cycles after the sample register
+  localparam logic [5:0] CycStart = 6'd0;
+  localparam logic [5:0] CycSetup = 6'd1;
+  localparam logic [5:0] CycRestore = 6'd5;
+  localparam logic [5:0] CycGain = 6'd13;
+  localparam logic [5:0] CycTerm = 6'd16;
+  localparam logic [5:0] CycShift = 6'd17;
+  localparam logic [5:0] CycRate = 6'd18;
+  localparam logic [5:0] CycFreq = 6'd19;
+  localparam logic [5:0] CycWord = 6'd20;
+  localparam logic [5:0] CycPredict = 6'd21;
+  localparam logic [5:0] CycResid = 6'd22;
+  localparam logic [5:0] CycSmooth = 6'd23;
+  localparam logic [5:0] CycPsiStep = 6'd24;
+  localparam logic [5:0] CycPsiAdd = 6'd25;
+  localparam logic [5:0] CycPsiLeak = 6'd26;
+  localparam logic [5:0] CycHist = 6'd27;
+
+  localparam logic signed [IntW-1:0] IntMax = {1'b0, {(IntW - 1) {1'b1}}};
+  localparam logic signed [IntW-1:0] IntMin = {1'b1, {(IntW - 1) {1'b0}}};
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+
+  function automatic logic signed [IntW-1:0] sat_int(input logic signed [WideW+16-1:0] value);
+    if (value > (WideW + 16)'(IntMax)) begin
+      return IntMax;
+    end else if (value < (WideW + 16)'(IntMin)) begin
+      return IntMin;
+    end
+    return value[IntW-1:0];
+  endfunction
+
+  function automatic logic signed [IntW-1:0] add_sat(input logic signed [IntW-1:0] a,
+                                                     input logic signed [IntW-1:0] b);
+    return sat_int((WideW + 16)'(a) + (WideW + 16)'(b));
+  endfunction
+
+  function automatic logic signed [PsiW-1:0] sat_psi(input logic signed [IntW-1:0] value);
+    if (value > IntW'((64'sd1 <<< (PsiW - 1)) - 1)) begin
+      return PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
+    end else if (value < -IntW'(64'sd1 <<< (PsiW - 1))) begin
+      return PsiW'(-(64'sd1 <<< (PsiW - 1)));
+    end
+    return value[PsiW-1:0];
+  endfunction
+
+  function automatic logic is_pll(input loop_mode_e mode);
+    return mode == LoopPll || mode == LoopCostas;
+  endfunction
+
+  // ===========================================================================
+  // Sequencer and sample register
+  // ===========================================================================
+
+  logic                      busy_q;
+  logic        [        5:0] cyc_q;
+  logic        [  ChanW-1:0] chan_q;
+  logic signed [  LoopW-1:0] re_q;
+  logic signed [  LoopW-1:0] im_q;
+  loop_cmd_t                 cmd_q;
+  loop_bw_e                  target_q;
+  logic        [       15:0] dwell_limit_q;
+  logic signed [MetricW-1:0] lock_thr_q;
+  logic signed [MetricW-1:0] flock_thr_q;
+  logic        [  TimeW-1:0] time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      cyc_q  <= '0;
+      chan_q <= '0;
+      cmd_q  <= '0;
+    end else if (loop_i.valid) begin
+      busy_q <= 1'b1;
+      cyc_q  <= '0;
+      chan_q <= loop_i.chan;
+      cmd_q  <= cmd_i[loop_i.chan];
+    end else if (busy_q) begin
+      cyc_q  <= cyc_q + 1'b1;
+      busy_q <= cyc_q != 6'(CycLast);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (loop_i.valid) begin
+      re_q          <= loop_i.re;
+      im_q          <= loop_i.im;
+      target_q      <= cfg_i[loop_i.chan].loop.bw;
+      dwell_limit_q <= cfg_i[loop_i.chan].loop.narrow_dwell;
+      lock_thr_q    <= cfg_i[loop_i.chan].loop.lock_thr;
+      flock_thr_q   <= cfg_i[loop_i.chan].loop.flock_thr;
+      time_q        <= time_i;
+    end
+  end
+
+  logic step;
+  logic strobe;
+
+  assign step   = busy_q;
+  assign strobe = cmd_q.load || cmd_q.restore || cmd_q.step;
+
+  // ===========================================================================
+  // Per-channel loop state
+  // ===========================================================================
+
+  logic        [NumChan-1:0][ IntW-1:0] freq_q;
+  logic        [NumChan-1:0][ IntW-1:0] rate_q;
+  logic        [NumChan-1:0][ IntW-1:0] fs_q;
+  logic        [NumChan-1:0][ IntW-1:0] rs_q;
+  logic        [NumChan-1:0][ PsiW-1:0] psi_q;
+  loop_mode_e  [NumChan-1:0]            mode_q;
+  loop_bw_e    [NumChan-1:0]            bw_q;
+  logic        [NumChan-1:0][     15:0] dwell_q;
+  logic        [NumChan-1:0][TimeW-1:0] tick_time_q;
+
+  logic signed [   IntW-1:0]            freq_now;
+  logic signed [   IntW-1:0]            rate_now;
+  logic signed [   IntW-1:0]            fs_now;
+  logic signed [   IntW-1:0]            rs_now;
+
+  assign freq_now = freq_q[chan_q];
+  assign rate_now = rate_q[chan_q];
+  assign fs_now   = fs_q[chan_q];
+  assign rs_now   = rs_q[chan_q];
+
+  // ===========================================================================
+  // Bandwidth control
+  // ===========================================================================
+
+  loop_bw_e        bw_floor;
+  loop_bw_e        bw_new_q;
+  logic     [15:0] dwell_new_q;
+  logic            reseed_q;
+
+  assign bw_floor = (target_q > Bw300) ? target_q : Bw300;
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycStart) begin
+      reseed_q    <= 1'b0;
+      dwell_new_q <= '0;
+      if (!is_pll(cmd_q.mode) || !is_pll(mode_q[chan_q])) begin
+        bw_new_q <= bw_floor;
+      end else if (target_q > bw_q[chan_q]) begin
+        bw_new_q <= target_q;
+      end else if (target_q < bw_q[chan_q]) begin
+        if (dwell_q[chan_q] + 1'b1 >= dwell_limit_q) begin
+          bw_new_q <= loop_bw_e'(bw_q[chan_q] - 1'b1);
+          reseed_q <= !strobe;
+        end else begin
+          bw_new_q    <= bw_q[chan_q];
+          dwell_new_q <= dwell_q[chan_q] + 1'b1;
+        end
+      end else begin
+        bw_new_q <= bw_q[chan_q];
+      end
+    end
+  end
+
+  gain_t  gain;
+  gain_t  gain_q;
+  shift_t shift;
+  shift_t shift_q;
+
+  tg_cloop_gain_rom u_gain_rom (
+      .mode_i(cmd_q.mode),
+      .bw_i  (bw_new_q),
+      .gain_o(gain)
+  );
+
+  tg_cloop_shift_rom u_shift_rom (
+      .bw_i   (bw_new_q),
+      .shift_o(shift)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycSetup) begin
+      gain_q  <= gain;
+      shift_q <= shift;
+    end
+  end
+
+  // ===========================================================================
+  // Discriminators and lock detectors
+  // ===========================================================================
+
+  logic        [ BlockW-1:0]              block;
+  logic signed [   ErrW-1:0]              err_pll;
+  logic signed [   ErrW-1:0]              err_wide;
+  logic signed [   ErrW-1:0]              err_narrow;
+  logic                                   end8;
+  logic                                   end32;
+  logic        [NumChan-1:0]              freq_lock;
+  logic        [NumChan-1:0]              phase_lock;
+  logic        [NumChan-1:0][MetricW-1:0] lock_metric;
+  logic        [NumChan-1:0][       15:0] phase_var;
+  logic        [NumChan-1:0][       15:0] amplitude;
+
+  tg_cloop_disc u_disc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .busy_i       (busy_q),
+      .cyc_i        (cyc_q),
+      .chan_i       (chan_q),
+      .re_i         (re_q),
+      .im_i         (im_q),
+      .mode_i       (cmd_q.mode),
+      .restart_i    (cmd_q.load),
+      .lock_shift_i (shift_q.lock),
+      .lock_thr_i   (lock_thr_q),
+      .flock_thr_i  (flock_thr_q),
+      .block_o      (block),
+      .err_pll_o    (err_pll),
+      .err_wide_o   (err_wide),
+      .err_narrow_o (err_narrow),
+      .end8_o       (end8),
+      .end32_o      (end32),
+      .freq_lock_o  (freq_lock),
+      .phase_lock_o (phase_lock),
+      .lock_metric_o(lock_metric),
+      .phase_var_o  (phase_var),
+      .amplitude_o  (amplitude)
+  );
+
+  logic signed [   ErrW-1:0] err_costas;
+  mod_e        [NumChan-1:0] modulation;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_mod
+    assign modulation[c] = cfg_i[c].modulation;
+  end
+
+  tg_cloop_costas u_costas (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sym_i (sym_i),
+      .mod_i (modulation),
+      .busy_i(busy_q),
+      .cyc_i (cyc_q),
+      .chan_i(chan_q),
+      .err_o (err_costas)
+  );
+
+  logic [BlockW-1:0] block_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycStart) begin
+      block_q <= block;
+    end
+  end
+
+  // ===========================================================================
+  // Coast memory
+  // ===========================================================================
+
+  logic signed [    IntW-1:0] hist_freq;
+  logic signed [   RateW-1:0] hist_rate;
+  logic        [     HistW:0] hist_count;
+  logic                       hist_write;
+  logic                       hist_clear;
+  logic signed [   RateW-1:0] rm_rate_q;
+  logic signed [      AgeW:0] rm_age_q;
+  logic signed [    IntW-1:0] rm_freq_q;
+  logic signed [RateW+AgeW:0] rm_prod;
+  logic signed [    IntW-1:0] restore_freq_q;
+  logic signed [    IntW-1:0] restore_rate_q;
+
+  // With an empty ring the smoother values are used with zero age.
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycSetup) begin
+      if (hist_count == '0) begin
+        rm_rate_q <= RateW'(rs_now >>> RateFracW);
+        rm_age_q  <= '0;
+        rm_freq_q <= fs_now;
+      end else begin
+        rm_rate_q <= hist_rate;
+        rm_age_q  <= (AgeW + 1)'({hist_count - 1'b1, 6'd0}) + (AgeW + 1)'(block_q) + 1'b1;
+        rm_freq_q <= hist_freq;
+      end
+    end
+    if (step && cyc_q == CycRestore) begin
+      restore_freq_q <= add_sat(rm_freq_q, IntW'(rm_prod));
+      restore_rate_q <= IntW'(rm_rate_q) <<< RateFracW;
+    end
+  end
+
+  tg_mul #(
+      .AW    (RateW),
+      .BW    (AgeW + 1),
+      .Stages(3)
+  ) u_restore_mul (
+      .clk_i(clk_i),
+      .a_i  (rm_rate_q),
+      .b_i  (rm_age_q),
+      .p_o  (rm_prod)
+  );
+
+  assign hist_write = step && cyc_q == CycHist && block_q == '1 && !strobe;
+  assign hist_clear = step && cyc_q == CycHist && (cmd_q.load || cmd_q.step);
+
+  tg_cloop_hist u_hist (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .chan_i (chan_q),
+      .write_i(hist_write),
+      .clear_i(hist_clear),
+      .freq_i (fs_now),
+      .rate_i (RateW'(rs_now >>> RateFracW)),
+      .freq_o (hist_freq),
+      .rate_o (hist_rate),
+      .count_o(hist_count)
+  );
+
+  // ===========================================================================
+  // Loop filter
+  // ===========================================================================
+
+  logic                               pll_q;
+  logic                               update_q;
+  logic signed [ErrW-1:0]             ga_q;
+  logic signed [     2:0][   MantW:0] gb_q;
+  logic signed [     2:0][GprodW-1:0] gp;
+  logic signed [     2:0][  IntW-1:0] term_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycGain) begin
+      pll_q    <= is_pll(cmd_q.mode);
+      update_q <= 1'b0;
+      ga_q     <= '0;
+      unique case (cmd_q.mode)
+        LoopPll: begin
+          update_q <= 1'b1;
+          ga_q     <= err_pll;
+        end
+        LoopCostas: begin
+          update_q <= 1'b1;
+          ga_q     <= err_costas;
+        end
+        LoopFllWide: begin
+          update_q <= end8;
+          ga_q     <= err_wide;
+        end
+        LoopFllNarrow: begin
+          update_q <= end32;
+          ga_q     <= err_narrow;
+        end
+        default: begin
+        end
+      endcase
+      gb_q <= {{1'b0, gain_q.k3.mant}, {1'b0, gain_q.k2.mant}, {1'b0, gain_q.k1.mant}};
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_gain_mul
+    tg_mul #(
+        .AW    (ErrW),
+        .BW    (MantW + 1),
+        .Stages(2)
+    ) u_mul (
+        .clk_i(clk_i),
+        .a_i  (ga_q),
+        .b_i  (gb_q[k]),
+        .p_o  (gp[k])
+    );
+  end
+
+  logic signed [2:0][GprodW-1:0] gp_q;
+  logic        [2:0][ShiftW-1:0] gshift;
+
+  assign gshift = {gain_q.k3.shift, gain_q.k2.shift, gain_q.k1.shift};
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycTerm) begin
+      gp_q <= gp;
+    end
+    if (step && cyc_q == CycShift) begin
+      for (int k = 0; k < 3; k++) begin
+        term_q[k] <= update_q ? sat_int(((WideW + 16)'($signed(gp_q[k])) <<< 16) >>> gshift[k]) :
+            '0;
+      end
+    end
+  end
+
+  // integrators, frequency from the old rate as in the gain design
+  logic signed [IntW-1:0] rate_new_q;
+  logic signed [IntW-1:0] freq_mid_q;
+  logic signed [IntW-1:0] freq_new_q;
+  logic signed [IntW-1:0] word_q;
+  logic signed [IntW-1:0] rate_base;
+  logic signed [IntW-1:0] rate_whole;
+
+  assign rate_base  = reseed_q ? rs_now : rate_now;
+  assign rate_whole = rate_now >>> RateFracW;
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycRate) begin
+      if (cmd_q.load) begin
+        rate_new_q <= IntW'(cmd_q.rate) <<< RateFracW;
+        freq_mid_q <= cmd_q.freq;
+      end else if (cmd_q.restore) begin
+        rate_new_q <= restore_rate_q;
+        freq_mid_q <= restore_freq_q;
+      end else if (cmd_q.step) begin
+        rate_new_q <= rate_now;
+        freq_mid_q <= add_sat(freq_now, cmd_q.step_freq);
+      end else begin
+        rate_new_q <= add_sat(rate_base, term_q[2]);
+        freq_mid_q <= add_sat(freq_now, rate_whole);
+      end
+    end
+    if (step && cyc_q == CycFreq) begin
+      freq_new_q <= strobe ? freq_mid_q : add_sat(freq_mid_q, term_q[1]);
+    end
+    if (step && cyc_q == CycWord) begin
+      word_q <= (strobe || !pll_q) ? freq_new_q : add_sat(freq_new_q, term_q[0]);
+    end
+  end
+
+  // ===========================================================================
+  // Smoother and phase deviation
+  // ===========================================================================
+
+  logic signed [IntW-1:0] predict_q;
+  logic signed [IntW-1:0] resid_q;
+  logic signed [IntW-1:0] fs_new_q;
+  logic signed [IntW-1:0] psi_step_q;
+  logic signed [PsiW-1:0] psi_add_q;
+  logic        [     5:0] beta_shift;
+
+  assign beta_shift = 6'({shift_q.smooth, 1'b0}) + 6'd2 - 6'(RateFracW);
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycPredict) begin
+      predict_q <= add_sat(fs_now, rs_now >>> RateFracW);
+    end
+    if (step && cyc_q == CycResid) begin
+      resid_q <= add_sat(freq_new_q, -predict_q);
+    end
+    if (step && cyc_q == CycSmooth) begin
+      fs_new_q <= strobe ? freq_new_q : add_sat(predict_q, resid_q >>> shift_q.smooth);
+    end
+    if (step && cyc_q == CycPsiStep) begin
+      psi_step_q <= add_sat(word_q, -fs_new_q) >>> 11;
+    end
+    if (step && cyc_q == CycPsiAdd) begin
+      psi_add_q <= sat_psi(add_sat(IntW'($signed(psi_q[chan_q])), psi_step_q));
+    end
+  end
+
+  // ===========================================================================
+  // State write-back
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_q      <= '0;
+      rate_q      <= '0;
+      fs_q        <= '0;
+      rs_q        <= '0;
+      psi_q       <= '0;
+      mode_q      <= {NumChan{LoopHold}};
+      bw_q        <= {NumChan{Bw100}};
+      dwell_q     <= '0;
+      tick_time_q <= '0;
+    end else if (step) begin
+      unique case (cyc_q)
+        CycStart: tick_time_q[chan_q] <= time_q;
+        CycWord: begin
+          freq_q[chan_q]  <= freq_new_q;
+          rate_q[chan_q]  <= rate_new_q;
+          mode_q[chan_q]  <= cmd_q.mode;
+          bw_q[chan_q]    <= bw_new_q;
+          dwell_q[chan_q] <= dwell_new_q;
+        end
+        CycSmooth: begin
+          fs_q[chan_q] <= strobe ? freq_new_q : add_sat(predict_q, resid_q >>> shift_q.smooth);
+          rs_q[chan_q] <= strobe ? rate_new_q : add_sat(rs_now, resid_q >>> beta_shift);
+        end
+        CycPsiLeak: begin
+          if (strobe) begin
+            psi_q[chan_q] <= '0;
+          end else begin
+            psi_q[chan_q] <= psi_add_q - (psi_add_q >>> shift_q.leak);
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nco_o <= '0;
+    end else begin
+      nco_o.valid <= step && cyc_q == 6'(CycNco);
+      if (step && cyc_q == 6'(CycNco)) begin
+        nco_o.chan <= chan_q;
+        nco_o.freq <= word_q[IntW-1:FreqFracW];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_status
+    assign status_o[c].mode        = mode_q[c];
+    assign status_o[c].bw          = bw_q[c];
+    assign status_o[c].freq_lock   = freq_lock[c];
+    assign status_o[c].phase_lock  = phase_lock[c];
+    assign status_o[c].freq        = freq_q[c];
+    assign status_o[c].rate        = RateW'($signed(rate_q[c]) >>> RateFracW);
+    assign status_o[c].lock_metric = lock_metric[c];
+    assign status_o[c].phase_var   = phase_var[c];
+    assign status_o[c].phase_dev   = 16'($signed(psi_q[c]) >>> 16);
+    assign status_o[c].amplitude   = amplitude[c];
+    assign status_o[c].t_tick      = tick_time_q[c];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TG_ASSERT(a_no_overlap, !(loop_i.valid && busy_q))
+  `TG_ASSERT(a_one_strobe, !busy_q || $onehot0({cmd_q.load, cmd_q.restore, cmd_q.step}))
+  `TG_ASSERT(a_nco_slot, !nco_o.valid || (busy_q && cyc_q == 6'(CycNco + 1)))
+  `TG_ASSERT_KNOWN(a_nco_known, nco_o)
+  `TG_ASSERT_KNOWN(a_status_known, status_o)
+
+endmodule

@@ -1,0 +1,67 @@
+// -----------------------------------------------------------------------------
+// tg_cloop_pkg.sv : loop engine widths and table types
+// -----------------------------------------------------------------------------
+
+package tg_cloop_pkg;
+
+  import tg_pkg::*;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned IntW = 48;  // frequency and rate integrators
+  localparam int unsigned RateFracW = 16;  // rate fraction bits
+  localparam int unsigned ErrW = 18;  // discriminator output, rad Q4.13
+  localparam int unsigned MantW = 17;  // gain mantissa, unsigned
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned Sum8W = LoopW + 3;
+  localparam int unsigned Sum32W = LoopW + 5;
+  localparam int unsigned ProdW = 2 * LoopW;
+  localparam int unsigned LagW = ProdW + 1;
+  localparam int unsigned LeadW = 6;  // leading-one position of a filter value
+  localparam int unsigned RecipIdxW = 8;
+  localparam int unsigned RecipW = 17;
+  localparam int unsigned PsiW = 32;  // phase deviation, cycles Q4.28
+  localparam int unsigned HistDepth = 16;
+  localparam int unsigned HistW = 4;
+  localparam int unsigned AgeW = 11;  // ticks, up to 1024
+  localparam int unsigned MetricW = 16;  // Q1.14
+  localparam int unsigned BlockW = 6;  // tick counter, 64 ticks
+
+  // ===========================================================================
+  // Schedule, cycles after the sample register
+  // ===========================================================================
+
+  localparam int unsigned CycNco = 62;  // nco_o valid one cycle later
+  localparam int unsigned CycLast = 63;
+
+  // ===========================================================================
+  // Table entries
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [MantW-1:0]  mant;
+    logic [ShiftW-1:0] shift;
+  } gain_entry_t;
+
+  typedef struct packed {
+    gain_entry_t k1;  // proportional, word only
+    gain_entry_t k2;  // frequency integrator
+    gain_entry_t k3;  // rate integrator
+  } gain_t;
+
+  typedef struct packed {
+    logic [4:0] smooth;  // alpha-beta smoother alpha = 2^-smooth
+    logic [4:0] leak;    // phase deviation leak
+    logic [3:0] lock;    // lock metric filter, per 32-tick block
+  } shift_t;
+
+  // normalizer of one power estimate
+  typedef struct packed {
+    logic [LeadW-1:0]  lead;   // leading-one position
+    logic [RecipW-1:0] recip;  // 2^16 / mantissa
+    logic [RecipW-1:0] rsqrt;  // 2^16 / sqrt(mantissa * 2^odd)
+  } norm_t;
+
+endpackage

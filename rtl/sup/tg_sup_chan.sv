@@ -1,0 +1,554 @@
+// -----------------------------------------------------------------------------
+// tg_sup_chan.sv : supervisor state machine of one channel
+// -----------------------------------------------------------------------------
+
+module tg_sup_chan
+  import tg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     tick_i,
+    input chan_cfg_t                cfg_i,
+    // the status and result structs carry fields for other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input loop_status_t             loop_i,
+    input logic                     grant_i,
+    input logic                     result_valid_i,
+    input acq_result_t              result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [TimeW-1:0] time_i,
+
+    input logic                    false_lock_i,
+    input logic        [      7:0] fit_code_i,
+    input logic signed [FreqW-1:0] fit_step_i,
+
+    input  logic [15:0]       event_ack_i,
+    output logic [15:0]       event_pending_o,
+    output logic [15:0][15:0] event_arg_o,
+
+    output loop_cmd_t         cmd_o,
+    output acq_req_t          acq_req_o,
+    output claim_t            claim_o,
+    output power_law_e        power_law_o,
+    output sup_state_e        state_o,
+    output logic              sbt_eligible_o,
+    output logic       [15:0] slips_o,
+    output logic       [15:0] false_locks_o
+);
+
+  `include "tg_assert.svh"
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned ExtW = 21;  // ticks since the estimate
+  localparam int unsigned ExtLat = 4;  // extrapolation multiply
+  localparam logic [1:0] CentreWait = 2'd2;
+
+  // The lock filters of the loop hold the old carrier for a few time
+  // constants, so a return from COAST waits until the indicator has fallen
+  // once or this many ticks have passed.
+  localparam logic [TickW-1:0] CoastGuard = TickW'(8192);
+
+  typedef enum logic [1:0] {
+    PullWide   = 2'd0,
+    PullNarrow = 2'd1,
+    PullPhase  = 2'd2
+  } pull_e;
+
+  // ===========================================================================
+  // Derived configuration
+  // ===========================================================================
+
+  logic       [ 7:0] lc;
+  logic              psk;
+  loop_mode_e        phase_mode;
+  logic       [15:0] slip_thr;
+  logic       [15:0] slip_rearm;
+
+  assign lc         = (cfg_i.loop.lock_count == '0) ? 8'd1 : cfg_i.loop.lock_count;
+  assign psk        = cfg_i.modulation != ModPm;
+  assign phase_mode = psk ? LoopCostas : LoopPll;
+  assign slip_thr   = psk ? 16'd1024 : 16'd2048;
+  assign slip_rearm = psk ? 16'd512 : 16'd1024;
+
+  always_comb begin
+    power_law_o = PowerX1;
+    if (cfg_i.demod.sym_rate >= cfg_i.acq.line_min_rate) begin
+      unique case (cfg_i.modulation)
+        ModBpsk, ModUqpsk: power_law_o = PowerX2;
+        ModQpsk:           power_law_o = PowerX4;
+        default:           power_law_o = PowerX1;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Detection extrapolation
+  // ===========================================================================
+
+  // Estimate moved from t_ref to the next tick, freq + rate * n.
+  logic                         ext_busy_q;
+  logic        [           2:0] ext_count_q;
+  logic signed [     FreqW-1:0] ext_freq_q;
+  logic signed [     RateW-1:0] ext_rate_q;
+  logic signed [      ExtW-1:0] ext_ticks_q;
+  // The product is bounded by the rate range times 2^19 ticks, and the
+  // elapsed time is counted in whole ticks, so the low and top bits go.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [RateW+ExtW-1:0] ext_prod;
+  logic        [     TimeW-1:0] since_ref;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         ext_done;
+
+  assign since_ref = time_i - result_i.t_ref;
+  assign ext_done  = ext_busy_q && ext_count_q == 3'(ExtLat);
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      ext_freq_q <= result_i.freq;
+      ext_rate_q <= result_i.rate;
+      ext_ticks_q <= (since_ref[TimeW-1:10] >= (TimeW - 10)'(1 << (ExtW - 2))) ?
+          ExtW'(1 << (ExtW - 2)) : ExtW'(since_ref[TimeW-1:10]) + 1'b1;
+    end
+  end
+
+  tg_mul #(
+      .AW    (RateW),
+      .BW    (ExtW),
+      .Stages(3)
+  ) u_ext_mul (
+      .clk_i(clk_i),
+      .a_i  (ext_rate_q),
+      .b_i  (ext_ticks_q),
+      .p_o  (ext_prod)
+  );
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  sup_state_e                 state_q;
+  pull_e                      pull_q;
+  logic        [         4:0] block_q;
+  logic        [   TickW-1:0] timer_q;
+  logic        [         7:0] good_q;
+  logic        [         7:0] bad_q;
+  logic                       reacq_q;
+  logic        [         1:0] centre_wait_q;
+  logic                       look_q;
+  logic                       granted_q;
+  logic                       slip_armed_q;
+  mod_e                       mod_q;
+  logic signed [NcoFreqW-1:0] centre_q;
+
+  logic                       update;
+  logic                       acq_mine;
+  logic                       timed_out;
+  logic        [   TickW-1:0] limit;
+
+  assign update   = tick_i && block_q == 5'd31;
+  assign acq_mine = result_valid_i && state_q == SupSearch;
+
+  always_comb begin
+    unique case (state_q)
+      SupSearch: limit = cfg_i.acq.search_timeout;
+      SupPullIn: limit = cfg_i.loop.pullin_timeout;
+      SupCoast:  limit = cfg_i.loop.coast_timeout;
+      default:   limit = '0;
+    endcase
+  end
+
+  assign timed_out = tick_i && limit != '0 && timer_q + 1'b1 >= limit;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  logic [15:0]       raise;
+  logic [15:0][15:0] raise_arg;
+  logic [15:0]       pending_q;
+  logic [15:0][15:0] arg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      arg_q     <= '0;
+    end else if (!cfg_i.enable) begin
+      pending_q <= '0;
+    end else begin
+      for (int e = 0; e < 16; e++) begin
+        if (raise[e]) begin
+          pending_q[e] <= 1'b1;
+          arg_q[e]     <= raise_arg[e];
+        end else if (event_ack_i[e]) begin
+          pending_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign event_pending_o = pending_q;
+  assign event_arg_o     = arg_q;
+
+  // ===========================================================================
+  // Transitions
+  // ===========================================================================
+
+  sup_state_e        state_d;
+  pull_e             pull_d;
+  loop_cmd_t         cmd_d;
+  logic       [ 7:0] good_d;
+  logic       [ 7:0] bad_d;
+  logic              reacq_d;
+  logic       [ 1:0] centre_wait_d;
+  logic              slip_armed_d;
+  logic              faded_d;
+  logic              faded_q;
+  logic       [15:0] slips_d;
+  logic       [15:0] false_locks_d;
+  logic              ext_start;
+
+  loop_cmd_t         cmd_q;
+  logic       [15:0] slips_q;
+  logic       [15:0] false_locks_q;
+
+  // loads the NCO at the nominal word with zero rate
+  function automatic loop_cmd_t park(input loop_cmd_t cmd, input logic signed [NcoFreqW-1:0] word);
+    loop_cmd_t c;
+    c         = cmd;
+    c.mode    = LoopHold;
+    c.load    = 1'b1;
+    c.restore = 1'b0;
+    c.step    = 1'b0;
+    c.freq    = {word, {FreqFracW{1'b0}}};
+    c.rate    = '0;
+    return c;
+  endfunction
+
+  function automatic logic [15:0] state_arg(input sup_state_e from, input sup_state_e to);
+    return {10'd0, from, to};
+  endfunction
+
+  logic [15:0] phase_dev_abs;
+
+  assign phase_dev_abs = loop_i.phase_dev[15] ? 16'(-loop_i.phase_dev) : loop_i.phase_dev;
+
+  always_comb begin
+    state_d       = state_q;
+    pull_d        = pull_q;
+    cmd_d         = cmd_q;
+    good_d        = good_q;
+    bad_d         = bad_q;
+    reacq_d       = reacq_q;
+    centre_wait_d = centre_wait_q;
+    slip_armed_d  = slip_armed_q;
+    faded_d       = faded_q;
+    slips_d       = slips_q;
+    false_locks_d = false_locks_q;
+    ext_start     = 1'b0;
+    raise         = '0;
+    raise_arg     = '0;
+
+    // strobes seen by the loop at this tick
+    if (tick_i) begin
+      cmd_d.load    = 1'b0;
+      cmd_d.restore = 1'b0;
+      cmd_d.step    = 1'b0;
+      if (centre_wait_q != '0) begin
+        centre_wait_d = centre_wait_q - 1'b1;
+      end
+    end
+
+    // modulation commit changes only the discriminator
+    if (tick_i && cfg_i.modulation != mod_q) begin
+      raise[EvCommit]     = 1'b1;
+      raise_arg[EvCommit] = {12'd0, mod_q, cfg_i.modulation};
+      if (state_q == SupTrack || (state_q == SupPullIn && pull_q == PullPhase)) begin
+        cmd_d.mode = phase_mode;
+      end
+    end
+
+    unique case (state_q)
+      SupIdle: begin
+        if (tick_i) begin
+          state_d       = SupSearch;
+          cmd_d         = park(cmd_d, cfg_i.nominal);
+          centre_wait_d = CentreWait;
+          reacq_d       = 1'b0;
+        end
+      end
+
+      SupSearch: begin
+        if (acq_mine && result_i.kind == AcqRecentre) begin
+          cmd_d         = park(cmd_d, NcoFreqW'(result_i.freq >>> FreqFracW));
+          centre_wait_d = CentreWait;
+        end else if (acq_mine && result_i.kind == AcqDetect) begin
+          ext_start = 1'b1;
+        end
+        if (ext_done) begin
+          state_d    = SupPullIn;
+          pull_d     = PullWide;
+          good_d     = '0;
+          cmd_d.mode = LoopFllWide;
+          cmd_d.load = 1'b1;
+          cmd_d.freq = ext_freq_q + FreqW'(ext_prod);
+          cmd_d.rate = ext_rate_q;
+        end else if (timed_out) begin
+          raise[EvAcqTimeout] = 1'b1;
+        end
+      end
+
+      SupPullIn: begin
+        if (timed_out) begin
+          state_d       = SupSearch;
+          cmd_d         = park(cmd_d, cfg_i.nominal);
+          centre_wait_d = CentreWait;
+          reacq_d       = 1'b1;
+        end else if (update) begin
+          unique case (pull_q)
+            PullWide, PullNarrow: begin
+              good_d = loop_i.freq_lock ? good_q + 1'b1 : '0;
+              if (loop_i.freq_lock && good_q + 1'b1 >= lc) begin
+                good_d     = '0;
+                pull_d     = (pull_q == PullWide) ? PullNarrow : PullPhase;
+                cmd_d.mode = (pull_q == PullWide) ? LoopFllNarrow : phase_mode;
+              end
+            end
+            default: begin
+              good_d = loop_i.phase_lock ? good_q + 1'b1 : '0;
+              if (loop_i.phase_lock && good_q + 1'b1 >= lc) begin
+                state_d      = SupTrack;
+                bad_d        = '0;
+                slip_armed_d = 1'b0;
+              end
+            end
+          endcase
+        end
+      end
+
+      SupTrack: begin
+        if (update && !(loop_i.phase_lock && loop_i.freq_lock)) begin
+          bad_d = bad_q + 1'b1;
+          if (bad_q + 1'b1 >= lc) begin
+            state_d               = SupCoast;
+            faded_d               = 1'b0;
+            cmd_d.mode            = LoopHold;
+            cmd_d.restore         = 1'b1;
+            raise[EvLockLoss]     = 1'b1;
+            raise_arg[EvLockLoss] = {14'd0, loop_i.freq_lock, loop_i.phase_lock};
+          end
+        end else if (update) begin
+          bad_d = '0;
+        end
+        if (state_d == SupTrack && false_lock_i) begin
+          state_d                = SupPullIn;
+          pull_d                 = PullNarrow;
+          good_d                 = '0;
+          cmd_d.mode             = LoopFllNarrow;
+          cmd_d.step             = 1'b1;
+          cmd_d.step_freq        = fit_step_i;
+          raise[EvFalseLock]     = 1'b1;
+          raise_arg[EvFalseLock] = {8'd0, fit_code_i};
+          if (false_locks_q != '1) begin
+            false_locks_d = false_locks_q + 1'b1;
+          end
+        end
+
+        // slips, disarmed until the deviation has fallen back
+        if (tick_i && state_d == SupTrack) begin
+          if (phase_dev_abs < slip_rearm) begin
+            slip_armed_d = 1'b1;
+          end else if (slip_armed_q && phase_dev_abs >= slip_thr && loop_i.phase_lock) begin
+            slip_armed_d      = 1'b0;
+            raise[EvSlip]     = 1'b1;
+            raise_arg[EvSlip] = {15'd0, !loop_i.phase_dev[15]};
+            if (slips_q != '1) begin
+              slips_d = slips_q + 1'b1;
+            end
+          end
+        end
+      end
+
+      SupCoast: begin
+        if (timed_out) begin
+          state_d       = SupSearch;
+          cmd_d         = park(cmd_d, cfg_i.nominal);
+          centre_wait_d = CentreWait;
+          reacq_d       = 1'b1;
+        end else if (update) begin
+          good_d = loop_i.freq_lock ? good_q + 1'b1 : '0;
+          if (!loop_i.freq_lock) begin
+            faded_d = 1'b1;
+          end
+          if (loop_i.freq_lock && good_q + 1'b1 >= lc && (faded_q || timer_q >= CoastGuard)) begin
+            state_d    = SupPullIn;
+            pull_d     = PullNarrow;
+            good_d     = '0;
+            cmd_d.mode = LoopFllNarrow;
+          end
+        end
+      end
+
+      default: begin
+        state_d = SupIdle;
+      end
+    endcase
+
+    if (state_d != state_q) begin
+      raise[EvState]     = 1'b1;
+      raise_arg[EvState] = state_arg(state_q, state_d);
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= SupIdle;
+      pull_q        <= PullWide;
+      block_q       <= '0;
+      timer_q       <= '0;
+      good_q        <= '0;
+      bad_q         <= '0;
+      reacq_q       <= 1'b0;
+      centre_wait_q <= '0;
+      slip_armed_q  <= 1'b0;
+      faded_q       <= 1'b0;
+      mod_q         <= ModPm;
+      cmd_q         <= '0;
+      slips_q       <= '0;
+      false_locks_q <= '0;
+      ext_busy_q    <= 1'b0;
+      ext_count_q   <= '0;
+    end else if (!cfg_i.enable) begin
+      state_q       <= SupIdle;
+      pull_q        <= PullWide;
+      timer_q       <= '0;
+      good_q        <= '0;
+      bad_q         <= '0;
+      reacq_q       <= 1'b0;
+      centre_wait_q <= '0;
+      slip_armed_q  <= 1'b0;
+      faded_q       <= 1'b0;
+      mod_q         <= cfg_i.modulation;
+      cmd_q         <= park('0, cfg_i.nominal);
+      cmd_q.load    <= 1'b0;
+      ext_busy_q    <= 1'b0;
+      ext_count_q   <= '0;
+      if (tick_i) begin
+        block_q <= block_q + 1'b1;
+      end
+    end else begin
+      state_q       <= state_d;
+      pull_q        <= pull_d;
+      good_q        <= good_d;
+      bad_q         <= (state_d == SupTrack) ? bad_d : '0;
+      reacq_q       <= reacq_d;
+      centre_wait_q <= centre_wait_d;
+      slip_armed_q  <= slip_armed_d;
+      faded_q       <= faded_d;
+      cmd_q         <= cmd_d;
+      slips_q       <= slips_d;
+      false_locks_q <= false_locks_d;
+      if (tick_i) begin
+        block_q <= block_q + 1'b1;
+        mod_q   <= cfg_i.modulation;
+      end
+      if (state_d != state_q) begin
+        timer_q <= '0;
+      end else if (tick_i && timed_out) begin
+        timer_q <= '0;
+      end else if (tick_i && timer_q != '1) begin
+        timer_q <= timer_q + 1'b1;
+      end
+      if (ext_start) begin
+        ext_busy_q  <= 1'b1;
+        ext_count_q <= '0;
+      end else if (ext_done) begin
+        ext_busy_q <= 1'b0;
+      end else if (ext_busy_q) begin
+        ext_count_q <= ext_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Look requests
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_q    <= 1'b0;
+      granted_q <= 1'b0;
+      centre_q  <= '0;
+    end else begin
+      if (result_valid_i || state_d != SupSearch || !cfg_i.enable) begin
+        look_q <= 1'b0;
+      end else if (!look_q && centre_wait_d == '0 && !ext_busy_q && !ext_start) begin
+        look_q   <= 1'b1;
+        centre_q <= cmd_q.freq[FreqW-1:FreqFracW];
+      end
+      if (result_valid_i || !cfg_i.enable) begin
+        granted_q <= 1'b0;
+      end else if (grant_i) begin
+        granted_q <= 1'b1;
+      end
+    end
+  end
+
+  assign acq_req_o.pending   = look_q;
+  assign acq_req_o.reacq     = reacq_q;
+  assign acq_req_o.centre    = centre_q;
+  assign acq_req_o.power_law = power_law_o;
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign cmd_o               = cmd_q;
+  assign state_o             = state_q;
+  assign slips_o             = slips_q;
+  assign false_locks_o       = false_locks_q;
+  assign claim_o.valid       = state_q == SupPullIn || state_q == SupTrack || state_q == SupCoast;
+  assign claim_o.freq        = loop_i.freq[FreqW-1:FreqFracW];
+  assign sbt_eligible_o      = state_q == SupTrack && !psk && cfg_i.tone.enable != '0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Consecutive lock updates with the indicator low while in TRACK, counted
+  // from the ports' view for the exit bound.
+  logic [8:0] low_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_run_q <= '0;
+    end else if (state_q != SupTrack || !cfg_i.enable) begin
+      low_run_q <= '0;
+    end else if (update) begin
+      low_run_q <= (loop_i.phase_lock && loop_i.freq_lock) ? '0 : low_run_q + 1'b1;
+    end
+  end
+
+  `TG_ASSERT(a_exit_count, low_run_q <= 9'(lc))
+  `TG_ASSERT(a_exit_bound, low_run_q < 9'(lc) || state_q != SupTrack)
+  `TG_ASSERT(a_exit_match, state_q != SupTrack || 9'(bad_q) == low_run_q)
+`endif
+
+`ifndef FORMAL
+  `TG_ASSERT(a_one_strobe, $onehot0({cmd_q.load, cmd_q.restore, cmd_q.step}))
+  `TG_ASSERT_KNOWN(a_state_known, state_q)
+`endif
+  `TG_ASSERT(a_pending_search, !look_q || state_q == SupSearch)
+  `TG_ASSERT(a_no_load_in_look, !(granted_q && !result_valid_i && cmd_d.load && !cmd_q.load))
+  `TG_ASSERT(a_track_bound, state_q != SupTrack || bad_q < lc)
+  `TG_ASSERT(a_event_overrun, (raise & pending_q & ~event_ack_i) == '0)
+
+endmodule

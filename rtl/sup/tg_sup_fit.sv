@@ -1,0 +1,612 @@
+// -----------------------------------------------------------------------------
+// tg_sup_fit.sv : sideband pattern fit against Bessel line patterns
+// -----------------------------------------------------------------------------
+
+module tg_sup_fit
+  import tg_pkg::*;
+#(
+    parameter int unsigned NumPos = 2 * NumTone + 1,
+    parameter int unsigned PowW   = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                             start_i,
+    // only the enables, indices and frequencies of the tone set are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tone_cfg_t                        tone_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [NumPos-1:0][PowW-1:0] pow_i,
+
+    output logic                    done_o,
+    output logic                    false_o,
+    output logic        [      7:0] code_o,
+    output logic signed [FreqW-1:0] step_o
+);
+
+  `include "tg_assert.svh"
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned MulW = 34;
+  localparam int unsigned MulLat = 4;
+  localparam int unsigned ValW = 16;  // normalized powers and table values, Q0.16
+  localparam int unsigned XW = 24;  // pattern values, Q0.24
+  localparam int unsigned SumW = 28;
+  localparam int unsigned ScoreW = 34;
+  localparam int unsigned PosW = 4;
+  localparam int unsigned MantW = 32;  // num^2 mantissa
+
+  typedef enum logic [4:0] {
+    FitIdle      = 5'd0,
+    FitMax       = 5'd1,
+    FitNorm      = 5'd2,
+    FitHyp       = 5'd3,
+    FitTone      = 5'd4,
+    FitSquare    = 5'd5,
+    FitWeight    = 5'd6,
+    FitNumA      = 5'd7,
+    FitNumB      = 5'd8,
+    FitDenA      = 5'd9,
+    FitDenB      = 5'd10,
+    FitScore     = 5'd11,
+    FitCmpA      = 5'd12,
+    FitCmpB      = 5'd13,
+    FitNext      = 5'd14,
+    FitDone      = 5'd15,
+    FitLead      = 5'd16,
+    FitNormSq    = 5'd17,
+    FitCmpLead   = 5'd18,
+    FitCmpDecide = 5'd19
+  } fit_state_e;
+
+  typedef enum logic [1:0] {
+    HypCarrier = 2'd0,
+    HypSide    = 2'd1,
+    HypCross   = 2'd2
+  } hyp_kind_e;
+
+  // ===========================================================================
+  // Shared multiplier
+  // ===========================================================================
+
+  logic signed [  MulW-1:0] ma_q;
+  logic signed [  MulW-1:0] mb_q;
+  logic signed [2*MulW-1:0] mp;
+  logic                     mbusy_q;
+  logic        [       2:0] mcount_q;
+  logic                     mready;
+
+  tg_mul #(
+      .AW    (MulW),
+      .BW    (MulW),
+      .Stages(MulLat)
+  ) u_mul (
+      .clk_i(clk_i),
+      .a_i  (ma_q),
+      .b_i  (mb_q),
+      .p_o  (mp)
+  );
+
+  assign mready = mbusy_q && mcount_q == '0;
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  logic [        2:0] tone_q;
+  logic [        1:0] order;
+  logic [   ValW-1:0] bessel;
+  logic [NumTone-1:0] en;
+
+  assign en = tone_i.enable;
+
+  tg_sup_bessel_rom u_bessel (
+      .order_i(order),
+      .index_i(tone_i.index[tone_q][15:8]),
+      .value_o(bessel)
+  );
+
+  // ===========================================================================
+  // Hypothesis and position
+  // ===========================================================================
+
+  fit_state_e                    state_q;
+  hyp_kind_e                     kind_q;
+  logic       [        2:0]      hj_q;
+  logic       [        2:0]      hk_q;
+  logic       [        1:0]      hs_q;
+  logic       [        3:0]      pair_q;
+  logic       [   PosW-1:0]      pos_q;
+  logic       [NumTone-1:0][1:0] nvec;  // -1, 0 or +1 per tone, two's complement
+  logic                          hyp_valid;
+  logic       [        7:0]      code;
+
+  always_comb begin
+    nvec      = '0;
+    hyp_valid = 1'b1;
+    code      = '0;
+    unique case (kind_q)
+      HypSide: begin
+        nvec[hk_q] = hs_q[0] ? 2'b11 : 2'b01;
+        hyp_valid  = en[hk_q];
+        code       = 8'd1 + {4'd0, hk_q, 1'b0} + 8'(hs_q[0]);
+      end
+      HypCross: begin
+        nvec[hj_q] = hs_q[1] ? 2'b11 : 2'b01;
+        nvec[hk_q] = hs_q[0] ? 2'b11 : 2'b01;
+        hyp_valid  = en[hj_q] && en[hk_q];
+        code       = 8'd16 + {2'd0, pair_q, 2'b00} + 8'(hs_q);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // order of tone t at the current position, |n_t + d_t|
+  function automatic logic [1:0] order_at(input logic [1:0] n, input logic [PosW-1:0] pos,
+                                          input logic [2:0] t);
+    logic signed [2:0] v;
+    v = 3'($signed(n));
+    if (pos == PosW'(1 + 2 * t)) begin
+      v = v + 3'sd1;
+    end else if (pos == PosW'(2 + 2 * t)) begin
+      v = v - 3'sd1;
+    end
+    return v[2] ? 2'(-v) : v[1:0];
+  endfunction
+
+  assign order = order_at(nvec[tone_q], pos_q, tone_q);
+
+  logic pos_enabled;
+
+  logic [2:0] pos_tone;
+
+  assign pos_tone    = 3'((pos_q - 1'b1) >> 1);
+  assign pos_enabled = pos_q == '0 || (pos_q <= PosW'(2 * NumTone) && en[pos_tone[2:0]]);
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  logic        [   PowW-1:0]           max_q;
+  logic        [        5:0]           lead_q;
+  logic        [ NumPos-1:0][ValW-1:0] w_q;
+  logic        [   SumW-1:0]           w1_q;
+  logic        [   PosW-1:0]           npos_q;
+  logic        [     XW-1:0]           x_q;
+  logic        [ NumPos-1:0][  XW-1:0] e_q;
+  logic        [     XW-1:0]           emax_q;
+  logic        [        4:0]           eshift_q;
+  logic        [     XW-1:0]           xs;
+  logic        [   SumW-1:0]           s1_q;
+  logic        [   SumW-1:0]           s2_q;
+  logic        [   SumW-1:0]           sw_q;
+  logic signed [ ScoreW-1:0]           num_q;
+  logic signed [ ScoreW-1:0]           den_q;
+  logic        [  MantW-1:0]           nsq_q;
+  logic        [        6:0]           nexp_q;
+  logic        [  MantW-1:0]           best_nsq_q;
+  logic        [        6:0]           best_exp_q;
+  logic        [ ScoreW-1:0]           best_den_q;
+  logic        [ 2*MulW-1:0]           cmp_q;
+  logic        [ 2*MulW-1:0]           cmp_b_q;
+  logic        [        7:0]           lead_a_q;
+  logic        [        7:0]           lead_b_q;
+  logic                                have_best_q;
+  logic        [        7:0]           best_code_q;
+  logic        [NumTone-1:0][     1:0] best_n_q;
+
+  function automatic logic [5:0] lead_one(input logic [PowW-1:0] value);
+    logic [5:0] pos;
+    pos = '0;
+    for (int i = 0; i < PowW; i++) begin
+      if (value[i]) begin
+        pos = 6'(i);
+      end
+    end
+    return pos;
+  endfunction
+
+  function automatic logic [6:0] lead_p(input logic [2*MulW-1:0] value);
+    logic [6:0] pos;
+    pos = '0;
+    for (int i = 0; i < 2 * MulW; i++) begin
+      if (value[i]) begin
+        pos = 7'(i);
+      end
+    end
+    return pos;
+  endfunction
+
+  function automatic logic [4:0] lead_x(input logic [XW-1:0] value);
+    logic [4:0] pos;
+    pos = '0;
+    for (int i = 0; i < XW; i++) begin
+      if (value[i]) begin
+        pos = 5'(i);
+      end
+    end
+    return pos;
+  endfunction
+
+  assign xs = e_q[pos_q] << eshift_q;
+
+  // advance to the next hypothesis in code order
+  logic            last_hyp;
+  hyp_kind_e       kind_next;
+  logic      [2:0] hj_next;
+  logic      [2:0] hk_next;
+  logic      [1:0] hs_next;
+
+  always_comb begin
+    kind_next = kind_q;
+    hj_next   = hj_q;
+    hk_next   = hk_q;
+    hs_next   = hs_q;
+    last_hyp  = 1'b0;
+    unique case (kind_q)
+      HypCarrier: begin
+        kind_next = HypSide;
+        hk_next   = '0;
+        hs_next   = '0;
+      end
+      HypSide: begin
+        if (hs_q == 2'd0) begin
+          hs_next = 2'd1;
+        end else if (hk_q != 3'(NumTone - 1)) begin
+          hs_next = 2'd0;
+          hk_next = hk_q + 1'b1;
+        end else begin
+          kind_next = HypCross;
+          hj_next   = 3'd0;
+          hk_next   = 3'd1;
+          hs_next   = 2'd0;
+        end
+      end
+      default: begin
+        if (hs_q != 2'd3) begin
+          hs_next = hs_q + 1'b1;
+        end else if (hk_q != 3'(NumTone - 1)) begin
+          hs_next = 2'd0;
+          hk_next = hk_q + 1'b1;
+        end else if (hj_q != 3'(NumTone - 2)) begin
+          hs_next = 2'd0;
+          hj_next = hj_q + 1'b1;
+          hk_next = hj_q + 3'd2;
+        end else begin
+          last_hyp = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= FitIdle;
+      mbusy_q     <= 1'b0;
+      mcount_q    <= '0;
+      done_o      <= 1'b0;
+      false_o     <= 1'b0;
+      code_o      <= '0;
+      have_best_q <= 1'b0;
+      kind_q      <= HypCarrier;
+    end else begin
+      done_o <= 1'b0;
+      if (mbusy_q && mcount_q != '0) begin
+        mcount_q <= mcount_q - 1'b1;
+      end
+      unique case (state_q)
+        FitIdle: begin
+          if (start_i) begin
+            state_q     <= FitMax;
+            pos_q       <= '0;
+            max_q       <= '0;
+            have_best_q <= 1'b0;
+            best_code_q <= '0;
+            best_n_q    <= '0;
+          end
+        end
+
+        // largest enabled power sets the normalization
+        FitMax: begin
+          if (pos_enabled && pow_i[pos_q] > max_q) begin
+            max_q <= pow_i[pos_q];
+          end
+          pos_q <= pos_q + 1'b1;
+          if (pos_q == PosW'(NumPos - 1)) begin
+            state_q <= FitNorm;
+            pos_q   <= '0;
+            w1_q    <= '0;
+            npos_q  <= '0;
+          end
+          lead_q <= lead_one(max_q | pow_i[pos_q]);
+        end
+
+        FitNorm: begin
+          w_q[pos_q] <= ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW));
+          if (pos_enabled) begin
+            w1_q <= w1_q + SumW'(ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW)));
+            npos_q <= npos_q + 1'b1;
+          end
+          pos_q <= pos_q + 1'b1;
+          if (pos_q == PosW'(NumPos - 1)) begin
+            state_q <= FitHyp;
+            kind_q  <= HypCarrier;
+            hj_q    <= '0;
+            hk_q    <= '0;
+            hs_q    <= '0;
+            pair_q  <= '0;
+          end
+        end
+
+        FitHyp: begin
+          if (hyp_valid) begin
+            state_q <= FitTone;
+            pos_q   <= '0;
+            tone_q  <= '0;
+            x_q     <= XW'((1 << XW) - 1);
+            emax_q  <= '0;
+            s1_q    <= '0;
+            s2_q    <= '0;
+            sw_q    <= '0;
+          end else begin
+            state_q <= FitNext;
+          end
+        end
+
+        // pattern value per position, product of J^2 over the enabled tones
+        FitTone: begin
+          if (!pos_enabled) begin
+            e_q[pos_q] <= '0;
+            pos_q      <= pos_q + 1'b1;
+            if (pos_q == PosW'(NumPos - 1)) begin
+              state_q <= FitLead;
+            end
+          end else if (tone_q == 3'(NumTone)) begin
+            e_q[pos_q] <= x_q;
+            emax_q     <= emax_q | x_q;
+            x_q        <= XW'((1 << XW) - 1);
+            tone_q     <= '0;
+            pos_q      <= pos_q + 1'b1;
+            if (pos_q == PosW'(NumPos - 1)) begin
+              state_q <= FitLead;
+            end
+          end else if (!en[tone_q]) begin
+            tone_q <= tone_q + 1'b1;
+          end else if (!mbusy_q) begin
+            ma_q     <= MulW'(x_q);
+            mb_q     <= MulW'(bessel);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            x_q     <= XW'(mp >> ValW);
+            tone_q  <= tone_q + 1'b1;
+          end
+        end
+
+        // scale the pattern so that its largest value has its top bit set,
+        // which keeps the score precise for weak patterns
+        FitLead: begin
+          eshift_q <= 5'(XW - 1) - 5'(lead_x(emax_q));
+          pos_q    <= '0;
+          state_q  <= FitSquare;
+        end
+
+        FitSquare: begin
+          if (!pos_enabled) begin
+            pos_q <= pos_q + 1'b1;
+            if (pos_q == PosW'(NumPos - 1)) begin
+              state_q <= FitNumA;
+            end
+          end else if (!mbusy_q) begin
+            ma_q     <= MulW'(xs);
+            mb_q     <= MulW'(xs);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            s1_q    <= s1_q + SumW'(xs);
+            s2_q    <= s2_q + SumW'(mp >> XW);
+            state_q <= FitWeight;
+          end
+        end
+
+        FitWeight: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(xs);
+            mb_q     <= MulW'(w_q[pos_q]);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            sw_q    <= sw_q + SumW'(mp >> ValW);
+            pos_q   <= pos_q + 1'b1;
+            state_q <= (pos_q == PosW'(NumPos - 1)) ? FitNumA : FitSquare;
+          end
+        end
+
+        // centred correlation, num = P Sw - W1 S1, den = P S2 - S1^2
+        FitNumA: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(npos_q);
+            mb_q     <= MulW'(sw_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            num_q   <= ScoreW'(mp);
+            state_q <= FitNumB;
+          end
+        end
+
+        FitNumB: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(w1_q);
+            mb_q     <= MulW'(s1_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            num_q   <= num_q - ScoreW'(mp >> ValW);
+            state_q <= FitDenA;
+          end
+        end
+
+        FitDenA: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(npos_q);
+            mb_q     <= MulW'(s2_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            den_q   <= ScoreW'(mp);
+            state_q <= FitDenB;
+          end
+        end
+
+        FitDenB: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(s1_q);
+            mb_q     <= MulW'(s1_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            den_q   <= den_q - ScoreW'(mp >> XW);
+            state_q <= FitScore;
+          end
+        end
+
+        // num^2 kept as a normalized mantissa and exponent
+        FitScore: begin
+          if (num_q <= 0 || den_q <= 0) begin
+            state_q <= FitNext;
+          end else if (!mbusy_q) begin
+            ma_q     <= MulW'(num_q);
+            mb_q     <= MulW'(num_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            cmp_q   <= $unsigned(mp);
+            state_q <= FitNormSq;
+          end
+        end
+
+        FitNormSq: begin
+          nsq_q   <= MantW'((cmp_q << (7'(2 * MulW - 1) - lead_p(cmp_q))) >> (2 * MulW - MantW));
+          nexp_q  <= lead_p(cmp_q);
+          state_q <= have_best_q ? FitCmpA : FitNext;
+          if (!have_best_q) begin
+            have_best_q <= 1'b1;
+            best_nsq_q <= MantW'((cmp_q << (7'(2 * MulW - 1) - lead_p(
+                cmp_q
+            ))) >> (2 * MulW - MantW));
+            best_exp_q <= lead_p(cmp_q);
+            best_den_q <= ScoreW'(den_q);
+            best_code_q <= code;
+            best_n_q <= nvec;
+          end
+        end
+
+        // num^2 / den > best, by cross-multiplication of the mantissas
+        FitCmpA: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(nsq_q);
+            mb_q     <= MulW'(best_den_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            cmp_q   <= $unsigned(mp);
+            state_q <= FitCmpB;
+          end
+        end
+
+        FitCmpB: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(best_nsq_q);
+            mb_q     <= MulW'(den_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            cmp_b_q <= $unsigned(mp);
+            state_q <= FitCmpLead;
+          end
+        end
+
+        FitCmpLead: begin
+          lead_a_q <= 8'(lead_p(cmp_q)) + 8'(nexp_q);
+          lead_b_q <= 8'(lead_p(cmp_b_q)) + 8'(best_exp_q);
+          cmp_q    <= cmp_q << (7'(2 * MulW - 1) - lead_p(cmp_q));
+          cmp_b_q  <= cmp_b_q << (7'(2 * MulW - 1) - lead_p(cmp_b_q));
+          state_q  <= FitCmpDecide;
+        end
+
+        FitCmpDecide: begin
+          state_q <= FitNext;
+          if (lead_a_q > lead_b_q || (lead_a_q == lead_b_q && cmp_q > cmp_b_q)) begin
+            best_nsq_q  <= nsq_q;
+            best_exp_q  <= nexp_q;
+            best_den_q  <= ScoreW'(den_q);
+            best_code_q <= code;
+            best_n_q    <= nvec;
+          end
+        end
+
+        FitNext: begin
+          if (last_hyp) begin
+            state_q <= FitDone;
+          end else begin
+            state_q <= FitHyp;
+            kind_q  <= kind_next;
+            hj_q    <= hj_next;
+            hk_q    <= hk_next;
+            hs_q    <= hs_next;
+            if (kind_q == HypCross && hs_q == 2'd3) begin
+              pair_q <= pair_q + 1'b1;
+            end
+          end
+        end
+
+        FitDone: begin
+          state_q <= FitIdle;
+          done_o  <= 1'b1;
+          false_o <= have_best_q && best_code_q != '0;
+          code_o  <= best_code_q;
+        end
+
+        default: state_q <= FitIdle;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Implied step, minus the offset of the fitted line
+  // ===========================================================================
+
+  always_comb begin
+    step_o = '0;
+    for (int t = 0; t < NumTone; t++) begin
+      if (best_n_q[t] == 2'b01) begin
+        step_o = step_o - (FreqW'(tone_i.freq[t]) <<< 13);
+      end else if (best_n_q[t] == 2'b11) begin
+        step_o = step_o + (FreqW'(tone_i.freq[t]) <<< 13);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TG_ASSERT(a_no_restart, !(start_i && state_q != FitIdle))
+  `TG_ASSERT_KNOWN(a_state_known, state_q)
+
+endmodule
