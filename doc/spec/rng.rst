@@ -3,14 +3,20 @@
 
 tg_rng measures the phase and amplitude of up to five ranging tones per
 channel on the PM quadrature stream ``pm_i`` and resolves the range ambiguity
-down a programmed chain. Each tone has a correlator lane that serves the four
-channels in their slots. It mixes the stream with the tone NCO and accumulates
-over the epoch. At the epoch flag the five sums of the channel go to two polar
-units (pipelined CORDIC and amplitude divider), one taking tones 0 to 2 and
-the other tones 3 and 4 in the three cycles after the flag. Flags of
-different channels are at least one slot apart, so the units never conflict.
-The chain then runs as a pipeline. Every stage runs in every mode, so the
-latency is one fixed cycle count.
+down a programmed chain. Two correlator lanes serve the four channels in their
+slots. Lane 0 mixes a sample with tones 0 to 3 on the four cycles of its slot,
+one tone per cycle, and lane 1 mixes it with tone 4. Each lane holds the tone
+NCOs and epoch accumulators of its tones for every channel. At the epoch flag
+the closed sums go to one polar unit (pipelined CORDIC and amplitude divider),
+which takes one sum per cycle. Lane 0 has priority, and the tone 4 sums wait in
+a queue of four entries for the cycles in which lane 0 closes nothing. The
+results are written into per-channel registers, from which the chain and the
+result read them. The chain runs as a pipeline. Every stage runs in every
+mode, so the latency is one fixed cycle count.
+
+The unit relies on the channel stream carrying at most one sample every 4
+cycles and on every channel flagging once per epoch, so that at most four
+flags, one per channel, are in flight at a time.
 
 3.7.1 Ports
 -----------
@@ -117,7 +123,10 @@ ADC sample and D is the receiver group delay of section 3.7.7. The range phase
 is therefore the same at every epoch and for every epoch rate. The reference
 values are computed once per epoch, when ``epoch_time_i`` changes, and are
 ready 26 cycles later, before any flagged sample of that epoch can reach the
-point where they are used.
+point where they are used. Each value is written into the range phase register
+of its tone, from which the tone phase theta_k is subtracted when it is known.
+``epoch_time_i`` must therefore change once in every epoch, before the flagged
+samples of that epoch arrive, which the epoch scheduler of tg_meas does.
 
 3.7.6 Ambiguity Resolution
 --------------------------
@@ -153,6 +162,10 @@ Otherwise the range field is R, in cycles of the last active step's effective
 frequency. The product of the ratios must stay below 2^16 so that R does not
 wrap.
 
+The chain reads ``chain_en``, ``chain`` and ``consist_thr`` of the channel
+while the channel's result passes through it, in the 17 cycles before
+``result_o.valid``. Tone presence is checked in the last of these cycles.
+
 3.7.7 Latency and Group Delay
 -----------------------------
 
@@ -167,6 +180,10 @@ flagged sample on ``pm_i`` to ``result_o.valid``      69
 flagged sample on ``cs_i`` of tg_demod to result      77
 epoch E to ``result_o.valid`` of channel c            L_CS + 77 + 4c
 ===================================================== ==================
+
+A tone 4 sum can wait up to 16 cycles for the polar unit when all four
+channels flag in consecutive slots. The chain is placed so that this wait does
+not enter the latency, which is the same for every channel and every tone.
 
 The reported phase refers to the flagged sample itself, so the pipeline
 latency does not enter it. tg_demod and tg_rng delay the flag and the samples
@@ -202,5 +219,7 @@ range           R, or 0 when ambiguous
 -----------
 
 A reset clears the tone NCOs, accumulators, sample counts and aided
-frequencies. ``result_o.valid`` is low during reset. The first sum after reset
-runs from the first sample after reset to the first flag.
+frequencies. Each aided frequency stays 0 until its first computation after
+reset, at most 24 cycles after reset is released. ``result_o.valid`` is low
+during reset. The first sum after reset runs from the first sample after reset
+to the first flag.

@@ -25,6 +25,13 @@ module tg_rng
   localparam int unsigned LenW = 24;
   localparam int unsigned AccW = 41;
   localparam int unsigned AmpW = 16;
+  localparam int unsigned NumLane = 2;
+  localparam int unsigned MainTones = NumTone - 1;
+  localparam int unsigned QueueDepth = NumChan;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+
+  localparam logic [TonePhaseW-1:0] QuarterLag = TonePhaseW'(3) << (TonePhaseW - 2);
 
   // ===========================================================================
   // Input and epoch lengths
@@ -56,9 +63,12 @@ module tg_rng
   // Aided frequencies and reference phases
   // ===========================================================================
 
-  logic [NumTone-1:0][NumChan-1:0][ ToneFreqW-1:0] tone_freq;
-  logic [NumTone-1:0][NumChan-1:0][TonePhaseW-1:0] ref_phase;
-  logic                                            ref_busy;
+  logic [   NumTone-1:0][NumChan-1:0][ToneFreqW-1:0] tone_freq;
+  logic                                              ref_valid;
+  logic [     ChanW-1:0]                             ref_chan;
+  logic [     ToneW-1:0]                             ref_tone;
+  logic [TonePhaseW-1:0]                             ref_phase;
+  logic                                              ref_busy;
 
   tg_rng_aid u_aid (
       .clk_i (clk_i),
@@ -73,6 +83,9 @@ module tg_rng
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
       .epoch_time_i(epoch_time_i),
+      .valid_o     (ref_valid),
+      .chan_o      (ref_chan),
+      .tone_o      (ref_tone),
       .ref_o       (ref_phase),
       .busy_o      (ref_busy)
   );
@@ -81,25 +94,40 @@ module tg_rng
   // Tone correlators
   // ===========================================================================
 
-  logic [NumTone-1:0]                              close_valid;
-  logic [NumTone-1:0][  ChanW-1:0]                 close_chan;
-  logic [NumTone-1:0][   AccW-1:0]                 close_re;
-  logic [NumTone-1:0][   AccW-1:0]                 close_im;
-  logic [NumTone-1:0][NumChan-1:0][TonePhaseW-1:0] epoch_nco;
+  // Lane 0 mixes tones 0 to 3 on the four cycles of a slot and lane 1 mixes
+  // tone 4, so each lane closes at most one sum per cycle.
+  logic [NumLane-1:0]                 close_valid;
+  logic [NumLane-1:0][     ChanW-1:0] close_chan;
+  logic [NumLane-1:0][     ToneW-1:0] close_tone;
+  logic [NumLane-1:0][      AccW-1:0] close_re;
+  logic [NumLane-1:0][      AccW-1:0] close_im;
+  logic [NumLane-1:0]                 epoch_valid;
+  logic [NumLane-1:0][     ChanW-1:0] epoch_chan;
+  logic [NumLane-1:0][     ToneW-1:0] epoch_tone;
+  logic [NumLane-1:0][TonePhaseW-1:0] epoch_nco;
 
-  for (genvar k = 0; k < NumTone; k++) begin : g_tone
+  for (genvar l = 0; l < NumLane; l++) begin : g_lane
+    localparam int unsigned LaneTones = (l == 0) ? MainTones : 1;
+    localparam int unsigned FirstTone = (l == 0) ? 0 : MainTones;
+
     tg_rng_corr #(
-        .AccW(AccW)
+        .AccW     (AccW),
+        .LaneTones(LaneTones),
+        .FirstTone(FirstTone)
     ) u_corr (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .pm_i         (pm_q),
-        .freq_i       (tone_freq[k]),
-        .close_valid_o(close_valid[k]),
-        .close_chan_o (close_chan[k]),
-        .close_re_o   (close_re[k]),
-        .close_im_o   (close_im[k]),
-        .epoch_nco_o  (epoch_nco[k])
+        .freq_i       (tone_freq),
+        .close_valid_o(close_valid[l]),
+        .close_chan_o (close_chan[l]),
+        .close_tone_o (close_tone[l]),
+        .close_re_o   (close_re[l]),
+        .close_im_o   (close_im[l]),
+        .epoch_valid_o(epoch_valid[l]),
+        .epoch_chan_o (epoch_chan[l]),
+        .epoch_tone_o (epoch_tone[l]),
+        .epoch_nco_o  (epoch_nco[l])
     );
   end
 
@@ -107,157 +135,143 @@ module tg_rng
   // Polar conversion schedule
   // ===========================================================================
 
-  // Flags of different channels are at least one slot (4 cycles) apart, so
-  // unit A converts tones 0 to 2 and unit B tones 3 and 4 in the three cycles
-  // after a close without ever meeting the next channel.
-  logic                       second_q;
-  logic                       third_q;
-  logic [ChanW-1:0]           second_chan_q;
-  logic [ChanW-1:0]           third_chan_q;
-  logic [ AccW-1:0]           tone1_re_q;
-  logic [ AccW-1:0]           tone1_im_q;
-  logic [ AccW-1:0]           tone4_re_q;
-  logic [ AccW-1:0]           tone4_im_q;
-  logic [      1:0][AccW-1:0] tone2_re_q;
-  logic [      1:0][AccW-1:0] tone2_im_q;
-  logic                       unused_close;
+  // Lane 0 owns the polar unit on the cycles it closes a sum. The tone 4 sums
+  // wait in a queue and take the free cycles. A burst of one flag per channel
+  // in consecutive slots delays the first tone 4 sum by 16 cycles, which the
+  // chain absorbs because it reads tone presence only at its last stage.
+  logic [ QueueDepth-1:0][ChanW-1:0] queue_chan_q;
+  logic [ QueueDepth-1:0][ AccW-1:0] queue_re_q;
+  logic [ QueueDepth-1:0][ AccW-1:0] queue_im_q;
+  logic [  QueuePtrW-1:0]            queue_wr_q;
+  logic [  QueuePtrW-1:0]            queue_rd_q;
+  logic [QueueCountW-1:0]            queue_count_q;
+  logic                              queue_push;
+  logic                              queue_pop;
+  logic                              unused_queue_tone;
 
-  assign unused_close = ^{close_valid[NumTone-1:1], close_chan[NumTone-1:1]};
+  // every sum in the queue is tone 4
+  assign unused_queue_tone = ^close_tone[1];
+
+  assign queue_push = close_valid[1];
+  assign queue_pop = !close_valid[0] && (queue_count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      second_q      <= 1'b0;
-      third_q       <= 1'b0;
-      second_chan_q <= '0;
-      third_chan_q  <= '0;
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
     end else begin
-      second_q      <= close_valid[0];
-      third_q       <= second_q;
-      second_chan_q <= close_chan[0];
-      third_chan_q  <= second_chan_q;
+      if (queue_push) begin
+        queue_wr_q <= queue_wr_q + QueuePtrW'(1);
+      end
+      if (queue_pop) begin
+        queue_rd_q <= queue_rd_q + QueuePtrW'(1);
+      end
+      if (queue_push && !queue_pop) begin
+        queue_count_q <= queue_count_q + QueueCountW'(1);
+      end else if (queue_pop && !queue_push) begin
+        queue_count_q <= queue_count_q - QueueCountW'(1);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tone1_re_q    <= close_re[1];
-    tone1_im_q    <= close_im[1];
-    tone4_re_q    <= close_re[4];
-    tone4_im_q    <= close_im[4];
-    tone2_re_q[0] <= close_re[2];
-    tone2_im_q[0] <= close_im[2];
-    tone2_re_q[1] <= tone2_re_q[0];
-    tone2_im_q[1] <= tone2_im_q[0];
+    if (queue_push) begin
+      queue_chan_q[queue_wr_q] <= close_chan[1];
+      queue_re_q[queue_wr_q]   <= close_re[1];
+      queue_im_q[queue_wr_q]   <= close_im[1];
+    end
   end
 
-  logic             a_valid;
-  logic [ChanW-1:0] a_chan;
-  logic [ToneW-1:0] a_tone;
-  logic [ AccW-1:0] a_re;
-  logic [ AccW-1:0] a_im;
-  logic             b_valid;
-  logic [ChanW-1:0] b_chan;
-  logic [ToneW-1:0] b_tone;
-  logic [ AccW-1:0] b_re;
-  logic [ AccW-1:0] b_im;
+  logic             polar_in_valid;
+  logic [ChanW-1:0] polar_in_chan;
+  logic [ToneW-1:0] polar_in_tone;
+  logic [ AccW-1:0] polar_in_re;
+  logic [ AccW-1:0] polar_in_im;
 
   always_comb begin
-    a_valid = close_valid[0] || second_q || third_q;
-    b_valid = close_valid[0] || second_q;
+    polar_in_valid = close_valid[0] || queue_pop;
     if (close_valid[0]) begin
-      a_chan = close_chan[0];
-      a_tone = ToneW'(0);
-      a_re   = close_re[0];
-      a_im   = close_im[0];
-      b_chan = close_chan[0];
-      b_tone = ToneW'(3);
-      b_re   = close_re[3];
-      b_im   = close_im[3];
-    end else if (second_q) begin
-      a_chan = second_chan_q;
-      a_tone = ToneW'(1);
-      a_re   = tone1_re_q;
-      a_im   = tone1_im_q;
-      b_chan = second_chan_q;
-      b_tone = ToneW'(4);
-      b_re   = tone4_re_q;
-      b_im   = tone4_im_q;
+      polar_in_chan = close_chan[0];
+      polar_in_tone = close_tone[0];
+      polar_in_re   = close_re[0];
+      polar_in_im   = close_im[0];
     end else begin
-      a_chan = third_chan_q;
-      a_tone = ToneW'(2);
-      a_re   = tone2_re_q[1];
-      a_im   = tone2_im_q[1];
-      b_chan = third_chan_q;
-      b_tone = ToneW'(4);
-      b_re   = tone4_re_q;
-      b_im   = tone4_im_q;
+      polar_in_chan = queue_chan_q[queue_rd_q];
+      polar_in_tone = ToneW'(MainTones);
+      polar_in_re   = queue_re_q[queue_rd_q];
+      polar_in_im   = queue_im_q[queue_rd_q];
     end
   end
 
   // ===========================================================================
-  // Polar units
+  // Polar unit
   // ===========================================================================
 
-  logic [1:0]                 polar_valid;
-  logic [1:0][     ChanW-1:0] polar_chan;
-  logic [1:0][     ToneW-1:0] polar_tone;
-  logic [1:0][TonePhaseW-1:0] polar_phase;
-  logic [1:0][TonePhaseW-1:0] polar_psi;
-  logic [1:0][      AmpW-1:0] polar_amp;
+  logic                  angle_valid;
+  logic [     ChanW-1:0] angle_chan;
+  logic [     ToneW-1:0] angle_tone;
+  logic [TonePhaseW-1:0] angle;
+  logic                  polar_valid;
+  logic [     ChanW-1:0] polar_chan;
+  logic [     ToneW-1:0] polar_tone;
+  logic [      AmpW-1:0] polar_amp;
 
   tg_rng_polar #(
       .AccW(AccW),
       .LenW(LenW)
-  ) u_polar_a (
+  ) u_polar (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .valid_i      (a_valid),
-      .chan_i       (a_chan),
-      .tone_i       (a_tone),
-      .re_i         (a_re),
-      .im_i         (a_im),
-      .epoch_nco_i  (epoch_nco),
-      .ref_i        (ref_phase),
+      .valid_i      (polar_in_valid),
+      .chan_i       (polar_in_chan),
+      .tone_i       (polar_in_tone),
+      .re_i         (polar_in_re),
+      .im_i         (polar_in_im),
       .len_i        (len_q),
-      .valid_o      (polar_valid[0]),
-      .chan_o       (polar_chan[0]),
-      .tone_o       (polar_tone[0]),
-      .phase_o      (polar_phase[0]),
-      .range_phase_o(polar_psi[0]),
-      .amp_o        (polar_amp[0])
-  );
-
-  tg_rng_polar #(
-      .AccW(AccW),
-      .LenW(LenW)
-  ) u_polar_b (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (b_valid),
-      .chan_i       (b_chan),
-      .tone_i       (b_tone),
-      .re_i         (b_re),
-      .im_i         (b_im),
-      .epoch_nco_i  (epoch_nco),
-      .ref_i        (ref_phase),
-      .len_i        (len_q),
-      .valid_o      (polar_valid[1]),
-      .chan_o       (polar_chan[1]),
-      .tone_o       (polar_tone[1]),
-      .phase_o      (polar_phase[1]),
-      .range_phase_o(polar_psi[1]),
-      .amp_o        (polar_amp[1])
+      .angle_valid_o(angle_valid),
+      .angle_chan_o (angle_chan),
+      .angle_tone_o (angle_tone),
+      .angle_o      (angle),
+      .valid_o      (polar_valid),
+      .chan_o       (polar_chan),
+      .tone_o       (polar_tone),
+      .amp_o        (polar_amp)
   );
 
   // ===========================================================================
   // Per-channel results and presence
   // ===========================================================================
 
-  logic [NumChan-1:0][NumTone-1:0]                 hold_present_q;
-  logic [NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] hold_phase_q;
-  logic [NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] hold_psi_q;
-  logic [NumChan-1:0][NumTone-1:0][      AmpW-1:0] hold_amp_q;
-  logic                                            pres_valid_q;
-  logic [  ChanW-1:0]                              pres_chan_q;
+  // The phase register starts from the NCO phase of the flagged sample and
+  // the range phase register from the uplink reference, and both take the
+  // CORDIC angle later, so neither value has to ride along with the sums.
+  logic [   NumChan-1:0][NumTone-1:0]                 hold_present_q;
+  logic [   NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] hold_phase_q;
+  logic [   NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] hold_psi_q;
+  logic [   NumChan-1:0][NumTone-1:0][      AmpW-1:0] hold_amp_q;
+  logic                                               theta_valid_q;
+  logic [     ChanW-1:0]                              theta_chan_q;
+  logic [     ToneW-1:0]                              theta_tone_q;
+  logic [TonePhaseW-1:0]                              theta_q;
+  logic                                               pres_valid_q;
+  logic [     ChanW-1:0]                              pres_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      theta_valid_q <= 1'b0;
+      theta_chan_q  <= '0;
+      theta_tone_q  <= '0;
+    end else begin
+      theta_valid_q <= angle_valid;
+      theta_chan_q  <= angle_chan;
+      theta_tone_q  <= angle_tone;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    theta_q <= hold_phase_q[angle_chan][angle_tone] + angle;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,18 +282,25 @@ module tg_rng
       pres_valid_q   <= 1'b0;
       pres_chan_q    <= '0;
     end else begin
-      for (int u = 0; u < 2; u++) begin
-        if (polar_valid[u]) begin
-          hold_phase_q[polar_chan[u]][polar_tone[u]] <= polar_phase[u];
-          hold_psi_q[polar_chan[u]][polar_tone[u]] <= polar_psi[u];
-          hold_amp_q[polar_chan[u]][polar_tone[u]] <= polar_amp[u];
-          hold_present_q[polar_chan[u]][polar_tone[u]] <=
-              cfg_i[polar_chan[u]].tone.enable[polar_tone[u]]
-              && (polar_amp[u] >= cfg_i[polar_chan[u]].tone.amp_thr[polar_tone[u]]);
+      for (int l = 0; l < NumLane; l++) begin
+        if (epoch_valid[l]) begin
+          hold_phase_q[epoch_chan[l]][epoch_tone[l]] <= epoch_nco[l] + QuarterLag;
         end
       end
-      pres_valid_q <= polar_valid[0] && (polar_tone[0] == ToneW'(2));
-      pres_chan_q  <= polar_chan[0];
+      if (ref_valid) begin
+        hold_psi_q[ref_chan][ref_tone] <= ref_phase;
+      end
+      if (theta_valid_q) begin
+        hold_phase_q[theta_chan_q][theta_tone_q] <= theta_q;
+        hold_psi_q[theta_chan_q][theta_tone_q] <= hold_psi_q[theta_chan_q][theta_tone_q] - theta_q;
+      end
+      if (polar_valid) begin
+        hold_amp_q[polar_chan][polar_tone] <= polar_amp;
+        hold_present_q[polar_chan][polar_tone] <= cfg_i[polar_chan].tone.enable[polar_tone]
+            && (polar_amp >= cfg_i[polar_chan].tone.amp_thr[polar_tone]);
+      end
+      pres_valid_q <= polar_valid && (polar_tone == ToneW'(2));
+      pres_chan_q  <= polar_chan;
     end
   end
 
@@ -287,19 +308,24 @@ module tg_rng
   // Ambiguity resolution
   // ===========================================================================
 
-  logic              chain_valid;
-  logic [ ChanW-1:0] chain_chan;
-  logic              chain_ambiguous;
-  logic [RangeW-1:0] chain_range;
+  tone_cfg_t [NumChan-1:0] tone_cfg;
+  logic                    chain_valid;
+  logic      [  ChanW-1:0] chain_chan;
+  logic                    chain_ambiguous;
+  logic      [ RangeW-1:0] chain_range;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_tone_cfg
+    assign tone_cfg[c] = cfg_i[c].tone;
+  end
 
   tg_rng_chain u_chain (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .valid_i    (pres_valid_q),
       .chan_i     (pres_chan_q),
-      .psi_i      (hold_psi_q[pres_chan_q]),
-      .present_i  (hold_present_q[pres_chan_q]),
-      .cfg_i      (cfg_i[pres_chan_q].tone),
+      .psi_i      (hold_psi_q),
+      .present_i  (hold_present_q),
+      .cfg_i      (tone_cfg),
       .valid_o    (chain_valid),
       .chan_o     (chain_chan),
       .ambiguous_o(chain_ambiguous),
@@ -328,9 +354,10 @@ module tg_rng
 
   assign result_o = result_q;
 
-  `TG_ASSERT(a_closes_aligned, close_valid == '0 || close_valid == '1)
-  `TG_ASSERT_ONEHOT0(a_schedule_free, {close_valid[0], second_q, third_q})
-  `TG_ASSERT_IMPL(a_ref_ready, polar_valid[0], !ref_busy)
+  `TG_ASSERT_INIT(a_lane_fits_slot, MainTones <= CyclesPerSlot)
+  `TG_ASSERT_IMPL(a_queue_room, queue_push, queue_count_q != QueueCountW'(QueueDepth))
+  `TG_ASSERT_IMPL(a_lanes_aligned, close_valid[1], close_valid[0])
+  `TG_ASSERT_IMPL(a_ref_ready, theta_valid_q, !ref_busy)
   `TG_ASSERT_IMPL(a_no_range_when_ambiguous, result_o.valid && result_o.ambiguous,
                   result_o.range == '0)
   `TG_ASSERT_KNOWN(a_result_valid_known, result_o.valid)

@@ -54,6 +54,7 @@ module tg_rng_aid
   logic        [       31:0]            aid_q;
   logic        [   MulLat:0][ChanW-1:0] chan_pipe_q;
   logic        [   MulLat:0][ToneW-1:0] tone_pipe_q;
+  logic        [   MulLat:0]            fill_q;
   logic                                 overflow;
 
   assign offset_full = (FreqW + 1)'(loop_i[chan_q].freq)
@@ -73,9 +74,11 @@ module tg_rng_aid
     if (!rst_ni) begin
       chan_pipe_q <= '0;
       tone_pipe_q <= '0;
+      fill_q      <= '0;
     end else begin
       chan_pipe_q <= {chan_pipe_q[MulLat-1:0], chan_q};
       tone_pipe_q <= {tone_pipe_q[MulLat-1:0], tone_q};
+      fill_q      <= {fill_q[MulLat-1:0], 1'b1};
     end
   end
 
@@ -106,10 +109,12 @@ module tg_rng_aid
   assign write_chan  = chan_pipe_q[MulLat];
   assign write_tone  = tone_pipe_q[MulLat];
 
+  // The multiplier pipeline is not reset, so nothing is written before its
+  // first product after reset arrives.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_o <= '0;
-    end else begin
+    end else if (fill_q[MulLat]) begin
       freq_o[write_tone][write_chan] <= cfg_i[write_chan].tone.freq[write_tone] + aid_term;
     end
   end

@@ -8,11 +8,11 @@ module tg_rng_chain
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                    valid_i,
-    input logic      [  ChanW-1:0]                 chan_i,
-    input logic      [NumTone-1:0][TonePhaseW-1:0] psi_i,
-    input logic      [NumTone-1:0]                 present_i,
-    input tone_cfg_t                               cfg_i,
+    input logic                                                 valid_i,
+    input logic      [  ChanW-1:0]                              chan_i,
+    input logic      [NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] psi_i,
+    input logic      [NumChan-1:0][NumTone-1:0]                 present_i,
+    input tone_cfg_t [NumChan-1:0]                              cfg_i,
 
     output logic              valid_o,
     output logic [ ChanW-1:0] chan_o,
@@ -32,29 +32,24 @@ module tg_rng_chain
   localparam int unsigned ProdW = RangeW + RatioW + 2;
   localparam int unsigned IntW = RangeW - TonePhaseW;
 
+  // The tone phases and step fields stay in their held registers and are read
+  // by each step, so only the running estimate travels down the pipeline.
   typedef struct packed {
-    logic                               valid;
-    logic [ChanW-1:0]                   chan;
-    logic [NumStep-1:0]                 active;
-    logic [NumStep-1:0][TonePhaseW-1:0] phi;
-    logic [NumStep-1:0][RatioW-1:0]     ratio;
-    logic [15:0]                        thr;
-    logic                               started;
-    logic                               bad;
-    logic [RangeW-1:0]                  resolved;
+    logic              valid;
+    logic [ChanW-1:0]  chan;
+    logic              started;
+    logic              bad;
+    logic [RangeW-1:0] resolved;
   } chain_t;
 
-  // ===========================================================================
-  // Effective phases
-  // ===========================================================================
-
-  chain_t             entry;
-  chain_t [NumStep:0] stage;
-  logic               unused_cfg;
-
-  // tone levels and uplink fields are read by the lanes and the reference
-  assign unused_cfg = ^{cfg_i.enable, cfg_i.freq, cfg_i.index, cfg_i.aid, cfg_i.amp_thr,
-                        cfg_i.ref_freq, cfg_i.ref_phase, cfg_i.ref_time};
+  typedef struct packed {
+    logic             valid;
+    logic [ChanW-1:0] chan;
+    logic             started;
+    logic             bad;
+    logic             active;
+    logic             no_ratio;
+  } flow_t;
 
   function automatic logic [TonePhaseW-1:0] pick(logic [ToneW-1:0] tone,
                                                  logic [NumTone-1:0][TonePhaseW-1:0] psi);
@@ -79,27 +74,17 @@ module tg_rng_chain
     return ok;
   endfunction
 
+  // ===========================================================================
+  // Entry
+  // ===========================================================================
+
+  chain_t             entry;
+  chain_t [NumStep:0] stage;
+
   always_comb begin
     entry       = '0;
     entry.valid = valid_i;
     entry.chan  = chan_i;
-    entry.thr   = cfg_i.consist_thr;
-    for (int i = 0; i < NumStep; i++) begin
-      entry.active[i] = cfg_i.chain_en[i] && cfg_i.chain[i].enable;
-      entry.ratio[i]  = cfg_i.chain[i].ratio;
-      if (cfg_i.chain[i].diff) begin
-        entry.phi[i] = pick(cfg_i.chain[i].tone_a, psi_i) - pick(cfg_i.chain[i].tone_b, psi_i);
-      end else begin
-        entry.phi[i] = pick(cfg_i.chain[i].tone_a, psi_i);
-      end
-      if (entry.active[i] && (!tone_ok(
-              cfg_i.chain[i].tone_a, present_i
-          ) || (cfg_i.chain[i].diff && !tone_ok(
-              cfg_i.chain[i].tone_b, present_i
-          )))) begin
-        entry.bad = 1'b1;
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,16 +100,40 @@ module tg_rng_chain
   // ===========================================================================
 
   for (genvar i = 0; i < NumStep; i++) begin : g_step
-    chain_t      [      MulLat:1] hold_q;
+    amb_step_t                    step;
+    logic                         active;
+    flow_t                        flow;
+    flow_t       [      MulLat:1] flow_q;
+    logic        [    RatioW-1:0] factor;
     logic signed [     ProdW-1:0] prod;
+    logic        [TonePhaseW-1:0] phase_a_q;
+    logic        [TonePhaseW-1:0] phase_b_q;
+    logic        [TonePhaseW-1:0] phi_q;
     logic        [    RangeW-1:0] coarse;
     logic        [    RangeW-1:0] diff;
     logic signed [TonePhaseW-1:0] resid;
     logic        [TonePhaseW-1:0] resid_abs;
     logic                         inconsistent;
-    chain_t                       held;
+    flow_t                        held;
     chain_t                       next;
     logic                         unused_prod;
+
+    assign step   = cfg_i[stage[i].chan].chain[i];
+    assign active = cfg_i[stage[i].chan].chain_en[i] && step.enable;
+
+    // step fields
+    always_comb begin
+      flow          = '0;
+      flow.valid    = stage[i].valid;
+      flow.chan     = stage[i].chan;
+      flow.started  = stage[i].started;
+      flow.bad      = stage[i].bad;
+      flow.active   = active;
+      flow.no_ratio = (step.ratio == '0);
+    end
+
+    // An inactive step multiplies by one, which passes the estimate unchanged.
+    assign factor = active ? step.ratio : RatioW'(1);
 
     tg_mul #(
         .AW    (RangeW + 1),
@@ -133,35 +142,47 @@ module tg_rng_chain
     ) u_mul (
         .clk_i(clk_i),
         .a_i  ({1'b0, stage[i].resolved}),
-        .b_i  ({1'b0, stage[i].ratio[i]}),
+        .b_i  ({1'b0, factor}),
         .p_o  (prod)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hold_q <= '0;
+        flow_q <= '0;
       end else begin
-        hold_q <= {hold_q[MulLat-1:1], stage[i]};
+        flow_q <= {flow_q[MulLat-1:1], flow};
       end
     end
 
-    assign held         = hold_q[MulLat];
+    // effective phase
+    always_ff @(posedge clk_i) begin
+      phase_a_q <= pick(step.tone_a, psi_i[stage[i].chan]);
+      phase_b_q <= step.diff ? pick(step.tone_b, psi_i[stage[i].chan]) : '0;
+      phi_q     <= phase_a_q - phase_b_q;
+    end
+
+    assign held         = flow_q[MulLat];
     assign coarse       = prod[RangeW-1:0];
-    assign diff         = coarse - {IntW'(0), held.phi[i]};
+    assign diff         = coarse - {IntW'(0), phi_q};
     assign resid        = diff[TonePhaseW-1:0];
     assign resid_abs    = resid[TonePhaseW-1] ? -resid : resid;
-    assign inconsistent = resid_abs > {held.thr, 16'd0};
+    assign inconsistent = resid_abs > {cfg_i[held.chan].consist_thr, 16'd0};
     assign unused_prod  = ^{prod[ProdW-1:RangeW], diff[RangeW-1:TonePhaseW]};
 
     always_comb begin
-      next = held;
-      if (held.active[i]) begin
+      next          = '0;
+      next.valid    = held.valid;
+      next.chan     = held.chan;
+      next.started  = held.started;
+      next.bad      = held.bad;
+      next.resolved = coarse;
+      if (held.active) begin
         if (!held.started) begin
           next.started  = 1'b1;
-          next.resolved = {IntW'(0), held.phi[i]};
+          next.resolved = {IntW'(0), phi_q};
         end else begin
           next.resolved = coarse - RangeW'(resid);
-          if (inconsistent || (held.ratio[i] == '0)) begin
+          if (inconsistent || held.no_ratio) begin
             next.bad = 1'b1;
           end
         end
@@ -181,15 +202,36 @@ module tg_rng_chain
   // Result
   // ===========================================================================
 
-  chain_t              last;
-  logic                ambiguous_q;
-  logic                valid_q;
-  logic   [ ChanW-1:0] chan_q;
-  logic   [RangeW-1:0] range_q;
-  logic                unused_last;
+  // Tone presence is checked last, because the amplitude of a tone 4 sum
+  // that waited for the polar unit is known only a few cycles before the end.
+  chain_t                  last;
+  amb_step_t [NumStep-1:0] last_step;
+  logic      [NumStep-1:0] last_en;
+  logic                    absent;
+  logic                    ambiguous;
+  logic                    ambiguous_q;
+  logic                    valid_q;
+  logic      [  ChanW-1:0] chan_q;
+  logic      [ RangeW-1:0] range_q;
 
-  assign last        = stage[NumStep];
-  assign unused_last = ^{last.active, last.phi, last.ratio, last.thr};
+  assign last      = stage[NumStep];
+  assign last_step = cfg_i[last.chan].chain;
+  assign last_en   = cfg_i[last.chan].chain_en;
+
+  always_comb begin
+    absent = 1'b0;
+    for (int i = 0; i < NumStep; i++) begin
+      if (last_en[i] && last_step[i].enable && (!tone_ok(
+              last_step[i].tone_a, present_i[last.chan]
+          ) || (last_step[i].diff && !tone_ok(
+              last_step[i].tone_b, present_i[last.chan]
+          )))) begin
+        absent = 1'b1;
+      end
+    end
+  end
+
+  assign ambiguous = last.bad || absent || !last.started;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,8 +242,8 @@ module tg_rng_chain
     end else begin
       valid_q     <= last.valid;
       chan_q      <= last.chan;
-      ambiguous_q <= last.bad || !last.started;
-      range_q     <= (last.bad || !last.started) ? '0 : last.resolved;
+      ambiguous_q <= ambiguous;
+      range_q     <= ambiguous ? '0 : last.resolved;
     end
   end
 

@@ -1,23 +1,29 @@
 // -----------------------------------------------------------------------------
-// tg_rng_corr.sv : tone NCO, mixer and epoch sums
+// tg_rng_corr.sv : tone NCOs, mixer and epoch sums of one lane
 // -----------------------------------------------------------------------------
 
 module tg_rng_corr
   import tg_pkg::*;
 #(
-    parameter int unsigned AccW = 41
+    parameter int unsigned AccW      = 41,
+    parameter int unsigned LaneTones = 4,
+    parameter int unsigned FirstTone = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input pm_sample_t                              pm_i,
-    input logic       [NumChan-1:0][ToneFreqW-1:0] freq_i,
+    input pm_sample_t                                           pm_i,
+    input logic       [NumTone-1:0][NumChan-1:0][ToneFreqW-1:0] freq_i,
 
-    output logic                               close_valid_o,
-    output logic [  ChanW-1:0]                 close_chan_o,
-    output logic [   AccW-1:0]                 close_re_o,
-    output logic [   AccW-1:0]                 close_im_o,
-    output logic [NumChan-1:0][TonePhaseW-1:0] epoch_nco_o
+    output logic                  close_valid_o,
+    output logic [     ChanW-1:0] close_chan_o,
+    output logic [     ToneW-1:0] close_tone_o,
+    output logic [      AccW-1:0] close_re_o,
+    output logic [      AccW-1:0] close_im_o,
+    output logic                  epoch_valid_o,
+    output logic [     ChanW-1:0] epoch_chan_o,
+    output logic [     ToneW-1:0] epoch_tone_o,
+    output logic [TonePhaseW-1:0] epoch_nco_o
 );
 
   `include "tg_assert.svh"
@@ -31,42 +37,127 @@ module tg_rng_corr
   localparam int unsigned ProdW = PmW + SinCosW;
   localparam int unsigned TermW = ProdW - SinCosW + 2;
   localparam int unsigned TermShift = SinCosW - 1;
+  localparam int unsigned SlotW = (LaneTones > 1) ? $clog2(LaneTones) : 1;
 
   typedef struct packed {
     logic                  valid;
     logic [ChanW-1:0]      chan;
+    logic [SlotW-1:0]      slot;
     logic                  epoch;
     logic signed [PmW-1:0] value;
   } tag_t;
 
   // ===========================================================================
-  // Tone NCO
+  // Tone sequencing
   // ===========================================================================
 
-  logic [     NumChan-1:0][TonePhaseW-1:0] nco_q;
-  logic [     NumChan-1:0][TonePhaseW-1:0] epoch_nco_q;
-  logic [SinCosPhaseW-1:0]                 sc_phase_q;
-  tag_t [        TagLat:1]                 tag_q;
+  // A sample is mixed with the lane's tones on consecutive cycles, one tone a
+  // cycle, so the lane needs the next sample no earlier than LaneTones cycles
+  // later. The channel stream gives one sample a slot.
+  logic        [ChanW-1:0] sample_chan_q;
+  logic                    sample_epoch_q;
+  logic signed [  PmW-1:0] sample_value_q;
+  logic        [SlotW-1:0] slot_q;
+  logic                    busy_q;
+  tag_t                    current;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nco_q       <= '0;
-      epoch_nco_q <= '0;
-      tag_q       <= '0;
+      sample_chan_q  <= '0;
+      sample_epoch_q <= 1'b0;
+      sample_value_q <= '0;
+      slot_q         <= '0;
+      busy_q         <= 1'b0;
+    end else if (pm_i.valid) begin
+      sample_chan_q  <= pm_i.chan;
+      sample_epoch_q <= pm_i.epoch;
+      sample_value_q <= pm_i.value;
+      slot_q         <= SlotW'(1);
+      busy_q         <= (LaneTones > 1);
+    end else if (busy_q) begin
+      slot_q <= slot_q + SlotW'(1);
+      busy_q <= (slot_q != SlotW'(LaneTones - 1));
+    end
+  end
+
+  always_comb begin
+    current = '0;
+    if (pm_i.valid) begin
+      current.valid = 1'b1;
+      current.chan  = pm_i.chan;
+      current.epoch = pm_i.epoch;
+      current.value = pm_i.value;
     end else begin
-      tag_q <= {tag_q[TagLat-1:1], pm_i};
+      current.valid = busy_q;
+      current.chan  = sample_chan_q;
+      current.slot  = slot_q;
+      current.epoch = sample_epoch_q;
+      current.value = sample_value_q;
+    end
+  end
+
+  // ===========================================================================
+  // Tone NCO
+  // ===========================================================================
+
+  logic [     NumChan-1:0][LaneTones-1:0][TonePhaseW-1:0] nco_q;
+  logic [  TonePhaseW-1:0]                                nco;
+  logic [   ToneFreqW-1:0]                                freq;
+  logic [       ToneW-1:0]                                tone;
+  logic [SinCosPhaseW-1:0]                                sc_phase_q;
+  tag_t [        TagLat:1]                                tag_q;
+
+  // The aided frequencies of the later tones are taken with the sample, so
+  // every tone of a sample uses the frequencies of the same cycle.
+  logic [   ToneFreqW-1:0]                                later_freq;
+
+  if (LaneTones > 1) begin : g_freq_hold
+    logic [LaneTones-1:1][ToneFreqW-1:0] freq_q;
+
+    always_ff @(posedge clk_i) begin
       if (pm_i.valid) begin
-        nco_q[pm_i.chan] <= nco_q[pm_i.chan] + freq_i[pm_i.chan];
-        if (pm_i.epoch) begin
-          epoch_nco_q[pm_i.chan] <= nco_q[pm_i.chan];
+        for (int j = 1; j < LaneTones; j++) begin
+          freq_q[j] <= freq_i[FirstTone+j][pm_i.chan];
         end
+      end
+    end
+
+    always_comb begin
+      later_freq = freq_q[1];
+      for (int j = 2; j < LaneTones; j++) begin
+        if (slot_q == SlotW'(j)) begin
+          later_freq = freq_q[j];
+        end
+      end
+    end
+  end else begin : g_freq_direct
+    assign later_freq = '0;
+  end
+
+  assign tone = ToneW'(FirstTone) + ToneW'(current.slot);
+  assign nco  = nco_q[current.chan][current.slot];
+  assign freq = pm_i.valid ? freq_i[FirstTone][pm_i.chan] : later_freq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nco_q <= '0;
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[TagLat-1:1], current};
+      if (current.valid) begin
+        nco_q[current.chan][current.slot] <= nco + freq;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sc_phase_q <= nco_q[pm_i.chan][TonePhaseW-1-:SinCosPhaseW];
+    sc_phase_q <= nco[TonePhaseW-1-:SinCosPhaseW];
   end
+
+  assign epoch_valid_o = current.valid && current.epoch;
+  assign epoch_chan_o  = current.chan;
+  assign epoch_tone_o  = tone;
+  assign epoch_nco_o   = nco;
 
   // ===========================================================================
   // Mixer
@@ -148,15 +239,22 @@ module tg_rng_corr
   // Epoch accumulation
   // ===========================================================================
 
-  logic        [NumChan-1:0][AccW-1:0] acc_re_q;
-  logic        [NumChan-1:0][AccW-1:0] acc_im_q;
-  logic                                close_valid_q;
-  logic        [  ChanW-1:0]           close_chan_q;
-  logic signed [   AccW-1:0]           close_re_q;
-  logic signed [   AccW-1:0]           close_im_q;
-  logic        [  ChanW-1:0]           term_chan;
+  logic        [NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_re_q;
+  logic        [NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_im_q;
+  logic        [   AccW-1:0]                          acc_re;
+  logic        [   AccW-1:0]                          acc_im;
+  logic                                               close_valid_q;
+  logic        [  ChanW-1:0]                          close_chan_q;
+  logic        [  SlotW-1:0]                          close_slot_q;
+  logic signed [   AccW-1:0]                          close_re_q;
+  logic signed [   AccW-1:0]                          close_im_q;
+  logic        [  ChanW-1:0]                          term_chan;
+  logic        [  SlotW-1:0]                          term_slot;
 
   assign term_chan         = term_tag_q.chan;
+  assign term_slot         = term_tag_q.slot;
+  assign acc_re            = acc_re_q[term_chan][term_slot];
+  assign acc_im            = acc_im_q[term_chan][term_slot];
   assign unused_term_value = ^term_tag_q.value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,33 +263,36 @@ module tg_rng_corr
       acc_im_q      <= '0;
       close_valid_q <= 1'b0;
       close_chan_q  <= '0;
-      close_re_q    <= '0;
-      close_im_q    <= '0;
+      close_slot_q  <= '0;
     end else begin
-      close_valid_q <= 1'b0;
+      close_valid_q <= term_tag_q.valid && term_tag_q.epoch;
       if (term_tag_q.valid) begin
+        close_chan_q <= term_chan;
+        close_slot_q <= term_slot;
         if (term_tag_q.epoch) begin
-          close_valid_q       <= 1'b1;
-          close_chan_q        <= term_chan;
-          close_re_q          <= acc_re_q[term_chan];
-          close_im_q          <= acc_im_q[term_chan];
-          acc_re_q[term_chan] <= AccW'(term_re_q);
-          acc_im_q[term_chan] <= AccW'(term_im_q);
+          acc_re_q[term_chan][term_slot] <= AccW'(term_re_q);
+          acc_im_q[term_chan][term_slot] <= AccW'(term_im_q);
         end else begin
-          acc_re_q[term_chan] <= acc_re_q[term_chan] + AccW'(term_re_q);
-          acc_im_q[term_chan] <= acc_im_q[term_chan] + AccW'(term_im_q);
+          acc_re_q[term_chan][term_slot] <= acc_re + AccW'(term_re_q);
+          acc_im_q[term_chan][term_slot] <= acc_im + AccW'(term_im_q);
         end
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    close_re_q <= acc_re;
+    close_im_q <= acc_im;
+  end
+
   assign close_valid_o = close_valid_q;
   assign close_chan_o  = close_chan_q;
+  assign close_tone_o  = ToneW'(FirstTone) + ToneW'(close_slot_q);
   assign close_re_o    = close_re_q;
   assign close_im_o    = close_im_q;
-  assign epoch_nco_o   = epoch_nco_q;
 
   `TG_ASSERT_KNOWN(a_close_known, close_valid_o)
   `TG_ASSERT_IMPL(a_epoch_with_valid, pm_i.epoch, pm_i.valid)
+  `TG_ASSERT_IMPL(a_sample_spacing, pm_i.valid, !busy_q)
 
 endmodule

@@ -17,16 +17,17 @@ module tg_rng_polar
     input logic [ AccW-1:0] re_i,
     input logic [ AccW-1:0] im_i,
 
-    input logic [NumTone-1:0][NumChan-1:0][TonePhaseW-1:0] epoch_nco_i,
-    input logic [NumTone-1:0][NumChan-1:0][TonePhaseW-1:0] ref_i,
-    input logic [NumChan-1:0][   LenW-1:0]                 len_i,
+    input logic [NumChan-1:0][LenW-1:0] len_i,
 
-    output logic                  valid_o,
-    output logic [     ChanW-1:0] chan_o,
-    output logic [     ToneW-1:0] tone_o,
-    output logic [TonePhaseW-1:0] phase_o,
-    output logic [TonePhaseW-1:0] range_phase_o,
-    output logic [          15:0] amp_o
+    output logic                  angle_valid_o,
+    output logic [     ChanW-1:0] angle_chan_o,
+    output logic [     ToneW-1:0] angle_tone_o,
+    output logic [TonePhaseW-1:0] angle_o,
+
+    output logic             valid_o,
+    output logic [ChanW-1:0] chan_o,
+    output logic [ToneW-1:0] tone_o,
+    output logic [     15:0] amp_o
 );
 
   `include "tg_assert.svh"
@@ -41,8 +42,6 @@ module tg_rng_polar
   localparam int unsigned CordicW = 32;
   localparam int unsigned ShiftW = 4;
   localparam int unsigned TagW = ChanW + ToneW;
-
-  localparam logic [TonePhaseW-1:0] QuarterLag = TonePhaseW'(3) << (TonePhaseW - 2);
 
   // ===========================================================================
   // Input register
@@ -168,25 +167,19 @@ module tg_rng_polar
   assign out_mag  = (AccW + 1)'(cordic_mag) << cordic_shift_q[CordicLat-1];
 
   // ===========================================================================
-  // Tone phase and range phase
+  // Tag alignment with the divider
   // ===========================================================================
 
-  logic [DivLat:1][      TagW-1:0] tag_q;
-  logic [DivLat:1][TonePhaseW-1:0] phase_q;
-  logic [DivLat:2][TonePhaseW-1:0] range_q;
+  logic [DivLat:1][TagW-1:0] tag_q;
 
   always_ff @(posedge clk_i) begin
-    tag_q[1]   <= out_tag;
-    phase_q[1] <= cordic_angle + epoch_nco_i[out_tone][out_chan] + QuarterLag;
-    tag_q[2]   <= tag_q[1];
-    phase_q[2] <= phase_q[1];
-    range_q[2] <= ref_i[tag_q[1][ToneW-1:0]][tag_q[1][TagW-1:ToneW]] - phase_q[1];
-    for (int s = 3; s <= DivLat; s++) begin
-      tag_q[s]   <= tag_q[s-1];
-      phase_q[s] <= phase_q[s-1];
-      range_q[s] <= range_q[s-1];
-    end
+    tag_q <= {tag_q[DivLat-1:1], out_tag};
   end
+
+  assign angle_valid_o = cordic_valid;
+  assign angle_chan_o  = out_chan;
+  assign angle_tone_o  = out_tone;
+  assign angle_o       = cordic_angle;
 
   // ===========================================================================
   // Amplitude
@@ -206,10 +199,8 @@ module tg_rng_polar
       .quot_o (amp_o)
   );
 
-  assign chan_o        = tag_q[DivLat][TagW-1:ToneW];
-  assign tone_o        = tag_q[DivLat][ToneW-1:0];
-  assign phase_o       = phase_q[DivLat];
-  assign range_phase_o = range_q[DivLat];
+  assign chan_o = tag_q[DivLat][TagW-1:ToneW];
+  assign tone_o = tag_q[DivLat][ToneW-1:0];
 
   `TG_ASSERT_KNOWN(a_valid_known, valid_o)
   `TG_ASSERT_IMPL(a_tone_in_range, valid_i, tone_i < ToneW'(NumTone))

@@ -11,8 +11,11 @@ module tg_rng_ref
     input chan_cfg_t [NumChan-1:0] cfg_i,
     input logic      [  TimeW-1:0] epoch_time_i,
 
-    output logic [NumTone-1:0][NumChan-1:0][TonePhaseW-1:0] ref_o,
-    output logic                                            busy_o
+    output logic                  valid_o,
+    output logic [     ChanW-1:0] chan_o,
+    output logic [     ToneW-1:0] tone_o,
+    output logic [TonePhaseW-1:0] ref_o,
+    output logic                  busy_o
 );
 
   `include "tg_assert.svh"
@@ -113,14 +116,21 @@ module tg_rng_ref
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_o <= '0;
-    end else if (valid_pipe_q[MulLat]) begin
-      ref_o[write_tone][write_chan] <= cfg_i[write_chan].tone.ref_phase[write_tone]
-                                     + prod[RefFreqW-1-:TonePhaseW];
+      valid_o <= 1'b0;
+      chan_o  <= '0;
+      tone_o  <= '0;
+    end else begin
+      valid_o <= valid_pipe_q[MulLat];
+      chan_o  <= write_chan;
+      tone_o  <= write_tone;
     end
   end
 
-  assign busy_o = issue_q || (|valid_pipe_q);
+  always_ff @(posedge clk_i) begin
+    ref_o <= cfg_i[write_chan].tone.ref_phase[write_tone] + prod[RefFreqW-1-:TonePhaseW];
+  end
+
+  assign busy_o = issue_q || (|valid_pipe_q) || valid_o;
 
   `TG_ASSERT(a_tone_in_range, tone_q < ToneW'(NumTone))
   `TG_ASSERT_IMPL(a_no_restart_while_busy, start, !busy_o)
