@@ -1,0 +1,557 @@
+3.3 tg_acq
+==========
+
+tg_acq is the FFT acquisition unit. One 4096-point FFT is shared by every
+channel in SEARCH. A look is a run of K frames captured from one channel at
+R_ACQ, transformed and summed into a periodogram, then searched for the
+carrier. Each look ends with one result for the channel just served, and a
+detection is declared once the last M looks agree.
+
+3.3.1 Ports
+-----------
+
+The unit has the ports below. All are synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - ADC sample clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``acq_i``
+     - in
+     - ``acq_sample_t``
+     - acquisition branch samples, tagged by channel
+   * - ``cfg_i``
+     - in
+     - ``chan_cfg_t [NumChan]``
+     - active configuration of every channel
+   * - ``req_i``
+     - in
+     - ``acq_req_t [NumChan]``
+     - look requests from tg_sup (level)
+   * - ``claim_i``
+     - in
+     - ``claim_t [NumChan]``
+     - carriers held by channels in PULL_IN, TRACK and COAST
+   * - ``time_i``
+     - in
+     - logic [63:0]
+     - ADC sample count
+   * - ``grant_o``
+     - out
+     - logic [NumChan-1:0]
+     - channel whose look is being captured or processed, one-hot or zero
+   * - ``looks_o``
+     - out
+     - logic [NumChan-1:0][15:0]
+     - looks completed per channel, saturating
+   * - ``result_o``
+     - out
+     - ``acq_result_t``
+     - one pulse at the end of every look
+   * - ``event_o``
+     - out
+     - ``event_t``
+     - detection events
+
+3.3.2 Units and Conventions
+---------------------------
+
+A bin is R_ACQ/4096 = 178.03 Hz and a frame is 4096 samples (5.617 ms). The
+numbers below are used throughout the section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - one bin in NCO LSB (NCO word, cycles per R_BB sample Q0.40)
+     - 2^22 exactly
+   * - one bin in frequency units (``FreqW``, NCO LSB Q40.8)
+     - 2^30 exactly
+   * - tone offset of tone NCO word w (Q0.32 per R_CH sample)
+     - w / 2^17 bins exactly
+   * - rate unit (``RateW``)
+     - frequency units per loop tick (1024 ADC cycles)
+
+A periodogram address k (0 to 4095) is a bin at signed offset o(k) from the
+look's centre, where o(k) = k for k < 2048 and o(k) = k - 4096 otherwise. The
+offset of an NCO word v from the centre is off(v) = (v - centre + 2^21) >>> 22
+(40-bit difference, rounded to the nearest bin). A carrier whose NCO word is
+centre + o·2^22 appears at offset o, because tg_chan mixes the NCO frequency
+down to zero. A tone's offset is F_i = (w_i + 2^16) >> 17 bins. Positions
+are held as 14-bit signed values (limited to -8192 and 8191) and taken
+modulo 4096 when read.
+
+The usable band is abs(o) <= 1792 bins (319.1 kHz), inside the branch passband
+of +-320 kHz. The guard band is the part of it with 1536 < abs(o) <= 1792. Bins
+with abs(o) > 1792 are never searched. A usable tone is an enabled tone
+(``cfg.tone.enable``) with 1 <= F_i <= 1792. Other tones are ignored by the
+unit, because their lines cannot fall in the band together with the
+carrier.
+
+With power law x^2 or x^4 (``req_i[c].power_law``) a carrier at offset o
+appears at p·o with p = 2 or 4. Every expected position derived from an NCO
+word (nominal, claims, partners) is then multiplied by p, and the position
+found is divided by p when it becomes a frequency.
+
+3.3.3 Look Queue
+----------------
+
+A channel requests a look by holding ``req_i[c].pending`` (ignored while
+``cfg_i[c].enable`` is low). tg_sup holds it until the result for that
+channel, and ``req_i[c].reacq`` marks a reacquisition. A channel is waiting
+while its pending is high, it holds no grant, and it is outside the two cycles
+that follow its own result. tg_sup must lower pending by the second cycle
+after a result if it wants no further look.
+
+The queue grants when no look is in progress and the two cycles after the
+last result have passed, so a channel that keeps its request after a result
+is already waiting at the next grant. The grant appears on ``grant_o`` in the
+cycle after the decision (three cycles after the previous result at the
+earliest) and is held until the cycle after the look's result pulse.
+
+The queue keeps a blocking bit B[x][c] for every ordered pair of channels. It
+is set when x is granted while c waits and cleared when c is granted or stops
+waiting. A waiting channel x is eligible when no waiting c has B[x][c] set.
+Among eligible channels the queue grants a reacquisition request first and
+then the lowest channel number.
+
+No channel is granted twice while another channel waits. Every request is
+therefore granted after at most three grants to other channels during its
+wait (NumChan - 1), and with every channel requesting all the time the
+grants rotate, reacquisitions first in each round. The earliest waiting
+channel is never blocked, so the queue cannot stall. The properties below
+are proved without a depth bound by SymbiYosys (abc pdr, ``formal/acq_queue``)
+and checked by the same concurrent assertions in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - wait bound
+     - at most NumChan - 1 grants to other channels while a channel waits
+   * - progress
+     - when the queue can grant and a channel waits, a grant is held one cycle
+       later
+   * - one owner
+     - ``grant_o`` is one-hot or zero
+
+A look is abandoned when the granted channel's pending or enable falls during
+it. Capture stops, the engine and any search already started run to their
+end, and the grant is then released with no result. The channel's M-window
+is cleared.
+
+3.3.4 Capture
+-------------
+
+The look starts with the granted channel's first sample one cycle or more
+after ``grant_o`` rises. Samples of other channels, and every sample between
+looks, are ignored. Every sample with
+``acq_i.valid`` and ``acq_i.chan`` equal to the granted channel is written to
+the current capture bank at the sample number n (0 to 4095). The bank word
+holds I in bits 31:16 and Q in bits 15:0. Frame f of the look is written to
+bank f mod 2 (two 4096 x 32 single-port RAMs), so the engine transforms one
+bank while the other fills. K = 1 << ``cfg_i[c].acq.k_log2`` and the centre
+``req_i[c].centre`` and power law are sampled at the first sample.
+
+The look start time is ``time_i`` in the cycle the first sample is written,
+and t_ref is ``time_i`` in the cycle the last sample of frame K-1 is written.
+tg_sup holds the channel's NCO at ``req_i[c].centre`` from its request until
+the result.
+
+3.3.5 FFT
+---------
+
+The transform is an in-place radix-2^2 decimation-in-frequency FFT with one
+butterfly unit, computed in six radix-4 stages in the bank just filled. The
+arithmetic is exact integer arithmetic, given here so a model can reproduce
+it bit for bit.
+
+Stage s (0 to 5) has span L = 4^(5-s) and 1024 butterflies j, taken in
+order. Butterfly j reads the words at addresses i_m (m = 0 to 3), formed by
+inserting the two bits of m into the 10 bits of j at bit position 2(5-s). Its
+twiddle base is t = (j mod L)·4^s. With x_m the word at i_m (16-bit I and Q):
+
+.. code-block:: text
+
+   s0 = x0 + x2          d0 = x0 - x2
+   s1 = x1 + x3          d1 = x1 - x3
+   y0 = s0 + s1          y2 = s0 - s1
+   y1 = (d0.re + d1.im, d0.im - d1.re)
+   y3 = (d0.re - d1.im, d0.im + d1.re)
+
+Output m is y_m rotated by W(m·t) and written back to i_m:
+
+.. code-block:: text
+
+   re = y.re·C(e) + y.im·S(e)
+   im = y.im·C(e) - y.re·S(e)
+   out = sat16((v + 2^17) >>> 18)   for v = re and v = im
+
+C(e) and S(e) are cos and sin of 2πe/4096 in Q1.16 from the quarter-wave
+table Q[i] = round(65536·sin(2πi/4096)), i = 0 to 1024. For quadrant
+q = e >> 10 and r = e mod 1024 the table gives C = Q[1024-r], S = Q[r] for
+q = 0, C = -Q[r], S = Q[1024-r] for q = 1 and C = -Q[1024-r], S = -Q[r] for
+q = 2. The exponent m·t stays below 3072, so q = 3 does not occur. sat16
+limits to -32768 and 32767.
+
+Each stage therefore scales by 1/4, and after the last stage address a holds
+X[k]/4096 with k the base-4 digit reversal of a (six digits), where X is the
+unscaled DFT X[k] = Σ x[n]·exp(-j2πnk/4096). The output has six roundings,
+so a model in floating point agrees within 2 LSB per component.
+
+The engine reads the four words of a butterfly on four cycles and writes the
+four results of the previous butterfly on the next four, so one single-port
+bank carries both. A stage takes 1025 slots of 8 cycles and the engine waits
+for its writes to finish before the next stage.
+
+3.3.6 Periodogram
+-----------------
+
+After the sixth stage the bank is read in address order, one word every two
+cycles. For address a with bin k = digitrev4(a), the periodogram word
+P[k] (unsigned 32 bits, RAM 4096 x 32) becomes
+
+.. code-block:: text
+
+   P[k] = min(2^32 - 1, P_old + X.re^2 + X.im^2)
+
+with P_old = 0 in the first frame of a look. P is therefore the sum over K
+frames of abs(X[k]/4096)^2 in LSB^2 of the 16-bit input.
+
+The engine starts in the cycle after the last sample of a frame is written.
+Its cycle count per frame is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - start
+     - 1
+   * - six stages of 1025 slots of 8 cycles
+     - 49,200
+   * - periodogram, 4096 bins of 2 cycles
+     - 8,192
+   * - periodogram pipeline
+     - 6
+   * - total per frame
+     - 57,399
+
+This is 0.615 ms against the 0.7 ms budget and the 5.617 ms frame, so the
+engine is always idle when the next frame completes.
+
+3.3.7 Candidate Search
+----------------------
+
+After the K-th frame the unit searches the periodogram of the served channel
+c. All bin positions below are offsets from the look's centre, scaled by p as
+in 3.3.2. The search bounds are the usable band and the channel's search
+window abs(o - p·off(nominal_c)) <= p·search_bins.
+
+Claimed windows are removed first. For every other channel j with
+``claim_i[j].valid``, the bins within 4 of p·off(claim_i[j].freq) are set to
+zero in the periodogram. When channel j is in PM and p = 1, so are the bins
+within 4 of that position plus or minus F of each enabled, usable tone of j.
+An erased bin is never a peak.
+
+The candidate pass streams the periodogram once, one bin per cycle, over the
+searched bins. A bin k is a local maximum when P[k] > P[k-1],
+P[k] >= P[k+1] and P[k] > 0 (neighbours by address modulo 4096, searched or
+not). The pass keeps the
+four largest local maxima. On equal power the lower address stays first.
+
+The partner rule applies to every other enabled channel j with spacing
+s_j = p·(off(nominal_j) - off(nominal_c)) and 1 <= abs(s_j) <= 2047. A bin x has
+a partner at +s when 4·max(P[x+s-1], P[x+s], P[x+s+1]) >= P[x]. The
+candidates are then filtered:
+
+1. A local maximum is significant when 4·P[x] >= P_top, where P_top is the
+   largest of the four.
+2. A significant maximum with a partner at -s_j and none at +s_j, for any j,
+   is the carrier of channel j and does not qualify. The second condition
+   keeps the middle carrier of three equally spaced ones.
+3. The channel takes the qualifying maximum nearest its nominal,
+   min abs(o - p·off(nominal_c)), the larger power first on a tie.
+
+If no local maximum qualifies, the look has no candidate (3.3.10). The
+candidate's power P_peak = P[x] is the peak of the ratio test.
+
+The candidate's sub-bin offset δ (1/16 bin) comes from its larger neighbour.
+With P_n the larger of P[x-1] and P[x+1] (P[x+1] on a tie),
+q = floor(32·P_n / P[x]) (0 to 32, a six-step restoring division) and
+T[q] = round(16·sqrt(q/32) / (1 + sqrt(q/32))), δ = +T[q] when P_n is
+P[x+1] and -T[q] otherwise. This is exact for a pure tone, whose two largest
+bins have the magnitude ratio δ/(1 - δ).
+
+3.3.8 PM Pattern Test
+---------------------
+
+In PM mode with power law x and at least one usable tone, the candidate x
+is tested as a
+carrier against the line patterns of the programmed indices. Test positions
+are x, x +- F_i and x +- 2F_i for every usable tone i. The second-order
+positions are used only where abs(x +- 2F_i) < 1792. They separate the
+cross-product hypotheses, whose first-order positions hold the same set of
+lines when J0 and J2 are close (two tones at 1.8 rad). The measured powers are
+g = P[x] at the candidate and g = max(P[y - 1], P[y], P[y + 1]) at every
+other position y. They are shifted right together by
+sh = max(0, bitlen(max g) - 16) to 16-bit values q.
+
+The hypotheses are that x is the carrier, either first-order sideband of a
+tone (x = carrier + σF_i) or a two-tone cross-product
+(x = carrier + σ_i·F_i + σ_j·F_j, every usable pair i < j). Each is a vector
+n of harmonic numbers. The test position with vector e (0, +-e_i or +-2e_i)
+then holds the line v = n + e (orders up to 3), whose expected power is
+computed from the Bessel table as follows.
+
+.. code-block:: text
+
+   A = 32767
+   for each usable tone i in order:  A = (A · J(|v_i|, m_i) + 2^14) >> 15
+   E = (A · A + 2^14) >> 15
+   u = Σ q·E            n = Σ E·E          (over the test positions)
+   score = 2·lg(u) - lg(n)
+
+The Bessel table J(n, m) = min(32767, round(32768·abs(J_n(m)))) holds n = 0 to
+3 at 256 index points. The tone index m_i (``cfg.tone.index``, Q3.13 rad) is
+looked up at point min(255, (m_i + 64) >> 7), a step of 1/64 rad.
+lg(z) = 64·e + LT[f] for z > 0, with e the position of the leading one and f
+the six bits after it (zero-filled), LT[f] = round(64·log2(1 + f/64)).
+A hypothesis with u = 0 gets score -2^15.
+
+The highest score wins. Hypotheses are taken in the order carrier, sidebands
+(tone 0 upper, tone 0 lower, tone 1 upper, ...), then pairs in order
+(0,1), (0,2), ... (3,4) with signs (+,+), (+,-), (-,+), (-,-), and a later
+one replaces the best only on a strictly higher score. The candidate is a
+carrier only if the carrier hypothesis wins. The carrier of the look is
+x_c = x - Σ n_i·F_i with n of the winning hypothesis, which is x itself when
+the carrier hypothesis wins.
+
+In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
+
+3.3.9 Recentre
+--------------
+
+The look gives no decision and reports AcqRecentre with the candidate's
+frequency when the candidate lies in the guard band, or when a first-order
+test position of 3.3.8 (including its neighbours) or x_c falls outside the
+usable band.
+tg_sup then recentres the NCO on the reported frequency and searches again.
+The channel's M-window is cleared.
+
+3.3.10 Second Peak and Ratio
+----------------------------
+
+Before the second-peak pass the bins within 4 of the following positions are
+erased: x, x_c, x_c + s_j for every channel j of the partner rule, and in PM the
+lines x_c + n·F_i (n = +-1 always, +-2 and +-3 when J(n, m_i) >= 2048) and
+x_c + n_a·F_a + n_b·F_b for every usable pair a < b and n_a, n_b in
+{-2, -1, 1, 2} when (J(abs(n_a), m_a)·J(abs(n_b), m_b)) >> 15 >= 2048. The pass
+streams the searched bins once and takes P_second, the largest remaining
+value.
+
+The look passes the ratio test when 256·P_peak > ratio_thr·P_second
+(``cfg.acq.ratio_thr``, Q8.8). A look with no candidate fails it.
+
+3.3.11 M-Window, Trend and Estimate
+-----------------------------------
+
+Each look that is not a recentre adds an entry to the channel's M-window
+(M = 8 if ``cfg.acq.m8``, else 4). The entry holds the look frequency
+F = centre + (((16·x_c + δ) << 18) >>> log2 p) (NCO word, 40-bit, δ = 0 in
+the template search), the start time
+T = (look start >> 14) mod 2^24 and the ratio-test flag. A look with no
+candidate enters with the flag clear and F of the centre. The window is
+cleared on a detection, a recentre, an abandoned look and while the
+channel's enable is low.
+
+When the window holds M entries, all with the flag set, the trend is fitted
+to the M newest (i = 0 to M-1, newest last) with
+
+.. code-block:: text
+
+   d_i = sat15((F_i - F_new) >>> 18)           1/16 bin
+   τ_i = sat15(signext24(T_i - T_new))         16384 cycles
+   St = Σ τ    Sd = Σ d    Stt = Σ τ^2    Std = Σ τ·d    Sdd = Σ d^2
+   Ctt = M·Stt - St^2    Ctd = M·Std - St·Sd    Cdd = M·Sdd - Sd^2
+
+sat15 limits to -16384 and 16383. The variance test passes when Ctt > 0 and
+Cdd·Ctt - Ctd^2 < var_thr·M^2·Ctt (``cfg.acq.var_thr``, bins^2 Q8.8). This is
+the residual variance of the positions about their least-squares line
+against look time, divided by M, compared with the threshold without a
+division.
+
+On a pass the look reports AcqDetect with
+
+.. code-block:: text
+
+   rate  = sat32(trunc(Ctd·2^22 / Ctt))        rounded toward zero
+   h     = (t_ref - look start of the newest entry) >> 11
+   tbar  = (St·16) >>> log2 M
+   drift = limit(rate·(h - tbar), 2^47 - 1)
+   freq  = sat48(F_new·2^8 + ((Sd·2^26) >>> log2 M) + drift)
+
+The peak position of a look is the mean frequency over it, so the line is
+evaluated half a look after the newest start, which is t_ref. The division
+is a sequential restoring divider. A detection whose frequency lies within 4
+bins (4·2^30 units) of another channel's valid claim is discarded and the
+look reports AcqNone.
+
+3.3.12 Results and Timing
+-------------------------
+
+``result_o`` pulses once at the end of every look that is not abandoned, for
+the channel just served, at most 100,000 cycles after t_ref (about 67,000
+with no tone and 82,500 with five tones). ``grant_o`` stays high in the cycle
+of the pulse and falls in the next. Its fields are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - freq
+     - rate
+     - t_ref
+   * - AcqNone
+     - F·2^8 of the look's entry (3.3.11)
+     - 0
+     - end of the look
+   * - AcqDetect
+     - estimate of 3.3.11
+     - rate of 3.3.11
+     - end of the look
+   * - AcqRecentre
+     - (centre + ((x << 22) >>> log2 p))·2^8
+     - 0
+     - end of the look
+
+``event_o`` carries EvDetect in the cycle of every AcqDetect, with the
+channel and ``arg`` holding x_c sign-extended to 16 bits. It is idle
+otherwise. ``looks_o[c]`` counts results for channel c and saturates at
+65535.
+
+The steps of a look after its last sample take the cycles below (measured
+in simulation, tone counts as noted).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - transform and periodogram of the last frame
+     - 57,399
+   * - setup
+     - 3
+   * - claim erasure
+     - 88, plus 9 per claimed line
+   * - candidate pass
+     - 4,101 (template pass 8,194 + 2W)
+   * - partner reads
+     - 17 to 120
+   * - sub-bin offset
+     - 12
+   * - PM reads and pattern test
+     - 30 with no tone, about 15,300 with five tones
+   * - pattern erasure
+     - 1,212, plus 9 per erased line
+   * - second-peak pass and ratio test
+     - 4,106 (template pass 8,198 + 2W)
+   * - M-window, trend and estimate
+     - 3 without a full window, at most 300
+
+3.3.13 Structure
+----------------
+
+The unit is built from the modules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``tg_acq``
+     - look control, capture banks, periodogram RAM, results
+   * - ``tg_acq_queue``
+     - look queue
+   * - ``tg_acq_fft``
+     - stage sequencer and periodogram accumulation
+   * - ``tg_acq_bfly``
+     - radix-2^2 butterfly, rotation and scaling
+   * - ``tg_acq_twiddle``
+     - quarter-wave table (generated by ``rtl/acq/gen/tg_acq_gen_twiddle.py``)
+   * - ``tg_acq_search``
+     - erasure, candidate, partner, template and second-peak passes
+   * - ``tg_acq_lines``
+     - positions of claimed and pattern lines for erasure
+   * - ``tg_acq_fraction``
+     - sub-bin offset of the candidate
+   * - ``tg_acq_pm``
+     - PM pattern test
+   * - ``tg_acq_bessel``
+     - Bessel table (generated by ``rtl/acq/gen/tg_acq_gen_bessel.py``)
+   * - ``tg_acq_fit``
+     - M-windows, trend, variance test and estimate
+   * - ``tg_acq_seqmul``, ``tg_acq_seqdiv``
+     - shift-add multiplier and restoring divider of the trend
+
+3.3.14 Reset
+------------
+
+``rst_ni`` clears the queue, every look, the M-windows and ``looks_o``, and
+``result_o`` and ``event_o`` stay idle until the first look after reset ends.
+The banks and the periodogram are not cleared, because the first frame of
+every look overwrites the periodogram and each bank is written before it is
+read. A request present in the first cycle after reset is granted in the
+cycle after it is seen.
+
+3.3.15 Suppressed-Carrier Searches
+-----------------------------------
+
+In BPSK, QPSK and UQPSK with power law x^2 or x^4 the branch turns the
+modulation into a line at p times the carrier offset, and the line search of
+3.3.7 to 3.3.11 runs with p = 2 or 4 and no pattern test. tg_sup steps the
+centre through sub-bands so that p times the offset stays in the usable band.
+Below the symbol-rate crossover the squared line is too weak. tg_sup then
+requests power law x, and the unit runs the template search on the x
+periodogram when ``cfg.demod.sym_rate < cfg.acq.line_min_rate`` (both symbol
+NCO words). With power law x and a symbol rate at or above the crossover the
+line search runs with p = 1.
+
+The template search replaces the candidate pass, the partner reads and the
+pattern test. Its width is the main lobe 2Rs in bins,
+W = min(1024, max(1, (sym_rate + 2^15) >> 16)) with ``cfg.demod.sym_rate``
+the symbol NCO word (Q0.32 per R_CH sample). The pass reads two words per
+window, the bin entering and the bin leaving, so it takes two cycles per bin.
+For j = 0 to 4094 + W it forms
+
+.. code-block:: text
+
+   S_j = Σ P[(j - i) mod 4096]   for i = 0 to W - 1   (P of negative j is 0)
+   c_j = (j - (W >> 1)) mod 4096                      window centre
+
+and evaluates the windows with j >= W - 1 whose centre is searched (usable
+band and search window). The candidate x is the centre of the largest S
+(the first on a tie), and S_peak its sum. A candidate in the guard band
+reports AcqRecentre. The second pass repeats the sums and takes S_second,
+the largest over searched centres with abs(c - x) >= W. With
+L = bitlen(W - 1), P_peak = S_peak >> L and P_second = S_second >> L enter
+the ratio test of 3.3.10, and x_c = x enters the M-window. Claims are erased
+before the first pass as in 3.3.7.
+
+The line search reaches about 35 dB-Hz only at symbol rates where the squared
+line keeps enough power per bin, and the template search covers the lower
+rates. The crossover, and the C/N0 and search time reached by each search,
+are set by the supervisor's programming and measured at the top level.

@@ -1,0 +1,13 @@
+rtl/acq/tg_acq_twiddle.sv
+rtl/acq/tg_acq_bessel.sv
+rtl/acq/tg_acq_queue.sv
+rtl/acq/tg_acq_bfly.sv
+rtl/acq/tg_acq_fft.sv
+rtl/acq/tg_acq_pm.sv
+rtl/acq/tg_acq_lines.sv
+rtl/acq/tg_acq_fraction.sv
+rtl/acq/tg_acq_search.sv
+rtl/acq/tg_acq_seqmul.sv
+rtl/acq/tg_acq_seqdiv.sv
+rtl/acq/tg_acq_fit.sv
+rtl/acq/tg_acq.sv

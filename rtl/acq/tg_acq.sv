@@ -1,0 +1,671 @@
+// -----------------------------------------------------------------------------
+// tg_acq.sv : FFT acquisition unit
+// -----------------------------------------------------------------------------
+
+module tg_acq
+  import tg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input acq_sample_t               acq_i,
+    input chan_cfg_t   [NumChan-1:0] cfg_i,
+    input acq_req_t    [NumChan-1:0] req_i,
+    input claim_t      [NumChan-1:0] claim_i,
+    input logic        [  TimeW-1:0] time_i,
+
+    output logic        [NumChan-1:0]       grant_o,
+    output logic        [NumChan-1:0][15:0] looks_o,
+    output acq_result_t                     result_o,
+    output event_t                          event_o
+);
+
+  `include "tg_assert.svh"
+
+  localparam int unsigned PosW = 14;
+  localparam int unsigned BinShift = 22;
+  localparam int unsigned ToneShift = 17;
+  localparam int unsigned UsableBins = 1792;
+  localparam int unsigned PartnerMax = 2047;
+  localparam int unsigned OffW = NcoFreqW - BinShift + 1;
+  localparam int unsigned WordW2 = 2 * AcqW;
+  localparam int unsigned FrameW = 4;
+  localparam int unsigned FitTimeW = 49;
+
+  typedef enum logic [2:0] {
+    LookIdle,
+    LookCapture,
+    LookTransform,
+    LookSetup,
+    LookSearch,
+    LookFit,
+    LookResult,
+    LookDrain
+  } look_state_e;
+
+  // ===========================================================================
+  // Queue
+  // ===========================================================================
+
+  logic [NumChan-1:0] pending;
+  logic [NumChan-1:0] reacq;
+  logic [NumChan-1:0] grant;
+  logic [NumChan-1:0] waiting;
+  logic               grant_start;
+  logic               look_done;
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      pending[c] = req_i[c].pending && cfg_i[c].enable;
+      reacq[c]   = req_i[c].reacq;
+    end
+  end
+
+  tg_acq_queue u_queue (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .pending_i(pending),
+      .reacq_i  (reacq),
+      .done_i   (look_done),
+      .grant_o  (grant),
+      .start_o  (grant_start),
+      .waiting_o(waiting)
+  );
+
+  // ===========================================================================
+  // Look control
+  // ===========================================================================
+
+  logic        [         1:0]       setup_step_q;
+  look_state_e                      state_q;
+  logic        [   ChanW-1:0]       chan_q;
+  logic        [  FrameW-1:0]       frames_q;
+  logic        [  FrameW-1:0]       frame_q;
+  logic        [FftLog2N-1:0]       sample_q;
+  logic                             started_q;
+  logic                             abandon_q;
+  logic signed [NcoFreqW-1:0]       centre_q;
+  logic        [         1:0]       power_shift_q;
+  logic        [FitTimeW-1:0]       start_time_q;
+  logic        [   TimeW-1:0]       end_time_q;
+  logic                             fft_bank_q;
+  logic                             search_start_q;
+  logic                             fit_push_q;
+  logic signed [NcoFreqW-1:0]       look_freq_q;
+  logic                             look_flag_q;
+  logic                             result_valid_q;
+  acq_kind_e                        result_kind_q;
+  logic signed [   FreqW-1:0]       result_freq_q;
+  logic signed [   RateW-1:0]       result_rate_q;
+  logic        [ NumChan-1:0]       clear_q;
+  logic        [ NumChan-1:0][15:0] looks_q;
+
+  logic                             sample_hit;
+  logic                             frame_end;
+  logic                             fft_start;
+  logic                             fft_busy;
+  logic                             fft_done;
+  logic                             search_done;
+  logic                             search_found;
+  logic                             search_recentre;
+  logic                             search_ratio_ok;
+  logic signed [    PosW-1:0]       search_candidate;
+  logic signed [    PosW-1:0]       search_carrier;
+  logic signed [    PosW+3:0]       search_carrier_fine;
+  logic                             fit_done;
+  logic                             fit_detect;
+  logic signed [   FreqW-1:0]       fit_freq;
+  logic signed [   RateW-1:0]       fit_rate;
+  logic                             lost;
+
+  assign sample_hit = (state_q == LookCapture) && acq_i.valid && (acq_i.chan == chan_q)
+                    && !abandon_q;
+  assign frame_end = sample_hit && (sample_q == '1);
+  assign fft_start = frame_end;
+  assign lost = (state_q != LookIdle) && !(req_i[chan_q].pending && cfg_i[chan_q].enable);
+  assign look_done  = result_valid_q || ((state_q == LookResult) && abandon_q)
+                    || ((state_q == LookDrain) && !fft_busy);
+
+  // 1/16 bin positions to NCO words
+  function automatic logic signed [NcoFreqW-1:0] fine_to_nco(logic signed [PosW+3:0] span,
+                                                             logic [1:0] shift);
+    return (NcoFreqW'(span) <<< (BinShift - 4)) >>> shift;
+  endfunction
+
+  function automatic logic signed [NcoFreqW-1:0] bins_to_nco(logic signed [PosW-1:0] span,
+                                                             logic [1:0] shift);
+    return (NcoFreqW'(span) <<< BinShift) >>> shift;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= LookIdle;
+      chan_q         <= '0;
+      frames_q       <= '0;
+      frame_q        <= '0;
+      sample_q       <= '0;
+      started_q      <= 1'b0;
+      abandon_q      <= 1'b0;
+      power_shift_q  <= '0;
+      fft_bank_q     <= 1'b0;
+      search_start_q <= 1'b0;
+      fit_push_q     <= 1'b0;
+      result_valid_q <= 1'b0;
+      result_kind_q  <= AcqNone;
+      clear_q        <= '0;
+      centre_q       <= '0;
+      end_time_q     <= '0;
+      look_flag_q    <= '0;
+      look_freq_q    <= '0;
+      result_freq_q  <= '0;
+      result_rate_q  <= '0;
+      start_time_q   <= '0;
+    end else begin
+      search_start_q <= 1'b0;
+      fit_push_q     <= 1'b0;
+      result_valid_q <= 1'b0;
+      for (int c = 0; c < NumChan; c++) begin
+        clear_q[c] <= !cfg_i[c].enable;
+      end
+
+      if (lost) begin
+        abandon_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        LookIdle: begin
+          abandon_q <= 1'b0;
+          if (grant_start) begin
+            state_q   <= LookCapture;
+            started_q <= 1'b0;
+            frame_q   <= '0;
+            sample_q  <= '0;
+            for (int c = 0; c < NumChan; c++) begin
+              if (grant[c]) begin
+                chan_q <= ChanW'(c);
+              end
+            end
+          end
+        end
+
+        LookCapture: begin
+          if (abandon_q) begin
+            state_q <= LookDrain;
+          end else if (sample_hit) begin
+            sample_q <= sample_q + 1'b1;
+            if (!started_q) begin
+              started_q    <= 1'b1;
+              frames_q     <= FrameW'(1) << cfg_i[chan_q].acq.k_log2;
+              centre_q     <= req_i[chan_q].centre;
+              start_time_q <= time_i[FitTimeW-1:0];
+              unique case (req_i[chan_q].power_law)
+                PowerX2: power_shift_q <= 2'd1;
+                PowerX4: power_shift_q <= 2'd2;
+                default: power_shift_q <= 2'd0;
+              endcase
+            end
+            if (frame_end) begin
+              fft_bank_q <= frame_q[0];
+              frame_q    <= frame_q + 1'b1;
+              if (frame_q + 1'b1 == frames_q) begin
+                end_time_q <= time_i;
+                state_q    <= LookTransform;
+              end
+            end
+          end
+        end
+
+        LookTransform: begin
+          if (abandon_q) begin
+            state_q <= LookDrain;
+          end else if (fft_done) begin
+            state_q <= LookSetup;
+          end
+        end
+
+        LookSetup: begin
+          if (setup_step_q == 2'd2) begin
+            search_start_q <= 1'b1;
+            state_q        <= LookSearch;
+          end
+        end
+
+        LookSearch: begin
+          if (search_done) begin
+            if (search_found && search_recentre) begin
+              result_valid_q <= !abandon_q;
+              result_kind_q <= AcqRecentre;
+              result_freq_q <= FreqW'(centre_q + bins_to_nco(
+                  search_candidate, power_shift_q
+              )) <<< FreqFracW;
+              result_rate_q <= '0;
+              clear_q[chan_q] <= 1'b1;
+              state_q <= LookResult;
+            end else begin
+              fit_push_q <= 1'b1;
+              look_freq_q <= search_found ? centre_q + fine_to_nco(
+                  search_carrier_fine, power_shift_q
+              ) : centre_q;
+              look_flag_q <= search_found && search_ratio_ok;
+              state_q <= LookFit;
+            end
+          end
+        end
+
+        LookFit: begin
+          if (fit_done) begin
+            result_valid_q <= !abandon_q;
+            result_kind_q  <= fit_detect ? AcqDetect : AcqNone;
+            result_freq_q  <= fit_detect ? fit_freq : FreqW'(look_freq_q) <<< FreqFracW;
+            result_rate_q  <= fit_detect ? fit_rate : '0;
+            if (fit_detect || abandon_q) begin
+              clear_q[chan_q] <= 1'b1;
+            end
+            state_q <= LookResult;
+          end
+        end
+
+        LookResult: begin
+          if (abandon_q) begin
+            clear_q[chan_q] <= 1'b1;
+          end
+          state_q <= LookIdle;
+        end
+
+        default: begin
+          clear_q[chan_q] <= 1'b1;
+          if (!fft_busy) begin
+            state_q <= LookIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Capture banks
+  // ===========================================================================
+
+  logic [         1:0]               bank_req;
+  logic [         1:0]               bank_we;
+  logic [         1:0][FftLog2N-1:0] bank_addr;
+  logic [         1:0][  WordW2-1:0] bank_wdata;
+  logic [         1:0][  WordW2-1:0] bank_rdata;
+  logic                              fft_bank_req;
+  logic                              fft_bank_we;
+  logic [FftLog2N-1:0]               fft_bank_addr;
+  logic [  WordW2-1:0]               fft_bank_wdata;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (fft_busy && (fft_bank_q == 1'(b))) begin
+        bank_req[b]   = fft_bank_req;
+        bank_we[b]    = fft_bank_we;
+        bank_addr[b]  = fft_bank_addr;
+        bank_wdata[b] = fft_bank_wdata;
+      end else begin
+        bank_req[b]   = sample_hit && (frame_q[0] == 1'(b));
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = sample_q;
+        bank_wdata[b] = {acq_i.re, acq_i.im};
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    tg_ram_sp #(
+        .Depth(FftN),
+        .Width(WordW2)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // ===========================================================================
+  // FFT engine and periodogram
+  // ===========================================================================
+
+  logic                pgm_req;
+  logic                pgm_we;
+  logic [FftLog2N-1:0] pgm_addr;
+  logic [        31:0] pgm_wdata;
+  logic [        31:0] pgm_rdata;
+  logic                fft_pgm_req;
+  logic                fft_pgm_we;
+  logic [FftLog2N-1:0] fft_pgm_addr;
+  logic [        31:0] fft_pgm_wdata;
+  logic                srch_pgm_req;
+  logic                srch_pgm_we;
+  logic [FftLog2N-1:0] srch_pgm_addr;
+  logic [        31:0] srch_pgm_wdata;
+
+  tg_acq_fft u_fft (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (fft_start),
+      .first_i     (frame_q == '0),
+      .busy_o      (fft_busy),
+      .done_o      (fft_done),
+      .bank_req_o  (fft_bank_req),
+      .bank_we_o   (fft_bank_we),
+      .bank_addr_o (fft_bank_addr),
+      .bank_wdata_o(fft_bank_wdata),
+      .bank_rdata_i(bank_rdata[fft_bank_q]),
+      .pgm_req_o   (fft_pgm_req),
+      .pgm_we_o    (fft_pgm_we),
+      .pgm_addr_o  (fft_pgm_addr),
+      .pgm_wdata_o (fft_pgm_wdata),
+      .pgm_rdata_i (pgm_rdata)
+  );
+
+  assign pgm_req   = fft_busy ? fft_pgm_req : srch_pgm_req;
+  assign pgm_we    = fft_busy ? fft_pgm_we : srch_pgm_we;
+  assign pgm_addr  = fft_busy ? fft_pgm_addr : srch_pgm_addr;
+  assign pgm_wdata = fft_busy ? fft_pgm_wdata : srch_pgm_wdata;
+
+  tg_ram_sp #(
+      .Depth(FftN),
+      .Width(32)
+  ) u_pgm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (pgm_req),
+      .we_i   (pgm_we),
+      .addr_i (pgm_addr),
+      .wdata_i(pgm_wdata),
+      .rdata_o(pgm_rdata)
+  );
+
+  // ===========================================================================
+  // Search setup
+  // ===========================================================================
+
+  logic signed [   PosW-1:0]                        nominal_q;
+  logic        [   PosW-1:0]                        window_q;
+  logic        [NumChan-1:0]                        partner_valid_q;
+  logic        [NumChan-1:0][   PosW-1:0]           partner_q;
+  logic        [NumChan-1:0]                        claim_valid_q;
+  logic        [NumChan-1:0][   PosW-1:0]           claim_pos_q;
+  logic        [NumChan-1:0][NumTone-1:0]           claim_tone_valid_q;
+  logic        [NumChan-1:0][NumTone-1:0][PosW-1:0] claim_tone_q;
+  logic        [NumTone-1:0]                        tone_valid_q;
+  logic        [NumTone-1:0][   PosW-1:0]           tone_q;
+
+  // offset of an NCO word from the centre, nearest bin
+  function automatic logic signed [OffW-1:0] nco_offset(logic signed [NcoFreqW-1:0] word,
+                                                        logic signed [NcoFreqW-1:0] centre);
+    logic signed [NcoFreqW-1:0] diff;
+    diff = word - centre + NcoFreqW'(1 << (BinShift - 1));
+    return OffW'(diff >>> BinShift);
+  endfunction
+
+  function automatic logic signed [PosW-1:0] scale_clamp(logic signed [OffW-1:0] span,
+                                                         logic [1:0] shift);
+    logic signed [OffW+2:0] scaled;
+    scaled = (OffW + 3)'(span) <<< shift;
+    if (scaled > (OffW + 3)'((1 << (PosW - 1)) - 1)) begin
+      return PosW'((1 << (PosW - 1)) - 1);
+    end else if (scaled < -(OffW + 3)'(1 << (PosW - 1))) begin
+      return PosW'(-(1 << (PosW - 1)));
+    end
+    return PosW'(scaled);
+  endfunction
+
+  function automatic logic [PosW-1:0] tone_bins(logic [ToneFreqW-1:0] word);
+    logic [ToneFreqW-ToneShift:0] span;
+    span = (ToneFreqW - ToneShift + 1)'(({1'b0, word} + (ToneFreqW + 1)'(1 << (ToneShift - 1)))
+                                        >> ToneShift);
+    return (span > (ToneFreqW - ToneShift + 1)'(UsableBins)) ? '0 : PosW'(span);
+  endfunction
+
+  function automatic logic [PosW-1:0] abs_pos(logic signed [PosW-1:0] value);
+    return value[PosW-1] ? PosW'(-value) : PosW'(value);
+  endfunction
+
+  // three steps: offsets from the centre, spacings, then scaling and limits
+  logic signed [NumChan-1:0][OffW-1:0] nominal_off_q;
+  logic signed [NumChan-1:0][OffW-1:0] claim_off_q;
+  logic signed [NumChan-1:0][OffW-1:0] spacing_q;
+  logic [PosW+1:0] window_wide_q;
+  logic [NumChan-1:0][PosW-1:0] spacing_pos;
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      spacing_pos[c] = scale_clamp(spacing_q[c], power_shift_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_step_q <= '0;
+    end else if (state_q == LookSetup) begin
+      setup_step_q <= setup_step_q + 1'b1;
+    end else begin
+      setup_step_q <= '0;
+    end
+  end
+
+  // template width 2Rs in bins, symbol word / 2^16, limited to 1 to 1024
+  localparam int unsigned TemplateW = 11;
+  localparam int unsigned WidthMax = 1 << (TemplateW - 1);
+
+  logic                 template_mode_q;
+  logic [TemplateW-1:0] width_q;
+  logic [          3:0] width_log_q;
+  logic [SymRateW-16:0] width_raw;
+
+  assign width_raw = (SymRateW - 15)'(({1'b0, cfg_i[chan_q].demod.sym_rate} + 33'd32768) >> 16);
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == LookSetup) && (setup_step_q == 2'd0)) begin
+      template_mode_q <= (cfg_i[chan_q].modulation != ModPm) && (power_shift_q == '0)
+          && (cfg_i[chan_q].demod.sym_rate < cfg_i[chan_q].acq.line_min_rate);
+      if (width_raw == '0) begin
+        width_q <= TemplateW'(1);
+      end else if (width_raw > (SymRateW - 15)'(WidthMax)) begin
+        width_q <= TemplateW'(WidthMax);
+      end else begin
+        width_q <= TemplateW'(width_raw);
+      end
+    end
+    if ((state_q == LookSetup) && (setup_step_q == 2'd1)) begin
+      width_log_q <= '0;
+      for (int i = 0; i < TemplateW; i++) begin
+        if (((width_q - 1'b1) >> i) != '0) begin
+          width_log_q <= 4'(i + 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == LookSetup) && (setup_step_q == 2'd0)) begin
+      window_wide_q <= (PosW + 2)'(cfg_i[chan_q].acq.search_bins) << power_shift_q;
+      for (int c = 0; c < NumChan; c++) begin
+        nominal_off_q[c] <= nco_offset(cfg_i[c].nominal, centre_q);
+        claim_off_q[c]   <= nco_offset(claim_i[c].freq, centre_q);
+        claim_valid_q[c] <= claim_i[c].valid && (ChanW'(c) != chan_q);
+        for (int t = 0; t < NumTone; t++) begin
+          claim_tone_q[c][t] <= tone_bins(cfg_i[c].tone.freq[t]);
+          claim_tone_valid_q[c][t] <= (cfg_i[c].modulation == ModPm) && (power_shift_q == '0)
+              && cfg_i[c].tone.enable[t];
+        end
+      end
+      for (int t = 0; t < NumTone; t++) begin
+        tone_q[t] <= tone_bins(cfg_i[chan_q].tone.freq[t]);
+        tone_valid_q[t] <= (cfg_i[chan_q].modulation == ModPm) && (power_shift_q == '0)
+            && cfg_i[chan_q].tone.enable[t];
+      end
+    end
+
+    if ((state_q == LookSetup) && (setup_step_q == 2'd1)) begin
+      for (int c = 0; c < NumChan; c++) begin
+        spacing_q[c] <= nominal_off_q[c] - nominal_off_q[chan_q];
+        for (int t = 0; t < NumTone; t++) begin
+          claim_tone_valid_q[c][t] <= claim_tone_valid_q[c][t] && (claim_tone_q[c][t] != '0);
+        end
+      end
+      for (int t = 0; t < NumTone; t++) begin
+        tone_valid_q[t] <= tone_valid_q[t] && (tone_q[t] != '0);
+      end
+    end
+
+    if ((state_q == LookSetup) && (setup_step_q == 2'd2)) begin
+      nominal_q <= scale_clamp(nominal_off_q[chan_q], power_shift_q);
+      window_q  <= (window_wide_q > (PosW + 2)'((1 << (PosW - 1)) - 1))
+                 ? PosW'((1 << (PosW - 1)) - 1) : PosW'(window_wide_q);
+      for (int c = 0; c < NumChan; c++) begin
+        partner_q[c] <= spacing_pos[c];
+        partner_valid_q[c] <= (ChanW'(c) != chan_q) && cfg_i[c].enable
+            && (spacing_pos[c] != '0) && (abs_pos(
+            spacing_pos[c]
+        ) <= PosW'(PartnerMax));
+        claim_pos_q[c] <= scale_clamp(claim_off_q[c], power_shift_q);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Search, pattern test and trend
+  // ===========================================================================
+
+  logic                                  pm_start;
+  logic                                  pm_done;
+  logic        [4*NumTone:0][31:0]       pm_power;
+  logic        [4*NumTone:0]             pm_valid;
+  logic signed [   PosW-1:0]             pm_offset;
+  logic        [NumTone-1:0][ 3:0][14:0] bessel;
+
+  tg_acq_search #(
+      .PosW     (PosW),
+      .TemplateW(TemplateW)
+  ) u_search (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (search_start_q),
+      .chan_i            (chan_q),
+      .power_shift_i     (power_shift_q),
+      .cfg_i             (cfg_i),
+      .nominal_i         (nominal_q),
+      .window_i          (window_q),
+      .partner_valid_i   (partner_valid_q),
+      .partner_i         (partner_q),
+      .claim_valid_i     (claim_valid_q),
+      .claim_i           (claim_pos_q),
+      .claim_tone_valid_i(claim_tone_valid_q),
+      .claim_tone_i      (claim_tone_q),
+      .tone_valid_i      (tone_valid_q),
+      .tone_i            (tone_q),
+      .bessel_i          (bessel),
+      .template_i        (template_mode_q),
+      .width_i           (width_q),
+      .width_log_i       (width_log_q),
+      .pm_start_o        (pm_start),
+      .pm_power_o        (pm_power),
+      .pm_valid_o        (pm_valid),
+      .pm_done_i         (pm_done),
+      .pm_offset_i       (pm_offset),
+      .pgm_req_o         (srch_pgm_req),
+      .pgm_we_o          (srch_pgm_we),
+      .pgm_addr_o        (srch_pgm_addr),
+      .pgm_wdata_o       (srch_pgm_wdata),
+      .pgm_rdata_i       (pgm_rdata),
+      .done_o            (search_done),
+      .found_o           (search_found),
+      .recentre_o        (search_recentre),
+      .ratio_ok_o        (search_ratio_ok),
+      .candidate_o       (search_candidate),
+      .carrier_o         (search_carrier),
+      .carrier_fine_o    (search_carrier_fine)
+  );
+
+  tg_acq_pm #(
+      .PosW(PosW)
+  ) u_pm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (pm_start),
+      .tone_valid_i (tone_valid_q),
+      .tone_i       (tone_q),
+      .index_i      (cfg_i[chan_q].tone.index),
+      .power_i      (pm_power),
+      .power_valid_i(pm_valid),
+      .done_o       (pm_done),
+      .offset_o     (pm_offset),
+      .bessel_o     (bessel)
+  );
+
+  tg_acq_fit #(
+      .TimeLowW(FitTimeW)
+  ) u_fit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_q),
+      .push_i      (fit_push_q),
+      .chan_i      (chan_q),
+      .freq_i      (look_freq_q),
+      .start_time_i(start_time_q),
+      .end_time_i  (end_time_q[FitTimeW-1:0]),
+      .flag_i      (look_flag_q),
+      .m8_i        (cfg_i[chan_q].acq.m8),
+      .var_thr_i   (cfg_i[chan_q].acq.var_thr),
+      .claim_i     (claim_i),
+      .done_o      (fit_done),
+      .detect_o    (fit_detect),
+      .freq_o      (fit_freq),
+      .rate_o      (fit_rate)
+  );
+
+  // ===========================================================================
+  // Results, counters and events
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      looks_q <= '0;
+    end else if (result_valid_q && (looks_q[chan_q] != '1)) begin
+      looks_q[chan_q] <= looks_q[chan_q] + 1'b1;
+    end
+  end
+
+  // detection event in the cycle of its result
+  always_comb begin
+    event_o       = '0;
+    event_o.valid = result_valid_q && (result_kind_q == AcqDetect);
+    event_o.chan  = chan_q;
+    event_o.code  = EvDetect;
+    event_o.arg   = 16'(search_carrier);
+  end
+
+  always_comb begin
+    result_o       = '0;
+    result_o.valid = result_valid_q;
+    result_o.chan  = chan_q;
+    result_o.kind  = result_kind_q;
+    result_o.freq  = result_freq_q;
+    result_o.rate  = result_rate_q;
+    result_o.t_ref = end_time_q;
+  end
+
+  assign grant_o = grant;
+  assign looks_o = looks_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TG_ASSERT_IMPL(FftFreeAtFrame_A, fft_start, !fft_busy)
+  `TG_ASSERT_IMPL(CaptureOtherBank_A, sample_hit && fft_busy, frame_q[0] != fft_bank_q)
+  `TG_ASSERT_IMPL(ResultOnGrant_A, result_valid_q, grant[chan_q])
+  `TG_ASSERT_IMPL(SearchAfterFft_A, search_start_q, !fft_busy)
+  `TG_ASSERT_ONEHOT0(GrantOneHot_A, grant)
+  `TG_ASSERT_KNOWN(ResultValidKnown_A, result_o.valid)
+  `TG_COVER(AllWaiting_C, &waiting)
+
+endmodule
