@@ -62,9 +62,11 @@ values used by tg_top are the defaults, L_F = 15 and L_CS = 43
 3.2.2 Sample Index and Timing Reference
 ---------------------------------------
 
-Cycles are counted from reset. Cycle 0 is the first cycle in which rst_ni is
-high, and tg_meas's sample counter reads t in cycle t. The ADC sample with
-index n is the one held in tg_front's port register in cycle n.
+Cycles are counted from reset as the specification's rates section defines.
+Edge 0 is the first rising edge at which rst_ni is high, and cycle n is the
+period that follows edge n. tg_meas's sample counter reads t in cycle t, and
+the ADC sample with index n is the one held in tg_front's port register in
+cycle n.
 
 An R_BB sample on bb_i carries the ADC index of its in-phase part, which is
 always even. tg_front presents the sample of ADC index n on bb_i in cycle
@@ -85,7 +87,7 @@ sample with ADC index n of channel c. L_CS = L_F + 28 cycles.
 Event                      Cycle                        Index condition
 =========================  ===========================  ========================
 bb_i sample                n + L_F                      n even
-NCO step of channel c      n + L_F + 1 + s_c            n even
+NCO step of channel c      n + L_F + 1 + s_c            n even, n >= 0
 cs_o sample                n + L_CS + 4c                n mod 16 = 0
 acq_o sample               n + L_CS + 53 + 32c          n mod 128 = 0
 loop_o sample              n + L_CS + 24                n mod 1024 = 256c
@@ -119,6 +121,10 @@ held in that cycle.
               N_c(n) - 1   if F_c <  0 and P_c(n) + F_c <  0
               N_c(n)       otherwise              (mod 2^32)
 
+The accumulator starts at P_c(0) = 0 and N_c(0) = 0. The NCOs do not step
+before sample 0 reaches bb_i, so the phase of a sample depends neither on L_F
+nor on words written before sample 0.
+
 A carrier at baseband frequency f therefore appears at f - F_c R_BB / 2^40.
 The integrated carrier phase is the 48-bit value {N_c, P_c[39:24]}, cycles in
 Q32.16. N_c wraps modulo 2^32 by design, because a phase count is only used as
@@ -127,7 +133,7 @@ phase is continuous across every frequency word change.
 
 A word presented on nco_i in cycle t (nco_i.valid high, channel nco_i.chan)
 is stored at the end of cycle t. It is first used in the step from sample n to
-sample n + 2, where n is the smallest even ADC index with
+sample n + 2, where n is the smallest even ADC index with n >= 0 and
 n >= t - L_F - s_c. Sample n + 2 is the first sample whose phase contains it.
 
 The phase drives tg_sincos with phase_i = P_c[39:22] (truncated), whose
@@ -318,10 +324,24 @@ with the default L_F). loop_o of channel c is the loop tick of channel c.
 ------------------------
 
 rst_ni clears every control register, the NCO registers of all channels and
-the frame counters. The datapath registers are not reset. cs_o.valid is low
-until cycle L_CS, and so are acq_o.valid and loop_o.valid. Their first
-samples then follow the schedule of 3.2.2. Samples whose computation reaches back past reset are not defined.
-A channel-stream sample is defined from ADC index 128 on, an acquisition
+the frame counters. The control registers include every valid, channel,
+sample-parity and epoch flag that travels with the data. The datapath
+registers (samples, integrators, combs, filter lines and accumulators) are
+not reset.
+
+The start-up sequence is defined by the frame counters alone. The NCOs start
+stepping with sample 0 (3.2.3). The hold registers after the integrators, the
+comb slots and the parity of every sample entering the FIR are all taken from
+the frame counter of tg_chan at fixed offsets. A filter (the FIR and each
+half-band stage) takes the start of a channel only after that channel has
+shifted its first even sample into its line. Until then no output of the
+channel is computed, and every line is afterwards shifted exactly once per
+output.
+
+cs_o.valid is low until cycle L_CS, and so are acq_o.valid and
+loop_o.valid. Their first samples then follow the schedule of 3.2.2. Samples
+whose computation reaches back past reset are not defined. A
+channel-stream sample is defined from ADC index 128 on, an acquisition
 sample from ADC index 6144 on and a loop sample from ADC index 4096 on,
 counting bb_i samples before ADC index 0 as zero.
 
@@ -335,7 +355,8 @@ tg_sincos. A model that uses round(32767 cos) and round(32767 sin) of the
 tg_sincos is within 1 LSB of those values.
 
 The following invariants are checked by assertions in the RTL: bb_i.valid
-only in sample cycles, epochs on a multiple of 16, the NCO cycle counter
+only in sample cycles, epochs on a multiple of 16, the lane outputs and
+epoch flags in the slots given by the frame counter, the NCO cycle counter
 consistent with the phase at every step, each filter line used once per
 output and never read while it is updated, and cs_i in its slot in the
 branch section.

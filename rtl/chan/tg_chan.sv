@@ -40,9 +40,12 @@ module tg_chan
   localparam int unsigned FirInW = 17;
   localparam int unsigned FirTaps = 11;
   localparam int unsigned FirMul = 2;
-  localparam int unsigned LaneTagW = 4;  // {epoch, index[3:1]}
+  localparam int unsigned LaneTagW = 1;  // epoch
+  localparam int unsigned LaneLat = 13;  // load to lane output, first channel
 
-  localparam logic [FrameW-1:0] FrameReset = FrameW'((DecCh - (FrontLat % DecCh)) % DecCh);
+  // Cycle 0 follows the first edge out of reset, one cycle after release, so
+  // the count starts one further back than the latency alone.
+  localparam logic [FrameW-1:0] FrameReset = FrameW'((DecCh - ((FrontLat + 1) % DecCh)) % DecCh);
 
   // ===========================================================================
   // Frame counter
@@ -51,6 +54,7 @@ module tg_chan
   // frame_q is the ADC index modulo 16 of the sample on bb_i
   logic [FrameW-1:0] frame_q;
   logic [StartW-1:0] start_count_q;
+  logic              nco_advance;
   logic              running;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,7 +69,10 @@ module tg_chan
     end
   end
 
-  assign running = (start_count_q == StartW'(CsLat));
+  // The NCOs hold their phase at zero until sample 0 is on bb_i, so the
+  // phase of a sample never depends on L_F or on words written earlier.
+  assign nco_advance = (start_count_q > StartW'(FrontLat));
+  assign running     = (start_count_q == StartW'(CsLat));
 
   // ===========================================================================
   // Epoch request
@@ -121,7 +128,7 @@ module tg_chan
   assign lane_load = !frame_q[0];
   assign lane_re   = bb_i.valid ? bb_i.re : '0;
   assign lane_im   = bb_i.valid ? bb_i.im : '0;
-  assign lane_tag  = {epoch_tag, frame_q[FrameW-1:1]};
+  assign lane_tag  = epoch_tag;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_freq_we
     assign freq_we[c] = nco_i.valid && (nco_i.chan == ChanW'(c));
@@ -135,6 +142,7 @@ module tg_chan
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .load_i      (lane_load),
+        .advance_i   (nco_advance),
         .re_i        (lane_re),
         .im_i        (lane_im),
         .tag_i       (lane_tag),
@@ -180,30 +188,56 @@ module tg_chan
   // ===========================================================================
 
   // Hold the integrator outputs at indices 0 mod 8 and feed the combs one
-  // channel every other cycle.
-  logic signed [  CicW-1:0] hold_re_q    [NumChan];
-  logic signed [  CicW-1:0] hold_im_q    [NumChan];
-  logic        [       1:0] hold_tag_q   [NumChan];
-  logic                     comb_valid;
-  logic        [ ChanW-1:0] comb_chan;
-  logic                     fir_in_valid;
-  logic        [ ChanW-1:0] fir_in_chan;
-  logic        [       1:0] fir_in_tag;
-  logic signed [FirInW-1:0] fir_in_re;
-  logic signed [FirInW-1:0] fir_in_im;
+  // channel every other cycle. Both are timed from the frame counter, never
+  // from the sample tags, which are undefined until the lanes have filled.
+  logic        [ FrameW-1:0] lane_frame;
+  logic                      hold_now;
+  logic        [  ChanW-1:0] hold_chan    [NumLane];
+  logic signed [   CicW-1:0] hold_re_q    [NumChan];
+  logic signed [   CicW-1:0] hold_im_q    [NumChan];
+  logic        [NumChan-1:0] hold_epoch_q;
+  logic        [ FrameW-1:0] comb_frame;
+  logic                      comb_valid;
+  logic        [  ChanW-1:0] comb_chan;
+  logic        [        1:0] comb_tag;
+  logic                      fir_in_valid;
+  logic        [  ChanW-1:0] fir_in_chan;
+  logic        [        1:0] fir_in_tag;
+  logic signed [ FirInW-1:0] fir_in_re;
+  logic signed [ FirInW-1:0] fir_in_im;
+
+  // index modulo 16 at the lane output, first channel of the lane
+  assign lane_frame = frame_q - FrameW'(LaneLat);
+  assign hold_now   = (lane_frame[2:1] == 2'd0);
+
+  for (genvar l = 0; l < NumLane; l++) begin : g_hold_chan
+    assign hold_chan[l] = ChanW'(2 * l) + ChanW'(lane_frame[0]);
+  end
 
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < NumLane; l++) begin
-      if (lane_out_tag[l][1:0] == 2'b00) begin
-        hold_re_q[2*l+int'(lane_sub[l])]  <= lane_out_re[l];
-        hold_im_q[2*l+int'(lane_sub[l])]  <= lane_out_im[l];
-        hold_tag_q[2*l+int'(lane_sub[l])] <= {!lane_out_tag[l][2], lane_out_tag[l][3]};
+    if (hold_now) begin
+      for (int l = 0; l < NumLane; l++) begin
+        hold_re_q[hold_chan[l]] <= lane_out_re[l];
+        hold_im_q[hold_chan[l]] <= lane_out_im[l];
       end
     end
   end
 
-  assign comb_valid = !frame_q[0];
-  assign comb_chan  = frame_q[2:1] + 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_epoch_q <= '0;
+    end else if (hold_now) begin
+      for (int l = 0; l < NumLane; l++) begin
+        hold_epoch_q[hold_chan[l]] <= lane_out_tag[l][0];
+      end
+    end
+  end
+
+  // comb slot 2c for channel c, even samples in the first half
+  assign comb_frame = frame_q - FrameW'(LaneLat + 1);
+  assign comb_valid = !comb_frame[0];
+  assign comb_chan  = comb_frame[2:1];
+  assign comb_tag   = {!comb_frame[3], hold_epoch_q[comb_chan]};
 
   tg_chan_comb #(
       .Order(4),
@@ -216,7 +250,7 @@ module tg_chan
       .rst_ni     (rst_ni),
       .in_valid_i (comb_valid),
       .in_chan_i  (comb_chan),
-      .in_tag_i   (hold_tag_q[comb_chan]),
+      .in_tag_i   (comb_tag),
       .in_re_i    (hold_re_q[comb_chan]),
       .in_im_i    (hold_im_q[comb_chan]),
       .out_valid_o(fir_in_valid),
@@ -299,6 +333,10 @@ module tg_chan
   `TG_ASSERT_KNOWN(a_epoch_req_known, epoch_req_i)
   `TG_ASSERT_KNOWN(a_nco_valid_known, nco_i.valid)
   `TG_ASSERT_KNOWN(a_cs_valid_known, cs_o.valid)
+  for (genvar l = 0; l < NumLane; l++) begin : g_lane_assert
+    `TG_ASSERT_IMPL(a_lane_sub_slot, lane_sub[l], lane_frame[0])
+    `TG_ASSERT_IMPL(a_lane_epoch_slot, lane_out_tag[l][0], lane_frame[3:1] == 3'd0)
+  end
   `TG_ASSERT_IMPL(a_cs_slot, cs_o.valid,
                   (frame_q[1:0] == 2'd0) && (cs_o.chan == frame_q[3:2] + 2'd1))
 

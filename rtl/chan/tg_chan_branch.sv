@@ -31,7 +31,9 @@ module tg_chan_branch
   localparam int unsigned Hb3Start = Hb2Start + 11;  // Hb2 output of channel 0
   localparam int unsigned LoopSlot = 23;  // loop_o one cycle later
 
-  localparam logic [FrameW-1:0] FrameReset = FrameW'((DecLoop - (CsLat % DecLoop)) % DecLoop);
+  // Cycle 0 follows the first edge out of reset, one cycle after release, so
+  // the count starts one further back than the latency alone.
+  localparam logic [FrameW-1:0] FrameReset = FrameW'((DecLoop - ((CsLat + 1) % DecLoop)) % DecLoop);
 
   // ===========================================================================
   // Frame counter

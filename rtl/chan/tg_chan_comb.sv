@@ -50,8 +50,6 @@ module tg_chan_comb
       delay_re_q[0][in_chan_i] <= in_re_i;
       delay_im_q[0][in_chan_i] <= in_im_i;
     end
-    stage_chan_q[0] <= in_chan_i;
-    stage_tag_q[0]  <= in_tag_i;
 
     for (int k = 1; k < Order; k++) begin
       if (stage_valid_q[k-1]) begin
@@ -60,15 +58,21 @@ module tg_chan_comb
         delay_re_q[k][stage_chan_q[k-1]] <= stage_re_q[k-1];
         delay_im_q[k][stage_chan_q[k-1]] <= stage_im_q[k-1];
       end
-      stage_chan_q[k] <= stage_chan_q[k-1];
-      stage_tag_q[k]  <= stage_tag_q[k-1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stage_chan_q  <= '{default: '0};
+      stage_tag_q   <= '{default: '0};
       stage_valid_q <= '0;
     end else begin
+      stage_chan_q[0] <= in_chan_i;
+      stage_tag_q[0]  <= in_tag_i;
+      for (int k = 1; k < Order; k++) begin
+        stage_chan_q[k] <= stage_chan_q[k-1];
+        stage_tag_q[k]  <= stage_tag_q[k-1];
+      end
       stage_valid_q <= {stage_valid_q[Order-2:0], in_valid_i};
     end
   end
@@ -89,16 +93,18 @@ module tg_chan_comb
   assign round_im = stage_im_q[Order-1] + InW'(1 << (Shift - 1));
 
   always_ff @(posedge clk_i) begin
-    out_re_q   <= OutW'(round_re >>> Shift);
-    out_im_q   <= OutW'(round_im >>> Shift);
-    out_chan_q <= stage_chan_q[Order-1];
-    out_tag_q  <= stage_tag_q[Order-1];
+    out_re_q <= OutW'(round_re >>> Shift);
+    out_im_q <= OutW'(round_im >>> Shift);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_chan_q  <= '0;
+      out_tag_q   <= '0;
       out_valid_q <= 1'b0;
     end else begin
+      out_chan_q  <= stage_chan_q[Order-1];
+      out_tag_q   <= stage_tag_q[Order-1];
       out_valid_q <= stage_valid_q[Order-1];
     end
   end

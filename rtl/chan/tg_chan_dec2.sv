@@ -74,7 +74,6 @@ module tg_chan_dec2
     end
 
     if (in_valid_i && in_even_i) begin
-      tag_q[in_chan_i]        <= in_tag_i;
       line_re_q[in_chan_i][0] <= in_re_i;
       line_im_q[in_chan_i][0] <= in_im_i;
       if (HalfBand) begin
@@ -147,8 +146,10 @@ module tg_chan_dec2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       primed_q <= '0;
+      tag_q    <= '{default: '0};
     end else if (shift_even) begin
       primed_q[in_chan_i] <= 1'b1;
+      tag_q[in_chan_i]    <= in_tag_i;
     end
   end
 
@@ -192,17 +193,21 @@ module tg_chan_dec2
         coef_q[j]   <= '0;
       end
     end
-    sel_first_q <= (count_q == '0);
-    sel_last_q  <= last_term;
-    sel_chan_q  <= chan_q;
-    sel_tag_q   <= tag_q[chan_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
+      sel_first_q <= 1'b0;
+      sel_last_q  <= 1'b0;
+      sel_chan_q  <= '0;
+      sel_tag_q   <= '0;
     end else begin
       sel_valid_q <= run_q;
+      sel_first_q <= (count_q == '0);
+      sel_last_q  <= last_term;
+      sel_chan_q  <= chan_q;
+      sel_tag_q   <= tag_q[chan_q];
     end
   end
 
@@ -243,22 +248,23 @@ module tg_chan_dec2
   logic [    ChanW-1:0] mul_chan_q  [MulStages];
   logic [     TagW-1:0] mul_tag_q   [MulStages];
 
-  always_ff @(posedge clk_i) begin
-    mul_first_q   <= {mul_first_q[MulStages-2:0], sel_first_q};
-    mul_last_q    <= {mul_last_q[MulStages-2:0], sel_last_q};
-    mul_chan_q[0] <= sel_chan_q;
-    mul_tag_q[0]  <= sel_tag_q;
-    for (int i = 1; i < MulStages; i++) begin
-      mul_chan_q[i] <= mul_chan_q[i-1];
-      mul_tag_q[i]  <= mul_tag_q[i-1];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid_q <= '0;
+      mul_first_q <= '0;
+      mul_last_q  <= '0;
+      mul_chan_q  <= '{default: '0};
+      mul_tag_q   <= '{default: '0};
     end else begin
-      mul_valid_q <= {mul_valid_q[MulStages-2:0], sel_valid_q};
+      mul_valid_q   <= {mul_valid_q[MulStages-2:0], sel_valid_q};
+      mul_first_q   <= {mul_first_q[MulStages-2:0], sel_first_q};
+      mul_last_q    <= {mul_last_q[MulStages-2:0], sel_last_q};
+      mul_chan_q[0] <= sel_chan_q;
+      mul_tag_q[0]  <= sel_tag_q;
+      for (int i = 1; i < MulStages; i++) begin
+        mul_chan_q[i] <= mul_chan_q[i-1];
+        mul_tag_q[i]  <= mul_tag_q[i-1];
+      end
     end
   end
 
@@ -291,28 +297,34 @@ module tg_chan_dec2
   end
 
   always_ff @(posedge clk_i) begin
-    sum_re_q    <= sum_re;
-    sum_im_q    <= sum_im;
-    sum_first_q <= mul_first_q[MulStages-1];
-    sum_last_q  <= mul_last_q[MulStages-1];
-    sum_chan_q  <= mul_chan_q[MulStages-1];
-    sum_tag_q   <= mul_tag_q[MulStages-1];
+    sum_re_q <= sum_re;
+    sum_im_q <= sum_im;
 
     if (sum_valid_q) begin
       acc_re_q <= sum_first_q ? sum_re_q : acc_re_q + sum_re_q;
       acc_im_q <= sum_first_q ? sum_im_q : acc_im_q + sum_im_q;
     end
-    acc_chan_q <= sum_chan_q;
-    acc_tag_q  <= sum_tag_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
+      sum_first_q <= 1'b0;
+      sum_last_q  <= 1'b0;
+      sum_chan_q  <= '0;
+      sum_tag_q   <= '0;
       acc_done_q  <= 1'b0;
+      acc_chan_q  <= '0;
+      acc_tag_q   <= '0;
     end else begin
       sum_valid_q <= mul_valid_q[MulStages-1];
+      sum_first_q <= mul_first_q[MulStages-1];
+      sum_last_q  <= mul_last_q[MulStages-1];
+      sum_chan_q  <= mul_chan_q[MulStages-1];
+      sum_tag_q   <= mul_tag_q[MulStages-1];
       acc_done_q  <= sum_valid_q && sum_last_q;
+      acc_chan_q  <= sum_chan_q;
+      acc_tag_q   <= sum_tag_q;
     end
   end
 
@@ -352,17 +364,20 @@ module tg_chan_dec2
       end else begin
         out_im_q <= scaled_im[OutW-1:0];
       end
-
-      out_chan_q <= acc_chan_q;
-      out_tag_q  <= acc_tag_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_chan_q  <= '0;
+      out_tag_q   <= '0;
     end else begin
       out_valid_q <= acc_done_q;
+      if (acc_done_q) begin
+        out_chan_q <= acc_chan_q;
+        out_tag_q  <= acc_tag_q;
+      end
     end
   end
 

@@ -12,6 +12,7 @@ module tg_chan_lane
     input logic rst_ni,
 
     input logic                   load_i,
+    input logic                   advance_i,
     input logic signed [ BbW-1:0] re_i,
     input logic signed [ BbW-1:0] im_i,
     input logic        [TagW-1:0] tag_i,
@@ -46,22 +47,28 @@ module tg_chan_lane
   logic        [TagW-1:0] x_tag_q;
   logic                   step0_q;
   logic                   step1_q;
+  logic        [     1:0] advance_q;
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      x_re_q  <= re_i;
-      x_im_q  <= im_i;
-      x_tag_q <= tag_i;
+      x_re_q <= re_i;
+      x_im_q <= im_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step0_q <= 1'b0;
-      step1_q <= 1'b0;
+      x_tag_q   <= '0;
+      step0_q   <= 1'b0;
+      step1_q   <= 1'b0;
+      advance_q <= '0;
     end else begin
-      step0_q <= load_i;
-      step1_q <= step0_q;
+      if (load_i) begin
+        x_tag_q <= tag_i;
+      end
+      step0_q   <= load_i;
+      step1_q   <= step0_q;
+      advance_q <= {advance_q[0], load_i && advance_i};
     end
   end
 
@@ -81,7 +88,7 @@ module tg_chan_lane
         .enable_i    (enable_i[s]),
         .freq_we_i   (freq_we_i[s]),
         .freq_i      (freq_i),
-        .step_i      (s == 0 ? step0_q : step1_q),
+        .step_i      (advance_q[s]),
         .phase_o     (phase[s]),
         .carr_phase_o(carr_phase_o[s])
     );
@@ -107,20 +114,23 @@ module tg_chan_lane
   logic        [AlignLat-1:0] align_sub_q;
 
   always_ff @(posedge clk_i) begin
-    align_re_q[0]  <= x_re_q;
-    align_im_q[0]  <= x_im_q;
-    align_tag_q[0] <= x_tag_q;
+    align_re_q[0] <= x_re_q;
+    align_im_q[0] <= x_im_q;
     for (int i = 1; i < AlignLat; i++) begin
-      align_re_q[i]  <= align_re_q[i-1];
-      align_im_q[i]  <= align_im_q[i-1];
-      align_tag_q[i] <= align_tag_q[i-1];
+      align_re_q[i] <= align_re_q[i-1];
+      align_im_q[i] <= align_im_q[i-1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      align_tag_q <= '{default: '0};
       align_sub_q <= '0;
     end else begin
+      align_tag_q[0] <= x_tag_q;
+      for (int i = 1; i < AlignLat; i++) begin
+        align_tag_q[i] <= align_tag_q[i-1];
+      end
       align_sub_q <= {align_sub_q[AlignLat-2:0], step1_q};
     end
   end
@@ -197,23 +207,25 @@ module tg_chan_lane
   logic        [     TagW-1:0] mix_out_tag_q;
 
   always_ff @(posedge clk_i) begin
-    mul_tag_q[0] <= align_tag_q[AlignLat-1];
-    for (int i = 1; i < MulStages; i++) begin
-      mul_tag_q[i] <= mul_tag_q[i-1];
-    end
-    sum_tag_q     <= mul_tag_q[MulStages-1];
-    mix_out_tag_q <= sum_tag_q;
-
-    sum_re_q      <= SumW'(prod_rc) + SumW'(prod_is);
-    sum_im_q      <= SumW'(prod_ic) - SumW'(prod_rs);
+    sum_re_q <= SumW'(prod_rc) + SumW'(prod_is);
+    sum_im_q <= SumW'(prod_ic) - SumW'(prod_rs);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mul_tag_q     <= '{default: '0};
+      sum_tag_q     <= '0;
+      mix_out_tag_q <= '0;
       mul_sub_q     <= '0;
       sum_sub_q     <= 1'b0;
       mix_out_sub_q <= 1'b0;
     end else begin
+      mul_tag_q[0] <= align_tag_q[AlignLat-1];
+      for (int i = 1; i < MulStages; i++) begin
+        mul_tag_q[i] <= mul_tag_q[i-1];
+      end
+      sum_tag_q     <= mul_tag_q[MulStages-1];
+      mix_out_tag_q <= sum_tag_q;
       mul_sub_q     <= {mul_sub_q[MulStages-2:0], align_sub_q[AlignLat-1]};
       sum_sub_q     <= mul_sub_q[MulStages-1];
       mix_out_sub_q <= sum_sub_q;
@@ -244,20 +256,23 @@ module tg_chan_lane
   always_ff @(posedge clk_i) begin
     integ_re_q[0][mix_out_sub_q] <= integ_re_q[0][mix_out_sub_q] + CicW'(mix_out_re_q);
     integ_im_q[0][mix_out_sub_q] <= integ_im_q[0][mix_out_sub_q] + CicW'(mix_out_im_q);
-    integ_tag_q[0]               <= mix_out_tag_q;
     for (int k = 1; k < CicOrder; k++) begin
       integ_re_q[k][integ_sub_q[k-1]] <= integ_re_q[k][integ_sub_q[k-1]]
                                          + integ_re_q[k-1][integ_sub_q[k-1]];
       integ_im_q[k][integ_sub_q[k-1]] <= integ_im_q[k][integ_sub_q[k-1]]
                                          + integ_im_q[k-1][integ_sub_q[k-1]];
-      integ_tag_q[k] <= integ_tag_q[k-1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      integ_tag_q <= '{default: '0};
       integ_sub_q <= '0;
     end else begin
+      integ_tag_q[0] <= mix_out_tag_q;
+      for (int k = 1; k < CicOrder; k++) begin
+        integ_tag_q[k] <= integ_tag_q[k-1];
+      end
       integ_sub_q <= {integ_sub_q[CicOrder-2:0], mix_out_sub_q};
     end
   end
@@ -273,6 +288,7 @@ module tg_chan_lane
 
   `TG_ASSERT_NEXT(a_load_spacing, load_i, !load_i)
   `TG_ASSERT_IMPL(a_sub_alternates, step0_q, !step1_q)
+  `TG_ASSERT_IMPL(a_advance_in_step, advance_q[0], step0_q)
   `TG_ASSERT_KNOWN(a_sub_known, out_sub_o)
 
 endmodule

@@ -38,16 +38,17 @@ module tg_chan_loop
   logic                    x_dec_q;
 
   always_ff @(posedge clk_i) begin
-    x_re_q   <= in_re_i;
-    x_im_q   <= in_im_i;
-    x_chan_q <= in_chan_i;
+    x_re_q <= in_re_i;
+    x_im_q <= in_im_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      x_chan_q  <= '0;
       x_valid_q <= 1'b0;
       x_dec_q   <= 1'b0;
     end else begin
+      x_chan_q  <= in_chan_i;
       x_valid_q <= in_valid_i;
       x_dec_q   <= in_valid_i && in_dec_i;
     end
@@ -77,16 +78,18 @@ module tg_chan_loop
       int2_re_q[int1_chan_q] <= int2_re_q[int1_chan_q] + int1_re_q[int1_chan_q];
       int2_im_q[int1_chan_q] <= int2_im_q[int1_chan_q] + int1_im_q[int1_chan_q];
     end
-    int1_chan_q <= x_chan_q;
-    int2_chan_q <= int1_chan_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      int1_chan_q  <= '0;
+      int2_chan_q  <= '0;
       int1_valid_q <= 1'b0;
       int1_dec_q   <= 1'b0;
       int2_dec_q   <= 1'b0;
     end else begin
+      int1_chan_q  <= x_chan_q;
+      int2_chan_q  <= int1_chan_q;
       int1_valid_q <= x_valid_q;
       int1_dec_q   <= x_dec_q;
       int2_dec_q   <= int1_dec_q;
@@ -121,22 +124,28 @@ module tg_chan_loop
       comb1_im_q               <= int2_im - delay1_im_q[int2_chan_q];
       delay1_re_q[int2_chan_q] <= int2_re;
       delay1_im_q[int2_chan_q] <= int2_im;
-      comb1_chan_q             <= int2_chan_q;
     end
     if (comb1_valid_q) begin
       comb2_re_q                <= comb1_re_q - delay2_re_q[comb1_chan_q];
       comb2_im_q                <= comb1_im_q - delay2_im_q[comb1_chan_q];
       delay2_re_q[comb1_chan_q] <= comb1_re_q;
       delay2_im_q[comb1_chan_q] <= comb1_im_q;
-      comb2_chan_q              <= comb1_chan_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      comb1_chan_q  <= '0;
+      comb2_chan_q  <= '0;
       comb1_valid_q <= 1'b0;
       comb2_valid_q <= 1'b0;
     end else begin
+      if (int2_dec_q) begin
+        comb1_chan_q <= int2_chan_q;
+      end
+      if (comb1_valid_q) begin
+        comb2_chan_q <= comb1_chan_q;
+      end
       comb1_valid_q <= int2_dec_q;
       comb2_valid_q <= comb1_valid_q;
     end
@@ -160,8 +169,15 @@ module tg_chan_loop
 
   always_ff @(posedge clk_i) begin
     if (comb2_valid_q) begin
-      result_re_q   <= LoopW'(round_re >>> Shift);
-      result_im_q   <= LoopW'(round_im >>> Shift);
+      result_re_q <= LoopW'(round_re >>> Shift);
+      result_im_q <= LoopW'(round_im >>> Shift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_chan_q <= '0;
+    end else if (comb2_valid_q) begin
       result_chan_q <= comb2_chan_q;
     end
   end

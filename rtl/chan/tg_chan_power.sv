@@ -74,19 +74,19 @@ module tg_chan_power
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      chan_q  <= '{default: '0};
+      tag_q   <= '{default: '0};
+      law_q   <= '{default: PowerX1};
     end else begin
-      valid_q <= {valid_q[Latency-2:0], in_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    chan_q[0] <= in_chan_i;
-    tag_q[0]  <= in_tag_i;
-    law_q[0]  <= in_law_i;
-    for (int i = 1; i < Latency; i++) begin
-      chan_q[i] <= chan_q[i-1];
-      tag_q[i]  <= tag_q[i-1];
-      law_q[i]  <= law_q[i-1];
+      valid_q   <= {valid_q[Latency-2:0], in_valid_i};
+      chan_q[0] <= in_chan_i;
+      tag_q[0]  <= in_tag_i;
+      law_q[0]  <= in_law_i;
+      for (int i = 1; i < Latency; i++) begin
+        chan_q[i] <= chan_q[i-1];
+        tag_q[i]  <= tag_q[i-1];
+        law_q[i]  <= law_q[i-1];
+      end
     end
   end
 
