@@ -31,10 +31,12 @@ yes "$unit" | head -c 65536 > "$seed_file"
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
 next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
 
-# candidate lines: code only, no declarations, comments or assertions
+# candidate lines: code only, no declarations, comments, assertions or reset
+# branches, whose inversion only shows that the block leaves reset
 grep -n -H -E '[-+&|!=<>~]|1.b[01]' rtl/"$unit"/*.sv \
   | grep -v -E '^\S+:[0-9]+:\s*(//|`|input|output|logic|localparam|parameter|typedef|import|module|end)' \
-  | grep -v -E 'TG_ASSERT|TG_COVER|\$error|\$fatal' > "$seed_file".all || true
+  | grep -v -E 'TG_ASSERT|TG_COVER|\$error|\$fatal' \
+  | grep -v -E 'if \(!rst_n[io]?\)' > "$seed_file".all || true
 
 # control lines steer state, the rest is datapath
 grep -E '\b(if|else|case|state|valid|ready|req|grant|pending|busy|done|count|enable|_en)\b' \
