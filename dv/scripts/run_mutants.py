@@ -41,7 +41,11 @@ def run_one(row):
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
-        return row, "gone", "line no longer matches"
+        # the line may have moved, it is gone only when its text is
+        matches = [i for i, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer present once"
+        index = matches[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 

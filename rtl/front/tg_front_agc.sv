@@ -124,8 +124,11 @@ module tg_front_agc
   assign or_over = square_or ? or_base >= OrCountW'(cfg_i.agc_or_limit)
                              : or_base > OrCountW'(cfg_i.agc_or_limit);
 
-  always_ff @(posedge clk_i) begin
-    if (square_valid) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q      <= '0;
+      or_count_q <= '0;
+    end else if (square_valid) begin
       acc_q      <= acc_d;
       or_count_q <= or_base + OrCountW'(square_or);
     end

@@ -1,0 +1,190 @@
+================
+Physical Design
+================
+
+1 Flow
+======
+
+The block is synthesized and laid out with the OpenROAD flow scripts on the IHP
+SG13G2 platform, unit by unit. The whole block is well above 40,000 cells, more
+than one layout run routes in reasonable time on two cores, so every unit is
+taken through the flow alone from the same configuration (``syn/config.mk``)
+and the same constraints (``syn/constraint.sdc``). A unit's sources are the
+common list ``rtl/common/common.f`` followed by its own list
+``rtl/<unit>/<unit>.f``. Nested ``-f`` lists and ``+incdir+`` lines are
+expanded by ``syn/flist.py``. tg_top, tg_core and tg_chan_branch use
+``rtl/tg_top.f``, ``rtl/tg_backend.f`` and ``rtl/chan/branch.f`` instead.
+
+1.1 Targets
+-----------
+
+The following table lists the make targets. Each takes ``UNIT=<module>`` and
+runs in ``build/flow/<module>/``, or in the folder given by ``FLOW_DIR``. The
+flow runs on two cores (``FLOW_CORES``).
+
+=============================== ==============================================
+Target                          Result
+=============================== ==============================================
+``make synth UNIT=tg_front``    netlist, cell count and area, setup and hold
+                                slack at the slow and fast corners
+                                (``synth_timing.rpt``, ``summary.txt``)
+``make pnr UNIT=tg_front``      routed and filled layout, router DRC count,
+                                unrouted nets, setup and hold slack at both
+                                corners from extracted parasitics
+                                (``layout_timing.rpt``, ``summary.txt``)
+``make gls UNIT=tg_front``      synthesized netlist in Icarus Verilog from an
+                                unknown state, outputs checked for X or Z
+                                after reset (``gls.log``)
+=============================== ==============================================
+
+``make pnr`` fails when a signal net is left unrouted, when the detailed
+router reports a violation, or when any of the four worst slacks is negative.
+
+1.2 Settings
+------------
+
+The following table gives the settings that differ from the platform
+defaults.
+
+========================== ============ ========================================
+Setting                    Value        Reason
+========================== ============ ========================================
+SYNTH_HDL_FRONTEND         slang        SystemVerilog packages and structs
+SYNTH_ARGS                 -noabc       fast adders from the flow's own mapping
+SYNTH_HIERARCHICAL         0            constants and narrow operands reach
+                                        the tg_mul instances only when flat
+                                        (tg_front has 29,284 cells kept
+                                        hierarchical and 14,456 flat)
+VERILOG_DEFINES            SYNTHESIS,   assertions out, SRAM macros in
+                           TG_IHP_SRAM
+CORNERS                    slow fast    1.08 V 125 °C and 1.32 V -40 °C
+HOLD_SLACK_MARGIN          0.2 ns       hold repaired with margin at both
+                                        corners
+CORE_UTILIZATION           35 %         room for hold and repair buffers
+PLACE_DENSITY              0.60
+FILL_CELLS                 fill_1,      the decap cells break rule M1.b of the
+                           fill_2       sign-off deck
+========================== ============ ========================================
+
+Units with SRAM macros (tg_acq, tg_out and the levels above them) add the
+macros' LEF, GDS and slow, typical and fast Liberty files, and use
+``syn/pdn_macro.tcl``, which joins the macro pins VDD!, VDDARRAY! and VSS! on
+Metal4 by Metal5 stripes. tg_ram_sp maps a 4096 x 32 array to two
+RM_IHPSG13_1P_4096x16_c3_bm_bist and a 2048 x 64 array to one
+RM_IHPSG13_1P_2048x64_c2_bm_bist. The flow refuses any other array above 4,096
+bits.
+
+1.3 Constraints
+---------------
+
+The following table lists the timing constraints.
+
+============================ ============================================
+Constraint                   Value
+============================ ============================================
+clock clk on clk_i           10.714 ns
+setup uncertainty            0.25 ns
+hold uncertainty             0.05 ns
+port clock clk_io            10.714 ns, source latency 0.6 ns
+input and output delay, max  30 % of the period (3.214 ns)
+input and output delay, min  0.1 ns
+output load                  0.02 pF
+input driver                 sg13g2_buf_2
+============================ ============================================
+
+Port delays refer to clk_io, a copy of clk delayed by the insertion delay of a
+neighbouring unit's clock tree. Without it, the input hold paths are fixed
+against a launch at the clock pin, and the hold buffers that result also slow
+the register paths that share their endpoints. In tg_front, this and the
+separate hold uncertainty took the hold buffers from 1,922 to 833 and the setup
+slack after clock tree synthesis from 0.40 ns to 2.11 ns. The 0.6 ns is close
+to the insertion delay of tg_front's own tree. A unit with a much shorter tree
+sees pessimistic hold at its outputs.
+
+Inside a unit, rst_ni carries the output of the reset synchronizer in tg_top,
+so its release is timed (recovery and removal) like any input. At tg_top the
+reset port only reaches the synchronizer and is a false path. Synthesis timing
+covers data pins and outputs only, because the reset net is not buffered before
+placement.
+
+2 Results
+=========
+
+2.1 tg_front
+------------
+
+The following table gives the figures measured for tg_front. The synthesis
+figures come from ``make synth UNIT=tg_front``. The layout figures were read
+from the flow's metrics at global route, during ``make pnr UNIT=tg_front``.
+Slacks are worst values over all paths, in ns, and the layout slacks use
+parasitics estimated from the global routes.
+
+============================ ============ =====================
+Figure                       Value        Make target
+============================ ============ =====================
+cells after synthesis        14,456       make synth
+cell area after synthesis    193,717 um²  make synth
+setup slack, slow            2.097        make synth
+setup slack, fast            4.753        make synth
+hold slack, slow             -0.185       make synth
+hold slack, fast             -0.366       make synth
+die                          779 x 779 um make pnr
+cells after global route     15,634       make pnr
+cell area after global route 213,114 um²  make pnr
+core utilization             38.7 %       make pnr
+hold buffers                 837          make pnr
+setup slack, worst corner    1.479        make pnr, global route
+hold slack, worst corner     0.200        make pnr, global route
+global route wirelength      546,840 um   make pnr, global route
+detailed route               not finished make pnr
+============================ ============ =====================
+
+Hold slack after synthesis is taken with ideal clocks, before hold repair, so a
+negative value there is expected. The detailed router ended its first pass with
+7,215 violations and 357,244 um of wire, had 3,331 after the second, and was
+still in its optimization passes when the figures were taken. The router DRC
+count, unrouted nets and the slow and fast slacks from extracted parasitics
+(``layout_timing.rpt``) are therefore not yet measured.
+
+2.2 tg_chan
+-----------
+
+``make synth UNIT=tg_chan`` gave 276,589 cells and 3,317,339 um² of cell area,
+of which 128,959 cells are sg13g2_buf_1 inserted by the mapper. The worst
+setup slack at the slow corner is -53.348 ns (-16.437 ns at the fast corner).
+The critical path starts at one register bit with a fanout of 1,504 (12 pF),
+which takes 52.3 ns to switch unbuffered and drives the mux4 selects that
+shift the channel lines of the third half-band (u_branch.u_hb3.line_re_q and
+line_im_q). Placement buffers such a net, but with 6,016 failing endpoints
+behind it and further failures in u_fir (-12.7 ns) and the lanes (-5.2 ns),
+the unit is not ready for layout. These figures predate the latest changes to
+``rtl/chan``.
+
+2.3 Gate-Level Check
+--------------------
+
+``make gls UNIT=tg_front`` runs the netlist with the AGC loop on and the
+shortest block of 256 samples for 3,000 cycles after reset. The valid flag, the
+DAC word and the status must be known from the first cycle after reset and the
+baseband samples from cycle 64. The check fails. The power reading in status_o
+(power_db) is unknown from cycle 264 to cycle 2,311, that is, for the first
+eight AGC blocks. The block accumulator in tg_front_agc (acc_q) is not reset
+and is cleared through a multiplexer on the first sample of each block. The
+mapped logic passes the unknown old value through in simulation until carries
+have flushed it, although the function does not depend on it. A netlist
+synthesized by the same flow from a copy of the RTL in which acc_q and
+or_count_q take the asynchronous reset passes the check, with the same final
+DAC word and power reading.
+
+3 Not Run
+=========
+
+The following were not run: the end of the tg_front layout (see 2.1), layout of
+every unit other than tg_front, layout of tg_chan (not ready, see 2.2), KLayout
+DRC and LVS sign-off of the GDS, and gate-level simulation of the routed
+netlist. ``syn/pdn_macro.tcl`` has only been through floorplan, on a test block
+holding one 2048 x 64 macro behind registers, where every VDD and VSS shape was
+connected and the macro's VDD!, VDDARRAY! and VSS! pins were joined. That block
+stopped at clock tree synthesis, because the macro's hold time (0.34 ns at the
+fast corner) needs a delay cell on each data and address pin, more buffers than
+the flow allows in so small a design.
