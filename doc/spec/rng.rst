@@ -52,7 +52,9 @@ ratio, to the programmed tone frequency:
 
 ``freq_k`` is ``cfg_i.tone.freq[k]`` (cycles per R_CH sample, Q0.32),
 ``aid_k`` is ``cfg_i.tone.aid[k]`` (unsigned Q0.32) and ``nominal`` is the
-channel's nominal NCO word. sat44 clips to the signed 44-bit range (about
+channel's nominal NCO word. Both ``loop_i.freq`` and ``nominal`` are signed,
+and a channel whose carrier lies at a negative baseband frequency has a
+negative nominal word. sat44 clips to the signed 44-bit range (about
 ±1.46 MHz) and ``>>`` shifts arithmetically. One loop frequency unit is
 fs / 2^49 Hz and one tone frequency unit is fs / 2^36 Hz, hence the shift of
 45 = 32 + 13. The minus sign undoes the spectral inversion of the bandpass

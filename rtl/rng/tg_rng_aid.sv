@@ -49,6 +49,7 @@ module tg_rng_aid
   // Carrier offset
   // ===========================================================================
 
+  logic signed [  FreqW-1:0]            nominal_freq;
   logic signed [    FreqW:0]            offset_full;
   logic signed [OffsetW-1:0]            offset_q;
   logic        [       31:0]            aid_q;
@@ -57,8 +58,10 @@ module tg_rng_aid
   logic        [   MulLat:0]            fill_q;
   logic                                 overflow;
 
-  assign offset_full = (FreqW + 1)'(loop_i[chan_q].freq)
-                     - (FreqW + 1)'({cfg_i[chan_q].nominal, FreqFracW'(0)});
+  // The concatenation is unsigned, so it goes through a signed net to be
+  // sign-extended. A negative nominal word would otherwise saturate the offset.
+  assign nominal_freq = {cfg_i[chan_q].nominal, FreqFracW'(0)};
+  assign offset_full = (FreqW + 1)'(loop_i[chan_q].freq) - (FreqW + 1)'(nominal_freq);
   assign overflow = (offset_full[FreqW:OffsetW-1] != '0) && (offset_full[FreqW:OffsetW-1] != '1);
 
   always_ff @(posedge clk_i) begin
