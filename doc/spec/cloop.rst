@@ -90,9 +90,13 @@ tn          abs(M32)^2             as xn          narrow floor
 lm          Re(M32)^2 - Im(M32)^2  per bandwidth  phase-lock metric (table 3.4.6)
 =========== ====================== ============== ========================================================
 
-After a load strobe the filters of the channel start again as running means. The shift
-used for the k-th block after the strobe is min(s, number of bits of k), so the estimate follows a new
-carrier within a few blocks rather than one time constant.
+After a load strobe the first three block ends of each length are not used. The first block holds
+samples taken before the new word and the second is lagged against it, so neither enters a filter, and
+the third fills the filters but gives no discriminator output because the normalizer still comes from
+before the load. No FLL update is made and both lock flags are low until the third 32-tick block end.
+The filters then start again as running means. The shift used for the k-th filled block is
+min(s, number of bits of k), so the estimate follows a new carrier within a few blocks rather than one
+time constant.
 
 The signal power estimates are Pw = max(abs(xw), tw/16) and Pn = max(abs(xn), tn/4). The magnitude is
 max(a, 7a/8 + b/2) with a and b the larger and smaller of the absolute parts, accurate to +0 / -3.0 %.
@@ -145,30 +149,33 @@ in every mode but PLL and COSTAS. The integrators are kept in absolute units, so
 the bandwidth changes only the next terms and steps neither frequency nor phase.
 
 The PLL is the third-order loop with the continuous prototype F(s) = b3 w0 + a3 w0^2/s + w0^3/s^2
-(a3 = 1.1, b3 = 2.4), mapped to K1 = b3 w0/(2 pi) Hz/rad, K2 = a3 w0^2 T/(2 pi) Hz per tick per rad and
+(a3 = 2, b3 = 2), mapped to K1 = b3 w0/(2 pi) Hz/rad, K2 = a3 w0^2 T/(2 pi) Hz per tick per rad and
 K3 = w0^3 T^2/(2 pi) Hz per tick^2 per rad. The generator ``rtl/cloop/gen/tg_cloop_gen.py`` solves for
 w0 so that the discrete closed loop, with the loop delay of 3.4.3 and the quantized gains, has the
 one-sided noise bandwidth B_L = (1/2T) sum h(n)^2 of the table below. The FLLs are second order
 (a2 = 1.414, B = 0.53 w0) with K2 = a2 w0/(2 pi) Hz/rad and K3 = w0^2 T/(2 pi) Hz per tick per rad,
 applied once per block.
 
-The following table gives the generated gains. B_L is computed from the quantized gains and the pole
-column is the largest closed-loop pole magnitude.
+The following table gives the generated gains. B_L is computed from the quantized gains.
 
-======== ======== ========== ========== ============ ================ ================ ================ ==========
-Mode     Code     w0 (rad/s) K1 (Hz/rad) K2            K3               k1 (m, rs)       k2 (m, rs)       B_L (Hz)
-======== ======== ========== ========== ============ ================ ================ ================ ==========
-PLL      Bw10     12.742     4.8669     3.1183e-4    3.9629e-8        114669, 21       120374, 35       10.000
-PLL      Bw30     38.187     14.586     2.8010e-3    1.0668e-6        85917, 19        67577, 31        30.000
-PLL      Bw100    126.855    48.455     3.0910e-2    3.9109e-5        71353, 17        93217, 28        100.000
-PLL      Bw300    376.897    143.96     0.27285      1.0257e-3        105998, 16       102857, 25       300.000
-PLL      Bw1000   1215.658   464.35     2.8386       3.4418e-2        85472, 14        66879, 21        999.998
-PLL      Bw2000   2325.344   888.22     10.386       0.24088          81747, 13        122353, 20       2000.000
-======== ======== ========== ========== ============ ================ ================ ================ ==========
+======== ======== ========== =========== ============ ============ ============ ============ ==========
+Mode     Code     w0 (rad/s) K1 (Hz/rad) K2           K3           k1 (m, rs)   k2 (m, rs)   B_L (Hz)
+======== ======== ========== =========== ============ ============ ============ ============ ==========
+PLL      Bw10     11.994     3.8179      5.0241e-4    3.3057e-8    89953, 21    96972, 34    10.000
+PLL      Bw30     35.949     11.443      4.5132e-3    8.9003e-7    67401, 19    108888, 31   30.000
+PLL      Bw100    119.435    38.017      4.9817e-2    3.2639e-5    111965, 18   75119, 27    100.000
+PLL      Bw300    354.966    112.99      0.44004      8.5686e-4    83192, 16    82941, 24    300.000
+PLL      Bw1000   1146.022   364.79      4.5867       2.8835e-2    67147, 14    108067, 21   1000.001
+PLL      Bw2000   2194.284   698.46      16.815       0.20241      128566, 14   99045, 19    1999.999
+======== ======== ========== =========== ============ ============ ============ ============ ==========
 
-The k3 codes (m, rs) of the PLL rows are, from Bw10 to Bw2000: (125318, 32), (105426, 27),
-(120775, 22), (98985, 17), (103797, 12), (90807, 9). The largest pole magnitudes are 0.999979,
-0.999938, 0.999793, 0.999385, 0.998011 and 0.996179. The FLL rows are given in the next table.
+The k3 codes (m, rs) of the PLL rows are, from Bw10 to Bw2000: (104537, 32), (87954, 27),
+(100796, 22), (82691, 17), (86962, 12), (76302, 9). The largest pole magnitudes are 0.999934,
+0.999803, 0.999344, 0.998042, 0.993597 and 0.987524. The prototype places the closed-loop poles at
+-w0 and at a pair with damping 0.5, so the slowest mode decays with w0/2. The commonly used
+prototype a3 = 1.1, b3 = 2.4 leaves a pair with damping near 0.2 that decays with 0.15 w0, and the
+error left by a narrowing step then takes several seconds to die out in the 10 Hz loop. The FLL rows
+are given in the next table.
 
 ========== ===== ======== ============ ============= ============== ==============
 Mode       N     B (Hz)   K2 (Hz/rad)  K3 (Hz/tick   k2 (m, rs)     k3 (m, rs)
@@ -184,7 +191,21 @@ FLL keeps a 1 kHz/s error of the acquisition estimate within 35 Hz. Its rms freq
 of carrier C/N0 is about 50 Hz, within the pull-in range of the PLL entry bandwidth (3.4.6).
 
 In PLL and COSTAS the rms phase error follows linear theory, sigma^2 = B_L / (C/N0) rad^2 with C the
-carrier power, within the discriminator gain tolerance of 3.4.4.
+carrier power, within the discriminator gain tolerance of 3.4.4, once the loop has settled. A loop
+has settled 6 time constants of its slowest pole (6 / (1 - max|pole|) ticks) after its last
+narrowing step or load. The following table gives the time constants.
+
+========== ================== =====================
+Code       Time constant      Settling time
+           (ticks)            (6 time constants)
+========== ================== =====================
+Bw10       15150              1.00 s
+Bw30       5080               334 ms
+Bw100      1520               100 ms
+Bw300      511                33.6 ms
+Bw1000     156                10.3 ms
+Bw2000     80                 5.3 ms
+========== ================== =====================
 
 3.4.6 Bandwidth Changes
 -----------------------
@@ -195,7 +216,12 @@ the residual error of the narrow FLL. In PLL and COSTAS a wider
 configured bandwidth is applied on the next tick. A narrower one is approached one code per step. A step
 is taken after the bandwidth has been applied for ``cfg.loop.narrow_dwell`` ticks, and on that tick the
 rate integrator is reseeded from the smoothed rate (3.4.7) and the loop update of the tick is made with
-the new gains. A switch between PLL and COSTAS keeps the applied bandwidth and the integrators.
+the new gains. A step is never taken before the applied bandwidth has been held for 4 time constants
+of its slowest pole (table in 3.4.5), so each step starts from a settled loop whatever the configured
+dwell. The least dwell is 60787 ticks at Bw10, 20272 at Bw30, 6094 at Bw100, 2043 at Bw300, 625 at
+Bw1000 and 321 at Bw2000, so a loop entering PLL at Bw300 reaches Bw10 after at least 28409 ticks
+(312 ms) and has settled 1.0 s later. A switch between PLL and COSTAS keeps the applied bandwidth and
+the integrators.
 
 The per-bandwidth filter settings are listed below. The smoother and the phase deviation leak are
 described in 3.4.7 and the lock filter in 3.4.8.
@@ -203,12 +229,12 @@ described in 3.4.7 and the lock filter in 3.4.8.
 ========== ============= ====================== =========== ===========
 Code       Smoother a    Smoother B (Hz)        Leak shift  Lock shift
 ========== ============= ====================== =========== ===========
-Bw10       14            1.74                   15          6
-Bw30       13            3.48                   14          5
-Bw100      11            13.9                   12          4
-Bw300      10            27.8                   10          3
-Bw1000     8             111                    9           2
-Bw2000     7             223                    8           2
+Bw10       14            1.74                   15          7
+Bw30       13            3.48                   14          7
+Bw100      11            13.9                   12          6
+Bw300      10            27.8                   10          6
+Bw1000     8             111                    9           6
+Bw2000     7             223                    8           6
 ========== ============= ====================== =========== ===========
 
 3.4.7 Smoothed Estimate, History and Phase Deviation
@@ -219,11 +245,11 @@ alpha = 2^-a and beta = 2^-(2a+2). It holds the smoothed frequency fs and smooth
 as the integrators) and is updated as p = fs + floor(rs), d = freq - p, fs = p + d alpha, rs += d beta.
 Its noise bandwidth is about one eighth of the applied B_L.
 
-Every 64 ticks (tick counter value 63) the pair (fs, rs in whole units) is written to a 16-entry ring
-per channel, so the ring spans D = 1024 ticks (11.2 ms). The oldest entry is between 961 and 1024 ticks
-old. D exceeds the detection delay of 3.5 for every bandwidth of 100 Hz and above with
-``lock_count`` up to 8, which is where the raw integrators carry most noise. A load or step strobe
-empties the ring, and a restore with fewer entries uses the oldest entry written since.
+Every 256 ticks (tick counter value 255) the pair (fs, rs in whole units) is written to a 16-entry
+ring per channel, so the ring spans D = 4096 ticks (44.9 ms). The oldest entry is between 3841 and 4096
+ticks old. D exceeds the detection delay of 3.5 (lock metric fall of 3.4.8, 28 ms, plus
+``lock_count`` updates) for every bandwidth of 100 Hz and above with ``lock_count`` up to 40. A load or
+step strobe empties the ring, and a restore with fewer entries uses the oldest entry written since.
 
 The phase deviation psi is the NCO phase accumulated against the smoothed prediction, in cycles Q4.28:
 psi += (word - fs) 2^-11 on every tick, then psi -= psi 2^-leak. A cycle slip moves psi by one cycle in
@@ -236,20 +262,38 @@ about one loop time constant, and the leak returns it to zero in 2^leak ticks. p
 The detectors are updated at every 32-tick block end, which is one lock update (351 us). All three
 metrics use the narrow normalizer Pn and are therefore independent of C/N0 while a carrier is present.
 
+The shift of the lock filter lm sets the trade between the noise of the metric and the delay with
+which a lost carrier is detected. At 35 dB-Hz of carrier C/N0 one 32-tick block gives the metric with
+a standard deviation of 1.6, which the filter brings to 0.14 with shift 6 and 0.10 with shift 7. After
+the carrier is lost lm decays with its own shift and Pn with shift 8, so the metric falls from 0.95 to
+the release level of 0.375 (threshold 0.5) in 28 ms with shift 6 and in 84 ms with shift 7. Shift 7
+is used in the 10 Hz and 30 Hz loops, which must hold lock at 35 dB-Hz, and shift 6 in the wider loops,
+where the detection delay must stay within the history span of 3.4.7.
+
+The lock filter starts again as a running mean at a load and on the tick at which the loop enters PLL
+or COSTAS from another mode, so the metric describes the phase loop alone. phase_lock stays low until
+the filter has reached its full length, that is for 2^(shift - 1) lock updates after such a restart
+(32 updates, 11.2 ms, with shift 6).
+
 ================= ======================================= ==================================================
 Output            Value                                   Asserted when
 ================= ======================================= ==================================================
-lock_metric       lm / Pn, about cos(2 phi)               (phase_lock) lock_metric >= cfg.loop.lock_thr
+lock_metric       lm / Pn, about cos(2 phi)               (phase_lock) see below
 freq metric       Re(xn) / Pn, about cos(2 pi df 32T)     (freq_lock) metric >= cfg.loop.flock_thr
 phase_var         max(0, 1 - lock_metric) / 2             not a flag
 amplitude         sqrt(Pn)                                not a flag
 ================= ======================================= ==================================================
 
-Thresholds are signed Q1.14. With a carrier absent, Pn stays at its floor tn/4 and both metrics fall
-towards zero, so freq_lock also serves as the carrier-present indicator in HOLD. A freq_lock threshold of
-0.7 (11469) accepts abs(df) up to 360 Hz. The metric repeats every 2.85 kHz of error (the block rate), so it is
-only meaningful once the error is known to be within +-1.42 kHz. phase_var is the variance of the phase error averaged over a
-32-tick block, valid below about 0.3 rad^2.
+Thresholds are signed Q1.14. phase_lock is set when lock_metric >= ``cfg.loop.lock_thr`` and, once
+set, is held while lock_metric >= lock_thr - (lock_thr >>> 2), that is 3/4 of a positive threshold.
+The hysteresis keeps a locked 300 Hz loop at 35 dB-Hz (mean 0.83) 3.2 standard deviations above the
+release level with a threshold of 0.5.
+
+With a carrier absent, Pn stays at its floor tn/4 and both metrics fall towards zero. A freq_lock
+threshold of 0.7 (11469) accepts abs(df) up to 360 Hz. The freq metric repeats every 2.85 kHz of error
+(the block rate), so it is only meaningful once the error is known to be within +-1.42 kHz, and the
+return of a carrier in COAST is detected from the amplitude instead (3.5.5). phase_var is the variance
+of the phase error averaged over a 32-tick block, valid below about 0.3 rad^2.
 
 3.4.9 Commands and Modes
 ------------------------
@@ -265,7 +309,8 @@ load       freq = cmd.freq, rate = cmd.rate, smoother set to the same values, ps
 restore    from the oldest history entry (fs0, rs0) of age A ticks: freq = fs0 + rs0 A, rate = rs0,
            smoother set to the same values, psi = 0. With the history empty the smoother values are
            used with A = 0. The power and lock filters are kept, so they follow the fade
-step       freq += cmd.step_freq, fs += cmd.step_freq, history cleared. The NCO phase stays continuous
+step       freq += cmd.step_freq, fs += cmd.step_freq, rate and smoothed rate kept, psi = 0, history
+           cleared. The NCO phase stays continuous, and a step of zero only clears the history
 ========== ========================================================================================
 
 At most one strobe may be set at a time.

@@ -44,7 +44,9 @@ status read at a tick is the one written after the previous tick of the channel.
 
 A lock update is every 32nd tick of the channel, counted from reset. tg_cloop updates its lock
 indicators once per 32 ticks, so every indicator value is examined exactly once. Counts of updates use
-lc = max(1, ``cfg.loop.lock_count``). The lock indicator of TRACK is phase_lock and freq_lock together.
+lc = max(1, ``cfg.loop.lock_count``). The lock indicator is phase_lock and freq_lock together. It is
+the condition for entering TRACK as well as for staying there, so a channel never enters TRACK on an
+indicator that would at once count towards its exit.
 
 A channel whose ``cfg.enable`` is low is held in IDLE in every cycle. Its counters, requests, strobes,
 pending events and slip state are cleared, ``cmd_o`` holds HOLD with rate 0, and its claim is removed.
@@ -62,14 +64,15 @@ From       To           Condition                                             Ac
 any        IDLE         enable low                                            as 3.5.2
 IDLE       SEARCH       enable high                                           load nominal, rate 0, HOLD
 SEARCH     PULL_IN      AcqDetect result                                      load extrapolated estimate, FLL_WIDE
-PULL_IN    TRACK        sub-mode PLL or COSTAS and phase_lock for lc          none
-                        consecutive updates
+PULL_IN    TRACK        sub-mode PLL or COSTAS and the lock indicator for lc  step of zero, which clears the coast
+                        consecutive updates                                   memory of tg_cloop
 PULL_IN    SEARCH       ``cfg.loop.pullin_timeout`` ticks in PULL_IN          load nominal, rate 0, HOLD, reacq
 TRACK      COAST        lock indicator low for lc consecutive updates         restore, HOLD, also EvLockLoss
 TRACK      PULL_IN      sideband test fits a non-carrier pattern              step by the implied offset, FLL_NARROW,
                                                                               also EvFalseLock
-COAST      PULL_IN      freq_lock for lc consecutive updates, after it has    FLL_NARROW, integrators kept
-                        been low once in COAST or after 8192 ticks
+COAST      PULL_IN      carrier power test (3.5.5) passed for lc consecutive  FLL_NARROW, integrators kept
+                        updates, after it has failed once in COAST or after
+                        8192 ticks
 COAST      SEARCH       ``cfg.loop.coast_timeout`` ticks in COAST             load nominal, rate 0, HOLD, reacq
 ========== ============ ===================================================== ===========================================
 
@@ -111,12 +114,21 @@ the search continues.
 -----------
 
 On entry to COAST the loop restores the smoothed frequency and rate from before the fade (tg_cloop
-3.4.7, 961 to 1024 ticks back) and extrapolates with the rate in HOLD. When freq_lock holds for lc
-consecutive updates the channel returns to PULL_IN at FLL_NARROW from the coasted frequency without a
-search. freq_lock requires the carrier power to exceed the floor of 3.4.4 and the frequency error to be
-within the freq_lock threshold. The lock filters of tg_cloop still hold the faded carrier for a few time
-constants after COAST is entered, so the return waits until freq_lock has been low at one update in
-COAST, or until 8192 ticks (89.9 ms) have passed there.
+3.4.7, 3841 to 4096 ticks back) and extrapolates with the rate in HOLD. The coast memory holds only
+values from the current TRACK period, because the step of zero issued on entry to TRACK empties the
+history of tg_cloop and keeps the smoothed frequency and rate. A TRACK period shorter than 256 ticks
+leaves the history empty, and the restore then uses the smoothed values.
+
+The return of the carrier is detected by a power test. At every lock update in TRACK with the lock
+indicator high, the supervisor keeps ``loop_i[c].amplitude`` as the reference amplitude. In COAST the
+test passes at a lock update when 4 ``amplitude`` >= 3 times the reference, that is when the carrier
+power estimate is at least 9/16 of the value before the fade. The estimate uses the magnitude of the
+lag product, which loses less than 1 dB for a frequency error up to 500 Hz, so the test does not
+depend on the accuracy of the coasted frequency. When the test passes for lc consecutive updates the
+channel returns to PULL_IN at FLL_NARROW from the coasted frequency without a search. The power filters
+of tg_cloop still hold the faded carrier for a few time constants after COAST is entered, so the
+return waits until the test has failed at one update in COAST, or until 8192 ticks (89.9 ms) have
+passed there.
 
 3.5.6 Sideband Test
 -------------------

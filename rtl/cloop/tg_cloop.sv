@@ -166,6 +166,25 @@ module tg_cloop
 
   assign bw_floor = (target_q > Bw300) ? target_q : Bw300;
 
+  // Each step waits for the applied loop to settle, whatever the dwell. Only
+  // the settle field of this lookup is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  shift_t dwell_least;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tg_cloop_shift_rom u_dwell_rom (
+      .bw_i   (bw_q[chan_q]),
+      .shift_o(dwell_least)
+  );
+
+  logic [15:0] dwell_next;
+  logic        dwell_done;
+  logic        pll_entry;
+
+  assign dwell_next = dwell_q[chan_q] + 1'b1;
+  assign dwell_done = dwell_next >= dwell_limit_q && dwell_next >= dwell_least.settle;
+  assign pll_entry  = is_pll(cmd_q.mode) && !is_pll(mode_q[chan_q]);
+
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycStart) begin
       reseed_q    <= 1'b0;
@@ -175,12 +194,12 @@ module tg_cloop
       end else if (target_q > bw_q[chan_q]) begin
         bw_new_q <= target_q;
       end else if (target_q < bw_q[chan_q]) begin
-        if (dwell_q[chan_q] + 1'b1 >= dwell_limit_q) begin
+        if (dwell_done) begin
           bw_new_q <= loop_bw_e'(bw_q[chan_q] - 1'b1);
           reseed_q <= !strobe;
         end else begin
           bw_new_q    <= bw_q[chan_q];
-          dwell_new_q <= dwell_q[chan_q] + 1'b1;
+          dwell_new_q <= dwell_next;
         end
       end else begin
         bw_new_q <= bw_q[chan_q];
@@ -191,7 +210,10 @@ module tg_cloop
   gain_t  gain;
   gain_t  gain_q;
   shift_t shift;
+  // the settle field is taken from the dwell lookup instead
+  /* verilator lint_off UNUSEDSIGNAL */
   shift_t shift_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tg_cloop_gain_rom u_gain_rom (
       .mode_i(cmd_q.mode),
@@ -237,6 +259,7 @@ module tg_cloop
       .im_i         (im_q),
       .mode_i       (cmd_q.mode),
       .restart_i    (cmd_q.load),
+      .lock_start_i (cmd_q.load || pll_entry),
       .lock_shift_i (shift_q.lock),
       .lock_thr_i   (lock_thr_q),
       .flock_thr_i  (flock_thr_q),
@@ -304,7 +327,7 @@ module tg_cloop
         rm_freq_q <= fs_now;
       end else begin
         rm_rate_q <= hist_rate;
-        rm_age_q  <= (AgeW + 1)'({hist_count - 1'b1, 6'd0}) + (AgeW + 1)'(block_q) + 1'b1;
+        rm_age_q  <= (AgeW + 1)'({hist_count - 1'b1, BlockW'(0)}) + (AgeW + 1)'(block_q) + 1'b1;
         rm_freq_q <= hist_freq;
       end
     end
@@ -459,6 +482,24 @@ module tg_cloop
 
   assign beta_shift = 6'({shift_q.smooth, 1'b0}) + 6'd2 - 6'(RateFracW);
 
+  // A step moves the smoothed frequency with the integrator and keeps the
+  // smoothed rate, so a step of zero only clears the coast memory.
+  logic signed [IntW-1:0] fs_next;
+  logic signed [IntW-1:0] rs_next;
+
+  always_comb begin
+    if (cmd_q.step) begin
+      fs_next = add_sat(fs_now, cmd_q.step_freq);
+      rs_next = rs_now;
+    end else if (strobe) begin
+      fs_next = freq_new_q;
+      rs_next = rate_new_q;
+    end else begin
+      fs_next = add_sat(predict_q, resid_q >>> shift_q.smooth);
+      rs_next = add_sat(rs_now, resid_q >>> beta_shift);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycPredict) begin
       predict_q <= add_sat(fs_now, rs_now >>> RateFracW);
@@ -467,7 +508,7 @@ module tg_cloop
       resid_q <= add_sat(freq_new_q, -predict_q);
     end
     if (step && cyc_q == CycSmooth) begin
-      fs_new_q <= strobe ? freq_new_q : add_sat(predict_q, resid_q >>> shift_q.smooth);
+      fs_new_q <= fs_next;
     end
     if (step && cyc_q == CycPsiStep) begin
       psi_step_q <= add_sat(word_q, -fs_new_q) >>> 11;
@@ -503,8 +544,8 @@ module tg_cloop
           dwell_q[chan_q] <= dwell_new_q;
         end
         CycSmooth: begin
-          fs_q[chan_q] <= strobe ? freq_new_q : add_sat(predict_q, resid_q >>> shift_q.smooth);
-          rs_q[chan_q] <= strobe ? rate_new_q : add_sat(rs_now, resid_q >>> beta_shift);
+          fs_q[chan_q] <= fs_next;
+          rs_q[chan_q] <= rs_next;
         end
         CycPsiLeak: begin
           if (strobe) begin

@@ -16,6 +16,7 @@ module tg_cloop_disc
     input logic signed [  LoopW-1:0] im_i,
     input loop_mode_e                mode_i,
     input logic                      restart_i,
+    input logic                      lock_start_i,
     input logic        [        3:0] lock_shift_i,
     input logic signed [MetricW-1:0] lock_thr_i,
     input logic signed [MetricW-1:0] flock_thr_i,
@@ -48,6 +49,12 @@ module tg_cloop_disc
   localparam int unsigned NormW = 56;
   localparam int unsigned NmulW = ErrW + RecipW;
   localparam int unsigned GearW = 8;
+  localparam int unsigned SkipW = 2;
+
+  // Block ends ignored after a load. The first block holds samples taken
+  // before the new word and the second is lagged against it, so both are
+  // dropped, and the third sets the normalizer of the fourth.
+  localparam logic [SkipW-1:0] SkipBlocks = 2'd3;
 
   // schedule, cycles after the sample register
   localparam logic [5:0] CycSum = 6'd0;
@@ -318,6 +325,14 @@ module tg_cloop_disc
   logic [        3:0]            wide_eff;
   logic [        3:0]            narrow_eff;
   logic [        3:0]            lock_eff;
+  logic [NumChan-1:0][GearW-1:0] gear_l_q;
+  logic [NumChan-1:0][SkipW-1:0] skip_w_q;
+  logic [NumChan-1:0][SkipW-1:0] skip_n_q;
+  logic                          fill_w;
+  logic                          fill_n;
+
+  assign fill_w = skip_w_q[chan_i] <= 2'd1;
+  assign fill_n = skip_n_q[chan_i] <= 2'd1;
 
   function automatic logic [3:0] gear(input logic [GearW-1:0] count, input logic [3:0] shift);
     logic [3:0] pos;
@@ -332,7 +347,7 @@ module tg_cloop_disc
 
   assign wide_eff   = gear(gear_w_q[chan_i], 4'(WideShift));
   assign narrow_eff = gear(gear_n_q[chan_i], narrow_shift);
-  assign lock_eff   = gear(gear_n_q[chan_i], lock_shift_i);
+  assign lock_eff   = gear(gear_l_q[chan_i], lock_shift_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,25 +360,46 @@ module tg_cloop_disc
       lm_q     <= '0;
       gear_w_q <= '0;
       gear_n_q <= '0;
+      gear_l_q <= '0;
+      skip_w_q <= '0;
+      skip_n_q <= '0;
     end else if (step && restart_i && cyc_i == CycFiltW) begin
       gear_w_q[chan_i] <= '0;
       gear_n_q[chan_i] <= '0;
+      gear_l_q[chan_i] <= '0;
+      skip_w_q[chan_i] <= SkipBlocks;
+      skip_n_q[chan_i] <= SkipBlocks;
+    end else if (step && lock_start_i && cyc_i == CycFiltW) begin
+      gear_l_q[chan_i] <= '0;
     end else begin
       if (step && cyc_i == CycFiltW && end8_q) begin
-        xw_re_q[chan_i] <= filter(xw_re_q[chan_i], x8_re_q, wide_eff);
-        xw_im_q[chan_i] <= filter(xw_im_q[chan_i], x8_im_q, wide_eff);
-        tw_q[chan_i]    <= filter(tw_q[chan_i], t8_q, wide_eff);
-        if (gear_w_q[chan_i] != '1) begin
-          gear_w_q[chan_i] <= gear_w_q[chan_i] + 1'b1;
+        if (skip_w_q[chan_i] != '0) begin
+          skip_w_q[chan_i] <= skip_w_q[chan_i] - 1'b1;
+        end
+        if (fill_w) begin
+          xw_re_q[chan_i] <= filter(xw_re_q[chan_i], x8_re_q, wide_eff);
+          xw_im_q[chan_i] <= filter(xw_im_q[chan_i], x8_im_q, wide_eff);
+          tw_q[chan_i]    <= filter(tw_q[chan_i], t8_q, wide_eff);
+          if (gear_w_q[chan_i] != '1) begin
+            gear_w_q[chan_i] <= gear_w_q[chan_i] + 1'b1;
+          end
         end
       end
       if (step && cyc_i == CycFiltN && end32_q) begin
-        xn_re_q[chan_i] <= filter(xn_re_q[chan_i], x32_re_q, narrow_eff);
-        xn_im_q[chan_i] <= filter(xn_im_q[chan_i], x32_im_q, narrow_eff);
-        tn_q[chan_i]    <= filter(tn_q[chan_i], t32_q, narrow_eff);
-        lm_q[chan_i]    <= filter(lm_q[chan_i], d32_q, lock_eff);
-        if (gear_n_q[chan_i] != '1) begin
-          gear_n_q[chan_i] <= gear_n_q[chan_i] + 1'b1;
+        if (skip_n_q[chan_i] != '0) begin
+          skip_n_q[chan_i] <= skip_n_q[chan_i] - 1'b1;
+        end
+        if (fill_n) begin
+          xn_re_q[chan_i] <= filter(xn_re_q[chan_i], x32_re_q, narrow_eff);
+          xn_im_q[chan_i] <= filter(xn_im_q[chan_i], x32_im_q, narrow_eff);
+          tn_q[chan_i]    <= filter(tn_q[chan_i], t32_q, narrow_eff);
+          lm_q[chan_i]    <= filter(lm_q[chan_i], d32_q, lock_eff);
+          if (gear_n_q[chan_i] != '1) begin
+            gear_n_q[chan_i] <= gear_n_q[chan_i] + 1'b1;
+          end
+          if (gear_l_q[chan_i] != '1) begin
+            gear_l_q[chan_i] <= gear_l_q[chan_i] + 1'b1;
+          end
         end
       end
     end
@@ -538,18 +574,25 @@ module tg_cloop_disc
   // ===========================================================================
 
   logic signed [NormW-1:0] np_wide;
+  logic                    wide_ok_q;
+  logic                    narrow_ok_q;
 
   assign np_wide = NormW'(np);
 
+  // a block end is used once its lag product and normalizer are both clean
   always_ff @(posedge clk_i) begin
+    if (step && cyc_i == CycSum) begin
+      wide_ok_q   <= skip_w_q[chan_i] == '0;
+      narrow_ok_q <= skip_n_q[chan_i] == '0;
+    end
     if (step && cyc_i == CycPll) begin
       err_pll_o <= sat_err(np_wide >>> (3 + half_lead));
     end
     if (step && cyc_i == CycWide) begin
-      err_wide_o <= sat_err(np_wide >>> 17);
+      err_wide_o <= wide_ok_q ? sat_err(np_wide >>> 17) : '0;
     end
     if (step && cyc_i == CycNarrow) begin
-      err_narrow_o <= sat_err(np_wide >>> 17);
+      err_narrow_o <= narrow_ok_q ? sat_err(np_wide >>> 17) : '0;
     end
   end
 
@@ -568,6 +611,18 @@ module tg_cloop_disc
   assign amp_shift = 6'(32) - 6'(half_lead) - 6'(nlead_now[0]);
   assign amp_wide  = $unsigned(np) >> amp_shift;
 
+  logic                      fill_settled;
+  logic                      lock_full;
+  logic signed [MetricW-1:0] metric_now;
+  logic signed [MetricW-1:0] lock_hold;
+
+  assign fill_settled = skip_n_q[chan_i] == '0;
+  assign lock_full    = lock_eff == lock_shift_i;
+  assign metric_now   = lock_metric_o[chan_i];
+
+  // a held phase lock is released only below 3/4 of the threshold
+  assign lock_hold = phase_lock_o[chan_i] ? lock_thr_i - (lock_thr_i >>> 2) : lock_thr_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fmetric_q     <= '0;
@@ -582,8 +637,8 @@ module tg_cloop_disc
         CycFreq: fmetric_q <= sat_metric(np >>> 16);
         CycAmp:  amplitude_o[chan_i] <= (amp_wide > 65535) ? 16'hffff : amp_wide[15:0];
         CycFlags: begin
-          phase_lock_o[chan_i] <= $signed(lock_metric_o[chan_i]) >= lock_thr_i;
-          freq_lock_o[chan_i] <= fmetric_q >= flock_thr_i;
+          phase_lock_o[chan_i] <= fill_settled && lock_full && metric_now >= lock_hold;
+          freq_lock_o[chan_i] <= fill_settled && fmetric_q >= flock_thr_i;
           phase_var_o[chan_i] <= ($signed(
               lock_metric_o[chan_i]
           ) >= 16'sd16384) ? 16'd0 : 16'((17'sd16384 - 17'($signed(

@@ -28,34 +28,34 @@ module tg_cloop_gain_rom
       LoopPll, LoopCostas: begin
         unique case (bw_i)
           Bw10: begin
-            gain_o.k1 = '{mant: 17'd114669, shift: 6'd21};
-            gain_o.k2 = '{mant: 17'd120374, shift: 6'd35};
-            gain_o.k3 = '{mant: 17'd125318, shift: 6'd32};
+            gain_o.k1 = '{mant: 17'd89953, shift: 6'd21};
+            gain_o.k2 = '{mant: 17'd96972, shift: 6'd34};
+            gain_o.k3 = '{mant: 17'd104537, shift: 6'd32};
           end
           Bw30: begin
-            gain_o.k1 = '{mant: 17'd85917, shift: 6'd19};
-            gain_o.k2 = '{mant: 17'd67577, shift: 6'd31};
-            gain_o.k3 = '{mant: 17'd105426, shift: 6'd27};
+            gain_o.k1 = '{mant: 17'd67401, shift: 6'd19};
+            gain_o.k2 = '{mant: 17'd108888, shift: 6'd31};
+            gain_o.k3 = '{mant: 17'd87954, shift: 6'd27};
           end
           Bw100: begin
-            gain_o.k1 = '{mant: 17'd71353, shift: 6'd17};
-            gain_o.k2 = '{mant: 17'd93217, shift: 6'd28};
-            gain_o.k3 = '{mant: 17'd120775, shift: 6'd22};
+            gain_o.k1 = '{mant: 17'd111965, shift: 6'd18};
+            gain_o.k2 = '{mant: 17'd75119, shift: 6'd27};
+            gain_o.k3 = '{mant: 17'd100796, shift: 6'd22};
           end
           Bw300: begin
-            gain_o.k1 = '{mant: 17'd105998, shift: 6'd16};
-            gain_o.k2 = '{mant: 17'd102857, shift: 6'd25};
-            gain_o.k3 = '{mant: 17'd98985, shift: 6'd17};
+            gain_o.k1 = '{mant: 17'd83192, shift: 6'd16};
+            gain_o.k2 = '{mant: 17'd82941, shift: 6'd24};
+            gain_o.k3 = '{mant: 17'd82691, shift: 6'd17};
           end
           Bw1000: begin
-            gain_o.k1 = '{mant: 17'd85472, shift: 6'd14};
-            gain_o.k2 = '{mant: 17'd66879, shift: 6'd21};
-            gain_o.k3 = '{mant: 17'd103797, shift: 6'd12};
+            gain_o.k1 = '{mant: 17'd67147, shift: 6'd14};
+            gain_o.k2 = '{mant: 17'd108067, shift: 6'd21};
+            gain_o.k3 = '{mant: 17'd86962, shift: 6'd12};
           end
           Bw2000: begin
-            gain_o.k1 = '{mant: 17'd81747, shift: 6'd13};
-            gain_o.k2 = '{mant: 17'd122353, shift: 6'd20};
-            gain_o.k3 = '{mant: 17'd90807, shift: 6'd9};
+            gain_o.k1 = '{mant: 17'd128566, shift: 6'd14};
+            gain_o.k2 = '{mant: 17'd99045, shift: 6'd19};
+            gain_o.k3 = '{mant: 17'd76302, shift: 6'd9};
           end
           default: gain_o = '0;
         endcase

@@ -25,9 +25,9 @@ package tg_cloop_pkg;
   localparam int unsigned PsiW = 32;  // phase deviation, cycles Q4.28
   localparam int unsigned HistDepth = 16;
   localparam int unsigned HistW = 4;
-  localparam int unsigned AgeW = 11;  // ticks, up to 1024
+  localparam int unsigned AgeW = 13;  // ticks, up to 4096
   localparam int unsigned MetricW = 16;  // Q1.14
-  localparam int unsigned BlockW = 6;  // tick counter, 64 ticks
+  localparam int unsigned BlockW = 8;  // tick counter, 256 ticks
 
   // ===========================================================================
   // Schedule, cycles after the sample register
@@ -52,9 +52,10 @@ package tg_cloop_pkg;
   } gain_t;
 
   typedef struct packed {
-    logic [4:0] smooth;  // alpha-beta smoother alpha = 2^-smooth
-    logic [4:0] leak;    // phase deviation leak
-    logic [3:0] lock;    // lock metric filter, per 32-tick block
+    logic [4:0]  smooth;  // alpha-beta smoother alpha = 2^-smooth
+    logic [4:0]  leak;    // phase deviation leak
+    logic [3:0]  lock;    // lock metric filter, per 32-tick block
+    logic [15:0] settle;  // least ticks before the next narrowing step
   } shift_t;
 
   // normalizer of one power estimate

@@ -15,13 +15,13 @@ module tg_cloop_shift_rom
 
   always_comb begin
     unique case (bw_i)
-      Bw10: shift_o = '{smooth: 5'd14, leak: 5'd15, lock: 4'd6};
-      Bw30: shift_o = '{smooth: 5'd13, leak: 5'd14, lock: 4'd5};
-      Bw100: shift_o = '{smooth: 5'd11, leak: 5'd12, lock: 4'd4};
-      Bw300: shift_o = '{smooth: 5'd10, leak: 5'd10, lock: 4'd3};
-      Bw1000: shift_o = '{smooth: 5'd8, leak: 5'd9, lock: 4'd2};
-      Bw2000: shift_o = '{smooth: 5'd7, leak: 5'd8, lock: 4'd2};
-      default: shift_o = '{smooth: 5'd8, leak: 5'd8, lock: 4'd2};
+      Bw10: shift_o = '{smooth: 5'd14, leak: 5'd15, lock: 4'd7, settle: 16'd60787};
+      Bw30: shift_o = '{smooth: 5'd13, leak: 5'd14, lock: 4'd7, settle: 16'd20272};
+      Bw100: shift_o = '{smooth: 5'd11, leak: 5'd12, lock: 4'd6, settle: 16'd6094};
+      Bw300: shift_o = '{smooth: 5'd10, leak: 5'd10, lock: 4'd6, settle: 16'd2043};
+      Bw1000: shift_o = '{smooth: 5'd8, leak: 5'd9, lock: 4'd6, settle: 16'd625};
+      Bw2000: shift_o = '{smooth: 5'd7, leak: 5'd8, lock: 4'd6, settle: 16'd321};
+      default: shift_o = '{smooth: 5'd8, leak: 5'd8, lock: 4'd6, settle: 16'd0};
     endcase
   end
 

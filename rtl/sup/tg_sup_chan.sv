@@ -47,8 +47,8 @@ module tg_sup_chan
   localparam int unsigned ExtLat = 4;  // extrapolation multiply
   localparam logic [1:0] CentreWait = 2'd2;
 
-  // The lock filters of the loop hold the old carrier for a few time
-  // constants, so a return from COAST waits until the indicator has fallen
+  // The power filters of the loop hold the old carrier for a few time
+  // constants, so a return from COAST waits until the power test has failed
   // once or this many ticks have passed.
   localparam logic [TickW-1:0] CoastGuard = TickW'(8192);
 
@@ -143,6 +143,7 @@ module tg_sup_chan
   logic                       slip_armed_q;
   mod_e                       mod_q;
   logic signed [NcoFreqW-1:0] centre_q;
+  logic        [        15:0] ref_amp_q;
 
   logic                       update;
   logic                       acq_mine;
@@ -236,6 +237,16 @@ module tg_sup_chan
 
   assign phase_dev_abs = loop_i.phase_dev[15] ? 16'(-loop_i.phase_dev) : loop_i.phase_dev;
 
+  // TRACK is entered and held on the same indicator
+  logic locked;
+
+  assign locked = loop_i.phase_lock && loop_i.freq_lock;
+
+  // carrier present: amplitude at least 3/4 of the last locked value
+  logic power_ok;
+
+  assign power_ok = {loop_i.amplitude, 2'b00} >= {2'b00, ref_amp_q} + {1'b0, ref_amp_q, 1'b0};
+
   always_comb begin
     state_d       = state_q;
     pull_d        = pull_q;
@@ -318,11 +329,13 @@ module tg_sup_chan
               end
             end
             default: begin
-              good_d = loop_i.phase_lock ? good_q + 1'b1 : '0;
-              if (loop_i.phase_lock && good_q + 1'b1 >= lc) begin
-                state_d      = SupTrack;
-                bad_d        = '0;
-                slip_armed_d = 1'b0;
+              good_d = locked ? good_q + 1'b1 : '0;
+              if (locked && good_q + 1'b1 >= lc) begin
+                state_d         = SupTrack;
+                bad_d           = '0;
+                slip_armed_d    = 1'b0;
+                cmd_d.step      = 1'b1;
+                cmd_d.step_freq = '0;
               end
             end
           endcase
@@ -379,11 +392,11 @@ module tg_sup_chan
           centre_wait_d = CentreWait;
           reacq_d       = 1'b1;
         end else if (update) begin
-          good_d = loop_i.freq_lock ? good_q + 1'b1 : '0;
-          if (!loop_i.freq_lock) begin
+          good_d = power_ok ? good_q + 1'b1 : '0;
+          if (!power_ok) begin
             faded_d = 1'b1;
           end
-          if (loop_i.freq_lock && good_q + 1'b1 >= lc && (faded_q || timer_q >= CoastGuard)) begin
+          if (power_ok && good_q + 1'b1 >= lc && (faded_q || timer_q >= CoastGuard)) begin
             state_d    = SupPullIn;
             pull_d     = PullNarrow;
             good_d     = '0;
@@ -474,6 +487,21 @@ module tg_sup_chan
       end else if (ext_busy_q) begin
         ext_count_q <= ext_count_q + 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Carrier power reference
+  // ===========================================================================
+
+  // amplitude at the last TRACK update with the lock indicator high
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_amp_q <= '0;
+    end else if (!cfg_i.enable) begin
+      ref_amp_q <= '0;
+    end else if (update && state_q == SupTrack && loop_i.phase_lock && loop_i.freq_lock) begin
+      ref_amp_q <= loop_i.amplitude;
     end
   end
 

@@ -39,8 +39,8 @@ LOOP_DELAY = 64 / 1024 + 0.02 + 12e-6 / T
 BANDWIDTHS = [10.0, 30.0, 100.0, 300.0, 1000.0, 2000.0]
 
 # third-order prototype
-A3 = 1.1
-B3 = 2.4
+A3 = 2.0
+B3 = 2.0
 
 # FLL: samples per pre-integration block and noise bandwidth
 FLL_WIDE_N = 8
@@ -50,7 +50,10 @@ FLL_NARROW_BW = 15.0
 A2 = math.sqrt(2.0)
 
 # PLL entry bandwidth floor, lock filter and leak settings
-LOCK_SHIFT = {10.0: 6, 30.0: 5, 100.0: 4, 300.0: 3, 1000.0: 2, 2000.0: 2}
+LOCK_SHIFT = {10.0: 7, 30.0: 7, 100.0: 6, 300.0: 6, 1000.0: 6, 2000.0: 6}
+
+# least dwell of a narrowing step, in time constants of the slowest pole
+SETTLE_TAUS = 4
 
 RECIP_IDX_W = 8
 RECIP_W = 17
@@ -199,7 +202,8 @@ def build():
         rows.append(dict(bw=bw, code=idx, omega=omega, k=(k1, k2, k3), codes=codes,
                          bl=noise_bw(h), pole=float(np.max(np.abs(poles))),
                          smooth=sa, smooth_bw=sbw, leak=leak_shift(bw),
-                         lock=LOCK_SHIFT[bw]))
+                         lock=LOCK_SHIFT[bw],
+                         settle=min(65535, int(round(SETTLE_TAUS / (1.0 - float(np.max(np.abs(poles)))))))))
     flls = []
     for name, n, bw in (("wide", FLL_WIDE_N, FLL_WIDE_BW), ("narrow", FLL_NARROW_N, FLL_NARROW_BW)):
         omega, kf, kr = fll_gains(bw, n)
@@ -289,8 +293,8 @@ def write_shift_rom(path, rows):
     for r in rows:
         name = f"Bw{int(r['bw'])}"
         lines += [f"      {name}: shift_o = '{{smooth: 5'd{r['smooth']}, leak: 5'd{r['leak']},"
-                  f" lock: 4'd{r['lock']}}};"]
-    lines += ["      default: shift_o = '{smooth: 5'd8, leak: 5'd8, lock: 4'd2};",
+                  f" lock: 4'd{r['lock']}, settle: 16'd{r['settle']}}};"]
+    lines += ["      default: shift_o = '{smooth: 5'd8, leak: 5'd8, lock: 4'd6, settle: 16'd0};",
               "    endcase",
               "  end", "",
               "endmodule", ""]
