@@ -31,8 +31,9 @@ README until it has.
      - Linear PLL discriminator, Q times the reciprocal of a slow in-phase
        amplitude estimate. FLL cross-product normalized by the slow power
        estimate. Gain independent of C/N0 over the stated range.
-     - Not yet run. Back-end trials: rms phase error per bandwidth, lock at
-       35 dB-Hz in the 10 Hz loop, loop gain at 35, 38 and 60 dB-Hz.
+     - Not yet run. make trials-rms, trials-hold35 and trials-gain are
+       defined on the back-end bench. backend_quick (make test) checks phase
+       lock and tone phase at 50 dB-Hz only.
    * - DR2
      - Serious
      - Two carriers 3 kHz apart start together. With equal power the
@@ -42,8 +43,9 @@ README until it has.
        peak, windows claimed from detection onward with their tone
        sidebands, detections inside a claimed window discarded, SEARCH
        time-out event.
-     - Not yet run. Use case 5 at the top level with equal powers and with a
-       3 dB imbalance. tg_acq unit bench partner case.
+     - acq_partner (make test): two carriers 16.9 bins apart, equal and
+       3 dB apart, each channel on its own. Use case 5 at the top level not
+       yet run.
    * - DR3
      - Serious
      - A presence check at one sideband position cannot tell a carrier from a
@@ -54,8 +56,8 @@ README until it has.
        carrier lock and of sideband locks from the programmed indices, in
        tg_acq and in the tg_sup sideband test. rms index defined as
        sqrt(Σ m_i²/2).
-     - Not yet run. Use case 2, 200 trials with one tone at 0.8 to 1.4 rad
-       and two tones at 1.8 rad rms.
+     - acq_pm (make test): carrier picked with one tone at 1.4 rad and two
+       tones at 1.8 rad peak. Use case 2 trials not yet run.
    * - DR4
      - Serious
      - A carrier at +250 kHz with a check tone above about 70 kHz puts the
@@ -118,8 +120,8 @@ README until it has.
        by up to a factor of 3.
      - Each result carries its look start time, and trend and rate are
        fitted against time.
-     - Not yet run. Acquisition with channels detecting at different times
-       at 10 kHz/s.
+     - acq_sweep (make test): estimate and rate of a 10 kHz/s sweep fitted
+       against look time. Channels detecting at different times not yet run.
    * - DR11
      - Serious
      - The tone phase at an epoch is the received phase only. With the
@@ -159,8 +161,8 @@ README until it has.
      - The second-peak pass also skips the harmonics and cross-products of
        the enabled tones whose expected power from the programmed indices is
        significant.
-     - Not yet run. tg_acq unit bench with two tones at 1.8 rad, and use
-       case 2.
+     - acq_pm (make test): two tones at 1.8 rad peak each, carrier
+       detected. Use case 2 not yet run.
    * - DR15
      - Serious
      - A lock on the +f1+f2 cross-product gives a power pattern nearer the
@@ -169,7 +171,8 @@ README until it has.
      - Patterns for locks on ±f1±f2 of every enabled tone pair are added to
        the tg_acq and tg_sup tests, and the supervisor steps by the matching
        combined offset.
-     - Not yet run. Use case 2 two-tone trials.
+     - acq_pm (make test) for the acquisition test. The tg_sup sideband
+       test on cross-product locks not yet run.
    * - DR16
      - Moderate
      - In the 1 kHz loop at 40 dB-Hz the raw rate integrator carries about

@@ -16,7 +16,7 @@ read_slang -D SYNTHESIS -I rtl/common rtl/common/tg_pkg.sv rtl/acq/tg_acq_queue.
 prep -top tg_acq_queue_formal
 
 [files]
-rtl/common/tg_pkg.sv rtl/common/tg_pkg.sv
-rtl/common/tg_assert.svh rtl/common/tg_assert.svh
-rtl/acq/tg_acq_queue.sv rtl/acq/tg_acq_queue.sv
-formal/acq_queue/tg_acq_queue_formal.sv formal/acq_queue/tg_acq_queue_formal.sv
+rtl/common/tg_pkg.sv ../../rtl/common/tg_pkg.sv
+rtl/common/tg_assert.svh ../../rtl/common/tg_assert.svh
+rtl/acq/tg_acq_queue.sv ../../rtl/acq/tg_acq_queue.sv
+formal/acq_queue/tg_acq_queue_formal.sv tg_acq_queue_formal.sv
