@@ -1,0 +1,596 @@
+============
+Verification
+============
+
+1 Reference model
+=================
+
+The reference model is the Python package ``tgmodel`` in ``dv/model``, written
+with NumPy and SciPy from the specification alone. Each unit model computes the
+expected outputs of a run from the same input samples that the testbench
+drives, and compares them with the outputs that the testbench records. The
+tg_front, tg_chan branch and tg_acq models are bit-exact, because their
+sections give every operation in integers. The tg_chan wideband model uses
+round(32767 cos) and round(32767 sin) of the 18-bit phase, so it is bounded
+rather than exact.
+
+1.1 Modules
+-----------
+
+The following table lists the modules of the model that the unit benches use.
+
+============ ==============================================================
+Module       Contents
+============ ==============================================================
+dsp          rates, rounding and saturation, sample files, tone fits, checks
+front        fs/4 conversion, half-band, power detector, AGC loop, clip counters
+chan         NCO, mixer, CIC and FIR, power laws, half-band branch, loop CIC
+acq          FFT and periodogram, candidate search, partner rule, sub-bin
+             offset, PM pattern test, recentre, second peak, M-window trend
+             and estimate, look queue
+============ ==============================================================
+
+Each module has a command-line entry with two commands. ``vectors --case NAME
+--seed S --out DIR`` writes a case, and ``check --dir DIR`` reads the bench
+outputs from the same folder and exits with a non-zero status on any failed
+check. Every check prints one line with the seen value, the expected value
+and its bound. The acq module also has ``dump --dir DIR --result N --out
+FILE``, which writes the model's samples, transform and periodogram of one
+recorded look, for comparison with the contents of the unit's RAMs.
+
+1.2 Sample Files
+----------------
+
+Sample files are plain text with one record per line and decimal integers
+separated by spaces, with no header, so that a testbench reads them with
+``$fscanf``. ``settings.txt`` holds one name and value per line,
+``schedule.txt`` holds cycle, name and value of each timed change, and
+``params.json`` holds the case and its seed for the check. The following table
+lists the files of each bench. Cycle numbers count from 0 in the first cycle
+with the reset released.
+
+============ ================== ===========================================
+Bench        Input              Output
+============ ================== ===========================================
+tg_front     adc_in.txt         bb_out.txt (cycle, re, im), dac_out.txt,
+             (data, overrange)  status_out.txt, adc_loop.txt (closed loop)
+tg_chan      bb_in.txt (re, im) cs_out.txt, acq_out.txt, loop_out.txt,
+                                epoch_out.txt
+tg_acq       acq_in.txt         result_out.txt, grant_out.txt, req_out.txt,
+             (chan, re, im)     event_out.txt, looks_out.txt
+============ ================== ===========================================
+
+1.3 Bounds
+----------
+
+The following table gives the bound of each comparison and where it comes
+from.
+
+============================== ============= ====================================
+Quantity                       Bound         Reason
+============================== ============= ====================================
+tg_front outputs               exact         integer operations of the front section
+tg_front passband gain         0.02 dB       required IF-band flatness
+tg_front transition band gain  0.05 dB       taps of the front section
+tg_front alias response        -80 dB        required alias rejection
+tg_front phase in band         0.002 rad     linear phase about the centre tap
+tg_chan channel stream         3 LSB         sine table against tg_sincos
+tg_chan branch outputs         exact         from the recorded channel stream
+tg_chan epoch phase            exact         integer accumulator
+tg_chan carrier gain           0.02 dB       response of the CIC and FIR taps
+tg_chan alias into +-1 MHz     -76.5 dB      stated alias rejection of 77.5 dB,
+                                             less 1 dB of fit noise (-75 dB in
+                                             chan_mix)
+tg_chan filter table figures   0.006 dB      stated ripple and 0.002 dB of fit
+                                             noise
+tg_chan group delay phase      2 ns + 0.5    stated group delays (52, 1060 and
+                               mrad          2308 cycles)
+tg_acq results                 exact         integer operations of the acq section
+tg_acq result delay            100,000       stated bound after t_ref
+                               cycles
+============================== ============= ====================================
+
+The closed AGC loop is also compared with a block-level floating-point loop
+through the same VGA model. The settled DAC word must agree within 10 LSB
+(0.2 dB), which covers the log table error and the gain ripple.
+
+2 Unit benches
+==============
+
+tg_front, tg_chan and tg_acq each have a testbench in ``dv/unit`` built of
+plain tasks and functions. A bench reads ``settings.txt``,
+``schedule.txt`` and its input file from the test folder, drives the unit from
+a random initial state, records every output event with its cycle, and ends
+with TEST PASSED only when its own checks hold. The model check then runs as
+the POST step. Every bench has a cycle watchdog of the run length plus 1000
+cycles. Every bench checks that no output is valid while the unit is held in
+reset, from the second edge of the reset on.
+
+2.1 tg_front
+------------
+
+The bench drives the ADC port from a file or, in closed-loop cases, from an
+IF tone through two dB-linear VGAs that follow the DAC word (40 dB each, a
+-20 dB offset, 0.3 dB and 0.2 dB of sinusoidal ripple with periods of 512 and
+700 LSB) and a 14-bit ADC that clips and raises overrange. The following table
+lists the tests.
+
+=============== =================================================================
+Test            Stimulus and checks
+=============== =================================================================
+front_filter    one IF tone per segment from DC to +-10 MHz, in the transition
+                band and in the alias band, every output sample exact, gain and
+                phase against the half-band response
+front_fs4       three IF carriers at once, each seen at 70 MHz - f_IF and nothing
+                at the mirror frequency
+front_clip      clipping bursts with gaps below and above 16 samples, clip
+                counters and the overrange-forced AGC step exact
+front_reset     resets in mid-traffic of 17 cycles and of 1 cycle, outputs exact
+                from the first cycle after each, reset values checked
+front_config    block size (including clamped values), loop enable, manual word
+                and target changed in mid-run under a slowly swelling input,
+                power, DAC word and counters exact
+front_agc_step  30 dB steps of the input through the VGA and ADC model, every
+                DAC word exact, settled word against the floating-point loop
+front_agc_hold  input step while the hold is set, no DAC change while held
+front_agc_limit 40 dB rise with a step limit of 5, steps equal to the limit
+=============== =================================================================
+
+2.2 tg_chan
+-----------
+
+The bench drives bb_i from a file in the sample cycles of the channel section,
+NCO words, enables, power laws and epochs from the schedule. Cycle 0 is taken
+as the cycle that begins at the first clock edge with the reset released, so
+the bench releases the reset one cycle before it. The following
+table lists the tests.
+
+=============== =================================================================
+Test            Stimulus and checks
+=============== =================================================================
+chan_filter     one tone per segment at offsets from 0 to +-2 MHz and two that
+                alias into the passband, on four channels with different NCO
+                words, gain against the taps and the filter table
+chan_mix        four channels at -7, -1.2, 3.3 and 9 MHz with their carriers
+                and a tone that aliases into two of them, channel stream
+                within 3 LSB, carrier gain and alias rejection, branches exact
+chan_nco        frequency words changed at random cycles on every channel, a
+                negative word on channel 3, a soft reset of channel 2, six
+                epochs, channel stream within 3 LSB, epoch flags and integrated
+                carrier phase exact
+chan_branch     power laws x, x^2, x^4 and x on the four channels, branch outputs
+                and their cycles exact, carrier phase at the stated group delay
+                of the channel stream, the acquisition branch and the loop branch
+chan_reset      reset in mid-traffic with new NCO words and epochs after it,
+                every output exact from the first defined sample
+=============== =================================================================
+
+2.3 tg_acq
+----------
+
+The bench stands in for the supervisor. Each channel requests a programmed
+number of looks from its start cycle, holds pending until each result and
+lowers it after the last. Claims come from the schedule, and acq_i carries one
+sample every 32 cycles in channel order. The model finds each look's samples
+from its t_ref and checks that the look began with the channel's first sample
+one cycle or more after the grant, and that no grant comes earlier than three
+cycles after a result. The following table lists the tests.
+
+=============== =================================================================
+Test            Stimulus and checks
+=============== =================================================================
+acq_detect      PM carrier with a 1.0 rad tone in noise, K = 2, M = 4, every
+                result, detection and EvDetect exact
+acq_fft         two equal lines one bin either side of the nominal and a strong
+                line elsewhere, K = 2, so each look reports which periodogram
+                word is larger, a difference inside the rounding of the FFT
+acq_nearest     a strong line far from the nominal, a significant weaker line
+                near it and an insignificant line nearer still
+acq_template    BPSK at 2 ksym/s below the line-search crossover, template
+                search with a main lobe of 22 bins, every result exact
+acq_square      x^2 and x^4 lines of two channels, positions scaled by p, a
+                claim erasing a stronger decoy line at four times its offset
+acq_queue       four channels in noise, one reacquisition, one late request,
+                grant order against the blocking-bit queue and the wait bound of
+                three looks, every result exact
+acq_partner     two carriers 3 kHz apart in channels 0 and 1, and in channel 2 a
+                carrier claimed by channel 3 next to a weaker one, every result
+                exact
+acq_sweep       two sweeping carriers with interleaved looks, M = 8 with K = 1
+                and M = 4 with K = 2, trend, rate and estimate exact
+acq_pm          PM carrier whose nearest line is a sideband, two tones of 1.8
+                rad, a carrier in the guard band and a tone line beyond the
+                usable band, pattern test and recentre exact
+acq_abandon     pending dropped and enable lowered in mid-look, and a reset in
+                mid-look, no result for the abandoned looks, M-windows cleared
+                and looks_o counted from the reset
+=============== =================================================================
+
+3 Plant and outside models
+==========================
+
+The spacecraft-signal plant and the models of the outside are SystemVerilog
+classes in ``dv/plant/tb_plant_pkg.sv``. One plant object models one
+spacecraft. It produces real IF samples at fs for the ADC port, or complex
+baseband samples at R_CH as tg_chan would deliver them, and it writes the truth
+of every run to files in the test folder so that the Python model processes
+the same run.
+
+3.1 Signal
+----------
+
+The carrier phase is integrated in cycles relative to the nominal IF, exactly
+for a constant Doppler rate within each step, and kept unwrapped, so the phase
+applied to the samples and the truth written to file are one number. The IF
+sample is A Re{e(t) exp(j 2 pi theta(t))} plus noise, where e(t) is the unit
+power envelope of the modulation. The baseband sample is A conj(e(t))
+exp(-j 2 pi (theta_bb(t) + p)) plus noise, where p is the channel NCO phase
+and the conjugate is the spectral inversion of the bandpass sampling. The
+following table lists the signal options.
+
+======================== ==================================================================
+Option                   Model
+======================== ==================================================================
+PM tones                 up to five, m_i sin(2 pi phi_i), peak index m_i in rad, rms index
+                         sqrt(sum m_i^2 / 2); tone phase advances by the tone frequency
+                         plus its aiding ratio times the carrier Doppler phase
+PSK subcarrier           m_sc d(t) sin(2 pi f_sc t) added to the PM phase, BPSK data d
+BPSK, QPSK               NRZ symbols, QPSK at 1/sqrt(2) per part
+UQPSK                    Q power relative to I in dB, Q rate the I rate over 2^k
+Symbol edges             a step that contains a symbol edge carries the mean of the two
+                         symbols weighted by time, as an integrating receiver sees it
+Doppler                  offset and rate at t = 0, rate changes at listed times (sweeps,
+                         reversals)
+Modulation index change  every tone index replaced at a set time
+Fades                    start, end and depth in dB, depths add where fades overlap
+Noise                    Gaussian at a set total C/N0, with the density taken relative to
+                         the total signal power over the full sampled band (real at fs,
+                         complex at R_CH)
+Phase disturbances       a sinusoid of set amplitude and frequency, and a step
+======================== ==================================================================
+
+The channel-stream level follows the front and channel sections. The bench
+places the total ADC power at the reset AGC target of -12 dBFS and splits it
+into carrier and noise by C/N0. The front gives a baseband amplitude of twice
+the ADC amplitude and the channel filter has unity gain, so the channel-stream
+carrier amplitude is twice the ADC carrier amplitude and the noise per part is
+the ADC noise rms over sqrt(2). The baseband noise is white over R_CH, whereas
+the real channel stream is shaped by the channel filter beyond +-1 MHz. Both
+have the same density inside the branches' passbands.
+
+3.2 Outside Models
+------------------
+
+The following table lists the models of the outside.
+
+============== ================================================================
+Model          Behaviour
+============== ================================================================
+VGA pair       two cascaded VGAs, together -40 dB to +40 dB linear in the 12-bit
+               DAC word (4095 is the maximum gain), each with 0.25 dB of
+               sinusoidal ripple over a 7 dB period at a seeded phase
+ADC            14 bits, full scale +-1.0, rounding, clipping to -8192 and 8191
+               with the overrange bit set on every clipped sample
+DDS            accumulates the 32-bit tuning word at its reference clock, and
+               gives its frequency as word times f_ref / 2^32
+Channel NCO    the 40-bit accumulator and 32-bit cycle counter of the channel
+               section, exact, with each word applied from the index stated
+               for the NCO step (back-end bench only)
+PPS            pulses at a set period and width, with a pulse left out or
+               moved early on request, changing on the falling clock edge
+============== ================================================================
+
+3.3 Seeds
+---------
+
+Every random stream is a splitmix64 generator seeded from the run seed
+(``+seed=N``) combined with a fixed constant per stream: noise, data, VGA
+ripple and sink stalls. A run is therefore repeated exactly by its seed, and
+changing the data of a run does not change its noise.
+
+3.4 Run Files
+-------------
+
+Each plant writes files with a stem that names it (``if``, ``bb``, ``top``,
+``ch0`` to ``ch3``). The following table lists them.
+
+======================== ==============================================================
+File                     Contents
+======================== ==============================================================
+STEM_plant.txt           signal options, one name and value per line
+STEM_truth.bin           little-endian doubles, ten per record: ADC index, carrier
+                         phase (cycles relative to the nominal IF, with disturbances),
+                         Doppler (Hz), Doppler rate (Hz/s), fade gain, phases of tones
+                         0 to 4 (cycles, unwrapped)
+STEM_symbols.txt         ADC index and value of every I symbol
+if_adc.bin               ADC codes of the self-check, 16-bit little-endian
+bb_samples.bin           baseband re, im and NCO phase of the self-check, doubles
+======================== ==============================================================
+
+3.5 Self-Check
+--------------
+
+The test ``plant_check`` runs the plant alone and the model ``tgmodel.plant``
+checks it from its own files. The IF run is 2^18 samples of PM with tones of
+1.0 rad at 100 kHz and 0.4 rad at 20 kHz, a 0.5 rad sine subcarrier at 330 kHz
+with 2 ksym/s data, 180 kHz of Doppler at 10 kHz/s and 85 dB-Hz, taken through
+the VGA and ADC models. The baseband run is 2^14 samples of UQPSK with Q 10 dB
+below I at a quarter of the I rate, under a fixed NCO. The following table
+lists the checks.
+
+================================== ============================== ========================
+Check                              Expected                       Bound
+================================== ============================== ========================
+truth Doppler                      offset plus rate times t       1e-4 Hz
+truth phase slope                  Doppler at the step centre     1e-3 Hz
+truth tone phases                  tone frequency and aiding      1e-6 cycles
+carrier and tone lines (orders     A times the product of Bessel  6 sigma of the noise
++1, -1, +2), from the truth        values J_n(m_i)                plus 0.2 % of A
+phases
+carrier line phase                 0 rad                          from the line bound
+C/N0 at the ADC                    85 dB-Hz                       0.1 dB
+IF power at the ADC                carrier plus noise power       2 %
+UQPSK I power and Q/I ratio        set power split                3 %, 0.3 dB
+C/N0 at baseband                   70 dB-Hz                       0.25 dB
+I symbols at baseband              symbol file                    exact
+ADC clip fraction at 1.5 FS        1 - (2/pi) asin(2/3)           0.03
+================================== ============================== ========================
+
+4 Top-level tests
+=================
+
+The top-level bench ``dv/top/tb_top.sv`` drives the ADC port of tg_top from
+the plant through the VGA and ADC models under the DAC word, programs the
+block through the APB4 master and reads records from the AXI4-Stream sink.
+The master checks PSLVERR on every transfer and reads back what it expects.
+The sink holds TREADY low in random single cycles (probability 0.3) and for
+20,000 cycles once every 1,000,000 cycles, and checks that TVALID, TDATA and
+TLAST hold while a beat waits. Both drive on the falling clock edge and sample
+one time step later. The bench writes the ADC truth, the DAC word history, the
+received words and the counters read at the end, and ``tgmodel.records top``
+checks them.
+
+4.1 Tests
+---------
+
+The following table lists the tests and targets.
+
+============= ========== ==================================================================
+Name          Kind       Stimulus and checks
+============= ========== ==================================================================
+top_smoke     make test  ID and VERSION, PSLVERR on an unused offset, a misaligned address
+                         and a write to a read-only register, a PSTRB write of one byte;
+                         epochs at 100 per second; channel 0 in PM with a 1.0 rad tone at
+                         100 kHz, 60 dB-Hz, 37 kHz of Doppler at 2 kHz/s; 120 ms through
+                         the stalling sink
+top_reset     make test  as top_smoke at -52 kHz and -3 kHz/s, with a 3-cycle reset at 50 ms
+                         while records flow; an APB read in the first cycle after it, reset
+                         values of OUT_CTRL, OUT_SEQUENCE and the active MODE, then the
+                         channel configured again; the records before the reset are checked
+                         on their own, with their sequence from 0
+top-uc1       make       one use case 1 trial from the ADC port: 38 dB-Hz, Doppler within
+              target     +-246 kHz moving inwards at 10 kHz/s, 1.0 rad tone, 450 ms, lock
+                         sustained from within 400 ms
+============= ========== ==================================================================
+
+4.2 Record Checks
+-----------------
+
+The following table lists the checks on the record stream. The ADC index of a
+record is mapped to the plant's sample index through the sample counter, read
+once over APB at a known bench cycle, to within 2 cycles. A channel-stream
+sample of ADC index n carries the signal of index n - 52. The checks marked in
+TRACK take the records in TRACK with phase lock from five loop time constants
+(5 / B_L) after the first such record, when the loop has settled.
+
+======================================= ========================================================
+Check                                   Bound
+======================================= ========================================================
+header type, length, reserved bits      exact, every record
+sequence numbers                        from 0, gaps equal to OUT_OVERFLOW, next number equal
+                                        to OUT_SEQUENCE
+epoch times                             multiples of 16, spacing within 16 cycles of the step
+free-run flag                           set on every record (PPS disabled)
+AGC word                                the DAC word at the port within 64 cycles of the epoch
+loop frequency in TRACK                 true baseband carrier within 0.3 B_L + 2 Hz
+Doppler count between locked epochs     true carrier cycles within 8 sigma + 0.01 cycles, sigma
+                                        the linear-theory phase error in cycles
+tone phase of a present tone in TRACK   IF tone phase at E - 52 within 6 sigma + 0.01 cycles,
+                                        sigma from the tone's share of C/N0 over the epoch
+DDS word in TRACK                       the DDS model's frequency (400 MHz reference) against
+                                        the true IF within 0.3 B_L + 2 Hz
+record count                            one record per epoch between the first and the last
+======================================= ========================================================
+
+5 Back-end bench
+================
+
+The back-end bench ``dv/backend/tb_backend.sv`` instantiates tg_chan_branch
+and tg_core and stands in for tg_front and the wideband section of tg_chan.
+Each of the four channels has its own plant, so the channels run independent
+trials at once. Their nominal carriers lie at -2.25, -0.75, 0.75 and 2.25 MHz
+at baseband, far enough apart that no search window, claimed window or
+partner spacing of one channel reaches another.
+
+5.1 Wideband Section Model
+--------------------------
+
+The bench presents channel c's sample of ADC index n in cycle n + 40 + 4c, the
+timing of the channel section with its default latencies, and counts cycles
+against time_o. The sample carries the plant's signal at index n - 52 (the
+channel filter's group delay), rotated by the exact NCO phase at that index.
+A word on nco_o in cycle t enters the NCO model at the first even index at or
+after t - 12 - s_c. An epoch strobe in cycle E sets the epoch flag on every
+channel's sample of index E and presents the integrated carrier phase
+{N, P[39:24]} at index E in cycle E + 15, which is also written to
+``epochs.txt``. Soft reset clears the NCO model while a channel is disabled.
+
+5.2 Run Files
+-------------
+
+The following table lists the files of a back-end run.
+
+================ ==========================================================================
+File             Contents
+================ ==========================================================================
+chC_track.bin    every 64th sample of channel C, eight doubles: signal index, phase error
+                 (true carrier phase minus NCO phase, cycles), true and loop frequency
+                 (Hz), supervisor state, loop mode, applied bandwidth, lock bits
+chC_truth.bin    plant truth at every 16th logged sample (3.4)
+records.txt      every meas_rec_o word: cycle, channel, last, data
+events.txt       every event_o entry: cycle, source, channel, code, argument
+epochs.txt       epoch index and the four integrated carrier phases
+bench.txt        case, seed, run length and per-channel settings
+================ ==========================================================================
+
+5.3 Figures
+-----------
+
+Phase lock is measured from the truth. The phase error is averaged as a phasor
+over blocks of 10 ms, so that the noise of a 100 Hz loop at 38 dB-Hz moves the
+block angle by well under 0.5 rad. A block is locked when the mean phasor has an angle within
+0.5 rad and a magnitude of at least 0.5. The lock time is the start of the first
+block from which every block to the end of the run is locked, and the run must
+extend at least 40 ms past it. The loop model in ``tgmodel.loops`` is the
+discrete third-order loop with the gains and loop delay of the tg_cloop
+section. It gives the stated noise bandwidths of all six codes to within
+0.01 %, and is used for the loop-gain fit. The following table lists the cases.
+
+=========== ================================================================================
+Case        Conditions and criterion
+=========== ================================================================================
+quick       make test: 50 dB-Hz, 1.0 rad tone, Doppler offset uniform in +-200 kHz at
+            10 kHz/s moving inwards, 100 Hz loop, 200 ms. Lock time at most 160 ms, which
+            the run length needs for a 40 ms hold and which is not a figure of the
+            requirements
+uc1         38 dB-Hz total, 1.0 rad tone at 100 kHz, Doppler offset uniform in
+            +-250 kHz, 10 kHz/s with the sign that keeps the carrier within +-250 kHz for
+            the run, 100 Hz loop, 450 ms. Lock time at most 400 ms.
+rms         one bandwidth on all four channels, 1.0 rad tone, Doppler offset uniform in
+            +-100 kHz and no rate, C/N0 of 38 dB-Hz for 10, 30 and 100 Hz and 43, 48 and
+            51 dB-Hz for 300, 1000 and 2000 Hz (loop SNR about 15 dB or more). The phase
+            error over the second half of the run, pooled over the channels, has an rms
+            within 15 % of sqrt(B_L / (C/N0)) with C the residual carrier power
+hold35      10 Hz loop, acquired at 41 dB-Hz, a 6 dB fade from 1.0 s to the end
+            (35 dB-Hz), 2.5 s. From 1.05 s the unwrapped phase error stays within half a
+            cycle and the supervisor stays in TRACK
+gain        100 Hz loop at 35, 38, 60 and 60 dB-Hz, a 0.25 rad phase sinusoid at 14 Hz,
+            4.5 s. The error response at 14 Hz over the last 80 % of the run gives a gain
+            factor through the loop model, which must be within 10 % of 1
+=========== ================================================================================
+
+Every case uses the register reset values of the channel set, except the loop
+bandwidth of the case and four frames per look (K = 4) in the acquisition. The
+quick case uses one frame per look. ``+chans=N`` enables only the first N
+channels, ``+k_log2``, ``+cn0_db``, ``+offset_hz``, ``+rate_hz``, ``+bw`` and
+``+run_ms`` override the case, and ``TRIALS_ARGS`` passes them to a trials
+target.
+
+The measurement records of every case are also checked against the bench's
+NCO model and the truth: header and length, one record per channel and epoch,
+the carrier phase equal to the NCO model's, and the fields of 4.2 in TRACK.
+
+5.4 Targets
+-----------
+
+The following table lists the make targets. N is the number of trials (channel
+runs), run four at a time.
+
+==================== ===========================================================================
+Target               Runs
+==================== ===========================================================================
+backend_quick        make test: one quick run of four channels, seed 1
+backend-uc1          one uc1 run of four channels, seed 1
+trials-uc1 N=100     25 uc1 runs; prints the lock count against 95 of 100 and every miss
+trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s
+trials-hold35        one hold35 run of four channels
+trials-gain          one gain run of four channels
+==================== ===========================================================================
+
+
+6 Register and Output Tests
+===========================
+
+The register bench ``dv/regs/tb_regs.sv`` drives tg_top through its pins
+alone. Its APB master places every transfer at a chosen first access cycle, so
+that a read can land on a given tick, and its register model
+(``tb_regs_pkg``) holds the offset, access type, reset value and defined bits
+of every register of the interface document, the commit state of each channel
+and the interrupt status. Every transfer is predicted by the model, including
+PSLVERR, PRDATA of refused reads and the apply cycle of each commit. A monitor
+compares PREADY with a reference of one wait state in every cycle, and checks
+that PREADY, PSLVERR, PRDATA, irq_o, TVALID, TLAST and dds_valid_o are low
+while rst_ni is low and in the two release cycles. The sink takes TREADY from
+a seeded pattern of short stalls and long holds, and checks every record for
+framing, type length (23, 12 and 5 words), reserved header bits, event source
+and sequence continuity. Measurement records must lie on the frame grid and,
+with a fixed epoch step, follow each other by exactly one step per channel
+unless a record was dropped between them.
+
+6.1 Tests
+---------
+
+The following table lists the tests, all run from a random initial state with
+assertions on.
+
+=============== ===========================================================================
+Test            Stimulus and checks
+=============== ===========================================================================
+regs_access     reset value of every register, every named hole, 3000 random reads and
+                writes with all-ones, all-zeros, walking and random data and random
+                strobes, commits of disabled channels, whole map read back
+regs_errors     unmapped and unaligned reads and writes, writes to every read-only
+                register, empty strobes, shadow writes and commits while a commit is
+                pending, each followed by read-back that shows no change
+regs_commit     tick phase of each channel found from the pins, then 60 commits of
+                running channels placed near, on and away from a tick, with reads of
+                PENDING, STATE and the active set in the apply cycle and after it,
+                refused writes and commits, several channels in one write
+regs_irq        IRQ_ENABLE, early PPS edges with the check on and off, EVENT_EN clear,
+                supervisor state changes and search time-outs of one tick, an output
+                overflow with the sink held, irq_o against status and enable
+regs_stream     free-running epochs at the smallest step (2^15 cycles) on four channels
+                with one-tick search time-outs, short stalls throughout, one stall up to
+                the 5 ms content of the FIFO and one past its capacity, then the drain
+regs_reset      resets cutting a write in each of its three cycles, an access held
+                through reset, an access in the first cycle after reset, a reset pulse
+                with no clock edge and resets in the middle of a record
+=============== ===========================================================================
+
+6.2 Stall Length
+----------------
+
+A stall of 5 ms is measured by its content rather than its length. At the
+largest aggregate rate of the specification (390,400 rows per second) a
+5 ms stall leaves 1,952 rows in the FIFO. The stream test produces records
+faster than that, because every channel raises a search time-out at each of its
+ticks, as the following table shows.
+
+=============================================  ==================
+Quantity                                       Value
+=============================================  ==================
+Event records, 4 channels, one per tick        364,583 /s
+Rows for event records (5 words, 3 rows)       1,093,750 /s
+Measurement records, 4 per epoch of 2^15       11,393 /s
+Rows for measurement records (23 words)        136,719 /s
+Total rows                                     1,230,469 /s
+Cycles to fill 1,952 rows                      about 148,000
+Cycles to fill 2,048 rows                      about 155,300
+=============================================  ==================
+
+The sink is therefore held until OUT_FIFO_LEVEL reads at least 1,952 rows,
+polled every 256 cycles, and no record may be dropped. A second hold lasts until
+OUT_OVERFLOW reads at least 60. After the drain, with OUT_CTRL cleared, the
+sequence gaps seen at the output plus the numbers after the last record
+received must equal OUT_OVERFLOW, and the records received plus OUT_OVERFLOW
+must equal OUT_SEQUENCE.
+
+6.3 Limits
+----------
+
+The interrupt sources DETECT, LOCK_LOSS, FALSE_LOCK and SLIP need a carrier and
+are left to the use-case runs. A missing or restored PPS needs a full second
+(93.3 million cycles) and is not run. The set-wins-clear rule cannot be placed
+on a known cycle from the pins and is not tested here. A commit of a disabled
+channel is pending only in cycle A + 1, which no APB read can see, so only its
+effect from cycle A + 3 is checked.

@@ -1,0 +1,880 @@
+# -----------------------------------------------------------------------------
+# acq.py : tg_acq model, vectors and checks
+# -----------------------------------------------------------------------------
+
+import argparse
+from pathlib import Path
+
+import numpy as np
+from scipy import special
+
+from tgmodel import dsp
+
+# =============================================================================
+# Constants of the acquisition unit
+# =============================================================================
+
+N = 4096
+USABLE = 1792
+GUARD = 1536
+ERASE = 4
+BIN_NCO = 1 << 22
+BIN_FREQ = 1 << 30
+RESULT_LIMIT = 100000
+ACQ_NONE, ACQ_DETECT, ACQ_RECENTRE = 0, 1, 2
+EV_DETECT = 10
+MOD_PM = 0
+POWER_P = {0: 1, 1: 2, 2: 4, 3: 1}
+
+QUARTER = np.round(65536 * np.sin(2 * np.pi * np.arange(1025) / N)).astype(np.int64)
+
+
+def digitrev4(a):
+    out = 0
+    for _ in range(6):
+        out = (out << 2) | (a & 3)
+        a >>= 2
+    return out
+
+
+DIGITREV = np.array([digitrev4(a) for a in range(N)])
+
+
+def twiddle(e):
+    """C and S of 2 pi e / 4096 in Q1.16 from the quarter-wave table."""
+    e = np.asarray(e, dtype=np.int64)
+    q = e >> 10
+    r = e & 1023
+    c = np.select([q == 0, q == 1, q == 2], [QUARTER[1024 - r], -QUARTER[r], -QUARTER[1024 - r]],
+                  QUARTER[r])
+    s = np.select([q == 0, q == 1, q == 2], [QUARTER[r], QUARTER[1024 - r], -QUARTER[r]],
+                  -QUARTER[1024 - r])
+    return c, s
+
+
+def _round18(v):
+    return dsp.saturate((v + (1 << 17)) >> 18, 16)
+
+
+def fft_exact(re, im):
+    """In-place radix-2^2 DIF FFT of 3.3.5, returns bins in natural order."""
+    xr = np.asarray(re, dtype=np.int64).copy()
+    xi = np.asarray(im, dtype=np.int64).copy()
+    b = np.arange(1024)
+    for s in range(6):
+        pos = 2 * (5 - s)
+        low = b & ((1 << pos) - 1)
+        high = b >> pos
+        idx = [(high << (pos + 2)) | (m << pos) | low for m in range(4)]
+        t = low * (4 ** s)
+        x = [(xr[i], xi[i]) for i in idx]
+        a = (x[0][0] + x[2][0], x[0][1] + x[2][1])
+        bb = (x[0][0] - x[2][0], x[0][1] - x[2][1])
+        c = (x[1][0] + x[3][0], x[1][1] + x[3][1])
+        d = (x[1][0] - x[3][0], x[1][1] - x[3][1])
+        y = [(a[0] + c[0], a[1] + c[1]),
+             (bb[0] + d[1], bb[1] - d[0]),
+             (a[0] - c[0], a[1] - c[1]),
+             (bb[0] - d[1], bb[1] + d[0])]
+        for m in range(4):
+            cc, ss = twiddle(m * t)
+            yr, yi = y[m]
+            xr[idx[m]] = _round18(yr * cc + yi * ss)
+            xi[idx[m]] = _round18(yi * cc - yr * ss)
+    out_r = np.zeros(N, dtype=np.int64)
+    out_i = np.zeros(N, dtype=np.int64)
+    out_r[DIGITREV] = xr
+    out_i[DIGITREV] = xi
+    return out_r, out_i
+
+
+def periodogram(frames):
+    """Sum of |X|^2 over frames, saturating at 2^32 - 1."""
+    p = np.zeros(N, dtype=np.int64)
+    for re, im in frames:
+        xr, xi = fft_exact(re, im)
+        p = np.minimum((1 << 32) - 1, p + xr * xr + xi * xi)
+    return p
+
+
+# =============================================================================
+# Tables
+# =============================================================================
+
+
+def bessel(n, index_q313):
+    point = min(255, (int(index_q313) + 64) >> 7)
+    return min(32767, int(round(32768 * abs(special.jv(n, point / 64.0)))))
+
+
+LT = [int(round(64 * np.log2(1 + f / 64))) for f in range(64)]
+
+
+def lg(z):
+    z = int(z)
+    e = z.bit_length() - 1
+    f = ((z << 6) >> e) & 63
+    return 64 * e + LT[f]
+
+
+# =============================================================================
+# Look processing
+# =============================================================================
+
+
+def wrap40(v):
+    v = int(v) % (1 << 40)
+    return v - (1 << 40) if v >> 39 else v
+
+
+def off(v, centre):
+    return (wrap40(v - centre) + (1 << 21)) >> 22
+
+
+class ChanCfg:
+    def __init__(self, settings, c):
+        g = lambda name, default=0: int(settings.get(f"c{c}_{name}", default))
+        self.enable = g("enable")
+        self.mod = g("mod")
+        self.nominal = wrap40(g("nominal"))
+        self.search_bins = g("search_bins", 1792)
+        self.k_log2 = g("k_log2")
+        self.m8 = g("m8")
+        self.ratio_thr = g("ratio_thr", 1024)
+        self.var_thr = g("var_thr", 768)
+        self.sym_rate = g("sym_rate")
+        self.line_min_rate = g("line_min_rate")
+        tone_en = g("tone_en")
+        self.tones = []
+        for i in range(5):
+            word = g(f"tone{i}_freq")
+            f_bins = (word + (1 << 16)) >> 17
+            if (tone_en >> i) & 1 and 0 < f_bins <= USABLE:
+                self.tones.append((i, f_bins, g(f"tone{i}_index")))
+
+
+def template_search(p, cfg, searched):
+    """Sliding main-lobe sum of 3.3.15 in place of the line search."""
+    width = min(1024, max(1, (cfg.sym_rate + (1 << 15)) >> 16))
+    padded = np.concatenate([np.zeros(width, dtype=np.int64), p, p])
+    sums = np.convolve(padded, np.ones(width, dtype=np.int64))
+    allowed = set(searched)
+    windows = []
+    for j in range(width - 1, N - 1 + width):
+        c = (j - (width >> 1)) % N
+        o = c if c < 2048 else c - N
+        if o in allowed:
+            windows.append((int(sums[j + width]), j, o))
+    if not windows:
+        return "none", None, None, 0, False
+    s_peak = max(w[0] for w in windows)
+    x = min(w for w in windows if w[0] == s_peak)[2]
+    if GUARD < abs(x) <= USABLE:
+        return "recentre", x, x, 0, False
+    others = [w[0] for w in windows if abs(w[2] - x) >= width]
+    s_second = max(others) if others else 0
+    shift = (width - 1).bit_length()
+    passed = 256 * (s_peak >> shift) > cfg.ratio_thr * (s_second >> shift)
+    return "look", x, x, 0, passed
+
+
+FRACTION = [int(round(16 * np.sqrt(q / 32) / (1 + np.sqrt(q / 32)))) for q in range(33)]
+
+
+def process_look(p, c, cfgs, claims, centre, law):
+    """Search, sub-bin offset, pattern test, recentre and ratio test.
+
+    Returns (kind, x, x_c, delta, passed) where kind is 'none', 'recentre' or
+    'look'.
+    """
+    cfg = cfgs[c]
+    pw = POWER_P[law]
+    p = p.copy()
+    nom = pw * off(cfg.nominal, centre)
+
+    def erase(pos):
+        for k in range(pos - ERASE, pos + ERASE + 1):
+            p[k % N] = 0
+
+    def at(pos):
+        return int(p[pos % N])
+
+    def near(pos):
+        return max(at(pos - 1), at(pos), at(pos + 1))
+
+    # claimed windows
+    for j in range(dsp.NUM_CHAN):
+        if j == c or not claims[j][0]:
+            continue
+        base = pw * off(claims[j][1], centre)
+        erase(base)
+        if cfgs[j].mod == MOD_PM and pw == 1:
+            for _, f_bins, _ in cfgs[j].tones:
+                erase(base + f_bins)
+                erase(base - f_bins)
+
+    searched = [o for o in range(-USABLE, USABLE + 1) if abs(o - nom) <= pw * cfg.search_bins]
+    if cfg.mod != MOD_PM and pw == 1 and cfg.sym_rate < cfg.line_min_rate:
+        return template_search(p, cfg, searched)
+
+    # candidate pass and partner rule
+    maxima = [o for o in searched if at(o) > at(o - 1) and at(o) >= at(o + 1) and at(o) > 0]
+    maxima.sort(key=lambda o: (-at(o), o % N))
+    top = maxima[:4]
+    spacings = []
+    for j in range(dsp.NUM_CHAN):
+        if j != c and cfgs[j].enable:
+            s = pw * (off(cfgs[j].nominal, centre) - off(cfg.nominal, centre))
+            if 1 <= abs(s) <= 2047:
+                spacings.append(s)
+
+    def other_carrier(x):
+        return any(4 * near(x - s) >= at(x) and not 4 * near(x + s) >= at(x) for s in spacings)
+
+    qualify = [x for x in top if 4 * at(x) >= at(top[0]) and not other_carrier(x)]
+    if not qualify:
+        return "none", None, None, 0, False
+    x = min(qualify, key=lambda o: (abs(o - nom), -at(o), o % N))
+    p_peak = at(x)
+
+    # sub-bin offset from the larger neighbour
+    upper = at(x + 1) >= at(x - 1)
+    ratio = (32 * (at(x + 1) if upper else at(x - 1))) // p_peak
+    delta = FRACTION[ratio] if upper else -FRACTION[ratio]
+
+    # pattern test
+    tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
+    x_c = x
+    first_order = [x]
+    if tones:
+        count = len(tones)
+        tests = [[0] * count]
+        powers = [at(x)]
+        for i, (_, f_bins, _) in enumerate(tones):
+            for sign in (1, -1):
+                e = [0] * count
+                e[i] = sign
+                tests.append(e)
+                powers.append(near(x + sign * f_bins))
+                first_order += [x + sign * f_bins + d for d in (-1, 0, 1)]
+            for sign in (2, -2):
+                if abs(x + sign * f_bins) < USABLE:
+                    e = [0] * count
+                    e[i] = sign
+                    tests.append(e)
+                    powers.append(near(x + sign * f_bins))
+        sh = max(0, max(powers).bit_length() - 16)
+        q = [v >> sh for v in powers]
+        vectors = [[0] * count]
+        for i in range(count):
+            for sign in (1, -1):
+                v = [0] * count
+                v[i] = sign
+                vectors.append(v)
+        for i in range(count):
+            for j in range(i + 1, count):
+                for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
+                    v = [0] * count
+                    v[i] = si
+                    v[j] = sj
+                    vectors.append(v)
+        best = None
+        best_score = None
+        for n_vec in vectors:
+            u = 0
+            nn = 0
+            for qv, e in zip(q, tests):
+                a = 32767
+                for i, (_, _, m) in enumerate(tones):
+                    a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
+                big_e = (a * a + (1 << 14)) >> 15
+                u += qv * big_e
+                nn += big_e * big_e
+            score = -(1 << 15) if u == 0 or nn == 0 else 2 * lg(u) - lg(nn)
+            if best_score is None or score > best_score:
+                best_score = score
+                best = n_vec
+        x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+
+    # recentre
+    if GUARD < abs(x) <= USABLE or any(abs(o) > USABLE for o in first_order + [x_c]):
+        return "recentre", x, x_c, delta, False
+
+    # second peak
+    erase(x)
+    erase(x_c)
+    for s in spacings:
+        erase(x_c + s)
+    if tones:
+        for _, f_bins, m in tones:
+            for n_h in (1, 2, 3):
+                if n_h == 1 or bessel(n_h, m) >= 2048:
+                    erase(x_c + n_h * f_bins)
+                    erase(x_c - n_h * f_bins)
+        for a_i in range(len(tones)):
+            for b_i in range(a_i + 1, len(tones)):
+                _, fa, ma = tones[a_i]
+                _, fb, mb = tones[b_i]
+                for na in (-2, -1, 1, 2):
+                    for nb in (-2, -1, 1, 2):
+                        if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= 2048:
+                            erase(x_c + na * fa + nb * fb)
+    p_second = max(at(o) for o in searched)
+    passed = 256 * p_peak > cfg.ratio_thr * p_second
+    return "look", x, x_c, delta, passed
+
+
+def sat(v, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, int(v)))
+
+
+class Window:
+    """M-window of 3.3.11 for one channel."""
+
+    def __init__(self):
+        self.entries = []
+
+    def clear(self):
+        self.entries = []
+
+    def add(self, freq, start, passed, m):
+        self.entries.append((freq, (start >> 14) % (1 << 24), passed, start))
+        self.entries = self.entries[-m:]
+
+    def decide(self, m, var_thr, t_ref, log2p):
+        if len(self.entries) < m or not all(e[2] for e in self.entries):
+            return None
+        f_new, t_new, _, start_new = self.entries[-1]
+        d = [sat(wrap40(f - f_new) >> 18, 15) for f, _, _, _ in self.entries]
+        tau = []
+        for _, t, _, _ in self.entries:
+            diff = (t - t_new) % (1 << 24)
+            diff = diff - (1 << 24) if diff >> 23 else diff
+            tau.append(sat(diff, 15))
+        st, sd = sum(tau), sum(d)
+        stt = sum(v * v for v in tau)
+        std = sum(a * b for a, b in zip(tau, d))
+        sdd = sum(v * v for v in d)
+        ctt = m * stt - st * st
+        ctd = m * std - st * sd
+        cdd = m * sdd - sd * sd
+        if not (ctt > 0 and cdd * ctt - ctd * ctd < var_thr * m * m * ctt):
+            return None
+        quotient = abs(ctd * (1 << 22)) // ctt
+        rate = sat(quotient if ctd >= 0 else -quotient, 32)
+        h = (t_ref - start_new) >> 11
+        log2m = m.bit_length() - 1
+        tbar = (st * 16) >> log2m
+        drift = max(-(1 << 47) + 1, min((1 << 47) - 1, rate * (h - tbar)))
+        freq = sat(f_new * 256 + ((sd * (1 << 26)) >> log2m) + drift, 48)
+        return freq, rate
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+
+
+def look_signal(rng, count, carriers, noise, start):
+    """Complex samples with PM carriers; carriers hold (bin, amp, phase, tones)."""
+    n = np.arange(start, start + count)
+    z = np.zeros(count, dtype=complex)
+    for carrier_entry in carriers:
+        bin_pos, amp, phase, tones = carrier_entry[:4]
+        mod = np.zeros(count)
+        for tone_bins, index, tone_phase in tones:
+            mod += index * np.sin(2 * np.pi * tone_bins * n / N + tone_phase)
+        if isinstance(bin_pos, tuple):
+            start_bin, drift = bin_pos
+            carrier = 2 * np.pi * (start_bin * n + 0.5 * drift * n * n) / N
+        else:
+            carrier = 2 * np.pi * bin_pos * n / N
+        if len(carrier_entry) > 4:
+            symbols = rng.choice((-1.0, 1.0), size=int(count * carrier_entry[4] / dsp.R_ACQ) + 2)
+            mod = mod + np.pi / 2 * (1 - symbols[(n * carrier_entry[4] / dsp.R_ACQ).astype(int)
+                                                 - int(start * carrier_entry[4] / dsp.R_ACQ)])
+        z += amp * np.exp(1j * (carrier + phase + mod))
+    z += noise * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    return np.clip(np.round(z.real), -32768, 32767), np.clip(np.round(z.imag), -32768, 32767)
+
+
+def tone_word(bins):
+    return int(bins) << 17
+
+
+def case_detect(rng):
+    settings = {"c0_enable": 1, "c0_mod": MOD_PM, "c0_nominal": 0, "c0_search_bins": 1792,
+                "c0_k_log2": 1, "c0_m8": 0, "c0_ratio_thr": 3 * 256, "c0_var_thr": 2 * 256,
+                "c0_tone_en": 1, "c0_tone0_freq": tone_word(112), "c0_tone0_index": 8192,
+                "c0_looks": 5, "c0_req_start": 100, "c0_centre": 0, "c0_power": 0}
+    signals = {0: [(317.3, 1500.0, 0.4, [(112, 1.0, 0.2)])]}
+    return settings, signals, 600.0, 6 * 2 * N * 128 + 2_000_000, []
+
+
+def case_queue(rng):
+    settings = {}
+    for c in range(4):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_nominal": (c * 800 - 1200) << 22,
+                         f"c{c}_search_bins": 600, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 4 * 256, f"c{c}_var_thr": 256,
+                         f"c{c}_looks": 3, f"c{c}_centre": 0, f"c{c}_power": 0,
+                         f"c{c}_req_start": 100 + 10 * c})
+    settings["c2_reacq"] = 1
+    settings["c1_req_start"] = 700_000
+    settings["c3_looks"] = 2
+    signals = {c: [] for c in range(4)}
+    return settings, signals, 800.0, 12 * N * 128 + 2_500_000, []
+
+
+def case_partner(rng):
+    spacing = 3000.0 / (dsp.R_ACQ / N)                 # 16.85 bins
+    base = 210.0
+    settings = {}
+    for c in range(4):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_search_bins": 400,
+                         f"c{c}_k_log2": 0, f"c{c}_m8": 0, f"c{c}_ratio_thr": 2 * 256,
+                         f"c{c}_var_thr": 512, f"c{c}_power": 0})
+    nominal = {0: base, 1: base + spacing, 2: -500.0, 3: -560.0}
+    for c in range(4):
+        word = int(round(nominal[c] * BIN_NCO))
+        settings[f"c{c}_nominal"] = word
+        settings[f"c{c}_centre"] = word
+    for c in (0, 1, 2):
+        settings[f"c{c}_looks"] = 4
+        settings[f"c{c}_req_start"] = 100 + c
+    settings["c3_looks"] = 0
+    claim_word = int(round(-560.0 * BIN_NCO))
+    schedule = [(0, "claim3", claim_word)]
+    # both spacecraft in channels 0 and 1, channel 3's carrier claimed in 2
+    signals = {}
+    for c in range(4):
+        shift = -nominal[c]
+        signals[c] = [(base + shift, 1200.0, 0.3, []), (base + spacing + shift, 1200.0, 1.9, [])]
+    signals[2] = [(0.3 + 0.0, 500.0, 0.1, []), (-60.0 + 0.0, 1000.0, 0.7, [])]
+    signals[3] = [(0.0, 1000.0, 0.7, [])]
+    return settings, signals, 700.0, 12 * N * 128 + 2_500_000, schedule
+
+
+LOOK_CYCLES = N * 128 + 67_500
+
+
+def chirp(bin_start, bins_per_look):
+    """Carrier whose bin moves linearly, in bins per look of one channel."""
+    return (bin_start, bins_per_look / (LOOK_CYCLES / 128.0))
+
+
+def case_sweep(rng):
+    settings = {"c0_enable": 1, "c0_mod": 1, "c0_search_bins": 1792, "c0_k_log2": 0,
+                "c0_m8": 1, "c0_ratio_thr": 3 * 256, "c0_var_thr": 256, "c0_looks": 10,
+                "c0_req_start": 100,
+                "c2_enable": 1, "c2_mod": 1, "c2_search_bins": 1792, "c2_k_log2": 1,
+                "c2_m8": 0, "c2_ratio_thr": 3 * 256, "c2_var_thr": 256, "c2_looks": 5,
+                "c2_req_start": 300_000}
+    signals = {0: [(chirp(-40.0, 2.0), 2000.0, 0.2, [])],
+               2: [(chirp(300.0, -3.0), 1500.0, 1.0, [])]}
+    return settings, signals, 300.0, 17 * LOOK_CYCLES + 1_500_000, []
+
+
+def case_pm(rng):
+    settings = {}
+    for c in range(4):
+        settings.update({f"c{c}_enable": 1, f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0,
+                         f"c{c}_m8": 0, f"c{c}_ratio_thr": 2 * 256, f"c{c}_var_thr": 512,
+                         f"c{c}_looks": 3, f"c{c}_req_start": 100 + c, f"c{c}_mod": MOD_PM})
+    settings.update({"c0_tone_en": 3, "c0_tone0_freq": tone_word(150), "c0_tone0_index": 11469,
+                     "c0_tone1_freq": tone_word(411), "c0_tone1_index": 6554})
+    settings.update({"c1_tone_en": 3, "c1_tone0_freq": tone_word(200), "c1_tone0_index": 14746,
+                     "c1_tone1_freq": tone_word(330), "c1_tone1_index": 14746})
+    settings.update({"c2_mod": 1})
+    settings.update({"c3_tone_en": 1, "c3_tone0_freq": tone_word(400), "c3_tone0_index": 2458})
+    signals = {0: [(120.4, 3000.0, 0.1, [(150, 1.4, 0.3), (411, 0.8, 1.2)])],
+               1: [(-35.0, 3000.0, 0.5, [(200, 1.8, 0.0), (330, 1.8, 2.0)])],
+               2: [(1650.0, 2000.0, 0.0, [])],
+               3: [(1500.0, 2000.0, 0.0, [(400, 0.3, 0.7)])]}
+    return settings, signals, 200.0, 12 * LOOK_CYCLES + 1_500_000, []
+
+
+def case_abandon(rng):
+    settings = {}
+    for c in (0, 1):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_search_bins": 1792,
+                         f"c{c}_k_log2": 0, f"c{c}_m8": 0, f"c{c}_ratio_thr": 3 * 256,
+                         f"c{c}_var_thr": 256, f"c{c}_req_start": 100 + 500_000 * c})
+    settings["c0_looks"] = 6
+    settings["c1_looks"] = 4
+    schedule = [(900_000, "drop0", 1), (950_000, "raise0", 1),
+                (1_200_000, "enable1", 0), (1_200_500, "enable1", 1),
+                (5_200_000, "reset", 1), (5_200_020, "reset", 0)]
+    signals = {0: [(77.0, 1500.0, 0.0, [])], 1: [(-310.3, 1500.0, 0.4, [])]}
+    return settings, signals, 300.0, 16 * LOOK_CYCLES + 1_500_000, schedule
+
+
+def case_fft(rng):
+    """Two equal lines one bin either side of the nominal.
+
+    The channel takes the stronger of two equally near maxima, so each look
+    reports which of the two periodogram words is larger, a difference well
+    inside the rounding of the transform.
+    """
+    settings = {"c0_enable": 1, "c0_mod": 1, "c0_nominal": 700 << 22, "c0_search_bins": 1,
+                "c0_k_log2": 1, "c0_m8": 0, "c0_ratio_thr": 65535, "c0_var_thr": 0,
+                "c0_looks": 10, "c0_req_start": 100}
+    signals = {0: [(699.0, 1000.0, 0.3, []), (701.0, 1000.0, 2.2, []),
+                   (-1000.0, 12000.0, 0.9, [])]}
+    return settings, signals, 3.0, 10 * (2 * N * 128 + 67_500) + 1_500_000, []
+
+
+def case_nearest(rng):
+    """A strong line far from the nominal, a significant one near it and an
+    insignificant one nearer still."""
+    settings = {"c0_enable": 1, "c0_mod": 1, "c0_nominal": 0, "c0_search_bins": 1792,
+                "c0_k_log2": 0, "c0_m8": 0, "c0_ratio_thr": 256, "c0_var_thr": 256,
+                "c0_looks": 5, "c0_req_start": 100}
+    signals = {0: [(600.0, 2000.0, 0.1, []), (-20.0, 1400.0, 1.3, []), (10.0, 800.0, 2.5, [])]}
+    return settings, signals, 200.0, 5 * LOOK_CYCLES + 1_000_000, []
+
+
+def case_template(rng):
+    """BPSK at 2 ksym/s below the line-search crossover, in noise."""
+    rate_word = int(round(2000.0 / dsp.R_CH * 2.0 ** 32))
+    settings = {"c0_enable": 1, "c0_mod": 1, "c0_nominal": 0, "c0_search_bins": 1000,
+                "c0_k_log2": 1, "c0_m8": 0, "c0_ratio_thr": 2 * 256, "c0_var_thr": 2 * 256,
+                "c0_looks": 6, "c0_req_start": 100, "c0_sym_rate": rate_word,
+                "c0_line_min_rate": 2 * rate_word}
+    signals = {0: [(-237.4, 1500.0, 0.6, [], 2000.0)]}
+    return settings, signals, 400.0, 6 * (2 * N * 128 + 67_500) + 1_500_000, []
+
+
+def case_square(rng):
+    """Squared and fourth-power lines, with a claim erasing a decoy line."""
+    settings = {}
+    for c, (nominal, law) in enumerate(((150, 1), (-70, 2))):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1 + c, f"c{c}_nominal": nominal << 22,
+                         f"c{c}_search_bins": 100, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 3 * 256, f"c{c}_var_thr": 256, f"c{c}_looks": 5,
+                         f"c{c}_req_start": 100 + c, f"c{c}_power": law})
+    schedule = [(0, "claim3", (-100) << 22)]
+    signals = {0: [(300.6, 1500.0, 0.2, [])],
+               1: [(-280.8, 1200.0, 1.1, []), (-400.0, 3000.0, 0.4, [])]}
+    return settings, signals, 300.0, 10 * LOOK_CYCLES + 1_000_000, schedule
+
+
+CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
+         "square": case_square,
+         "template": case_template, "queue": case_queue, "partner": case_partner,
+         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon}
+SPACING = 32
+ACQ_START = 64
+
+
+def write_case(case, out, seed):
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    settings, signals, noise, cycles, schedule = CASES[case](rng)
+    settings = dict(settings, cycles=cycles, acq_spacing=SPACING, acq_start=ACQ_START,
+                    time_offset=(1 << 33) - 12345)
+    per_chan = (cycles - ACQ_START) // (SPACING * 4) + 1
+    columns = []
+    for c in range(4):
+        re, im = look_signal(rng, per_chan, signals.get(c, []), noise, 0)
+        columns.append((re, im))
+    chans = np.tile(np.arange(4), per_chan)
+    re = np.stack([columns[c][0] for c in range(4)], axis=1).reshape(-1)
+    im = np.stack([columns[c][1] for c in range(4)], axis=1).reshape(-1)
+    dsp.write_samples(out / "acq_in.txt", [chans, re, im])
+    dsp.write_plusargs(out, settings)
+    lines = [f"{t} {name} {int(v)}" for t, name, v in sorted(schedule, key=lambda e: e[0])]
+    (out / "schedule.txt").write_text("".join(line + "\n" for line in lines))
+    dsp.write_params(out, {"case": case, "seed": seed, "settings": settings,
+                           "schedule": [list(e) for e in schedule]})
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+
+def _rows(path, ncols):
+    path = Path(path)
+    if not path.exists():
+        raise FileNotFoundError(f"bench output {path} missing")
+    if path.stat().st_size == 0:
+        return np.zeros((0, ncols), dtype=np.int64)
+    return dsp.read_samples(path, ncols)
+
+
+def _settings_at(settings, schedule, cycle):
+    """Settings with the enable changes of the schedule up to a cycle."""
+    now = dict(settings)
+    for t, name, value in sorted(schedule, key=lambda e: e[0]):
+        if name.startswith("enable") and t <= cycle:
+            now[f"c{name[6:]}_enable"] = value
+    return now
+
+
+def _grant_intervals(grants):
+    """(rise, fall, chan) of every grant in the log."""
+    intervals = []
+    prev = 0
+    rise = {}
+    for cycle, value in grants:
+        value = int(value)
+        for c in range(4):
+            if (value >> c) & 1 and not (prev >> c) & 1:
+                rise[c] = int(cycle)
+            if not (value >> c) & 1 and (prev >> c) & 1 and c in rise:
+                intervals.append((rise.pop(c), int(cycle), c))
+        prev = value
+    return intervals
+
+
+def check_case(directory):
+    directory = Path(directory)
+    params = dsp.read_params(directory)
+    settings = params["settings"]
+    schedule = [tuple(e) for e in params["schedule"]]
+    chk = dsp.Checker(f"acq {params['case']}")
+    offset = settings["time_offset"]
+    samples = dsp.read_samples(directory / "acq_in.txt", 3)
+    cycles_of = ACQ_START + SPACING * np.arange(len(samples))
+    results = _rows(directory / "result_out.txt", 6)
+    grants = _rows(directory / "grant_out.txt", 2)
+    events = _rows(directory / "event_out.txt", 4)
+    reqs = _rows(directory / "req_out.txt", 4)
+    windows = [Window() for _ in range(4)]
+    claims = [(0, 0)] * 4
+    for _, name, value in schedule:
+        if name.startswith("claim"):
+            claims[int(name[5:])] = (1, wrap40(value))
+    chk.above("results recorded", len(results), 1)
+
+    # results, abandoned looks, resets and soft resets in time order
+    timeline = [(int(r[0]), 1, "result", r) for r in results]
+    result_cycles = [(int(r[0]), int(r[1])) for r in results]
+    for rise, fall, c in _grant_intervals(grants):
+        if not any(rise <= rc <= fall and ch == c for rc, ch in result_cycles):
+            timeline.append((fall, 0, "abandon", c))
+    resets = [int(t) for t, name, v in schedule if name == "reset" and v]
+    for t in resets:
+        timeline.append((t, 0, "reset", None))
+    for t, name, v in schedule:
+        if name.startswith("enable") and not v:
+            timeline.append((int(t), 0, "disable", int(name[6:])))
+    timeline.sort(key=lambda e: (e[0], e[1]))
+
+    detect_events = []
+    looks_after_reset = [0] * 4
+    for cycle, _, what, item in timeline:
+        if what == "reset":
+            for w in windows:
+                w.clear()
+            looks_after_reset = [0] * 4
+            continue
+        if what in ("abandon", "disable"):
+            windows[item].clear()
+            continue
+        cycle, c, kind, freq, rate, t_ref = (int(v) for v in item)
+        looks_after_reset[c] = min(65535, looks_after_reset[c] + 1)
+        cfgs = [ChanCfg(_settings_at(settings, schedule, cycle), j) for j in range(4)]
+        cfg = cfgs[c]
+        k = 1 << cfg.k_log2
+        m = 8 if cfg.m8 else 4
+        law = int(settings.get(f"c{c}_power", 0))
+        centre = wrap40(int(settings.get(f"c{c}_centre", 0)))
+        mine = np.nonzero(samples[:, 0] == c)[0]
+        last_candidates = mine[cycles_of[mine] <= t_ref - offset]
+        if len(last_candidates) == 0:
+            chk.true(f"look of channel {c} ending at t_ref {t_ref} found", False)
+            continue
+        last = last_candidates[-1]
+        lag = t_ref - offset - int(cycles_of[last])
+        chk.below(f"channel {c} look at cycle {cycle}: t_ref after its last sample (cycles)",
+                  lag, SPACING - 1)
+        pos = int(np.nonzero(mine == last)[0][0])
+        first = mine[pos - N * k + 1]
+        start = int(cycles_of[first]) + lag + offset
+        grant_cycle = _grant_rise(grants, c, cycle)
+        after = mine[cycles_of[mine] > (grant_cycle if grant_cycle is not None else 1 << 62)]
+        chk.true(f"channel {c} look at cycle {cycle} starts with its first sample one cycle "
+                 f"or more after the grant", len(after) > 0 and after[0] == first,
+                 f"grant at {grant_cycle}, first sample at {int(cycles_of[first])}")
+        chk.below(f"channel {c} result at cycle {cycle}: cycles after t_ref",
+                  cycle - (t_ref - offset), RESULT_LIMIT)
+        frames = []
+        for f in range(k):
+            sel = mine[pos - N * k + 1 + f * N: pos - N * k + 1 + (f + 1) * N]
+            frames.append((samples[sel, 1], samples[sel, 2]))
+        p = periodogram(frames)
+        look, x, x_c, delta, passed = process_look(p, c, cfgs, claims, centre, law)
+        pw = POWER_P[law]
+        log2p = pw.bit_length() - 1
+        if look == "recentre":
+            windows[c].clear()
+            expected = (ACQ_RECENTRE, wrap40(centre + ((x << 22) >> log2p)) * 256, 0)
+        else:
+            look_freq = (centre if look == "none"
+                         else wrap40(centre + (((16 * x_c + delta) << 18) >> log2p)))
+            windows[c].add(look_freq, start, passed, m)
+            decision = windows[c].decide(m, cfg.var_thr, t_ref, log2p)
+            if decision is not None and any(
+                    j != c and claims[j][0] and abs(decision[0] - claims[j][1] * 256) <= 4 * BIN_FREQ
+                    for j in range(4)):
+                decision = None
+            if decision is not None:
+                windows[c].clear()
+                expected = (ACQ_DETECT, decision[0], decision[1])
+                detect_events.append((cycle, c, x_c & 0xFFFF))
+            else:
+                expected = (ACQ_NONE, look_freq * 256, 0)
+        chk.equal(f"channel {c} result at cycle {cycle} (kind, freq, rate)",
+                  (kind, dsp.to_signed(freq, 48), dsp.to_signed(rate, 32)), expected)
+
+    seen_events = [(int(r[0]), int(r[1]), int(r[3]) & 0xFFFF) for r in events if int(r[2]) == EV_DETECT]
+    chk.equal("EvDetect events (cycle, chan, x_c)", seen_events, detect_events)
+    enables = {c: [(0, int(settings.get(f"c{c}_enable", 0)))] for c in range(4)}
+    for t, name, v in sorted(schedule, key=lambda e: e[0]):
+        if name.startswith("enable"):
+            enables[int(name[6:])].append((int(t), int(v)))
+    _check_queue(chk, grants, results, reqs, resets, enables)
+    looks = _rows(directory / "looks_out.txt", 2)
+    for c in range(4):
+        chk.equal(f"looks_o[{c}] at the end", int(looks[c, 1]), looks_after_reset[c])
+    return chk
+
+
+def _grant_rise(grants, c, before):
+    rise = None
+    prev = 0
+    for cycle, value in grants:
+        if (value >> c) & 1 and not (prev >> c) & 1 and cycle <= before:
+            rise = int(cycle)
+        prev = int(value)
+    return rise
+
+
+def _check_queue(chk, grants, results, reqs, resets, enables):
+    """Grant order and wait bound against the blocking-bit queue of 3.3.3."""
+    pending = {c: [] for c in range(4)}
+    for cycle, c, p, r in reqs:
+        pending[int(c)].append((int(cycle), int(p), int(r)))
+
+    def state(c, cycle):
+        p, r = 0, 0
+        for t, pv, rv in pending[c]:
+            if t <= cycle:
+                p, r = pv, rv
+        enable = 0
+        for t, v in enables[c]:
+            if t <= cycle:
+                enable = v
+        return p and enable, r
+
+    result_cycles = {c: [int(r[0]) for r in results if int(r[1]) == c] for c in range(4)}
+    rises = []
+    prev = 0
+    for cycle, value in grants:
+        value = int(value)
+        for c in range(4):
+            if (value >> c) & 1 and not (prev >> c) & 1:
+                rises.append((int(cycle), c))
+        chk_onehot = value & (value - 1)
+        if chk_onehot:
+            chk.true(f"grant one-hot at cycle {cycle}", False, f"grant {value:04b}")
+        prev = value
+    blocking = [[0] * 4 for _ in range(4)]
+    waited = {c: 0 for c in range(4)}
+    last_decision = -1
+    bad = []
+    for cycle, granted in rises:
+        decide = cycle - 1
+        if any(last_decision < r <= decide for r in resets):
+            blocking = [[0] * 4 for _ in range(4)]
+            waited = {c: 0 for c in range(4)}
+
+        def waiting(c, t):
+            p, _ = state(c, t)
+            recent = any(t - 2 <= rc < t for rc in result_cycles[c]) or t in result_cycles[c]
+            return p and not recent
+
+        for c in range(4):
+            if any(not waiting(c, t) for t in range(max(last_decision, decide - 3), decide + 1)):
+                for x in range(4):
+                    blocking[x][c] = 0
+                waited[c] = 0
+        wait_set = [c for c in range(4) if waiting(c, decide) and c != granted or c == granted]
+        eligible = [x for x in wait_set if not any(blocking[x][c] for c in wait_set)]
+        reacq = [x for x in eligible if state(x, decide)[1]]
+        expected = min(reacq) if reacq else (min(eligible) if eligible else None)
+        if expected != granted:
+            bad.append((cycle, granted, expected))
+        for c in wait_set:
+            if c != granted:
+                blocking[granted][c] = 1
+                waited[c] += 1
+                if waited[c] > 3:
+                    bad.append((cycle, "wait bound", c))
+        for x in range(4):
+            blocking[x][granted] = 0
+        waited[granted] = 0
+        last_decision = decide
+    chk.above("grants recorded", len(rises), 1)
+    chk.equal("grants against the queue model (cycle, granted, expected)", bad[:4], [])
+    late = []
+    all_results = sorted(int(r[0]) for r in results)
+    for cycle, granted in rises:
+        previous = [r for r in all_results if r < cycle]
+        if previous and cycle - previous[-1] < 3:
+            late.append((cycle, previous[-1]))
+    chk.equal("grants earlier than three cycles after a result (grant, result)", late[:4], [])
+
+
+def dump_look(directory, index, out):
+    """Write the model's FFT and periodogram of one recorded look."""
+    directory = Path(directory)
+    params = dsp.read_params(directory)
+    settings = params["settings"]
+    samples = dsp.read_samples(directory / "acq_in.txt", 3)
+    cycles_of = ACQ_START + SPACING * np.arange(len(samples))
+    row = _rows(directory / "result_out.txt", 6)[index]
+    c, t_ref = int(row[1]), int(row[5])
+    k = 1 << ChanCfg(settings, c).k_log2
+    mine = np.nonzero(samples[:, 0] == c)[0]
+    last = mine[cycles_of[mine] <= t_ref - settings["time_offset"]][-1]
+    pos = int(np.nonzero(mine == last)[0][0])
+    columns = [np.arange(N)]
+    total = np.zeros(N, dtype=np.int64)
+    for f in range(k):
+        sel = mine[pos - N * k + 1 + f * N: pos - N * k + 1 + (f + 1) * N]
+        xr, xi = fft_exact(samples[sel, 1], samples[sel, 2])
+        total = np.minimum((1 << 32) - 1, total + xr * xr + xi * xi)
+        columns += [samples[sel, 1], samples[sel, 2], xr, xi]
+    columns.append(total)
+    dsp.write_samples(out, columns)
+
+
+def main():
+    parser = argparse.ArgumentParser(prog="tgmodel.acq")
+    sub = parser.add_subparsers(dest="command", required=True)
+    dump = sub.add_parser("dump", help="bin, then per frame I, Q, X.re, X.im, then P")
+    dump.add_argument("--dir", required=True)
+    dump.add_argument("--result", type=int, required=True)
+    dump.add_argument("--out", required=True)
+    vec = sub.add_parser("vectors")
+    vec.add_argument("--case", required=True, choices=sorted(CASES))
+    vec.add_argument("--out", required=True)
+    vec.add_argument("--seed", type=int, default=1)
+    chk = sub.add_parser("check")
+    chk.add_argument("--dir", required=True)
+    opts = parser.parse_args()
+    if opts.command == "vectors":
+        write_case(opts.case, opts.out, opts.seed)
+    elif opts.command == "dump":
+        dump_look(opts.dir, opts.result, opts.out)
+    else:
+        dsp.exit_with(check_case(opts.dir))
+
+
+if __name__ == "__main__":
+    main()
