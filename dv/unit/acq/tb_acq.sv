@@ -1,0 +1,329 @@
+// -----------------------------------------------------------------------------
+// tb_acq.sv : tg_acq unit testbench
+// -----------------------------------------------------------------------------
+
+module tb_acq;
+  import tg_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam real ClockPeriod = 10.714;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                            clk;
+  logic                            rst_n;
+  acq_sample_t                     acq;
+  chan_cfg_t   [NumChan-1:0]       cfg;
+  acq_req_t    [NumChan-1:0]       req;
+  claim_t      [NumChan-1:0]       claim;
+  logic        [  TimeW-1:0]       time_now;
+  logic        [NumChan-1:0]       grant;
+  logic        [NumChan-1:0][15:0] looks;
+  acq_result_t                     result;
+  event_t                          event_out;
+
+  tg_acq u_dut (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .acq_i   (acq),
+      .cfg_i   (cfg),
+      .req_i   (req),
+      .claim_i (claim),
+      .time_i  (time_now),
+      .grant_o (grant),
+      .looks_o (looks),
+      .result_o(result),
+      .event_o (event_out)
+  );
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2.0) clk = ~clk;
+
+  // ===========================================================================
+  // Settings and schedule
+  // ===========================================================================
+
+  string  test_dir;
+  longint setting    [string];
+  longint cycle;
+  longint num_cycles;
+  int     errors;
+
+  longint sched_cycle[$];
+  string  sched_name [$];
+  longint sched_value[$];
+
+  function automatic longint get(string name, longint fallback);
+    return setting.exists(name) ? setting[name] : fallback;
+  endfunction
+
+  function automatic longint chan_get(int c, string name, longint fallback);
+    return get($sformatf("c%0d_%s", c, name), fallback);
+  endfunction
+
+  task automatic read_settings();
+    int     fd;
+    string  name;
+    longint value;
+    fd = $fopen({test_dir, "/settings.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/settings.txt", test_dir);
+    while ($fscanf(fd, "%s %d", name, value) == 2) setting[name] = value;
+    $fclose(fd);
+  endtask
+
+  task automatic read_schedule();
+    int     fd;
+    longint at;
+    string  name;
+    longint value;
+    fd = $fopen({test_dir, "/schedule.txt"}, "r");
+    if (fd == 0) return;
+    while ($fscanf(
+        fd, "%d %s %d", at, name, value
+    ) == 3) begin
+      sched_cycle.push_back(at);
+      sched_name.push_back(name);
+      sched_value.push_back(value);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void load_cfg();
+    cfg = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      cfg[c].enable            = chan_get(c, "enable", 0) != 0;
+      cfg[c].modulation        = mod_e'(chan_get(c, "mod", 0));
+      cfg[c].nominal           = chan_get(c, "nominal", 0);
+      cfg[c].acq.search_bins   = chan_get(c, "search_bins", 1792);
+      cfg[c].acq.k_log2        = chan_get(c, "k_log2", 0);
+      cfg[c].acq.m8            = chan_get(c, "m8", 0) != 0;
+      cfg[c].acq.ratio_thr     = chan_get(c, "ratio_thr", 1024);
+      cfg[c].acq.var_thr       = chan_get(c, "var_thr", 768);
+      cfg[c].acq.line_min_rate = chan_get(c, "line_min_rate", 0);
+      cfg[c].demod.sym_rate    = chan_get(c, "sym_rate", 0);
+      cfg[c].tone.enable       = chan_get(c, "tone_en", 0);
+      for (int i = 0; i < NumTone; i++) begin
+        cfg[c].tone.freq[i]  = chan_get(c, $sformatf("tone%0d_freq", i), 0);
+        cfg[c].tone.index[i] = chan_get(c, $sformatf("tone%0d_index", i), 0);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Supervisor stand-in
+  // ===========================================================================
+  // Each channel requests its programmed number of looks from its start cycle.
+  // Pending stays high across results and falls in the cycle after the last
+  // one, while the schedule pauses it, and in reset.
+
+  int looks_left[NumChan];
+  int looks_seen[NumChan];
+  bit paused    [NumChan];
+
+  task automatic update_requests();
+    for (int c = 0; c < NumChan; c++) begin
+      if (rst_n && !paused[c] && cycle >= chan_get(
+              c, "req_start", 100
+          ) && looks_seen[c] < looks_left[c]) begin
+        req[c].pending   = 1'b1;
+        req[c].reacq     = chan_get(c, "reacq", 0) != 0;
+        req[c].centre    = chan_get(c, "centre", 0);
+        req[c].power_law = power_law_e'(chan_get(c, "power", 0));
+      end else begin
+        req[c].pending = 1'b0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && result.valid === 1'b1) looks_seen[result.chan]++;
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int acq_fd;
+
+  task automatic drive_acq();
+    int chan;
+    int re;
+    int im;
+    acq.valid = 1'b0;
+    if (cycle < get(
+            "acq_start", 64
+        ) || (cycle - get(
+            "acq_start", 64
+        )) % get(
+            "acq_spacing", 32
+        ) != 0)
+      return;
+    if ($fscanf(acq_fd, "%d %d %d", chan, re, im) == 3) begin
+      acq.valid = 1'b1;
+      acq.chan  = chan[ChanW-1:0];
+      acq.re    = re[AcqW-1:0];
+      acq.im    = im[AcqW-1:0];
+    end else begin
+      $display("TEST FAILED: acquisition input file ended at cycle %0d", cycle);
+      errors++;
+    end
+  endtask
+
+  function automatic void apply(string name, longint value);
+    int c;
+    c = name.getc(name.len() - 1) - "0";
+    if (name == "reset") begin
+      rst_n = value == 0;
+    end else if (name.substr(0, 4) == "claim") begin
+      claim[c].valid = 1'b1;
+      claim[c].freq  = value[NcoFreqW-1:0];
+    end else if (name.substr(0, 6) == "unclaim") begin
+      claim[c].valid = 1'b0;
+    end else if (name.substr(0, 3) == "drop") begin
+      paused[c] = 1'b1;
+    end else if (name.substr(0, 4) == "raise") begin
+      paused[c] = 1'b0;
+    end else if (name.substr(0, 5) == "enable") begin
+      cfg[c].enable = value[0];
+    end else begin
+      $display("TEST FAILED: unknown schedule entry %s", name);
+      errors++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Recording
+  // ===========================================================================
+
+  int grant_fd;
+  int result_fd;
+  int event_fd;
+  int req_fd;
+  logic [NumChan-1:0] last_grant;
+  acq_req_t [NumChan-1:0] last_req;
+
+  always @(posedge clk) begin
+    if (grant !== last_grant && !$isunknown(grant)) begin
+      $fwrite(grant_fd, "%0d %0d\n", cycle, int'(grant));
+      last_grant = grant;
+    end
+    if (rst_n === 1'b1) begin
+      if (result.valid === 1'b1) begin
+        $fwrite(result_fd, "%0d %0d %0d %0d %0d %0d\n", cycle, int'(result.chan), int'(result.kind),
+                longint'(result.freq), longint'(result.rate), longint'(result.t_ref));
+      end
+      if (event_out.valid === 1'b1) begin
+        $fwrite(event_fd, "%0d %0d %0d %0d\n", cycle, int'(event_out.chan), int'(event_out.code),
+                int'(event_out.arg));
+      end
+      for (int c = 0; c < NumChan; c++) begin
+        if (req[c].pending !== last_req[c].pending || req[c].reacq !== last_req[c].reacq) begin
+          $fwrite(req_fd, "%0d %0d %0d %0d\n", cycle, c, int'(req[c].pending), int'(req[c].reacq));
+        end
+      end
+      last_req = req;
+    end
+  end
+
+  // no grant or result while the unit is held in reset, checked from the
+  // second edge of a reset because the first one applies it
+  logic reset_seen;
+
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if (rst_n === 1'b1 && $isunknown({grant, result.valid, event_out.valid})) begin
+      $display("TEST FAILED: unknown grant or valid at cycle %0d", cycle);
+      errors++;
+    end
+    if (rst_n === 1'b0 && reset_seen === 1'b1 &&
+        (grant !== '0 || result.valid !== 1'b0 || event_out.valid !== 1'b0)) begin
+      $display("TEST FAILED: grant or result in reset at cycle %0d", cycle);
+      errors++;
+    end
+  end
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    longint watchdog;
+    int     looks_fd;
+    if (!$value$plusargs("test_dir=%s", test_dir)) $fatal(1, "no +test_dir");
+    read_settings();
+    read_schedule();
+    num_cycles = get("cycles", 0);
+    watchdog   = num_cycles + 1000;
+    if (num_cycles <= 0) $fatal(1, "settings give no cycle count");
+
+    acq_fd = $fopen({test_dir, "/acq_in.txt"}, "r");
+    if (acq_fd == 0) $fatal(1, "cannot open acq_in.txt");
+    grant_fd   = $fopen({test_dir, "/grant_out.txt"}, "w");
+    result_fd  = $fopen({test_dir, "/result_out.txt"}, "w");
+    event_fd   = $fopen({test_dir, "/event_out.txt"}, "w");
+    req_fd     = $fopen({test_dir, "/req_out.txt"}, "w");
+
+    errors     = 0;
+    cycle      = -8;
+    rst_n      = 1'b0;
+    acq        = '0;
+    req        = '0;
+    claim      = '0;
+    last_grant = '0;
+    last_req   = '0;
+    load_cfg();
+    for (int c = 0; c < NumChan; c++) begin
+      looks_left[c] = int'(chan_get(c, "looks", 0));
+      looks_seen[c] = 0;
+      paused[c]     = 1'b0;
+    end
+    time_now = '0;
+
+    fork
+      begin : run
+        while (cycle < num_cycles) begin
+          @(negedge clk);
+          cycle++;
+          if (cycle == 0) rst_n = 1'b1;
+          time_now = cycle + get("time_offset", 0);
+          while (sched_cycle.size() != 0 && sched_cycle[0] <= cycle) begin
+            apply(sched_name[0], sched_value[0]);
+            void'(sched_cycle.pop_front());
+            void'(sched_name.pop_front());
+            void'(sched_value.pop_front());
+          end
+          update_requests();
+          drive_acq();
+        end
+      end
+      begin : dog
+        repeat (watchdog + 100) @(posedge clk);
+        $display("TEST FAILED: watchdog after %0d cycles", watchdog);
+        $finish;
+      end
+    join_any
+    disable dog;
+
+    @(posedge clk);
+    looks_fd = $fopen({test_dir, "/looks_out.txt"}, "w");
+    for (int c = 0; c < NumChan; c++) $fwrite(looks_fd, "%0d %0d\n", c, int'(looks[c]));
+    $fclose(looks_fd);
+    $fclose(grant_fd);
+    $fclose(result_fd);
+    $fclose(event_fd);
+    $fclose(req_fd);
+    for (int c = 0; c < NumChan; c++) begin
+      if (looks_seen[c] != looks_left[c]) begin
+        $display("TEST FAILED: channel %0d got %0d of %0d looks", c, looks_seen[c], looks_left[c]);
+        errors++;
+      end
+    end
+    if (errors == 0) $display("TEST PASSED: %0d cycles run, outputs in %s", cycle, test_dir);
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
