@@ -52,10 +52,10 @@ All rates are fixed fractions of fs. The decimators free-run from reset with a
 fixed phase, so every sample at every rate corresponds to a known ADC sample
 index, and every channel's samples at one rate share the same instants.
 
-The ADC sample index is the value of the 64-bit sample counter in tg_meas. The
-counter is 0 in the first cycle after the internal reset is released and
-increments every cycle. Sample n is the ADC word registered at the port in the
-cycle in which the counter reads n.
+The ADC sample index is the value of the 64-bit sample counter in tg_meas.
+Edge 0 is the first rising edge of clk_i at which the internal reset is high,
+and cycle n is the clock period that follows edge n. ADC sample n is the word
+that the port register takes at edge n, and the counter reads n in cycle n.
 
 The following table gives each rate and how the hardware is shared at it.
 

@@ -39,8 +39,10 @@ status_o             out   meas_status_t                    PPS status and sampl
 3.8.2 Sample Counter
 --------------------
 
-``time_o`` is 0 in the first cycle after rst_ni is released and increases by
-one every cycle. It is the time reference of the whole block, so the epoch
+``time_o`` reads n in cycle n, the period after edge n, where edge 0 is the
+first rising edge at which rst_ni is high. It holds 0 at edge 0 and increases
+by one at every later edge, so it also reads 0 in the cycle between the
+release of rst_ni and edge 0. It is the time reference of the whole block, so the epoch
 timestamp, ``t_tick`` and the acquisition look times are all ADC sample
 indices. ``status_o.sample_count`` is a copy of ``time_o``. The counter is 64
 bits wide and never wraps in practice (6,267 years).

@@ -25,6 +25,6 @@ module tg_rst_sync #(
   assign rst_no = stage_q[Stages-1];
 
   `TG_ASSERT_INIT(a_two_stages, Stages >= 2)
-  `TG_ASSERT(a_low_in_reset, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `TG_ASSERT(a_low_in_reset, !rst_ni |=> !rst_no, clk_i, 1'b1)
 
 endmodule

@@ -38,13 +38,20 @@ module tg_meas
   // Sample counter
   // ===========================================================================
 
+  // The count holds at the first edge out of reset, where ADC sample 0 is
+  // registered, so that it reads n in the cycle after sample n is taken.
   logic [TimeW-1:0] time_q;
+  logic             started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      time_q <= '0;
+      time_q    <= '0;
+      started_q <= 1'b0;
     end else begin
-      time_q <= time_q + TimeW'(1);
+      started_q <= 1'b1;
+      if (started_q) begin
+        time_q <= time_q + TimeW'(1);
+      end
     end
   end
 

@@ -182,8 +182,8 @@ module tg_top
   // Assertions
   // ===========================================================================
 
-  `TG_ASSERT(a_pready_low_in_reset, !rst_n |-> !apb_pready_o, clk_i, 1'b1)
-  `TG_ASSERT(a_tvalid_low_in_reset, !rst_n |-> !axis_tvalid_o, clk_i, 1'b1)
+  `TG_ASSERT(a_pready_low_in_reset, !rst_n |=> !apb_pready_o, clk_i, 1'b1)
+  `TG_ASSERT(a_tvalid_low_in_reset, !rst_n |=> !axis_tvalid_o, clk_i, 1'b1)
   `TG_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n)
   `TG_ASSERT_KNOWN(a_tvalid_known, axis_tvalid_o, clk_i, rst_n)
 
