@@ -50,6 +50,7 @@ indicator that would at once count towards its exit.
 
 A channel whose ``cfg.enable`` is low is held in IDLE in every cycle. Its counters, requests, strobes,
 pending events and slip state are cleared, ``cmd_o`` holds HOLD with rate 0, and its claim is removed.
+The EvState event of its transition to IDLE is the exception. It stays pending until it is taken.
 The slip and false-lock counters are kept until reset.
 
 3.5.3 State Transitions

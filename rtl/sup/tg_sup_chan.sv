@@ -178,7 +178,15 @@ module tg_sup_chan
       pending_q <= '0;
       arg_q     <= '0;
     end else if (!cfg_i.enable) begin
-      pending_q <= '0;
+      // the transition to IDLE is still reported, every other event is dropped
+      for (int e = 0; e < 16; e++) begin
+        if (e == int'(EvState) && state_q != SupIdle) begin
+          pending_q[e] <= 1'b1;
+          arg_q[e]     <= state_arg(state_q, SupIdle);
+        end else if (e != int'(EvState) || event_ack_i[e]) begin
+          pending_q[e] <= 1'b0;
+        end
+      end
     end else begin
       for (int e = 0; e < 16; e++) begin
         if (raise[e]) begin
