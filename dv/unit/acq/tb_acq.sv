@@ -42,54 +42,11 @@ module tb_acq;
   initial clk = 1'b0;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
-  // ===========================================================================
-  // Settings and schedule
-  // ===========================================================================
-
-  string  test_dir;
-  longint setting    [string];
-  longint cycle;
-  longint num_cycles;
-  int     errors;
-
-  longint sched_cycle[$];
-  string  sched_name [$];
-  longint sched_value[$];
-
-  function automatic longint get(string name, longint fallback);
-    return setting.exists(name) ? setting[name] : fallback;
-  endfunction
+  `include "tb_case_files.svh"
 
   function automatic longint chan_get(int c, string name, longint fallback);
     return get($sformatf("c%0d_%s", c, name), fallback);
   endfunction
-
-  task automatic read_settings();
-    int     fd;
-    string  name;
-    longint value;
-    fd = $fopen({test_dir, "/settings.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/settings.txt", test_dir);
-    while ($fscanf(fd, "%s %d", name, value) == 2) setting[name] = value;
-    $fclose(fd);
-  endtask
-
-  task automatic read_schedule();
-    int     fd;
-    longint at;
-    string  name;
-    longint value;
-    fd = $fopen({test_dir, "/schedule.txt"}, "r");
-    if (fd == 0) return;
-    while ($fscanf(
-        fd, "%d %s %d", at, name, value
-    ) == 3) begin
-      sched_cycle.push_back(at);
-      sched_name.push_back(name);
-      sched_value.push_back(value);
-    end
-    $fclose(fd);
-  endtask
 
   function automatic void load_cfg();
     cfg = '0;
