@@ -36,7 +36,7 @@ VL_BENCH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 .PHONY: all ci lint elab test run-test formal mutants clean
 all: ci
-ci: lint elab test
+ci: lint elab test formal mutants
 
 # ============================================================================
 # Lint
