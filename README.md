@@ -81,7 +81,7 @@ known issues, with the target that measures them.
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_chan synthesis, slow corner | no negative setup slack at 10.714 ns | -53.3 ns (miss) | `make synth UNIT=tg_chan` |
-| Planted faults | every fault killed | MUTANTS_FIGURE | `make mutants` |
+| Planted faults | every fault killed | 8 of 16 killed | `make mutants` |
 
 ## Known issues
 
@@ -124,10 +124,12 @@ reported without failing `make test` or `make mutants`.
 - Layout has been run for tg_front only, and detailed routing had not
   converged (3,331 violations after the second pass) when it was stopped.
   No other unit has been laid out.
-- Planted faults M1, M5, M8 and M9 survive their tests. M8 is equivalent
-  (saturation at OutMax with > or >=) and M1 is equivalent while the ADC
-  sample is valid every cycle, but neither has been proved with eqy. M5 and
-  M9 need new tests.
+- Planted faults M1, M5, M8, M9, M11, M12, M13 and M15 survive their tests
+  (`make mutants`, 8 of 16 killed). M8 is equivalent (saturation at OutMax
+  with > or >=) and M1 is equivalent while the ADC sample is valid every
+  cycle, but neither has been proved with eqy. M13 needs a test that clears a
+  set interrupt bit, M15 needs soft symbols, and M5, M9, M11 and M12 need new
+  tests.
 - The coverage target (90 % of lines and branches) is not built yet.
 - The test suite takes well over the ten-minute aim, mostly in the tg_acq
   cases and the top-level runs.
