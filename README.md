@@ -130,6 +130,8 @@ reported without failing `make test` or `make mutants`.
   cycle, but neither has been proved with eqy. M13 needs a test that clears a
   set interrupt bit, M15 needs soft symbols, and M5, M9, M11 and M12 need new
   tests.
+- The mutant shares of tg_cloop, tg_sup, tg_demod, tg_rng and tg_meas (14 of
+  the 30) are not drawn yet, because their use-case tests have not passed.
 - The coverage target (90 % of lines and branches) is not built yet.
 - The test suite takes well over the ten-minute aim, mostly in the tg_acq
   cases and the top-level runs.
