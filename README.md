@@ -97,20 +97,19 @@ reported without failing `make test` or `make mutants`.
   (design review DR13) is specified but not built.
 - Use case 1 acceptance (38 dB-Hz, ±250 kHz, 10 kHz/s, 95 of 100 trials within
   400 ms) has not been run: `make trials-uc1 N=100` takes about 1.5 hours.
-  In a private bench at 38 dB-Hz, 10 of 12 channels locked and 2 stayed in
-  PULL_IN 1.8 and 6.4 kHz off, so pull-in at low C/N0 needs a minimum time per
-  FLL stage and a way back to the wide FLL.
+  Runs outside the suite at 38 dB-Hz left some channels in PULL_IN a few kHz
+  off, so pull-in at low C/N0 needs a minimum time per FLL stage and a way
+  back to the wide FLL.
 - rms phase error against theory in the six bandwidths (`make trials-rms`),
   lock held at 35 dB-Hz (`make trials-hold35`) and loop gain at 35, 38 and
-  60 dB-Hz (`make trials-gain`) have not been run. In a private bench the
-  10 Hz loop read 0.82 to 1.01 of theory after 1.3 s of settling, and the
-  100 and 300 Hz loops 0.93 to 1.10.
+  60 dB-Hz (`make trials-gain`) have not been run.
 - Use case 2 (false lock and fade trials), use case 3 (group delay sweep,
   tone-phase deviation, DDS word within one LSB) and use case 5 (four channels,
-  live commits) have no test yet. The fade detector in the 10 and 30 Hz loops
-  takes about 84 ms, longer than the 44.9 ms of coast memory.
-- The top-level tests top_smoke and top_reset, and the design review rows
-  marked not yet run in `doc/design_review.rst`, are open.
+  live commits) have no test yet. In the 10 and 30 Hz loops the fade
+  detector is slower than the span of the coast memory, so a fade there
+  restores a memory that has already followed the noise.
+- The design review rows marked not yet run in `doc/design_review.rst` are
+  open.
 - regs_irq fails. An event record appears after the first PPS edge, where the
   test expects none, and the cause is not found yet.
 - tg_chan does not meet timing. Synthesis of tg_chan gives -53.3 ns of setup
@@ -118,9 +117,11 @@ reported without failing `make test` or `make mutants`.
   a channel-indexed select with a fanout of 1,504. The line registers need
   per-channel write enables, and the FIR multiply stage needs one more
   pipeline register.
-- tg_rng is too large: about 112,000 generic cells and 11,900 flip-flops
-  before mapping. Its chain reads the ambiguity settings over 17 cycles, so a
-  commit landing in that window could mix old and new settings.
+- tg_rng is too large for its function. Its shared CORDIC and divider, the
+  per-lane sine generators and multipliers, and the result registers dominate,
+  and it has not been synthesized by the flow yet. Its chain reads the
+  ambiguity settings over 17 cycles, so a commit landing in that window could
+  mix old and new settings.
 - Layout has been run for tg_front only, and detailed routing had not
   converged (3,331 violations after the second pass) when it was stopped.
   No other unit has been laid out.
