@@ -149,16 +149,14 @@ count, unrouted nets and the slow and fast slacks from extracted parasitics
 2.2 tg_chan
 -----------
 
-``make synth UNIT=tg_chan`` gave 276,589 cells and 3,317,339 um² of cell area,
-of which 128,959 cells are sg13g2_buf_1 inserted by the mapper. The worst
-setup slack at the slow corner is -53.348 ns (-16.437 ns at the fast corner).
-The critical path starts at one register bit with a fanout of 1,504 (12 pF),
-which takes 52.3 ns to switch unbuffered and drives the mux4 selects that
-shift the channel lines of the third half-band (u_branch.u_hb3.line_re_q and
-line_im_q). Placement buffers such a net, but with 6,016 failing endpoints
-behind it and further failures in u_fir (-12.7 ns) and the lanes (-5.2 ns),
-the unit is not ready for layout. These figures predate the latest changes to
-``rtl/chan``.
+``make synth UNIT=tg_chan`` gave 273,130 cells and 3,186,195 um² of cell area.
+The worst setup slack is -10.686 ns at the slow corner and +1.853 ns at the
+fast corner, and the worst hold slack before repair is -0.193 ns and
+-0.370 ns. The critical path starts at an operand register of the FIR
+multipliers (u_fir.g_mul[1].u_mul_re.b_q) with a fanout of 541, which takes
+8 ns to switch unbuffered. An earlier run, before the start-up changes to
+``rtl/chan``, gave -53.3 ns through the channel-indexed selects that shift
+the third half-band's delay lines. The unit is not ready for layout.
 
 2.3 Gate-Level Check
 --------------------

@@ -80,7 +80,7 @@ known issues, with the target that measures them.
 | Supervisor leaves TRACK after lock falls | within lock_count updates | proved, k-induction depth 4 | `make formal` (sup_exit) |
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
-| tg_chan synthesis, slow corner | no negative setup slack at 10.714 ns | -53.3 ns (miss) | `make synth UNIT=tg_chan` |
+| tg_chan synthesis, slow corner | no negative setup slack at 10.714 ns | 273,130 cells, -10.7 ns (miss) | `make synth UNIT=tg_chan` |
 | Planted faults | every fault killed | 8 of 16 killed | `make mutants` |
 
 ## Known issues
@@ -112,11 +112,12 @@ reported without failing `make test` or `make mutants`.
   open.
 - regs_irq fails. An event record appears after the first PPS edge, where the
   test expects none, and the cause is not found yet.
-- tg_chan does not meet timing. Synthesis of tg_chan gives -53.3 ns of setup
-  slack and 276,589 cells, because the filter delay lines are written through
-  a channel-indexed select with a fanout of 1,504. The line registers need
-  per-channel write enables, and the FIR multiply stage needs one more
-  pipeline register.
+- tg_chan does not meet timing and is far too large. Synthesis gives
+  -10.7 ns of setup slack at the slow corner and 273,130 cells. The worst
+  path starts at an operand register of the FIR multipliers with a fanout of
+  541, and the filter delay lines are written through channel-indexed selects.
+  The line registers need per-channel write enables, and the FIR multiply
+  stage needs its operands duplicated or one more pipeline register.
 - tg_rng is too large for its function. Its shared CORDIC and divider, the
   per-lane sine generators and multipliers, and the result registers dominate,
   and it has not been synthesized by the flow yet. Its chain reads the
