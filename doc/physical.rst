@@ -164,15 +164,10 @@ the third half-band's delay lines. The unit is not ready for layout.
 ``make gls UNIT=tg_front`` runs the netlist with the AGC loop on and the
 shortest block of 256 samples for 3,000 cycles after reset. The valid flag, the
 DAC word and the status must be known from the first cycle after reset and the
-baseband samples from cycle 64. The check fails. The power reading in status_o
-(power_db) is unknown from cycle 264 to cycle 2,311, that is, for the first
-eight AGC blocks. The block accumulator in tg_front_agc (acc_q) is not reset
-and is cleared through a multiplexer on the first sample of each block. The
-mapped logic passes the unknown old value through in simulation until carries
-have flushed it, although the function does not depend on it. A netlist
-synthesized by the same flow from a copy of the RTL in which acc_q and
-or_count_q take the asynchronous reset passes the check, with the same final
-DAC word and power reading.
+baseband samples from cycle 64. The check passes on the current RTL. It
+failed before acc_q and or_count_q in tg_front_agc took the asynchronous
+reset, because the mapped logic passed their unknown power-up value through to
+power_db for the first eight AGC blocks.
 
 3 Not Run
 =========
