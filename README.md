@@ -53,6 +53,7 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 | `make formal` | SymbiYosys proofs (acquisition queue bound, supervisor TRACK exit) |
 | `make mutants` | the planted-fault table `dv/mutants.tsv`, each fault applied to a copy |
 | `make synth UNIT=tg_front`, `make pnr UNIT=tg_front` | OpenROAD flow for one unit |
+| `make gls UNIT=tg_front` | synthesized netlist of tg_front in Icarus Verilog, started from X |
 
 `make ci` runs lint, elab, test, formal and mutants. The tools used are Verilator 5.052,
 slang, Verible, Yosys with read_slang, SymbiYosys, Python 3.11 with NumPy and
@@ -135,5 +136,6 @@ reported without failing `make test` or `make mutants`.
 - The mutant shares of tg_cloop, tg_sup, tg_demod, tg_rng and tg_meas (14 of
   the 30) are not drawn yet, because their use-case tests have not passed.
 - The coverage target (90 % of lines and branches) is not built yet.
-- The test suite takes well over the ten-minute aim, mostly in the tg_acq
-  cases and the top-level runs.
+- `make ci` took 29 minutes on an 8-core machine, against the ten-minute aim.
+  Most of it is the tg_acq cases, the top-level runs and the mutant builds of
+  the whole top.
