@@ -47,3 +47,10 @@ task automatic read_schedule();
   end
   $fclose(fd);
 endtask
+
+// drop the schedule entry just applied
+function automatic void next_entry();
+  void'(sched_cycle.pop_front());
+  void'(sched_name.pop_front());
+  void'(sched_value.pop_front());
+endfunction

@@ -11,16 +11,11 @@ import subprocess
 import sys
 from pathlib import Path
 
+from summary import known_failures
+
 ROOT = Path.cwd()
 WORK = ROOT / "build" / "mutants"
 TIMEOUT = 1500
-
-
-def known_failures():
-    path = ROOT / "dv" / "known_failures.txt"
-    if not path.exists():
-        return set()
-    return {line.split("#", 1)[0].strip() for line in path.read_text().splitlines()} - {""}
 
 
 def run_one(row):

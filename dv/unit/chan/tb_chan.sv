@@ -180,9 +180,7 @@ module tb_chan;
           epoch_req = 1'b0;
           while (sched_cycle.size() != 0 && sched_cycle[0] <= cycle) begin
             apply(sched_name[0], sched_value[0]);
-            void'(sched_cycle.pop_front());
-            void'(sched_name.pop_front());
-            void'(sched_value.pop_front());
+            next_entry();
           end
           drive_bb();
         end

@@ -223,9 +223,7 @@ module tb_front;
               "amp_cdb": tone_amp_db = real'(sched_value[0]) / 100.0;
               default:   apply_cfg(sched_name[0], sched_value[0]);
             endcase
-            void'(sched_cycle.pop_front());
-            void'(sched_name.pop_front());
-            void'(sched_value.pop_front());
+            next_entry();
           end
           if (cycle >= 0) drive_sample();
         end
