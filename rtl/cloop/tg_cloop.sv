@@ -9,17 +9,22 @@ module tg_cloop
     input logic clk_i,
     input logic rst_ni,
 
-    input loop_sample_t               loop_i,
-    input sym_iq_t                    sym_i,
-    input chan_cfg_t    [NumChan-1:0] cfg_i,
-    input loop_cmd_t    [NumChan-1:0] cmd_i,
-    input logic         [  TimeW-1:0] time_i,
+    input loop_sample_t                loop_i,
+    input sym_iq_t                     sym_i,
+    input demod_status_t [NumChan-1:0] demod_i,
+    input chan_cfg_t     [NumChan-1:0] cfg_i,
+    input loop_cmd_t     [NumChan-1:0] cmd_i,
+    input logic          [  TimeW-1:0] time_i,
 
     output nco_update_t                nco_o,
     output loop_status_t [NumChan-1:0] status_o
 );
 
   `include "tg_assert.svh"
+
+  // symbol energy and timing lock are not used by the loop engine yet
+  logic unused_demod;
+  assign unused_demod = ^demod_i;
 
   // ===========================================================================
   // Parameters

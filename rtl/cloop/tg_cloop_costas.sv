@@ -46,6 +46,11 @@ module tg_cloop_costas
   logic signed [SymIqW-1:0] sym_re;
   logic signed [SymIqW-1:0] sym_im;
 
+  // halves, end time and timing lock are for the symbol-driven FLLs
+  logic                     unused_sym;
+  assign unused_sym = ^{sym_i.timing_lock, sym_i.h1_i, sym_i.h1_q, sym_i.h2_i, sym_i.h2_q,
+                        sym_i.t_end};
+
   assign sym_re = sym_i.i;
   assign sym_im = sym_i.q;
 

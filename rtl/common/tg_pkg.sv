@@ -217,13 +217,29 @@ package tg_pkg;
     logic signed [PmW-1:0] value;
   } pm_sample_t;
 
-  // symbol-rate I and Q for the Costas discriminator
+  // One completed I-rate symbol of a channel, unrotated and complex. The
+  // whole-symbol integral is the sum of the two half-symbol integrals, all in
+  // one scale.
   typedef struct packed {
     logic                     valid;
     logic [ChanW-1:0]         chan;
+    logic                     timing_lock;
     logic signed [SymIqW-1:0] i;
     logic signed [SymIqW-1:0] q;
+    logic signed [SymIqW-1:0] h1_i;         // first half
+    logic signed [SymIqW-1:0] h1_q;
+    logic signed [SymIqW-1:0] h2_i;         // second half
+    logic signed [SymIqW-1:0] h2_q;
+    logic [31:0]              t_end;        // ADC sample index of the symbol end, low bits
   } sym_iq_t;
+
+  // per-channel telemetry status from tg_demod, a level
+  typedef struct packed {
+    logic              timing_lock;
+    logic              sc_lock;      // PSK subcarrier loop, PM only
+    logic [SymIqW-1:0] amp;          // symbol amplitude S, scale of sym_iq_t.i
+    logic [2:0]        q_offset;     // UQPSK Q boundary, I symbols mod 2^n
+  } demod_status_t;
 
   typedef struct packed {
     logic                    valid;

@@ -38,21 +38,22 @@ module tg_core
   // Interconnect
   // ===========================================================================
 
-  acq_req_t     [NumChan-1:0]       acq_req;
-  claim_t       [NumChan-1:0]       claim;
-  logic         [NumChan-1:0]       acq_grant;
-  acq_result_t                      acq_result;
-  loop_cmd_t    [NumChan-1:0]       loop_cmd;
-  loop_status_t [NumChan-1:0]       loop_status;
-  sup_state_e   [NumChan-1:0]       sup_state;
-  logic         [NumChan-1:0][15:0] slips;
-  logic         [NumChan-1:0][15:0] false_locks;
-  logic         [NumChan-1:0][15:0] looks;
-  pm_sample_t                       pm;
-  sym_iq_t                          sym_iq;
-  snr_t                             snr;
-  rng_result_t                      rng_result;
-  logic         [  TimeW-1:0]       epoch_time;
+  acq_req_t      [NumChan-1:0]       acq_req;
+  claim_t        [NumChan-1:0]       claim;
+  logic          [NumChan-1:0]       acq_grant;
+  acq_result_t                       acq_result;
+  loop_cmd_t     [NumChan-1:0]       loop_cmd;
+  loop_status_t  [NumChan-1:0]       loop_status;
+  sup_state_e    [NumChan-1:0]       sup_state;
+  logic          [NumChan-1:0][15:0] slips;
+  logic          [NumChan-1:0][15:0] false_locks;
+  logic          [NumChan-1:0][15:0] looks;
+  pm_sample_t                        pm;
+  sym_iq_t                           sym_iq;
+  demod_status_t [NumChan-1:0]       demod_status;
+  snr_t                              snr;
+  rng_result_t                       rng_result;
+  logic          [  TimeW-1:0]       epoch_time;
 
   // ===========================================================================
   // Acquisition, loops and supervisor
@@ -77,6 +78,7 @@ module tg_core
       .rst_ni  (rst_ni),
       .loop_i  (loop_i),
       .sym_i   (sym_iq),
+      .demod_i (demod_status),
       .cfg_i   (cfg_i),
       .cmd_i   (loop_cmd),
       .time_i  (time_o),
@@ -92,6 +94,7 @@ module tg_core
       .tick_chan_i  (loop_i.chan),
       .cfg_i        (cfg_i),
       .loop_i       (loop_status),
+      .demod_i      (demod_status),
       .acq_grant_i  (acq_grant),
       .acq_i        (acq_result),
       .time_i       (time_o),
@@ -116,10 +119,12 @@ module tg_core
       .cfg_i  (cfg_i),
       .state_i(sup_state),
       .loop_i (loop_status),
+      .time_i (time_o),
       .pm_o   (pm),
       .sym_o  (sym_iq),
       .soft_o (soft_o),
-      .snr_o  (snr)
+      .snr_o  (snr),
+      .status_o(demod_status)
   );
 
   tg_rng u_rng (

@@ -12,11 +12,13 @@ module tg_demod
     input chan_cfg_t    [NumChan-1:0] cfg_i,
     input sup_state_e   [NumChan-1:0] state_i,
     input loop_status_t [NumChan-1:0] loop_i,
+    input logic         [  TimeW-1:0] time_i,
 
-    output pm_sample_t pm_o,
-    output sym_iq_t    sym_o,
-    output soft_sym_t  soft_o,
-    output snr_t       snr_o
+    output pm_sample_t                  pm_o,
+    output sym_iq_t                     sym_o,
+    output soft_sym_t                   soft_o,
+    output snr_t                        snr_o,
+    output demod_status_t [NumChan-1:0] status_o
 );
 
   `include "tg_assert.svh"
@@ -54,7 +56,7 @@ module tg_demod
                      && (state_i[c] == SupTrack) && (loop_i[c].mode == LoopPll);
   end
 
-  assign unused_inputs = ^{cfg_i, loop_i};
+  assign unused_inputs = ^{cfg_i, loop_i, time_i};
 
   // ===========================================================================
   // Input and phase lookup
@@ -234,6 +236,7 @@ module tg_demod
   assign sym_o      = '0;
   assign soft_o     = '0;
   assign snr_o      = '0;
+  assign status_o   = '0;
 
   `TG_ASSERT_KNOWN(a_pm_valid_known, pm_o.valid)
   `TG_ASSERT_IMPL(a_epoch_with_valid, pm_o.epoch, pm_o.valid)

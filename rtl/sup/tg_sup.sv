@@ -8,14 +8,15 @@ module tg_sup
     input logic clk_i,
     input logic rst_ni,
 
-    input cs_sample_t                 cs_i,
-    input logic                       tick_valid_i,
-    input logic         [  ChanW-1:0] tick_chan_i,
-    input chan_cfg_t    [NumChan-1:0] cfg_i,
-    input loop_status_t [NumChan-1:0] loop_i,
-    input logic         [NumChan-1:0] acq_grant_i,
-    input acq_result_t                acq_i,
-    input logic         [  TimeW-1:0] time_i,
+    input cs_sample_t                  cs_i,
+    input logic                        tick_valid_i,
+    input logic          [  ChanW-1:0] tick_chan_i,
+    input chan_cfg_t     [NumChan-1:0] cfg_i,
+    input loop_status_t  [NumChan-1:0] loop_i,
+    input demod_status_t [NumChan-1:0] demod_i,
+    input logic          [NumChan-1:0] acq_grant_i,
+    input acq_result_t                 acq_i,
+    input logic          [  TimeW-1:0] time_i,
 
     output loop_cmd_t  [NumChan-1:0]       cmd_o,
     output acq_req_t   [NumChan-1:0]       acq_req_o,
@@ -28,6 +29,10 @@ module tg_sup
 );
 
   `include "tg_assert.svh"
+
+  // timing lock and symbol energy are not used by the supervisors yet
+  logic unused_demod;
+  assign unused_demod = ^demod_i;
 
   // ===========================================================================
   // Sideband test
