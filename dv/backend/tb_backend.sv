@@ -209,6 +209,10 @@ module tb_backend;
     endcase
   endfunction
 
+  // suppressed-carrier cases, then further PM cases
+  `include "tb_backend_sc.svh"
+  `include "tb_backend_pm.svh"
+
   task automatic configure(string name);
     tb_random rng;
     int       bw_arg;
@@ -296,8 +300,10 @@ module tb_backend;
       end
 
       default: begin
-        tb_error($sformatf("unknown case %s", name));
-        run_ms = 1.0;
+        if (!configure_sc(name, rng, run_ms) && !configure_pm(name, rng, run_ms)) begin
+          tb_error($sformatf("unknown case %s", name));
+          run_ms = 1.0;
+        end
       end
     endcase
 

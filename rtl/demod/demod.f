@@ -1,2 +1,3 @@
+rtl/demod/tg_demod_pkg.sv
 rtl/demod/tg_demod_resid.sv
 rtl/demod/tg_demod.sv
