@@ -16,7 +16,7 @@ export TMPDIR     ?= /tmp
 
 BENCHES    :=
 TESTS      :=
-include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+include $(sort $(wildcard dv/*/tests*.mk dv/unit/*/tests*.mk))
 
 RTL_SRCS   := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 DV_SRCS    := $(shell find dv -name '*.sv' -o -name '*.svh')
