@@ -2,9 +2,234 @@
 // tb_backend_sc.svh : suppressed-carrier back-end cases
 // -----------------------------------------------------------------------------
 
+// ===========================================================================
+// Settings shared by the cases
+// ===========================================================================
+
+localparam real ScCrossover = 64.0e3;  // line search at and above, sym/s
+localparam real ScHighRate = 256.0e3;
+localparam real ScLowRate = 1.0e3;
+localparam int unsigned ScStatusEvery = 4096;  // cycles per status row
+localparam int unsigned ScStatusFields = 5;  // per channel
+
+typedef struct packed {
+  logic [ChanW-1:0] chan;
+  logic [63:0]      cycle;
+  mod_e             modulation;
+} sc_switch_t;
+
+bit         sc_active = 1'b0;
+int         sc_soft_fd;
+int         sc_status_fd;
+int         sc_case_fd;
+sc_switch_t sc_switches[$];
+
+// ===========================================================================
+// Case helpers
+// ===========================================================================
+
+// one suppressed-carrier channel in both the plant and the configuration
+function automatic void sc_channel(int c, mod_e modulation, real sym_rate, real cn0_db);
+  signal[c].modulation        = modulation;
+  signal[c].sym_rate          = sym_rate;
+  signal[c].cn0_db            = cn0_db;
+  signal[c].q_rate_log2       = 0;
+  signal[c].q_power_db        = 0.0;
+  cfg[c].modulation           = modulation;
+  cfg[c].demod.sym_rate       = per_ch_word(sym_rate);
+  cfg[c].demod.q_rate_log2    = '0;
+  cfg[c].acq.line_min_rate    = per_ch_word(ScCrossover);
+  cfg[c].loop.bw              = sym_rate >= ScCrossover ? Bw100 : Bw30;
+
+  // Q 10 dB below I at half the I rate
+  if (modulation == ModUqpsk) begin
+    signal[c].q_rate_log2    = 1;
+    signal[c].q_power_db     = -10.0;
+    cfg[c].demod.q_rate_log2 = 3'd1;
+  end
+endfunction
+
+// total C/N0 that gives a symbol energy to noise density, dB
+function automatic real sc_cn0_for(real es_n0_db, real sym_rate);
+  return es_n0_db + 10.0 * $log10(sym_rate);
+endfunction
+
+function automatic void sc_switch_at(int c, real time_s, mod_e modulation);
+  sc_switch_t entry;
+  entry.chan       = ChanW'(c);
+  entry.cycle      = 64'(longint'(time_s * Fs));
+  entry.modulation = modulation;
+  sc_switches.push_back(entry);
+  $fdisplay(sc_case_fd, "switch %0d %.17g %0d", c, time_s, modulation);
+endfunction
+
+// ===========================================================================
+// Cases
+// ===========================================================================
+
 // Returns 1 when the case is known here and sets it up.
 function automatic bit configure_sc(string name, tb_random rng, inout real run_ms);
+  real angle;
+  int  trial;
+
+  sc_case_fd = $fopen({dir, "/sc_case.txt"}, "w");
+  $fdisplay(sc_case_fd, "case %s", name);
+  $fdisplay(sc_case_fd, "crossover %.17g", ScCrossover);
+
   case (name)
-    default: return 1'b0;
+    // line search at 256 ksym/s from +-250 kHz at 10 kHz/s
+    "bpsk_line", "uqpsk_line": begin
+      run_ms = 250.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 45.0);
+      end
+    end
+
+    // QPSK Costas at 45 dB-Hz and 256 ksym/s (Es/N0 -9 dB) has a squaring
+    // loss near 30 dB and cannot hold lock in any loop bandwidth, so the
+    // QPSK line case runs at Es/N0 +1 dB.
+    "qpsk_line": begin
+      run_ms = 250.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, ModQpsk, ScHighRate, 55.0);
+      end
+    end
+
+    // template search at 1 ksym/s and 35 dB-Hz
+    "bpsk_template", "qpsk_template", "uqpsk_template": begin
+      run_ms = 3000.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c,
+                   name == "bpsk_template" ? ModBpsk : name == "qpsk_template" ? ModQpsk : ModUqpsk,
+                   ScLowRate, 35.0);
+      end
+    end
+
+    // Eb/N0 of 6.3 to 7.8 dB around the 6.79 dB of BER 1e-3
+    "bpsk_ber": begin
+      run_ms = 800.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, ModBpsk, ScHighRate,
+                   sc_cn0_for(tb_real_arg("ebn0_db", 6.3) + 0.5 * real'(c), ScHighRate));
+      end
+    end
+
+    // Wide FLL held by an unreachable frequency-lock threshold and no
+    // pull-in time-out, with a phase sinusoid for the gain measurement.
+    "bpsk_fll", "qpsk_fll": begin
+      run_ms = 3000.0;
+      for (int c = 0; c < NumChan; c++) begin
+        signal[c].offset = (2.0 * rng.uniform() - 1.0) * 100.0e3;
+        signal[c].phase0 = rng.uniform();
+        sc_channel(c, name == "bpsk_fll" ? ModBpsk : ModQpsk, ScLowRate,
+                   c == 0 ? 35.0 : c == 1 ? 45.0 : 60.0);
+        cfg[c].loop.flock_thr      = 16'h7fff;
+        cfg[c].loop.pullin_timeout = '0;
+        signal[c].inject_freq      = tb_real_arg("inject_hz", 8.0);
+        signal[c].inject_rad       = tb_real_arg("inject_dev_hz", 30.0) / signal[c].inject_freq;
+      end
+    end
+
+    // phase steps across 0 to 180 degrees in UQPSK track at Es/N0 20 dB
+    "uqpsk_step": begin
+      run_ms = 500.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, ModUqpsk, ScHighRate, sc_cn0_for(20.0, ScHighRate));
+        trial                = int'(seed) - 1;
+        angle                = 180.0 * (real'(NumChan * trial + c) + 0.5) / 16.0;
+        angle                = angle - 180.0 * $floor(angle / 180.0);
+        signal[c].step_time  = 0.3;
+        signal[c].step_rad   = angle * Pi / 180.0;
+      end
+    end
+
+    // QPSK held in track at 35 dB-Hz and 1 ksym/s, channel 3 faded at the end
+    "qpsk_hold": begin
+      run_ms = 12500.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, ModQpsk, ScLowRate, 35.0);
+      end
+      signal[3].fade_start.push_back(11.0);
+      signal[3].fade_end.push_back(1.0e9);
+      signal[3].fade_depth_db.push_back(30.0);
+    end
+
+    // BPSK to QPSK and back while in track, plant and channel together
+    "sc_commit": begin
+      run_ms = 600.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, ModBpsk, ScHighRate, 55.0);
+        sc_switch_at(c, 0.3 + 0.01 * real'(c), ModQpsk);
+        sc_switch_at(c, 0.45 + 0.01 * real'(c), ModBpsk);
+      end
+    end
+
+    default: begin
+      $fclose(sc_case_fd);
+      return 1'b0;
+    end
   endcase
+
+  for (int c = 0; c < NumChan; c++) begin
+    $fdisplay(sc_case_fd, "chan %0d bw %0d step %.17g %.17g inject %.17g %.17g", c, cfg[c].loop.bw,
+              signal[c].step_time, signal[c].step_rad, signal[c].inject_rad,
+              signal[c].inject_freq);
+  end
+  $fclose(sc_case_fd);
+
+  sc_active    = 1'b1;
+  sc_soft_fd   = $fopen({dir, "/sc_soft.bin"}, "wb");
+  sc_status_fd = $fopen({dir, "/sc_status.bin"}, "wb");
+  return 1'b1;
 endfunction
+
+// ===========================================================================
+// Soft symbols, status and modulation switches
+// ===========================================================================
+
+// One double per soft symbol: ((cycle * 8 + chan * 2 + q) * 256 + value + 128).
+// The packing keeps the file at 8 bytes per symbol for the BER runs.
+always @(posedge clk) begin
+  sc_switch_t entry;
+  int         c;
+  if (rst_n && sc_active) begin
+    if (soft_sym.valid) begin
+      write_double(sc_soft_fd, (real'(now) * 8.0 + real'(soft_sym.chan) * 2.0 +
+                                real'(soft_sym.q_branch)) * 256.0 +
+                               real'($signed(soft_sym.value)) + 128.0);
+    end
+
+    if (now >= 0 && now % ScStatusEvery == 0) begin
+      write_double(sc_status_fd, real'(now));
+      for (int k = 0; k < NumChan; k++) begin
+        write_double(sc_status_fd, real'(chan_status[k].state));
+        write_double(sc_status_fd, real'(chan_status[k].loop.mode));
+        write_double(sc_status_fd, real'($signed(chan_status[k].loop.lock_metric)) / 16384.0);
+        write_double(sc_status_fd, real'({chan_status[k].loop.phase_lock,
+                                          chan_status[k].loop.freq_lock}));
+        write_double(sc_status_fd, real'(chan_status[k].loop.amplitude));
+      end
+    end
+
+    while (sc_switches.size() > 0 && longint'(sc_switches[0].cycle) <= now) begin
+      entry                = sc_switches.pop_front();
+      c                    = int'(entry.chan);
+      cfg[c].modulation    = entry.modulation;
+      signal[c].modulation = entry.modulation;
+      tb_info($sformatf("chan %0d: modulation %0d from cycle %0d", c, entry.modulation, now));
+    end
+
+    if (now == run_cycles - 1) begin
+      $fclose(sc_soft_fd);
+      $fclose(sc_status_fd);
+      sc_active = 1'b0;
+    end
+  end
+end

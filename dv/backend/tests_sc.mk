@@ -1,0 +1,71 @@
+# -----------------------------------------------------------------------------
+# tests_sc.mk : suppressed-carrier back-end tests and targets
+# -----------------------------------------------------------------------------
+
+SC_CHECK := $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case
+
+# ============================================================================
+# Line search at 256 ksym/s, one frame per look, in make test
+# ============================================================================
+
+TESTS += backend_bpsk_line backend_qpsk_line backend_uqpsk_line
+
+backend_bpsk_line_BENCH    := backend
+backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
+backend_bpsk_line_POST     := $(SC_CHECK) bpsk_line
+backend_bpsk_line_TIMEOUT  := 1200
+
+backend_qpsk_line_BENCH    := backend
+backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
+backend_qpsk_line_POST     := $(SC_CHECK) qpsk_line
+backend_qpsk_line_TIMEOUT  := 1200
+
+backend_uqpsk_line_BENCH   := backend
+backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
+backend_uqpsk_line_POST    := $(SC_CHECK) uqpsk_line
+backend_uqpsk_line_TIMEOUT := 1200
+
+# ============================================================================
+# Long runs, outside make test
+# ============================================================================
+
+SC_RUNS  ?= 1
+SC_JOBS  ?= 2
+SC_TRIAL := $(PYTHON) -m tgmodel.sc trials --bench $(BACKEND_BIN) --jobs $(SC_JOBS)
+
+.PHONY: trials-sc-template trials-sc-ber trials-sc-fll trials-sc-step trials-sc-hold \
+        trials-sc-commit
+
+# template search at 1 ksym/s and 35 dB-Hz, each modulation
+trials-sc-template: $(BUILD)/bench/backend/stamp
+	@status=0; for mod in bpsk qpsk uqpsk; do \
+	  $(SC_TRIAL) --case $${mod}_template --runs $(SC_RUNS) --out $(BUILD)/trials/sc_template \
+	    --target trials-sc-template || status=1; \
+	done; exit $$status
+
+# BER of BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB
+trials-sc-ber: $(BUILD)/bench/backend/stamp
+	$(SC_TRIAL) --case bpsk_ber --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ber \
+	  --plusargs "+k_log2=0" --target trials-sc-ber
+
+# wide FLL gain of BPSK and QPSK at 35, 45 and 60 dB-Hz
+trials-sc-fll: $(BUILD)/bench/backend/stamp
+	@status=0; for mod in bpsk qpsk; do \
+	  $(SC_TRIAL) --case $${mod}_fll --runs $(SC_RUNS) --out $(BUILD)/trials/sc_fll \
+	    --target trials-sc-fll || status=1; \
+	done; exit $$status
+
+# UQPSK phase steps at 16 angles across 0 to 180 degrees
+trials-sc-step: $(BUILD)/bench/backend/stamp
+	$(SC_TRIAL) --case uqpsk_step --runs 4 --out $(BUILD)/trials/sc_step \
+	  --plusargs "+k_log2=0" --target trials-sc-step
+
+# QPSK held in track for 10 s at 35 dB-Hz and 1 ksym/s
+trials-sc-hold: $(BUILD)/bench/backend/stamp
+	$(SC_TRIAL) --case qpsk_hold --runs $(SC_RUNS) --out $(BUILD)/trials/sc_hold \
+	  --target trials-sc-hold
+
+# BPSK to QPSK commit and back in track
+trials-sc-commit: $(BUILD)/bench/backend/stamp
+	$(SC_TRIAL) --case sc_commit --runs $(SC_RUNS) --out $(BUILD)/trials/sc_commit \
+	  --plusargs "+k_log2=0" --target trials-sc-commit

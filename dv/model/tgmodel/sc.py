@@ -1,0 +1,629 @@
+# -----------------------------------------------------------------------------
+# sc.py : suppressed-carrier back-end run checks
+# -----------------------------------------------------------------------------
+
+import argparse
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import numpy as np
+from scipy.signal import correlate
+from scipy.special import erfc, erfcinv
+from scipy.stats import beta
+
+from tgmodel.dsp import FS, Checker
+from tgmodel.loops import BANDWIDTHS, load_bench, load_track, run_one, unwrapped_error
+from tgmodel.plant import MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_plant, load_symbols
+
+NUM_CHAN = 4
+CHAN_DELAY = 52
+SUP_SEARCH, SUP_PULL_IN, SUP_TRACK, SUP_COAST = 1, 2, 3, 4
+LOOP_FLL_WIDE, LOOP_COSTAS = 1, 4
+EV_SLIP, EV_LOCK_LOSS, EV_COMMIT = 2, 5, 9
+STATUS_FIELDS = ["state", "mode", "lock_metric", "locks", "amplitude"]
+MOD_NAMES = {MOD_BPSK: "BPSK", MOD_QPSK: "QPSK", MOD_UQPSK: "UQPSK"}
+POWER = {MOD_BPSK: 2, MOD_QPSK: 4, MOD_UQPSK: 2}
+
+SETTLE_S = 0.02           # after the first TRACK entry, four time constants of Bw300
+SETTLE_LOW_S = 0.5        # the same at 1 ksym/s and Bw30
+LOCK_HOLD_S = 0.04        # least time in TRACK before the end of a run
+PHASE_BOUND_RAD = 0.1     # static phase error of the NCO in track
+SOFT_LOSS_DB = 1.0        # soft-symbol error rate against theory
+BER_TARGET = 1e-3
+BER_LOSS_DB = 0.5
+
+# =============================================================================
+# Theory
+# =============================================================================
+
+
+def qfunc(x):
+    return 0.5 * erfc(np.asarray(x) / np.sqrt(2.0))
+
+
+def arm_error_rate(es_n0):
+    """Antipodal error rate for a symbol energy to noise density ratio."""
+    return qfunc(np.sqrt(2.0 * es_n0))
+
+
+def ebn0_for_ber(ber):
+    return 10 * np.log10(erfcinv(2 * ber) ** 2)
+
+
+def arm_snr(params, branch):
+    """Es/N0 (linear) of one arm of the plant's modulation."""
+    cn0 = 10 ** (params["cn0_db"] / 10)
+    rate = params["sym_rate"]
+    modulation = params["modulation"]
+    if modulation == MOD_BPSK:
+        return cn0 / rate
+    if modulation == MOD_QPSK:
+        return 0.5 * cn0 / rate
+    ratio = 10 ** (params["q_power_db"] / 10)
+    if branch == 0:
+        return cn0 / (1 + ratio) / rate
+    return cn0 * ratio / (1 + ratio) / (rate / 2 ** params["q_rate_log2"])
+
+
+def binomial_interval(errors, count, level=0.95):
+    """Two-sided Clopper-Pearson interval of an error rate."""
+    tail = (1 - level) / 2
+    low = beta.ppf(tail, errors, count - errors + 1) if errors > 0 else 0.0
+    high = beta.ppf(1 - tail, errors + 1, count - errors) if errors < count else 1.0
+    return low, high
+
+
+# =============================================================================
+# Run files
+# =============================================================================
+
+
+def load_case(directory):
+    info = {"chan": {}, "switch": []}
+    for line in Path(directory, "sc_case.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "chan":
+            info["chan"][int(fields[1])] = {
+                "bw": int(fields[3]), "step_time": float(fields[5]), "step_rad": float(fields[6]),
+                "inject_rad": float(fields[8]), "inject_hz": float(fields[9])}
+        elif fields[0] == "switch":
+            info["switch"].append((int(fields[1]), float(fields[2]), int(fields[3])))
+        elif fields[0] == "case":
+            info["case"] = fields[1]
+        else:
+            info[fields[0]] = float(fields[1])
+    return info
+
+
+def load_status(directory):
+    raw = np.fromfile(Path(directory, "sc_status.bin"), dtype="<f8")
+    width = 1 + NUM_CHAN * len(STATUS_FIELDS)
+    table = raw[:len(raw) // width * width].reshape(-1, width)
+    status = []
+    for c in range(NUM_CHAN):
+        columns = {"cycle": table[:, 0]}
+        for k, name in enumerate(STATUS_FIELDS):
+            columns[name] = table[:, 1 + c * len(STATUS_FIELDS) + k]
+        status.append(columns)
+    return status
+
+
+def load_soft(directory):
+    """Soft symbols per (channel, branch) as cycle and value arrays."""
+    code = np.fromfile(Path(directory, "sc_soft.bin"), dtype="<f8").astype(np.int64)
+    value = (code & 0xFF) - 128
+    lane = (code >> 8) & 7
+    cycle = code >> 11
+    soft = {}
+    for c in range(NUM_CHAN):
+        for branch in (0, 1):
+            keep = lane == 2 * c + branch
+            soft[(c, branch)] = (cycle[keep], value[keep])
+    return soft
+
+
+def load_q_symbols(directory, stem):
+    path = Path(directory, f"{stem}_qsymbols.txt")
+    if not path.exists():
+        return None
+    table = np.array(path.read_text().split(), dtype=np.int64).reshape(-1, 2)
+    return table[:, 0], table[:, 1]
+
+
+def load_events(directory):
+    path = Path(directory, "events.txt")
+    text = path.read_text().split()
+    return np.array(text, dtype=np.int64).reshape(-1, 5) if text else np.zeros((0, 5), np.int64)
+
+
+# =============================================================================
+# Figures from the truth
+# =============================================================================
+
+
+def track_entry(track):
+    """Time of the TRACK entry in COSTAS from which the channel stays there to
+    the end of the run, or None."""
+    good = (track["state"] == SUP_TRACK) & (track["mode"] == LOOP_COSTAS)
+    if len(good) == 0 or not good[-1]:
+        return None
+    bad = np.nonzero(~good)[0]
+    first = bad[-1] + 1 if len(bad) else 0
+    return track["n"][first] / FS
+
+
+def residual_at_pull_in(track):
+    """Loop frequency against the truth at the first logged sample in PULL_IN
+    that follows SEARCH, Hz, or None."""
+    state = track["state"]
+    entries = np.nonzero((state[1:] == SUP_PULL_IN) & (state[:-1] == SUP_SEARCH))[0]
+    if len(entries) == 0:
+        return None, None
+    k = entries[0] + 1
+    return track["loop_hz"][k] - track["true_hz"][k], track["n"][k] / FS
+
+
+def folded_phase(error_cycles, power):
+    """Mean phase error in cycles on the Costas lock grid of 1/power cycle,
+    and the coherence of the folded phasor."""
+    phasor = np.mean(np.exp(2j * np.pi * power * np.asarray(error_cycles)))
+    return np.angle(phasor) / (2 * np.pi * power), np.abs(phasor)
+
+
+def window(columns, key, start, stop=np.inf):
+    keep = (columns[key] >= start) & (columns[key] < stop)
+    return {k: v[keep] for k, v in columns.items()}
+
+
+def settle_time(params):
+    return SETTLE_S if params["sym_rate"] >= 64e3 else SETTLE_LOW_S
+
+
+# =============================================================================
+# Soft symbols against the plant's data
+# =============================================================================
+
+
+def match_symbols(cycles, values, starts, data, label, checker):
+    """Aligns soft symbols with one plant data stream by correlation and
+    returns errors, count and latency (cycles), or None."""
+    if len(values) < 64:
+        checker.true(f"{label}: soft symbols in the window", False, f"{len(values)}")
+        return None
+    ends = np.append(starts[1:] + CHAN_DELAY, np.iinfo(np.int64).max)
+    lo = np.searchsorted(ends, cycles[0] - 0.002 * FS - 64 * (ends[1] - ends[0]))
+    hi = np.searchsorted(ends, cycles[-1], side="right")
+    if hi - lo < len(values):
+        checker.true(f"{label}: plant symbols cover the soft window", False,
+                     f"{hi - lo} of {len(values)}")
+        return None
+    decisions = np.where(values > 0, 1.0, -1.0)
+    score = correlate(data[lo:hi].astype(float), decisions, mode="valid", method="fft")
+    lag = int(np.argmax(np.abs(score)))
+    sign = 1 if score[lag] > 0 else -1
+    expected = sign * data[lo + lag:lo + lag + len(values)]
+    errors = int(np.sum((values > 0) != (expected > 0)) + np.sum(values == 0))
+    latency = cycles - ends[lo + lag:lo + lag + len(values)]
+    return errors, len(values), latency, abs(score[lag]) / len(values)
+
+
+def check_soft(directory, c, params, start_s, checker, label, loss_db=SOFT_LOSS_DB):
+    """Soft symbols of the track window against the plant's I and Q data.
+    Returns {branch: (errors, count)}."""
+    soft = load_soft(directory)
+    stem = f"ch{c}"
+    i_starts, i_data = load_symbols(directory, stem)
+    q_file = load_q_symbols(directory, stem)
+    modulation = params["modulation"]
+    branches = (0,) if modulation == MOD_BPSK else (0, 1)
+    results = {}
+    for branch in branches:
+        cycles, values = soft[(c, branch)]
+        keep = cycles >= start_s * FS
+        cycles, values = cycles[keep], values[keep]
+        name = f"{label} {'Q' if branch else 'I'} soft symbols"
+
+        # the QPSK lock point decides which arm each branch carries
+        streams = []
+        if modulation == MOD_QPSK or branch == 0:
+            streams.append(("I", i_starts, i_data))
+        if modulation == MOD_QPSK or branch == 1:
+            if q_file is None:
+                checker.true(f"{name}: plant Q symbol file present", False)
+                continue
+            streams.append(("Q", q_file[0], q_file[1]))
+
+        best = None
+        for arm, starts, data in streams:
+            found = match_symbols(cycles, values, starts, data, name, checker)
+            if found is not None and (best is None or found[3] > best[1][3]):
+                best = (arm, found)
+        if best is None:
+            continue
+        arm, (errors, count, latency, _) = best
+        snr = arm_snr(params, 0 if arm == "I" else 1)
+        theory = float(arm_error_rate(snr))
+        allowed = float(arm_error_rate(snr * 10 ** (-loss_db / 10)))
+        allowed += 4 * np.sqrt(allowed * (1 - allowed) / count)
+        rate = errors / count
+        print(f"    {name}: {count} symbols against plant arm {arm}, {errors} errors, "
+              f"rate {rate:.4g}, theory {theory:.4g} at Es/N0 {10 * np.log10(snr):.2f} dB, "
+              f"latency {np.median(latency):.0f} cycles")
+        checker.below(f"{name}: error rate (theory {theory:.4g}, {loss_db:g} dB and 4 sigma)",
+                      rate, allowed)
+        checker.true(f"{name}: every symbol reported after its end",
+                     np.min(latency) > 0, f"least latency {np.min(latency)} cycles")
+        checker.below(f"{name}: latency spread, cycles", float(np.ptp(latency)),
+                      0.5 * FS / params["sym_rate"] * 2 ** (params["q_rate_log2"] * branch)
+                      + 64)
+        results[branch] = (errors, count)
+    return results
+
+
+# =============================================================================
+# Case evaluations
+# =============================================================================
+
+
+def check_lock(directory, c, checker, label, run_s, need_hold_s=LOCK_HOLD_S):
+    """TRACK in COSTAS held to the end, NCO on the carrier. Returns the track
+    entry time or None."""
+    params = load_plant(directory, f"ch{c}")
+    track = load_track(directory, c)
+    entry = track_entry(track)
+    text = "never" if entry is None else f"{entry * 1e3:.1f} ms"
+    held = entry is not None and run_s - entry >= need_hold_s
+    checker.true(f"{label}: TRACK in COSTAS held to the end, at least "
+                 f"{need_hold_s * 1e3:.0f} ms", held, f"entry {text}")
+    if not held:
+        return None
+
+    settled = window(track, "n", (entry + settle_time(params)) * FS)
+    if len(settled["n"]) < 16:
+        checker.true(f"{label}: settled track window", False, f"{len(settled['n'])} samples")
+        return None
+    power = POWER[params["modulation"]]
+    mean, coherence = folded_phase(settled["error"], power)
+    checker.below(f"{label}: NCO phase error on the 1/{power} cycle grid, rad",
+                  abs(2 * np.pi * mean), PHASE_BOUND_RAD)
+    checker.above(f"{label}: coherence of the folded phase error", coherence, 0.5)
+    bandwidth = BANDWIDTHS[int(np.max(settled["bw"]))]
+    offset = float(np.mean(settled["loop_hz"] - settled["true_hz"]))
+    checker.below(f"{label}: mean loop frequency against the carrier, Hz", abs(offset),
+                  0.3 * bandwidth + 2.0)
+    return entry
+
+
+def check_residual(directory, c, checker, label):
+    params = load_plant(directory, f"ch{c}")
+    residual, when = residual_at_pull_in(load_track(directory, c))
+    rate = params["sym_rate"]
+    if residual is None:
+        checker.true(f"{label}: PULL_IN entered from SEARCH", False)
+        return None
+    print(f"    {label}: search residual {residual:+.1f} Hz at {when * 1e3:.1f} ms "
+          f"({residual / rate:+.4f} Rs)")
+    checker.below(f"{label}: search residual frequency against Rs/4, Hz", abs(residual),
+                  rate / 4)
+    return residual
+
+
+def evaluate_lock(directory, checker, with_soft=True):
+    """Line and template cases: lock, phase, frequency, residual, symbols."""
+    info = load_bench(directory)
+    run_s = info["run_cycles"] / FS
+    residuals = []
+    misses = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        label = (f"seed {int(info['seed'])} chan {c} {MOD_NAMES[params['modulation']]} "
+                 f"{params['sym_rate'] / 1e3:g} ksym/s {params['cn0_db']:g} dB-Hz "
+                 f"offset {params['offset'] / 1e3:+.1f} kHz rate {params['rate'] / 1e3:+.0f} kHz/s")
+        before = checker.failed
+        residual = check_residual(directory, c, checker, label)
+        if residual is not None:
+            residuals.append(residual)
+        entry = check_lock(directory, c, checker, label, run_s)
+        if entry is not None and with_soft:
+            check_soft(directory, c, params, entry + settle_time(params), checker, label)
+        if checker.failed > before:
+            misses.append(label)
+    return {"residuals": residuals, "misses": misses}
+
+
+def evaluate_ber(directory, checker):
+    info = load_bench(directory)
+    run_s = info["run_cycles"] / FS
+    points = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        ebn0_db = 10 * np.log10(arm_snr(params, 0))
+        label = f"seed {int(info['seed'])} chan {c} BPSK Eb/N0 {ebn0_db:.2f} dB"
+        entry = check_lock(directory, c, checker, label, run_s, need_hold_s=0.3)
+        if entry is None:
+            continue
+        found = check_soft(directory, c, params, entry + settle_time(params), checker, label,
+                           loss_db=BER_LOSS_DB)
+        if 0 in found:
+            points.append((ebn0_db,) + found[0])
+    return points
+
+
+def report_ber(points, checker, target):
+    """BER per Eb/N0 pooled over runs, and the Eb/N0 of BER 1e-3 against theory."""
+    theory_db = ebn0_for_ber(BER_TARGET)
+    table = {}
+    for ebn0_db, errors, count in points:
+        key = round(ebn0_db, 2)
+        table.setdefault(key, [0, 0])
+        table[key][0] += errors
+        table[key][1] += count
+    if len(table) < 2:
+        checker.true(f"{target}: BER measured at two Eb/N0 values or more", False, f"{len(table)}")
+        return
+    xs, ys = [], []
+    for ebn0_db in sorted(table):
+        errors, count = table[ebn0_db]
+        low, high = binomial_interval(errors, count)
+        theory = float(arm_error_rate(10 ** (ebn0_db / 10)))
+        print(f"{target}: Eb/N0 {ebn0_db:.2f} dB, {count} symbols, {errors} errors, "
+              f"BER {errors / count:.3e} (95 % {low:.3e} to {high:.3e}), theory {theory:.3e}")
+        checker.below(f"{target}: theory inside or below the 95 % interval at {ebn0_db:.2f} dB",
+                      low, theory)
+        if errors > 0:
+            xs.append(ebn0_db)
+            ys.append(np.log10(errors / count))
+    if len(xs) < 2:
+        checker.true(f"{target}: two BER points with errors", False, f"{len(xs)}")
+        return
+    slope, intercept = np.polyfit(xs, ys, 1)
+    measured_db = (np.log10(BER_TARGET) - intercept) / slope
+    loss = measured_db - theory_db
+    print(f"{target}: BER 1e-3 at Eb/N0 {measured_db:.2f} dB against theory {theory_db:.2f} dB, "
+          f"loss {loss:.2f} dB (target within {BER_LOSS_DB} dB)")
+    checker.below(f"{target}: Eb/N0 loss at BER 1e-3, dB", loss, BER_LOSS_DB)
+
+
+def evaluate_fll(directory, checker):
+    """Open-loop gain of the held wide FLL at the injection frequency, from
+    the truth, relative to the 60 dB-Hz channels. The open-loop gain 1/E - 1
+    is proportional to the discriminator gain for any linear loop filter."""
+    info = load_bench(directory)
+    case = load_case(directory)
+    gains = {}
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        label = f"seed {int(info['seed'])} chan {c} {MOD_NAMES[params['modulation']]} " \
+                f"{params['cn0_db']:g} dB-Hz"
+        track = load_track(directory, c)
+        wide = np.nonzero(track["mode"] == LOOP_FLL_WIDE)[0]
+        if len(wide) == 0:
+            checker.true(f"{label}: wide FLL reached", False)
+            continue
+        start = track["n"][wide[0]] / FS + 1.0
+        part = window(track, "n", start * FS)
+        held = len(part["n"]) > 0 and np.all(part["mode"] == LOOP_FLL_WIDE)
+        checker.true(f"{label}: wide FLL held through the window", held,
+                     f"{len(part['n'])} samples")
+        if not held:
+            continue
+        freq = case["chan"][c]["inject_hz"]
+        amplitude = case["chan"][c]["inject_rad"]
+        t = part["n"] / FS
+        cycles = np.floor((t[-1] - t[0]) * freq)
+        if cycles < 8:
+            checker.true(f"{label}: eight injection cycles in the window", False, f"{cycles:g}")
+            continue
+        keep = t < t[0] + cycles / freq
+        t = t[keep]
+        injected = -amplitude * freq * np.cos(2 * np.pi * freq * t)
+        error = part["true_hz"][keep] + injected - part["loop_hz"][keep]
+        reference = np.exp(-2j * np.pi * freq * t)
+        response = np.sum(error * reference) / np.sum(injected * reference)
+        gains[c] = 1.0 / response - 1.0
+        print(f"    {label}: error response {abs(response):.4f} at {freq:g} Hz, "
+              f"open-loop gain {abs(gains[c]):.4f} at {np.degrees(np.angle(gains[c])):.1f} deg")
+    if 2 not in gains or 3 not in gains:
+        checker.true("FLL gain reference channels at 60 dB-Hz measured", False)
+        return gains
+    reference = 0.5 * (gains[2] + gains[3])
+    ratios = {}
+    for c, gain in gains.items():
+        ratio = abs(gain) / abs(reference)
+        ratios[c] = ratio
+        params = load_plant(directory, f"ch{c}")
+        checker.within(f"FLL gain at {params['cn0_db']:g} dB-Hz, chan {c}, relative to 60 dB-Hz",
+                       ratio, 1.0, 0.10)
+    return ratios
+
+
+def evaluate_step(directory, checker):
+    """UQPSK phase steps: every channel ends on the 0 or 180 degree point."""
+    info = load_bench(directory)
+    case = load_case(directory)
+    run_s = info["run_cycles"] / FS
+    outcomes = {}
+    for c in range(NUM_CHAN):
+        track = load_track(directory, c)
+        step = case["chan"][c]
+        label = f"seed {int(info['seed'])} chan {c} step {np.degrees(step['step_rad']):.1f} deg"
+        costas = np.nonzero(track["mode"] == LOOP_COSTAS)[0]
+        if len(costas):
+            first, _ = folded_phase(track["error"][costas[0]:costas[0] + 1], 2)
+            print(f"    {label}: first COSTAS tick at {track['n'][costas[0]] / FS * 1e3:.1f} ms "
+                  f"with phase {first * 360:+.1f} deg on the 180 degree grid")
+        before = window(track, "n", (step["step_time"] - 0.05) * FS, step["step_time"] * FS)
+        in_track = len(before["n"]) > 0 and np.all(before["state"] == SUP_TRACK)
+        checker.true(f"{label}: in TRACK before the step", in_track)
+        end = window(track, "n", (run_s - 0.1) * FS)
+        mean, coherence = folded_phase(end["error"], 2)
+        outcomes[c] = mean * 360
+        checker.true(f"{label}: TRACK in the last 100 ms",
+                     len(end["n"]) > 0 and np.all(end["state"] == SUP_TRACK))
+        checker.below(f"{label}: end phase on the 180 degree grid, deg", abs(mean * 360), 22.5)
+        checker.above(f"{label}: coherence at the end", coherence, 0.5)
+    return outcomes
+
+
+def evaluate_hold(directory, checker, hold_s=10.0):
+    """QPSK held in track, lock indicator locked and unlocked against the
+    mean of cos 4 phi from the truth."""
+    info = load_bench(directory)
+    run_s = info["run_cycles"] / FS
+    status = load_status(directory)
+    figures = {}
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        label = f"seed {int(info['seed'])} chan {c} QPSK 1 ksym/s 35 dB-Hz"
+        fade = 11.0 if c == 3 else run_s
+        part = window(track, "n", 0, fade * FS)
+        entry = track_entry(part)
+        span = 0.0 if entry is None else fade - entry
+        need = hold_s if c < 3 else 1.0
+        checker.above(f"{label}: time held in TRACK, s", span, need)
+        if entry is None:
+            continue
+
+        start = entry + SETTLE_LOW_S
+        locked = window(status[c], "cycle", start * FS, fade * FS)
+        truth = window(track, "n", start * FS, fade * FS)
+        metric = float(np.mean(locked["lock_metric"]))
+        expected = float(np.mean(np.cos(2 * np.pi * 4 * truth["error"])))
+        figures[c] = {"locked": metric, "expected": expected,
+                      "spread": float(np.std(locked["lock_metric"]))}
+        print(f"    {label}: lock indicator {metric:.3f} (std {figures[c]['spread']:.3f}) "
+              f"against mean cos 4 phi {expected:.3f} from the truth")
+        checker.within(f"{label}: locked indicator against the truth", metric, expected, 0.1)
+
+        if c == 3:
+            unlocked = window(status[c], "cycle", (fade + 0.5) * FS)
+            if len(unlocked["cycle"]) == 0:
+                checker.true(f"{label}: faded window present", False)
+                continue
+            value = float(np.mean(unlocked["lock_metric"]))
+            figures[c]["unlocked"] = value
+            print(f"    {label}: lock indicator {value:.3f} 0.5 s into a 30 dB fade")
+            checker.below(f"{label}: unlocked indicator magnitude", abs(value), 0.2)
+            checker.true(f"{label}: TRACK left in the fade",
+                         not np.any(window(track, "n", (fade + 0.5) * FS)["state"] == SUP_TRACK))
+    return figures
+
+
+def evaluate_commit(directory, checker):
+    """BPSK to QPSK and back in track: no lock loss, slip or phase step."""
+    info = load_bench(directory)
+    case = load_case(directory)
+    run_s = info["run_cycles"] / FS
+    events = load_events(directory)
+    for c in range(NUM_CHAN):
+        label = f"seed {int(info['seed'])} chan {c}"
+        times = [when for chan, when, _ in case["switch"] if chan == c]
+        first = min(times)
+        track = load_track(directory, c)
+        entry = track_entry(track)
+        checker.true(f"{label}: TRACK in COSTAS from before the first commit to the end",
+                     entry is not None and entry < first - 0.05,
+                     "never" if entry is None else f"entry {entry * 1e3:.1f} ms")
+        if entry is None:
+            continue
+
+        mine = events[events[:, 2] == c]
+        late = mine[mine[:, 0] >= entry * FS]
+        checker.equal(f"{label}: lock-loss and slip events after track entry",
+                      int(np.sum(np.isin(late[:, 3], (EV_LOCK_LOSS, EV_SLIP)))), 0)
+        checker.equal(f"{label}: commit events", int(np.sum(late[:, 3] == EV_COMMIT)),
+                      len(times))
+
+        part = window(track, "n", (first - 0.05) * FS)
+        error = unwrapped_error(part) / (2 * np.pi)
+        block = max(1, int(round(1e-3 * FS / (part["n"][1] - part["n"][0]))))
+        means = np.array([np.mean(error[k:k + block])
+                          for k in range(0, len(error) - block + 1, block)])
+        reference = np.mean(error[part["n"] < first * FS])
+        step = float(np.max(np.abs(means - reference)))
+        print(f"    {label}: largest 1 ms phase excursion {step:.4f} cycles after "
+              f"{first * 1e3:.0f} ms")
+        checker.below(f"{label}: phase excursion across the commits, cycles", step, 1.0 / 16)
+        checker.true(f"{label}: run extends 100 ms past the last commit",
+                     run_s > max(times) + 0.1)
+
+
+EVALUATORS = {
+    "bpsk_line": evaluate_lock, "qpsk_line": evaluate_lock, "uqpsk_line": evaluate_lock,
+    "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
+    "uqpsk_template": evaluate_lock, "bpsk_ber": evaluate_ber, "bpsk_fll": evaluate_fll,
+    "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step, "qpsk_hold": evaluate_hold,
+    "sc_commit": evaluate_commit,
+}
+
+# =============================================================================
+# Trials
+# =============================================================================
+
+
+def trials(opts):
+    seeds = [opts.first_seed + k for k in range(opts.runs)]
+    extra = opts.plusargs.split() if opts.plusargs else []
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(lambda s: run_one(opts.bench, opts.case, s, opts.out, extra),
+                                seeds))
+    checker = Checker(opts.target)
+    outcomes = []
+    for directory, ok in results:
+        if not checker.true(f"simulation {directory.name}", ok):
+            continue
+        outcomes.append(EVALUATORS[opts.case](directory, checker))
+
+    if opts.case == "bpsk_ber":
+        report_ber([point for run in outcomes for point in run], checker, opts.target)
+    elif opts.case in ("bpsk_fll", "qpsk_fll"):
+        for number, ratios in enumerate(outcomes):
+            for c, ratio in sorted(ratios.items()):
+                print(f"{opts.target}: run {number} chan {c} gain relative to 60 dB-Hz "
+                      f"{ratio:.3f} (target within 10 % of 1)")
+    elif opts.case == "uqpsk_step":
+        for run in outcomes:
+            for c, phase in sorted(run.items()):
+                print(f"{opts.target}: chan {c} end phase {phase:+.1f} deg on the 180 degree grid")
+    elif "residuals" in (outcomes[0] if outcomes else {}):
+        residuals = np.array([r for run in outcomes for r in run["residuals"]])
+        if len(residuals):
+            print(f"{opts.target}: search residual over {len(residuals)} channels, rms "
+                  f"{np.sqrt(np.mean(residuals ** 2)):.1f} Hz, largest "
+                  f"{np.max(np.abs(residuals)):.1f} Hz")
+        for run in outcomes:
+            for miss in run["misses"]:
+                print(f"{opts.target}: miss {miss}")
+    return checker.finish()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="tgmodel.sc")
+    sub = parser.add_subparsers(dest="command", required=True)
+    check = sub.add_parser("check", help="evaluate one suppressed-carrier back-end run")
+    check.add_argument("--dir", required=True)
+    check.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    run = sub.add_parser("trials", help="run and evaluate seeded suppressed-carrier runs")
+    run.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    run.add_argument("--runs", type=int, default=1)
+    run.add_argument("--bench", required=True)
+    run.add_argument("--out", required=True)
+    run.add_argument("--jobs", type=int, default=2)
+    run.add_argument("--first-seed", type=int, default=1)
+    run.add_argument("--plusargs", default="")
+    run.add_argument("--target", default="trials")
+    opts = parser.parse_args(argv)
+
+    if opts.command == "check":
+        checker = Checker(f"backend {opts.case}")
+        outcome = EVALUATORS[opts.case](opts.dir, checker)
+        if opts.case == "bpsk_ber":
+            report_ber(outcome, checker, f"backend {opts.case}")
+        return checker.finish()
+    return trials(opts)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
