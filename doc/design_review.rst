@@ -181,6 +181,68 @@ README until it has.
      - A smoothed frequency and rate are kept and the values from before the
        fade are restored in COAST instead of the raw integrators.
      - Not yet run. Use case 2 fade trials in the 1 kHz loop.
+   * - DR17
+     - Serious
+     - An FLL on z = y^P normalized by a slow mean of abs(z)² loses gain as
+       the SNR falls, because that mean grows with the noise terms. Against a
+       strong signal the gain is 0.70 for BPSK and 0.29 for QPSK at an Es/N0
+       of 10 dB, and 0.06 for QPSK at 35 dB-Hz and 1 ksym/s. The PM FLLs
+       normalized by total power have the same fault.
+     - Every suppressed-carrier FLL is normalized by S^P with
+       S = (2·M2² - M4)^(1/4) from slow means of abs(y)² and abs(y)⁴, which
+       is unbiased for constant-envelope PSK. The PM FLLs use a carrier power
+       estimate that noise does not bias.
+     - Not yet run. FLL gain for BPSK and QPSK at 35, 45 and 60 dB-Hz, and
+       PM FLL gain at 35, 38 and 60 dB-Hz.
+   * - DR18
+     - Serious
+     - A decision-directed UQPSK Costas error that weighs the arms by power
+       has a stable point at 90° above an Es/N0 of about 14 dB, so about one
+       handover in seven locks with the I arm carrying the Q data, and the
+       lock indicator reads the same at both points.
+     - The plain product I·Q, whose mean ((P_I - P_Q)/2)·sin 2φ has no
+       stable point at 90°, normalized like the PLL discriminator.
+     - Not yet run. UQPSK with Q 10 dB below I at 20 dB Es/N0, handovers
+       started across 0 to 180°, none ending at 90°.
+   * - DR19
+     - Serious
+     - With the UQPSK Q rate at the I rate over 2^n, a Q symbol can start at
+       any of 2^n I boundaries and the shared timing NCO cannot tell which. At
+       a ratio of 4 three acquisitions in four pick the wrong one.
+     - In TRACK the I-rate Q-arm integrals are correlated with their
+       predecessors per position modulo 2^n, and Q symbols start where the
+       sum is smallest.
+     - Not yet run. UQPSK at ratios 1, 2 and 4 with the Q data started at
+       every offset, Q soft symbols against the plant's Q data.
+   * - DR20
+     - Serious
+     - QPSK at 1 ksym/s, 35 dB-Hz and 10 kHz/s. A flat template leaves the
+       peak about 530 Hz rms off, where the Gardner gain is negative and an
+       FLL on y⁴ covers only ±125 Hz, so pull-in never closes.
+     - Template weighted by the sinc² main lobe with an interpolated peak.
+       The wide FLL runs on successive half-symbol integrals (about ±Rs/2,
+       independent of data and timing phase) while timing is acquired, and
+       y^P is kept for the narrow FLL.
+     - Not yet run. Use case 4 from ±250 kHz at 10 kHz/s at 1 ksym/s and
+       35 dB-Hz and at 256 ksym/s, residual frequency of each search.
+   * - DR21
+     - Serious
+     - The lock indicator (I² - Q²)/(I² + Q²) of y^P reads cos 2Pφ. For QPSK
+       at 35 dB-Hz and 1 ksym/s its locked mean is 0.06 against a spread of
+       2.6 per symbol, so a locked channel keeps dropping to COAST.
+     - Indicator cos Pφ from a separately filtered Re(y^P) over S^P. It reads
+       0.41 at the same point and -0.82 in the UQPSK 90° state.
+     - Not yet run. QPSK held in TRACK for 10 s at 35 dB-Hz and 1 ksym/s,
+       indicator measured locked and unlocked.
+   * - DR22
+     - Moderate
+     - The QPSK error I·sign(Q) - Q·sign(I) is -√2·sin φ while the BPSK error
+       Q·sign(I) is +sin φ. A BPSK to QPSK commit in TRACK keeps the
+       integrators, so the loop runs to the 45° boundary and loses lock.
+     - One sign convention, Q·sign(I) - I·sign(Q) for QPSK, and every form
+       normalized to the same slope.
+     - Not yet run. BPSK to QPSK commit and back in TRACK, no phase step and
+       no lock loss.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered
