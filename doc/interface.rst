@@ -439,13 +439,18 @@ record of 12 words, as the following table shows.
 =======  ==================================================================================
 Word     Contents
 =======  ==================================================================================
-0        Header, RTYPE 2, LENGTH 12, INFO [0] branch (0 I, 1 Q), INFO [15:1] zero
+0        Header, RTYPE 2, LENGTH 12, INFO [0] branch (0 I, 1 Q), INFO [15:1] record count
 1        Sequence number
 2        Timestamp [31:0], sample count when the record's first symbol reached the output
 3        Timestamp [63:32]
 4 to 11  Symbols 4(w-4) to 4(w-4)+3 of the record in word w, the earliest in bits [7:0], then
          [15:8], [23:16], [31:24]. Each is an 8-bit signed soft value
 =======  ==================================================================================
+
+The record count is the number of records of this channel and branch completed before this one
+since SYMBOL_EN was set, modulo 2^15, so the record's first symbol is symbol 32 times that count
+(modulo 2^20) of the channel and branch. A record dropped at the queue or at the FIFO still
+advances the count, so a gap in the count shows the symbols lost.
 
 A record is complete when its 32nd symbol arrives. A partial record waits for the rest of its
 symbols. Clearing OUT_CTRL.SYMBOL_EN discards every partial record, and symbols arriving while it is

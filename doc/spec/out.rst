@@ -43,9 +43,11 @@ by LENGTH - 1.
 **Soft-symbol packers.** Each channel and branch ({chan, q_branch}, eight in all) has a packer
 holding up to 31 symbols and the time_i of its first symbol. The 32nd symbol completes the record,
 which is pushed into the record queue in the same cycle with that symbol in place, and the packer
-restarts at zero. The queue holds eight complete records of 323 bits (packer number, timestamp and
-256 bits of symbols). A completed record that finds the queue full is dropped and counted. Clearing
-SYMBOL_EN resets every packer count.
+restarts at zero. Each packer also counts its completed records modulo 2^15, and the count before
+a record goes into that record's header. The queue holds eight complete records of 338 bits (packer
+number, timestamp, record count and 256 bits of symbols). A completed record that finds the queue
+full is dropped and counted, and still advances the record count. Clearing SYMBOL_EN resets every
+packer count and record count.
 
 **Event queue.** Up to three events arrive per cycle. They are written in source order at
 consecutive entries, each with time_i of that cycle, as long as entries are free, and the rest are

@@ -28,14 +28,16 @@ module tg_out_sym
   localparam int unsigned QAddrW = $clog2(SymQueueDepth);
   localparam int unsigned QPtrW = QAddrW + 1;
   localparam int unsigned SelW = $clog2(SymWords);
+  localparam int unsigned RecCountW = 15;  // records of a packer, header INFO [15:1]
   localparam int unsigned FirstSymWord = 3;
 
   typedef logic [SymPerRec-1:0][SoftW-1:0] sym_data_t;
 
   typedef struct packed {
-    logic [PackerW-1:0] packer;
-    logic [TimeW-1:0]   stamp;
-    sym_data_t          data;
+    logic [PackerW-1:0]   packer;
+    logic [TimeW-1:0]     stamp;
+    logic [RecCountW-1:0] count;
+    sym_data_t            data;
   } sym_rec_t;
 
   // ===========================================================================
@@ -45,7 +47,9 @@ module tg_out_sym
   logic     [  PackerW-1:0]                           packer;
   logic     [NumPacker-1:0][   CountW-1:0]            count_q;
   logic     [NumPacker-1:0][    TimeW-1:0]            stamp_q;
+  logic     [NumPacker-1:0][RecCountW-1:0]            rec_count_q;
   logic     [NumPacker-1:0][SymPerRec-2:0][SoftW-1:0] data_q;
+  logic     [NumPacker-1:0]                           take_packer;
   logic                                               take;
   logic                                               full_record;
   sym_rec_t                                           record;
@@ -54,29 +58,42 @@ module tg_out_sym
   assign take        = soft_i.valid && enable_i;
   assign full_record = take && count_q[packer] == CountW'(SymPerRec - 1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else if (!enable_i) begin
-      count_q <= '0;
-    end else if (take) begin
-      count_q[packer] <= count_q[packer] + CountW'(1);
-    end
-  end
+  for (genvar p = 0; p < NumPacker; p++) begin : g_packer
+    assign take_packer[p] = take && packer == PackerW'(p);
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      if (count_q[packer] == '0) begin
-        stamp_q[packer] <= time_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[p] <= '0;
+        rec_count_q[p] <= '0;
+      end else if (!enable_i) begin
+        count_q[p] <= '0;
+        rec_count_q[p] <= '0;
+      end else if (take_packer[p]) begin
+        count_q[p] <= count_q[p] + CountW'(1);
+        if (count_q[p] == CountW'(SymPerRec - 1)) begin
+          rec_count_q[p] <= rec_count_q[p] + RecCountW'(1);
+        end
       end
-      if (!full_record) begin
-        data_q[packer][count_q[packer]] <= soft_i.value;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_packer[p] && count_q[p] == '0) begin
+        stamp_q[p] <= time_i;
+      end
+    end
+
+    for (genvar k = 0; k < SymPerRec - 1; k++) begin : g_slot
+      always_ff @(posedge clk_i) begin
+        if (take_packer[p] && count_q[p] == CountW'(k)) begin
+          data_q[p][k] <= soft_i.value;
+        end
       end
     end
   end
 
   assign record.packer = packer;
   assign record.stamp  = (count_q[packer] == '0) ? time_i : stamp_q[packer];
+  assign record.count  = rec_count_q[packer];
   assign record.data   = {soft_i.value, data_q[packer]};
 
   // ===========================================================================
@@ -130,7 +147,7 @@ module tg_out_sym
     case (index_i)
       LenW'(0):
       word_o = make_header(RecSymbol, head.packer[PackerW-1:1], LenW'(SymRecLen),
-                           {15'd0, head.packer[0]});
+                           {head.count, head.packer[0]});
       LenW'(1): word_o = head.stamp[31:0];
       LenW'(2): word_o = head.stamp[63:32];
       default: word_o = head.data[word_sel*(WordW/SoftW)+:(WordW/SoftW)];
