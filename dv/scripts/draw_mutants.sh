@@ -29,7 +29,9 @@ trap 'rm -f "$seed_file" "$seed_file".*' EXIT
 yes "$unit" | head -c 65536 > "$seed_file"
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+# ids continue after the highest, because rows whose line is gone leave the table
+last_id=$(tail -n +2 "$table" | cut -f1 | tr -d "M" | sort -n | tail -n 1)
+next_id=$(( ${last_id:-0} + 1 ))
 
 # candidate lines: code only, no declarations, comments, assertions or reset
 # branches, whose inversion only shows that the block leaves reset
@@ -71,6 +73,10 @@ draw() {
       fi
     done
     [ -n "$new" ] || continue
+    # a line already in the table is not drawn twice
+    if cut -f3,4 "$table" | grep -q -x -F "$file	$line"; then
+      continue
+    fi
     test=$(test_for "$file")
     [ -n "$test" ] || continue
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$file" "$line" "$kind" \
