@@ -22,7 +22,7 @@ bit         sc_active = 1'b0;
 int         sc_soft_fd;
 int         sc_status_fd;
 int         sc_case_fd;
-sc_switch_t sc_switches[$];
+sc_switch_t sc_switches      [$];
 
 // ===========================================================================
 // Case helpers
@@ -30,16 +30,16 @@ sc_switch_t sc_switches[$];
 
 // one suppressed-carrier channel in both the plant and the configuration
 function automatic void sc_channel(int c, mod_e modulation, real sym_rate, real cn0_db);
-  signal[c].modulation        = modulation;
-  signal[c].sym_rate          = sym_rate;
-  signal[c].cn0_db            = cn0_db;
-  signal[c].q_rate_log2       = 0;
-  signal[c].q_power_db        = 0.0;
-  cfg[c].modulation           = modulation;
-  cfg[c].demod.sym_rate       = per_ch_word(sym_rate);
-  cfg[c].demod.q_rate_log2    = '0;
-  cfg[c].acq.line_min_rate    = per_ch_word(ScCrossover);
-  cfg[c].loop.bw              = sym_rate >= ScCrossover ? Bw100 : Bw30;
+  signal[c].modulation     = modulation;
+  signal[c].sym_rate       = sym_rate;
+  signal[c].cn0_db         = cn0_db;
+  signal[c].q_rate_log2    = 0;
+  signal[c].q_power_db     = 0.0;
+  cfg[c].modulation        = modulation;
+  cfg[c].demod.sym_rate    = per_ch_word(sym_rate);
+  cfg[c].demod.q_rate_log2 = '0;
+  cfg[c].acq.line_min_rate = per_ch_word(ScCrossover);
+  cfg[c].loop.bw           = sym_rate >= ScCrossover ? Bw100 : Bw30;
 
   // Q 10 dB below I at half the I rate
   if (modulation == ModUqpsk) begin
@@ -113,8 +113,8 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       run_ms = 800.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, ModBpsk, ScHighRate,
-                   sc_cn0_for(tb_real_arg("ebn0_db", 6.3) + 0.5 * real'(c), ScHighRate));
+        sc_channel(c, ModBpsk, ScHighRate, sc_cn0_for(
+                   tb_real_arg("ebn0_db", 6.3) + 0.5 * real'(c), ScHighRate));
       end
     end
 
@@ -140,11 +140,11 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, ModUqpsk, ScHighRate, sc_cn0_for(20.0, ScHighRate));
-        trial                = int'(seed) - 1;
-        angle                = 180.0 * (real'(NumChan * trial + c) + 0.5) / 16.0;
-        angle                = angle - 180.0 * $floor(angle / 180.0);
-        signal[c].step_time  = 0.3;
-        signal[c].step_rad   = angle * Pi / 180.0;
+        trial               = int'(seed) - 1;
+        angle               = 180.0 * (real'(NumChan * trial + c) + 0.5) / 16.0;
+        angle               = angle - 180.0 * $floor(angle / 180.0);
+        signal[c].step_time = 0.3;
+        signal[c].step_rad  = angle * Pi / 180.0;
       end
     end
 
@@ -179,8 +179,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
   for (int c = 0; c < NumChan; c++) begin
     $fdisplay(sc_case_fd, "chan %0d bw %0d step %.17g %.17g inject %.17g %.17g", c, cfg[c].loop.bw,
-              signal[c].step_time, signal[c].step_rad, signal[c].inject_rad,
-              signal[c].inject_freq);
+              signal[c].step_time, signal[c].step_rad, signal[c].inject_rad, signal[c].inject_freq);
   end
   $fclose(sc_case_fd);
 
@@ -201,9 +200,11 @@ always @(posedge clk) begin
   int         c;
   if (rst_n && sc_active) begin
     if (soft_sym.valid) begin
-      write_double(sc_soft_fd, (real'(now) * 8.0 + real'(soft_sym.chan) * 2.0 +
+      write_double(sc_soft_fd,
+                   (real'(now) * 8.0 + real'(soft_sym.chan) * 2.0 +
                                 real'(soft_sym.q_branch)) * 256.0 +
-                               real'($signed(soft_sym.value)) + 128.0);
+                               real'($signed(
+                   soft_sym.value)) + 128.0);
     end
 
     if (now >= 0 && now % ScStatusEvery == 0) begin
@@ -212,8 +213,8 @@ always @(posedge clk) begin
         write_double(sc_status_fd, real'(chan_status[k].state));
         write_double(sc_status_fd, real'(chan_status[k].loop.mode));
         write_double(sc_status_fd, real'($signed(chan_status[k].loop.lock_metric)) / 16384.0);
-        write_double(sc_status_fd, real'({chan_status[k].loop.phase_lock,
-                                          chan_status[k].loop.freq_lock}));
+        write_double(sc_status_fd, real'({
+                     chan_status[k].loop.phase_lock, chan_status[k].loop.freq_lock}));
         write_double(sc_status_fd, real'(chan_status[k].loop.amplitude));
       end
     end

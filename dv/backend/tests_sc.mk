@@ -2,7 +2,9 @@
 # tests_sc.mk : suppressed-carrier back-end tests and targets
 # -----------------------------------------------------------------------------
 
-SC_CHECK := $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case
+# model check, then the record check of the bench, both always run
+sc_post = $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case $(1); status=$$?; \
+          $(PYTHON) -m tgmodel.records backend --dir $$TEST_DIR && exit $$status
 
 # ============================================================================
 # Line search at 256 ksym/s, one frame per look, in make test
@@ -12,17 +14,17 @@ TESTS += backend_bpsk_line backend_qpsk_line backend_uqpsk_line
 
 backend_bpsk_line_BENCH    := backend
 backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
-backend_bpsk_line_POST     := $(SC_CHECK) bpsk_line
+backend_bpsk_line_POST     := $(call sc_post,bpsk_line)
 backend_bpsk_line_TIMEOUT  := 1200
 
 backend_qpsk_line_BENCH    := backend
 backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
-backend_qpsk_line_POST     := $(SC_CHECK) qpsk_line
+backend_qpsk_line_POST     := $(call sc_post,qpsk_line)
 backend_qpsk_line_TIMEOUT  := 1200
 
 backend_uqpsk_line_BENCH   := backend
 backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
-backend_uqpsk_line_POST    := $(SC_CHECK) uqpsk_line
+backend_uqpsk_line_POST    := $(call sc_post,uqpsk_line)
 backend_uqpsk_line_TIMEOUT := 1200
 
 # ============================================================================

@@ -231,8 +231,10 @@ def check_soft(directory, c, params, start_s, checker, label, loss_db=SOFT_LOSS_
         if modulation == MOD_QPSK or branch == 1:
             if q_file is None:
                 checker.true(f"{name}: plant Q symbol file present", False)
-                continue
-            streams.append(("Q", q_file[0], q_file[1]))
+            else:
+                streams.append(("Q", q_file[0], q_file[1]))
+        if not streams:
+            continue
 
         best = None
         for arm, starts, data in streams:
