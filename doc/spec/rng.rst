@@ -164,9 +164,11 @@ Otherwise the range field is R, in cycles of the last active step's effective
 frequency. The product of the ratios must stay below 2^16 so that R does not
 wrap.
 
-The chain reads ``chain_en``, ``chain`` and ``consist_thr`` of the channel
-while the channel's result passes through it, in the 17 cycles before
-``result_o.valid``. Tone presence is checked in the last of these cycles.
+The chain copies ``chain_en``, ``chain`` and ``consist_thr`` of the channel
+when the channel's result enters it, 17 cycles before ``result_o.valid``, and
+every step reads the copy, so a commit that lands while the result is in the
+chain applies from the next epoch. Tone presence is checked in the last of
+these cycles.
 
 3.7.7 Latency and Group Delay
 -----------------------------

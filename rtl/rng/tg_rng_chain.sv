@@ -75,6 +75,34 @@ module tg_rng_chain
   endfunction
 
   // ===========================================================================
+  // Settings snapshot
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [NumTone-1:0]      chain_en;
+    amb_step_t [NumTone-1:0] chain;
+    logic [15:0]             consist_thr;
+  } chain_cfg_t;
+
+  // A commit can land while a result is in the chain, so the settings are
+  // taken once at entry and every step reads the copy.
+  chain_cfg_t [NumChan-1:0] snap_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_snap
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snap_q[c] <= '0;
+      end else if (valid_i && chan_i == ChanW'(c)) begin
+        snap_q[c] <= '{
+            chain_en: cfg_i[c].chain_en,
+            chain: cfg_i[c].chain,
+            consist_thr: cfg_i[c].consist_thr
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
   // Entry
   // ===========================================================================
 
@@ -118,8 +146,8 @@ module tg_rng_chain
     chain_t                       next;
     logic                         unused_prod;
 
-    assign step   = cfg_i[stage[i].chan].chain[i];
-    assign active = cfg_i[stage[i].chan].chain_en[i] && step.enable;
+    assign step   = snap_q[stage[i].chan].chain[i];
+    assign active = snap_q[stage[i].chan].chain_en[i] && step.enable;
 
     // step fields
     always_comb begin
@@ -166,7 +194,7 @@ module tg_rng_chain
     assign diff         = coarse - {IntW'(0), phi_q};
     assign resid        = diff[TonePhaseW-1:0];
     assign resid_abs    = resid[TonePhaseW-1] ? -resid : resid;
-    assign inconsistent = resid_abs > {cfg_i[held.chan].consist_thr, 16'd0};
+    assign inconsistent = resid_abs > {snap_q[held.chan].consist_thr, 16'd0};
     assign unused_prod  = ^{prod[ProdW-1:RangeW], diff[RangeW-1:TonePhaseW]};
 
     always_comb begin
@@ -215,8 +243,8 @@ module tg_rng_chain
   logic      [ RangeW-1:0] range_q;
 
   assign last      = stage[NumStep];
-  assign last_step = cfg_i[last.chan].chain;
-  assign last_en   = cfg_i[last.chan].chain_en;
+  assign last_step = snap_q[last.chan].chain;
+  assign last_en   = snap_q[last.chan].chain_en;
 
   always_comb begin
     absent = 1'b0;
