@@ -128,32 +128,21 @@ module tb_plant;
                   0.03);
   endtask
 
-  // UQPSK at baseband under a fixed NCO, written as complex samples
-  task automatic run_bb(string dir, int unsigned seed);
-    tb_signal_cfg cfg;
-    tb_plant      plant;
-    int           fd;
-    real          re;
-    real          im;
-    real          nco_phase;
-    real          nco_freq;
+  // complex baseband at R_CH under a fixed NCO, written with the NCO phase
+  task automatic run_baseband(string dir, string stem, tb_signal_cfg cfg, int unsigned seed,
+                              real nco_freq, int unsigned samples);
+    tb_plant plant;
+    int      fd;
+    real     re;
+    real     im;
+    real     nco_phase;
 
-    cfg             = new();
-    cfg.modulation  = ModUqpsk;
-    cfg.amplitude   = 0.25;
-    cfg.offset      = -120.0e3;
-    cfg.rate        = -10.0e3;
-    cfg.sym_rate    = 64.0e3;
-    cfg.q_rate_log2 = 2;
-    cfg.q_power_db  = -10.0;
-    cfg.cn0_db      = 70.0;
-    plant           = new(cfg, seed + 1);
-    plant.open_files(dir, "bb");
-    fd        = $fopen({dir, "/bb_samples.bin"}, "wb");
+    plant = new(cfg, seed);
+    plant.open_files(dir, stem);
+    fd        = $fopen({dir, "/", stem, "_samples.bin"}, "wb");
     nco_phase = 0.0;
-    nco_freq  = 115.0e3;
 
-    for (int k = 0; k < BbSamples; k++) begin
+    for (int k = 0; k < samples; k++) begin
       @(posedge clk);
       plant.write_truth();
       plant.bb_sample(nco_phase, re, im);
@@ -165,7 +154,60 @@ module tb_plant;
     end
     $fclose(fd);
     plant.close_files();
-    tb_check(plant.symbols > 0, "no symbols produced");
+    tb_check(plant.symbols > 0 || plant.sc_symbols > 0, {stem, ": no symbols produced"});
+    if (cfg.modulation inside {ModQpsk, ModUqpsk}) begin
+      tb_check(plant.q_symbols > 0, {stem, ": no Q symbols produced"});
+    end
+  endtask
+
+  // UQPSK at baseband under a fixed NCO
+  task automatic run_bb(string dir, int unsigned seed);
+    tb_signal_cfg cfg;
+    cfg             = new();
+    cfg.modulation  = ModUqpsk;
+    cfg.amplitude   = 0.25;
+    cfg.offset      = -120.0e3;
+    cfg.rate        = -10.0e3;
+    cfg.sym_rate    = 64.0e3;
+    cfg.q_rate_log2 = 2;
+    cfg.q_power_db  = -10.0;
+    cfg.cn0_db      = 70.0;
+    run_baseband(dir, "bb", cfg, seed + 1, 115.0e3, BbSamples);
+  endtask
+
+  // UQPSK under symbol-clock Doppler with the Q data started late
+  task automatic run_clock(string dir, int unsigned seed);
+    tb_signal_cfg cfg;
+    cfg             = new();
+    cfg.modulation  = ModUqpsk;
+    cfg.amplitude   = 0.25;
+    cfg.offset      = 200.0e3;
+    cfg.rate        = -8.0e3;
+    cfg.sym_rate    = 100.0e3;
+    cfg.sym_phase0  = 0.3;
+    cfg.q_rate_log2 = 2;
+    cfg.q_aligned   = 1'b1;
+    cfg.q_offset    = 3;
+    cfg.q_power_db  = -6.0;
+    cfg.cn0_db      = 75.0;
+    cfg.sym_doppler = 2.0e-3;
+    cfg.sym_aid     = 1.0 / 2.2e9;
+    run_baseband(dir, "clk", cfg, seed + 2, 195.0e3, BbSamples);
+  endtask
+
+  // PM with a BPSK subcarrier and no tones, subcarrier clock scaled
+  task automatic run_subcarrier(string dir, int unsigned seed);
+    tb_signal_cfg cfg;
+    cfg             = new();
+    cfg.modulation  = ModPm;
+    cfg.amplitude   = 0.25;
+    cfg.subcarrier  = 1'b1;
+    cfg.sc_freq     = 100.0e3;
+    cfg.sc_index    = 1.0;
+    cfg.sc_sym_rate = 10.0e3;
+    cfg.cn0_db      = 80.0;
+    cfg.sym_doppler = 1.0e-3;
+    run_baseband(dir, "sc", cfg, seed + 3, 0.0, BbSamples);
   endtask
 
   initial begin
@@ -177,6 +219,8 @@ module tb_plant;
     run_if(dir, seed);
     run_clip();
     run_bb(dir, seed);
+    run_clock(dir, seed);
+    run_subcarrier(dir, seed);
     tb_finish();
   end
 

@@ -52,6 +52,14 @@ package tb_plant_pkg;
     real sym_rate = 0.0;
     int unsigned q_rate_log2 = 0;
     real q_power_db = 0.0;  // Q relative to I, UQPSK
+    bit q_aligned = 1'b0;  // Q boundaries from the I boundary count
+    int unsigned q_offset = 0;  // with q_aligned, Q boundaries at I boundaries k = q_offset mod 2^n
+    real sym_phase0 = 0.0;  // I symbols
+
+    // Symbol clocks and subcarrier run at (1 + sym_doppler) times nominal,
+    // plus sym_aid times the carrier Doppler in relative terms (1/Hz).
+    real sym_doppler = 0.0;
+    real sym_aid = 0.0;
 
     // fades, depth in dB
     real fade_start[$];
@@ -142,10 +150,14 @@ package tb_plant_pkg;
     real          sym_q_avg;
     real          sym_sc_avg;
     longint       symbols;
+    longint       q_symbols;
+    longint       sc_symbols;
 
     protected int next_rate;
     protected int truth_fd;
     protected int symbol_fd;
+    protected int q_symbol_fd;
+    protected int sc_symbol_fd;
 
     function new(tb_signal_cfg cfg, longint unsigned seed);
       this.cfg      = cfg;
@@ -165,8 +177,8 @@ package tb_plant_pkg;
         tone_phase[i]     = cfg.tone_phase0[i];
         tone_index_now[i] = cfg.tone_index[i];
       end
-      sym_phase    = 0.0;
-      q_sym_phase  = 0.0;
+      sym_phase    = wrap01(cfg.sym_phase0);
+      q_sym_phase  = wrap01(cfg.sym_phase0 / real'(1 << cfg.q_rate_log2));
       sc_sym_phase = 0.0;
       sym_i        = data_rng.sign();
       sym_q        = data_rng.sign();
@@ -175,8 +187,12 @@ package tb_plant_pkg;
       sym_q_avg    = sym_q;
       sym_sc_avg   = sym_sc;
       symbols      = 0;
+      q_symbols    = 0;
+      sc_symbols   = 0;
       truth_fd     = 0;
       symbol_fd    = 0;
+      q_symbol_fd  = 0;
+      sc_symbol_fd = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -194,6 +210,7 @@ package tb_plant_pkg;
     function void advance(int unsigned samples);
       real dt;
       real dphase;
+      real clock_time;
       dt = real'(samples) * Ts;
 
       while (next_rate < cfg.rate_time.size() && cfg.rate_time[next_rate] <= t) begin
@@ -209,7 +226,8 @@ package tb_plant_pkg;
       for (int i = 0; i < cfg.tones; i++) begin
         tone_phase[i] = tone_phase[i] + cfg.tone_freq[i] * dt + cfg.tone_aid[i] * dphase;
       end
-      sc_phase = wrap01(sc_phase + cfg.sc_freq * dt);
+      clock_time = dt * (1.0 + cfg.sym_doppler) + cfg.sym_aid * dphase;
+      sc_phase = wrap01(sc_phase + cfg.sc_freq * clock_time);
 
       n = n + samples;
       t = real'(n) * Ts;
@@ -218,38 +236,72 @@ package tb_plant_pkg;
         for (int i = 0; i < MaxTone; i++) tone_index_now[i] = cfg.index_new[i];
       end
       fade_gain = fade_at(t);
-      step_symbols(dt);
+      step_symbols(clock_time, real'(samples));
     endfunction
 
-    protected function void step_symbols(real dt);
-      real q_rate;
-      sym_i_avg  = next_symbol(sym_phase, cfg.sym_rate, dt, sym_i, 1'b1);
-      q_rate     = cfg.sym_rate / real'(1 << cfg.q_rate_log2);
-      sym_q_avg  = next_symbol(q_sym_phase, q_rate, dt, sym_q, 1'b0);
-      sym_sc_avg = next_symbol(sc_sym_phase, cfg.sc_sym_rate, dt, sym_sc, 1'b0);
-    endfunction
-
-    // Returns the mean of the symbol over the step, so a boundary inside the
-    // step is weighted by its fraction as an integrating receiver sees it.
-    protected function real next_symbol(inout real phase, input real rate, input real dt,
-                                        inout int symbol, input bit count);
-      real advance_cycles;
+    // Every stream advances by spacecraft clock time, which is ADC time under
+    // symbol-clock Doppler. With q_aligned a Q boundary is taken from the I
+    // boundary count, so it falls exactly on an I boundary. Without it the Q
+    // clock runs on its own, which can put a Q boundary one step away from
+    // its I boundary where both fall on a step edge.
+    protected function void step_symbols(real clock_time, real samples);
       real after;
+      real q_rate;
+      bit  q_change;
       int  old_symbol;
-      if (rate <= 0.0) return real'(symbol);
-      advance_cycles = rate * dt;
-      phase          = phase + advance_cycles;
-      if (phase < 1.0) return real'(symbol);
-      phase = phase - $floor(phase);
-      after = phase / advance_cycles;
-      if (after > 1.0) after = 1.0;
-      old_symbol = symbol;
-      symbol     = data_rng.sign();
-      if (count) begin
+      sym_i_avg = real'(sym_i);
+      sym_q_avg = real'(sym_q);
+      q_change  = 1'b0;
+      if (cfg.sym_rate > 0.0 && crossed(sym_phase, cfg.sym_rate * clock_time, after)) begin
+        old_symbol = sym_i;
+        sym_i      = data_rng.sign();
+        sym_i_avg  = mixed(after, sym_i, old_symbol);
         symbols++;
-        if (symbol_fd != 0) $fwrite(symbol_fd, "%0d %0d\n", n, symbol);
+        if (symbol_fd != 0) $fwrite(symbol_fd, "%0d %0d\n", n, sym_i);
+        q_change = cfg.q_aligned && (symbols - cfg.q_offset) % (1 << cfg.q_rate_log2) == 0;
       end
+      q_rate = cfg.sym_rate / real'(1 << cfg.q_rate_log2);
+      if (!cfg.q_aligned && q_rate > 0.0)
+        q_change = crossed(q_sym_phase, q_rate * clock_time, after);
+
+      if (q_change) begin
+        old_symbol = sym_q;
+        sym_q      = data_rng.sign();
+        sym_q_avg  = mixed(after, sym_q, old_symbol);
+        q_symbols++;
+        write_boundary(q_symbol_fd, sym_q, after, samples);
+      end
+
+      sym_sc_avg = real'(sym_sc);
+      if (cfg.sc_sym_rate > 0.0 && crossed(sc_sym_phase, cfg.sc_sym_rate * clock_time, after)) begin
+        old_symbol = sym_sc;
+        sym_sc     = data_rng.sign();
+        sym_sc_avg = mixed(after, sym_sc, old_symbol);
+        sc_symbols++;
+        write_boundary(sc_symbol_fd, sym_sc, after, samples);
+      end
+    endfunction
+
+    // after is the fraction of the step past the boundary
+    protected function bit crossed(inout real phase, input real cycles, output real after);
+      after = 0.0;
+      phase = phase + cycles;
+      if (phase < 1.0) return 1'b0;
+      phase = phase - $floor(phase);
+      after = phase / cycles;
+      if (after > 1.0) after = 1.0;
+      return 1'b1;
+    endfunction
+
+    // Mean of the symbol over the step, so a boundary inside the step is
+    // weighted by its fraction as an integrating receiver sees it.
+    protected function real mixed(real after, int symbol, int old_symbol);
       return after * real'(symbol) + (1.0 - after) * real'(old_symbol);
+    endfunction
+
+    // ADC index at the end of the step, symbol, exact ADC time of the boundary
+    protected function void write_boundary(int fd, int symbol, real after, real samples);
+      if (fd != 0) $fwrite(fd, "%0d %0d %.6f\n", n, symbol, real'(n) - after * samples);
     endfunction
 
     protected function real fade_at(real time_s);
@@ -378,7 +430,13 @@ package tb_plant_pkg;
       int fd;
       truth_fd  = $fopen({dir, "/", stem, "_truth.bin"}, "wb");
       symbol_fd = $fopen({dir, "/", stem, "_symbols.txt"}, "w");
-      fd        = $fopen({dir, "/", stem, "_plant.txt"}, "w");
+      if (cfg.sym_rate > 0.0 && cfg.modulation inside {ModQpsk, ModUqpsk}) begin
+        q_symbol_fd = $fopen({dir, "/", stem, "_qsymbols.txt"}, "w");
+      end
+      if (cfg.subcarrier && cfg.sc_sym_rate > 0.0) begin
+        sc_symbol_fd = $fopen({dir, "/", stem, "_scsymbols.txt"}, "w");
+      end
+      fd = $fopen({dir, "/", stem, "_plant.txt"}, "w");
       $fdisplay(fd, "fs %.17g", Fs);
       $fdisplay(fd, "modulation %0d", cfg.modulation);
       $fdisplay(fd, "amplitude %.17g", cfg.amplitude);
@@ -398,6 +456,13 @@ package tb_plant_pkg;
       $fdisplay(fd, "q_power_db %.17g", cfg.q_power_db);
       $fdisplay(fd, "noise %0d", cfg.noise);
       $fdisplay(fd, "cn0_db %.17g", cfg.cn0_db);
+
+      // written only when set, so older runs read the same
+      if (cfg.q_aligned) $fdisplay(fd, "q_aligned %0d", cfg.q_aligned);
+      if (cfg.q_offset != 0) $fdisplay(fd, "q_offset %0d", cfg.q_offset);
+      if (cfg.sym_phase0 != 0.0) $fdisplay(fd, "sym_phase0 %.17g", cfg.sym_phase0);
+      if (cfg.sym_doppler != 0.0) $fdisplay(fd, "sym_doppler %.17g", cfg.sym_doppler);
+      if (cfg.sym_aid != 0.0) $fdisplay(fd, "sym_aid %.17g", cfg.sym_aid);
       $fclose(fd);
     endfunction
 
@@ -415,8 +480,12 @@ package tb_plant_pkg;
     function void close_files();
       if (truth_fd != 0) $fclose(truth_fd);
       if (symbol_fd != 0) $fclose(symbol_fd);
-      truth_fd  = 0;
-      symbol_fd = 0;
+      if (q_symbol_fd != 0) $fclose(q_symbol_fd);
+      if (sc_symbol_fd != 0) $fclose(sc_symbol_fd);
+      truth_fd     = 0;
+      symbol_fd    = 0;
+      q_symbol_fd  = 0;
+      sc_symbol_fd = 0;
     endfunction
   endclass
 

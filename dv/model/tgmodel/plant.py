@@ -37,7 +37,7 @@ def load_plant(directory, stem):
         elif key == "subcarrier":
             params["subcarrier"] = int(values[0])
             params["sc_freq"], params["sc_index"], params["sc_sym_rate"] = map(float, values[1:4])
-        elif key in ("modulation", "tones", "q_rate_log2", "noise"):
+        elif key in ("modulation", "tones", "q_rate_log2", "q_aligned", "q_offset", "noise"):
             params[key] = int(values[0])
         else:
             params[key] = float(values[0])
@@ -70,6 +70,39 @@ def load_symbols(directory, stem):
     text = Path(directory, f"{stem}_symbols.txt").read_text().split()
     table = np.array([int(v) for v in text], dtype=np.int64).reshape(-1, 2)
     return table[:, 0], table[:, 1]
+
+
+def load_boundaries(directory, stem, kind):
+    """Q or subcarrier symbol boundaries ("q" or "sc"): ADC index at the end
+    of the plant step, the new symbol, and the exact ADC time of the boundary."""
+    table = np.loadtxt(Path(directory, f"{stem}_{kind}symbols.txt"), ndmin=2)
+    return table[:, 0].astype(np.int64), table[:, 1].astype(np.int64), table[:, 2]
+
+
+def clock_time(params, n, carrier_phase):
+    """Spacecraft clock time in seconds at ADC index n under symbol-clock
+    Doppler, from the truth carrier phase at the same index."""
+    scale = 1 + params.get("sym_doppler", 0.0)
+    return n / FS * scale + params.get("sym_aid", 0.0) * (carrier_phase - params["phase0"])
+
+
+def symbol_phase(params, n, carrier_phase):
+    """I symbol clock in symbols. Boundary k falls where it reaches k."""
+    return params.get("sym_phase0", 0.0) % 1.0 + \
+        params["sym_rate"] * clock_time(params, n, carrier_phase)
+
+
+def load_baseband(directory, stem):
+    raw = np.fromfile(Path(directory, f"{stem}_samples.bin"), dtype="<f8").reshape(-1, 3)
+    return raw[:, 0] + 1j * raw[:, 1], raw[:, 2]
+
+
+def derotate(params, truth, samples, nco):
+    """Undo carrier and NCO at the negated phase of the inverted band. The
+    result is the amplitude times the conjugate of the envelope, so the Q arm
+    carries minus the Q data."""
+    ref = (params["nominal"] - IF_REF) * truth["n"] / FS
+    return samples * np.exp(2j * np.pi * (ref + truth["carrier_phase"] + nco))
 
 
 def nominal_phase(n, nominal):
@@ -206,6 +239,94 @@ def check_bb_run(directory, checker):
         matches += int(np.sign(np.mean(derotated.real[first:last])) == value)
     checker.equal("I symbols against file", matches, len(symbols) - 1)
 
+    # Q symbols at their own boundary times, Q arm inverted with the band
+    _, q_symbols, q_exact = load_boundaries(directory, "bb", "q")
+    q_means = middle_means(-derotated.imag, truth["n"], q_exact[:-1],
+                           symbol_samples * (1 << params["q_rate_log2"]))
+    checker.equal("Q symbols against file", int(np.sum(np.sign(q_means) == q_symbols[:-1])),
+                  len(q_symbols) - 1)
+
+
+def middle_means(values, n, starts, length):
+    """Mean of values over the middle half of each symbol."""
+    means = np.empty(len(starts))
+    for k, start in enumerate(starts):
+        first = int(np.searchsorted(n, start + length / 4))
+        last = int(np.searchsorted(n, start + 3 * length / 4))
+        means[k] = np.mean(values[first:last]) if last > first else np.nan
+    return means
+
+
+def check_clock_run(directory, checker):
+    params = load_plant(directory, "clk")
+    truth = load_truth(directory, "clk")
+    samples, nco = load_baseband(directory, "clk")
+    n = truth["n"]
+    step = n[1] - n[0]
+
+    # each I boundary lies in the step that ends at its written index
+    phase = symbol_phase(params, n, truth["carrier_phase"])
+    change_n, symbols = load_symbols(directory, "clk")
+    count = np.arange(1, len(change_n) + 1)
+    exact = np.interp(count, phase, n)
+    checker.equal("clk I boundaries", len(change_n), int(np.floor(phase[-1])))
+    late = np.max(exact - change_n)
+    early = np.max(change_n - step - exact)
+    checker.below("clk I boundary past its step, samples", max(late, early), 1e-3)
+
+    # Q boundaries sit on I boundaries at the programmed offset
+    q_n, q_symbols, q_exact = load_boundaries(directory, "clk", "q")
+    position = np.searchsorted(change_n, q_n)
+    on_i = (position < len(change_n)) & \
+        (change_n[np.minimum(position, len(change_n) - 1)] == q_n)
+    checker.equal("clk Q boundaries on I boundaries", int(np.sum(on_i)), len(q_n))
+    index = count[np.minimum(position, len(change_n) - 1)]
+    ratio = 1 << params["q_rate_log2"]
+    checker.equal("clk Q boundaries at the offset",
+                  int(np.sum(index % ratio == params.get("q_offset", 0))), len(q_n))
+    checker.below("clk Q boundary time error, samples",
+                  np.max(np.abs(q_exact - exact[index - 1])), 1e-3)
+
+    # measured rate against nominal with Doppler
+    span = (q_exact[-1] - q_exact[0]) / FS
+    measured = (index[-1] - index[0]) / span
+    mid = (q_exact[-1] + q_exact[0]) / 2
+    doppler = params["offset"] + params["rate"] * mid / FS
+    expected = params["sym_rate"] * (1 + params["sym_doppler"] + params["sym_aid"] * doppler)
+    checker.within("clk I rate, sym/s", measured, expected, 1e-3 * params["sym_rate"] * 1e-3)
+
+    # data on both arms against the files
+    baseband = derotate(params, truth, samples, nco)
+    length = FS / expected
+    i_means = middle_means(baseband.real, n, exact[:-1], length)
+    checker.equal("clk I symbols against file", int(np.sum(np.sign(i_means) == symbols[:-1])),
+                  len(symbols) - 1)
+    q_means = middle_means(-baseband.imag, n, q_exact[:-1], length * ratio)
+    checker.equal("clk Q symbols against file", int(np.sum(np.sign(q_means) == q_symbols[:-1])),
+                  len(q_symbols) - 1)
+
+
+def check_subcarrier_run(directory, checker):
+    params = load_plant(directory, "sc")
+    truth = load_truth(directory, "sc")
+    samples, nco = load_baseband(directory, "sc")
+    n = truth["n"]
+    scale = 1 + params.get("sym_doppler", 0.0)
+
+    _, symbols, exact = load_boundaries(directory, "sc", "sc")
+    length = FS / (params["sc_sym_rate"] * scale)
+    checker.below("sc symbol period error, samples", np.max(np.abs(np.diff(exact) - length)),
+                  1e-3)
+    checker.within("sc first boundary, samples", exact[0], length, 1e-3)
+
+    # the quadrature arm is minus the amplitude times sin(index s sin(subcarrier))
+    baseband = derotate(params, truth, samples, nco)
+    reference = np.sin(2 * np.pi * params["sc_freq"] * clock_time(params, n,
+                                                                  truth["carrier_phase"]))
+    means = middle_means(-baseband.imag * reference, n, exact[:-1], length)
+    checker.equal("sc symbols against file", int(np.sum(np.sign(means) == symbols[:-1])),
+                  len(symbols) - 1)
+
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="tgmodel.plant")
@@ -217,6 +338,8 @@ def main(argv=None):
     checker = Checker("plant")
     check_if_run(opts.dir, checker)
     check_bb_run(opts.dir, checker)
+    check_clock_run(opts.dir, checker)
+    check_subcarrier_run(opts.dir, checker)
     return checker.finish()
 
 
