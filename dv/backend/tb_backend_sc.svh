@@ -29,7 +29,8 @@ sc_switch_t sc_switches      [$];
 // ===========================================================================
 
 // one suppressed-carrier channel in both the plant and the configuration
-function automatic void sc_channel(int c, mod_e modulation, real sym_rate, real cn0_db);
+function automatic void sc_channel(int c, tb_random rng, mod_e modulation, real sym_rate,
+                                   real cn0_db);
   signal[c].modulation     = modulation;
   signal[c].sym_rate       = sym_rate;
   signal[c].cn0_db         = cn0_db;
@@ -41,10 +42,16 @@ function automatic void sc_channel(int c, mod_e modulation, real sym_rate, real 
   cfg[c].acq.line_min_rate = per_ch_word(ScCrossover);
   cfg[c].loop.bw           = sym_rate >= ScCrossover ? Bw100 : Bw30;
 
-  // Q 10 dB below I at half the I rate
+  // symbol clock coherent with a 2.2 GHz carrier
+  signal[c].sym_aid        = 1.0 / 2.2e9;
+  signal[c].sym_phase0     = rng.uniform();
+
+  // Q 10 dB below I at half the I rate, starting on either I boundary
   if (modulation == ModUqpsk) begin
     signal[c].q_rate_log2    = 1;
     signal[c].q_power_db     = -10.0;
+    signal[c].q_aligned      = 1'b1;
+    signal[c].q_offset       = rng.below(2);
     cfg[c].demod.q_rate_log2 = 3'd1;
   end
 endfunction
@@ -70,6 +77,7 @@ endfunction
 // Returns 1 when the case is known here and sets it up.
 function automatic bit configure_sc(string name, tb_random rng, inout real run_ms);
   real angle;
+  real commit_s;
   int  trial;
 
   sc_case_fd = $fopen({dir, "/sc_case.txt"}, "w");
@@ -79,10 +87,10 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
   case (name)
     // line search at 256 ksym/s from +-250 kHz at 10 kHz/s
     "bpsk_line", "uqpsk_line": begin
-      run_ms = 250.0;
+      run_ms = 400.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 45.0);
+        sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 45.0);
       end
     end
 
@@ -90,10 +98,10 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     // loss near 30 dB and cannot hold lock in any loop bandwidth, so the
     // QPSK line case runs at Es/N0 +1 dB.
     "qpsk_line": begin
-      run_ms = 250.0;
+      run_ms = 400.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, ModQpsk, ScHighRate, 55.0);
+        sc_channel(c, rng, ModQpsk, ScHighRate, 55.0);
       end
     end
 
@@ -102,7 +110,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       run_ms = 3000.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c,
+        sc_channel(c, rng,
                    name == "bpsk_template" ? ModBpsk : name == "qpsk_template" ? ModQpsk : ModUqpsk,
                    ScLowRate, 35.0);
       end
@@ -113,7 +121,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       run_ms = 800.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, ModBpsk, ScHighRate, sc_cn0_for(
+        sc_channel(c, rng, ModBpsk, ScHighRate, sc_cn0_for(
                    tb_real_arg("ebn0_db", 6.3) + 0.5 * real'(c), ScHighRate));
       end
     end
@@ -125,7 +133,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       for (int c = 0; c < NumChan; c++) begin
         signal[c].offset = (2.0 * rng.uniform() - 1.0) * 100.0e3;
         signal[c].phase0 = rng.uniform();
-        sc_channel(c, name == "bpsk_fll" ? ModBpsk : ModQpsk, ScLowRate,
+        sc_channel(c, rng, name == "bpsk_fll" ? ModBpsk : ModQpsk, ScLowRate,
                    c == 0 ? 35.0 : c == 1 ? 45.0 : 60.0);
         cfg[c].loop.flock_thr      = 16'h7fff;
         cfg[c].loop.pullin_timeout = '0;
@@ -136,14 +144,14 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     // phase steps across 0 to 180 degrees in UQPSK track at Es/N0 20 dB
     "uqpsk_step": begin
-      run_ms = 500.0;
+      run_ms = 650.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, ModUqpsk, ScHighRate, sc_cn0_for(20.0, ScHighRate));
+        sc_channel(c, rng, ModUqpsk, ScHighRate, sc_cn0_for(20.0, ScHighRate));
         trial               = int'(seed) - 1;
         angle               = 180.0 * (real'(NumChan * trial + c) + 0.5) / 16.0;
         angle               = angle - 180.0 * $floor(angle / 180.0);
-        signal[c].step_time = 0.3;
+        signal[c].step_time = 0.45;
         signal[c].step_rad  = angle * Pi / 180.0;
       end
     end
@@ -153,7 +161,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       run_ms = 12500.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, ModQpsk, ScLowRate, 35.0);
+        sc_channel(c, rng, ModQpsk, ScLowRate, 35.0);
       end
       signal[3].fade_start.push_back(11.0);
       signal[3].fade_end.push_back(1.0e9);
@@ -162,12 +170,13 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     // BPSK to QPSK and back while in track, plant and channel together
     "sc_commit": begin
-      run_ms = 600.0;
+      commit_s = tb_real_arg("commit_s", 0.45);
+      run_ms   = 1.0e3 * commit_s + 300.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, ModBpsk, ScHighRate, 55.0);
-        sc_switch_at(c, 0.3 + 0.01 * real'(c), ModQpsk);
-        sc_switch_at(c, 0.45 + 0.01 * real'(c), ModBpsk);
+        sc_channel(c, rng, ModBpsk, ScHighRate, 55.0);
+        sc_switch_at(c, commit_s + 0.01 * real'(c), ModQpsk);
+        sc_switch_at(c, commit_s + 0.15 + 0.01 * real'(c), ModBpsk);
       end
     end
 

@@ -14,7 +14,7 @@ from scipy.stats import beta
 
 from tgmodel.dsp import FS, Checker
 from tgmodel.loops import BANDWIDTHS, load_bench, load_track, run_one, unwrapped_error
-from tgmodel.plant import MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_plant, load_symbols
+from tgmodel.plant import MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant, load_symbols
 
 NUM_CHAN = 4
 CHAN_DELAY = 52
@@ -124,11 +124,10 @@ def load_soft(directory):
 
 
 def load_q_symbols(directory, stem):
-    path = Path(directory, f"{stem}_qsymbols.txt")
-    if not path.exists():
+    if not Path(directory, f"{stem}_qsymbols.txt").exists():
         return None
-    table = np.array(path.read_text().split(), dtype=np.int64).reshape(-1, 2)
-    return table[:, 0], table[:, 1]
+    starts, symbols, _ = load_boundaries(directory, stem, "q")
+    return starts, symbols
 
 
 def load_events(directory):
