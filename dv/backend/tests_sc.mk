@@ -35,8 +35,8 @@ SC_RUNS  ?= 1
 SC_JOBS  ?= 2
 SC_TRIAL := $(PYTHON) -m tgmodel.sc trials --bench $(BACKEND_BIN) --jobs $(SC_JOBS)
 
-.PHONY: trials-sc-template trials-sc-ber trials-sc-fll trials-sc-step trials-sc-hold \
-        trials-sc-commit
+.PHONY: trials-sc-template trials-sc-ratio trials-sc-ber trials-sc-fll trials-sc-step \
+        trials-sc-hold trials-sc-commit
 
 # template search at 1 ksym/s and 35 dB-Hz, each modulation
 trials-sc-template: $(BUILD)/bench/backend/stamp
@@ -44,6 +44,11 @@ trials-sc-template: $(BUILD)/bench/backend/stamp
 	  $(SC_TRIAL) --case $${mod}_template --runs $(SC_RUNS) --out $(BUILD)/trials/sc_template \
 	    --target trials-sc-template || status=1; \
 	done; exit $$status
+
+# UQPSK Q symbols at rate ratios 1, 2 and 4 from every I boundary
+trials-sc-ratio: $(BUILD)/bench/backend/stamp
+	$(SC_TRIAL) --case uqpsk_ratio --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ratio \
+	  --plusargs "+k_log2=0" --target trials-sc-ratio
 
 # BER of BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB
 trials-sc-ber: $(BUILD)/bench/backend/stamp
