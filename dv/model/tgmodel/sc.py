@@ -370,8 +370,9 @@ def report_ber(points, checker, target):
         theory = float(arm_error_rate(10 ** (ebn0_db / 10)))
         print(f"{target}: Eb/N0 {ebn0_db:.2f} dB, {count} symbols, {errors} errors, "
               f"BER {errors / count:.3e} (95 % {low:.3e} to {high:.3e}), theory {theory:.3e}")
-        checker.below(f"{target}: theory inside or below the 95 % interval at {ebn0_db:.2f} dB",
-                      low, theory)
+        # a rate clearly below theory means the plant's noise is wrong
+        checker.above(f"{target}: upper 95 % bound against theory at {ebn0_db:.2f} dB", high,
+                      theory)
         if errors > 0:
             xs.append(ebn0_db)
             ys.append(np.log10(errors / count))
@@ -381,8 +382,19 @@ def report_ber(points, checker, target):
     slope, intercept = np.polyfit(xs, ys, 1)
     measured_db = (np.log10(BER_TARGET) - intercept) / slope
     loss = measured_db - theory_db
+
+    # interval of the loss by redrawing every point's error count
+    rng = np.random.default_rng(1)
+    counts = np.array([table[x][1] for x in xs])
+    rates = np.array([table[x][0] for x in xs]) / counts
+    draws = []
+    for _ in range(2000):
+        errors = np.maximum(rng.binomial(counts, rates), 1)
+        s, i = np.polyfit(xs, np.log10(errors / counts), 1)
+        draws.append((np.log10(BER_TARGET) - i) / s - theory_db)
+    low, high = np.percentile(draws, [2.5, 97.5])
     print(f"{target}: BER 1e-3 at Eb/N0 {measured_db:.2f} dB against theory {theory_db:.2f} dB, "
-          f"loss {loss:.2f} dB (target within {BER_LOSS_DB} dB)")
+          f"loss {loss:.2f} dB (95 % {low:.2f} to {high:.2f} dB, target within {BER_LOSS_DB} dB)")
     checker.below(f"{target}: Eb/N0 loss at BER 1e-3, dB", loss, BER_LOSS_DB)
 
 
