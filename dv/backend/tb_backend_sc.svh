@@ -85,23 +85,23 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
   $fdisplay(sc_case_fd, "crossover %.17g", ScCrossover);
 
   case (name)
-    // line search at 256 ksym/s from +-250 kHz at 10 kHz/s
+    // Line search at 256 ksym/s from +-250 kHz at 10 kHz/s. With the
+    // bench's noise white over R_CH the x^2 line is lost below about
+    // 55 dB-Hz and the x^4 line below about 67 dB-Hz in one-frame looks, so
+    // these runs sit 3 dB above. +cn0_db sets a weaker case.
     "bpsk_line", "uqpsk_line": begin
       run_ms = 400.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 45.0);
+        sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 58.0);
       end
     end
 
-    // QPSK Costas at 45 dB-Hz and 256 ksym/s (Es/N0 -9 dB) has a squaring
-    // loss near 30 dB and cannot hold lock in any loop bandwidth, so the
-    // QPSK line case runs at Es/N0 +1 dB.
     "qpsk_line": begin
       run_ms = 400.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, rng, ModQpsk, ScHighRate, 55.0);
+        sc_channel(c, rng, ModQpsk, ScHighRate, 70.0);
       end
     end
 
@@ -121,7 +121,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       run_ms = 500.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, rng, ModUqpsk, ScHighRate, 55.0);
+        sc_channel(c, rng, ModUqpsk, ScHighRate, 60.0);
         signal[c].q_rate_log2    = c < 2 ? c : 2;
         signal[c].q_offset       = c;
         cfg[c].demod.q_rate_log2 = 3'(signal[c].q_rate_log2);
@@ -186,7 +186,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       run_ms   = 1.0e3 * commit_s + 300.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, rng, ModBpsk, ScHighRate, 55.0);
+        sc_channel(c, rng, ModBpsk, ScHighRate, 60.0);
         sc_switch_at(c, commit_s + 0.01 * real'(c), ModQpsk);
         sc_switch_at(c, commit_s + 0.15 + 0.01 * real'(c), ModBpsk);
       end

@@ -35,8 +35,15 @@ SC_RUNS  ?= 1
 SC_JOBS  ?= 2
 SC_TRIAL := $(PYTHON) -m tgmodel.sc trials --bench $(BACKEND_BIN) --jobs $(SC_JOBS)
 
-.PHONY: trials-sc-template trials-sc-ratio trials-sc-ber trials-sc-fll trials-sc-step \
+.PHONY: trials-sc-line45 trials-sc-template trials-sc-ratio trials-sc-ber trials-sc-fll trials-sc-step \
         trials-sc-hold trials-sc-commit
+
+# line search at 45 dB-Hz, four frames per look
+trials-sc-line45: $(BUILD)/bench/backend/stamp
+	@status=0; for mod in bpsk uqpsk; do \
+	  $(SC_TRIAL) --case $${mod}_line --runs $(SC_RUNS) --out $(BUILD)/trials/sc_line45 \
+	    --plusargs "+cn0_db=45 +run_ms=1000" --target trials-sc-line45 || status=1; \
+	done; exit $$status
 
 # template search at 1 ksym/s and 35 dB-Hz, each modulation
 trials-sc-template: $(BUILD)/bench/backend/stamp
