@@ -170,12 +170,12 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     // QPSK held in track at 35 dB-Hz and 1 ksym/s, channel 3 faded at the end
     "qpsk_hold": begin
-      run_ms = 12500.0;
+      run_ms = 13500.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModQpsk, ScLowRate, 35.0);
       end
-      signal[3].fade_start.push_back(11.0);
+      signal[3].fade_start.push_back(12.0);
       signal[3].fade_end.push_back(1.0e9);
       signal[3].fade_depth_db.push_back(30.0);
     end

@@ -32,6 +32,7 @@ PHASE_BOUND_RAD = 0.1     # static phase error of the NCO in track
 SOFT_LOSS_DB = 1.0        # soft-symbol error rate against theory
 BER_TARGET = 1e-3
 BER_LOSS_DB = 0.5
+FADE_S = 12.0             # qpsk_hold fade of channel 3
 
 # =============================================================================
 # Theory
@@ -490,11 +491,11 @@ def evaluate_hold(directory, checker, hold_s=10.0):
         params = load_plant(directory, f"ch{c}")
         track = load_track(directory, c)
         label = f"seed {int(info['seed'])} chan {c} QPSK 1 ksym/s 35 dB-Hz"
-        fade = 11.0 if c == 3 else run_s
+        fade = FADE_S if c == 3 else run_s
         part = window(track, "n", 0, fade * FS)
         entry = track_entry(part)
         span = 0.0 if entry is None else fade - entry
-        need = hold_s if c < 3 else 1.0
+        need = hold_s
         checker.above(f"{label}: time held in TRACK, s", span, need)
         if entry is None:
             continue
