@@ -1,9 +1,10 @@
 // -----------------------------------------------------------------------------
-// tg_demod.sv : residual-phase rotation and PM quadrature output
+// tg_demod.sv : residual-phase rotation and telemetry symbol path
 // -----------------------------------------------------------------------------
 
 module tg_demod
   import tg_pkg::*;
+  import tg_demod_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -56,7 +57,7 @@ module tg_demod
                      && (state_i[c] == SupTrack) && (loop_i[c].mode == LoopPll);
   end
 
-  assign unused_inputs = ^{cfg_i, loop_i, time_i};
+  assign unused_inputs = ^loop_i;
 
   // ===========================================================================
   // Input and phase lookup
@@ -232,14 +233,181 @@ module tg_demod
   assign pm_o.epoch = out_epoch_q;
   assign pm_o.value = out_im_q;
 
-  // symbol path not built
-  assign sym_o      = '0;
-  assign soft_o     = '0;
-  assign snr_o      = '0;
-  assign status_o   = '0;
+  // ===========================================================================
+  // Telemetry input
+  // ===========================================================================
+
+  localparam int unsigned AlignLat = RotLatency + SubcLatency;
+
+  tel_sample_t               subc_tel;
+  logic        [NumChan-1:0] subc_lock;
+  tel_sample_t [ AlignLat:1] cs_delay_q;
+  tel_sample_t               cs_aligned;
+  logic        [NumChan-1:0] tel_suppressed;
+  logic        [NumChan-1:0] tel_subcarrier;
+  logic        [NumChan-1:0] tel_active;
+  logic                      tel_valid_q;
+  tel_sample_t               tel_q;
+  logic                      tel_epoch_q;
+  logic        [  ChanW-1:0] tel_epoch_chan_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_tel
+    assign tel_suppressed[c] = cfg_i[c].enable && (cfg_i[c].modulation != ModPm);
+    assign tel_subcarrier[c] = cfg_i[c].enable && (cfg_i[c].modulation == ModPm)
+                             && cfg_i[c].demod.subcarrier;
+    assign tel_active[c] = tel_suppressed[c] || tel_subcarrier[c];
+  end
+
+  tg_demod_subc u_subc (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .pm_i  (pm_o),
+      .cfg_i (cfg_i),
+      .sym_i (sym_o),
+      .tel_o (subc_tel),
+      .lock_o(subc_lock)
+  );
+
+  // unrotated stream delayed to the subcarrier output
+  tel_sample_t cs_tel;
+
+  assign cs_tel = '{
+          valid: cs_i.valid,
+          chan: cs_i.chan,
+          epoch: cs_i.epoch,
+          re: cs_i.re,
+          im: cs_i.im
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cs_delay_q <= '0;
+    end else begin
+      cs_delay_q <= {cs_delay_q[AlignLat-1:1], cs_tel};
+    end
+  end
+
+  assign cs_aligned = cs_delay_q[AlignLat];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tel_valid_q      <= 1'b0;
+      tel_epoch_q      <= 1'b0;
+      tel_epoch_chan_q <= '0;
+    end else begin
+      tel_valid_q <= (subc_tel.valid && tel_subcarrier[subc_tel.chan])
+                   || (cs_aligned.valid && tel_suppressed[cs_aligned.chan]);
+      tel_epoch_q <= cs_aligned.valid && cs_aligned.epoch;
+      tel_epoch_chan_q <= cs_aligned.chan;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tel_q <= (subc_tel.valid && tel_subcarrier[subc_tel.chan]) ? subc_tel : cs_aligned;
+  end
+
+  // ===========================================================================
+  // Symbol synchronizer and UQPSK Q arm
+  // ===========================================================================
+
+  tel_sample_t                             sync_tel;
+  sym_iq_t                                 sym;
+  logic        [NumChan-1:0]               timing_lock;
+  logic        [NumChan-1:0][SymRateW-1:0] sym_rate;
+  qsym_t                                   qsym;
+  logic        [NumChan-1:0][   QPosW-1:0] q_offset;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_rate
+    assign sym_rate[c] = cfg_i[c].demod.sym_rate;
+  end
+
+  always_comb begin
+    sync_tel       = tel_q;
+    sync_tel.valid = tel_valid_q;
+  end
+
+  tg_demod_sync u_sync (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tel_i   (sync_tel),
+      .active_i(tel_active),
+      .rate_i  (sym_rate),
+      .time_i  (time_i),
+      .sym_o   (sym),
+      .lock_o  (timing_lock)
+  );
+
+  tg_demod_qarm u_qarm (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .sym_i   (sym),
+      .cfg_i   (cfg_i),
+      .state_i (state_i),
+      .qsym_o  (qsym),
+      .offset_o(q_offset)
+  );
+
+  assign sym_o = sym;
+
+  // ===========================================================================
+  // Soft symbols and symbol SNR
+  // ===========================================================================
+
+  localparam int unsigned EpochLat = SyncLatency;
+
+  logic [NumChan-1:0][SymIqW-1:0] amp;
+  logic [ EpochLat:1]             epoch_delay_q;
+  logic [ EpochLat:1][ ChanW-1:0] epoch_chan_delay_q;
+
+  // the epoch reaches the SNR estimate with the symbols of its sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_delay_q      <= '0;
+      epoch_chan_delay_q <= '0;
+    end else begin
+      epoch_delay_q      <= {epoch_delay_q[EpochLat-1:1], tel_epoch_q};
+      epoch_chan_delay_q <= {epoch_chan_delay_q[EpochLat-1:1], tel_epoch_chan_q};
+    end
+  end
+
+  tg_demod_soft u_soft (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sym_i (sym),
+      .qsym_i(qsym),
+      .cfg_i (cfg_i),
+      .amp_i (amp),
+      .soft_o(soft_o)
+  );
+
+  tg_demod_snr u_snr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sym_i       (sym),
+      .epoch_i     (epoch_delay_q[EpochLat]),
+      .epoch_chan_i(epoch_chan_delay_q[EpochLat]),
+      .cfg_i       (cfg_i),
+      .amp_o       (amp),
+      .snr_o       (snr_o)
+  );
+
+  // ===========================================================================
+  // Telemetry status
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_status
+    assign status_o[c] = '{
+            timing_lock: timing_lock[c],
+            sc_lock: subc_lock[c],
+            amp: amp[c],
+            q_offset: q_offset[c]
+        };
+  end
 
   `TG_ASSERT_KNOWN(a_pm_valid_known, pm_o.valid)
   `TG_ASSERT_IMPL(a_epoch_with_valid, pm_o.epoch, pm_o.valid)
   `TG_ASSERT_NEXT(a_suppressed_no_rotation, cs_i.valid && !active[cs_i.chan], phase_q == '0)
+  `TG_ASSERT_IMPL(a_subc_aligned, subc_tel.valid,
+                  cs_aligned.valid && (cs_aligned.chan == subc_tel.chan))
 
 endmodule
