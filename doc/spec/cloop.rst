@@ -18,7 +18,8 @@ Port        Dir   Type                     Description
 clk_i       in    logic                    ADC sample clock
 rst_ni      in    logic                    Asynchronous reset, active low
 loop_i      in    loop_sample_t            Loop-branch sample, one per channel every 1024 cycles
-sym_i       in    sym_iq_t                 Symbol-rate I and Q from tg_demod (COSTAS)
+sym_i       in    sym_iq_t                 Completed symbols from tg_demod, halves and whole
+demod_i     in    demod_status_t [NumChan] Symbol amplitude S per channel from tg_demod
 cfg_i       in    chan_cfg_t [NumChan]     Active channel configuration
 cmd_i       in    loop_cmd_t [NumChan]     Mode and strobes from tg_sup
 time_i      in    logic [63:0]             ADC sample count
@@ -48,7 +49,8 @@ NCO word                 s40          ``nco_o.freq`` = bits 47:8 of (frequency +
 lock_metric              s16, Q1.14   phase-lock metric, saturated to [-2, 2)
 phase_var                u16, Q4.12   rad^2
 phase_dev                s16, Q4.12   cycles, NCO phase against the smoothed prediction (3.4.7)
-amplitude                u16          carrier amplitude in loop-branch LSB, saturated at 65535
+amplitude                u16          PM: carrier amplitude in loop-branch LSB. BPSK, QPSK, UQPSK:
+                                      symbol energy S^2 / 2^12 in sym_i LSB^2. Saturated at 65535
 t_tick                   u64          ``time_i`` in the cycle of the channel's loop sample
 ======================== ============ ================================================================
 
@@ -66,7 +68,8 @@ sample that first sees the new word, in ticks. It is the sum of the engine laten
 tick), the NCO update latency of tg_chan (taken as 0.02 tick) and the loop-branch group delay (at most
 12 us, 1.094 ticks), so 1.176 ticks. The word issued after sample n is seen in the share
 clip(k - 1.176, 0, 1) of its phase increment by sample n + k, so sample n + 2 is the first to see it.
-A shorter branch delay only improves the phase margin. If tg_chan's stated figures change, the generator
+A shorter branch delay only improves the phase margin. The symbol-rate discriminators add the delay
+given in 3.4.10.4. If tg_chan's stated figures change, the generator
 constant ``LOOP_DELAY`` is updated and the tables are regenerated.
 
 3.4.4 Discriminators
@@ -113,7 +116,7 @@ Mode          Discriminator                    Update                 Small-sign
 FLL_WIDE      Im(X8) / Pw                      every 8 ticks          2 pi df 8T rad per Hz error
 FLL_NARROW    Im(X32) / Pn                     every 32 ticks         2 pi df 32T rad per Hz error
 PLL           Q / sqrt(Pn)                     every tick             1 rad per rad
-COSTAS        see 3.4.9                        every tick             1 rad per rad
+COSTAS        see 3.4.10                       every tick             1 rad per rad
 HOLD          none                             none                   none
 ============= ================================ ====================== ===================================
 
@@ -121,6 +124,8 @@ In PLL tracking the lag product xn is real and positive, so sqrt(Pn) is the slow
 amplitude of the carrier. The wide FLL is linear within 10 % for abs(df) up to 1.41 kHz and keeps the
 correct sign up to 5.69 kHz, so its pull-in range covers +-1.5 kHz. The narrow FLL is linear within
 10 % up to 352 Hz and keeps the sign up to 1.42 kHz.
+
+In BPSK, QPSK and UQPSK the FLL and COSTAS discriminators are formed from symbols instead (3.4.10).
 
 The gain of every discriminator is independent of C/N0 within +-10 % over 35 to 60 dB-Hz of carrier
 C/N0 for PLL and FLL_NARROW, and over 38 to 60 dB-Hz for FLL_WIDE. The limits come from the floors
@@ -259,6 +264,8 @@ about one loop time constant, and the leak returns it to zero in 2^leak ticks. p
 3.4.8 Lock Detectors
 --------------------
 
+This section describes the detectors used in PM. BPSK, QPSK and UQPSK use those of 3.4.10.5.
+
 The detectors are updated at every 32-tick block end, which is one lock update (351 us). All three
 metrics use the narrow normalizer Pn and are therefore independent of C/N0 while a carrier is present.
 
@@ -315,29 +322,196 @@ step       freq += cmd.step_freq, fs += cmd.step_freq, rate and smoothed rate ke
 
 At most one strobe may be set at a time.
 
-The COSTAS discriminator works on ``sym_i``. On every symbol of the channel it adds the symbol product,
-sign(I) Q for BPSK and UQPSK and sign(I) Q - sign(Q) I for QPSK, and follows the symbol amplitude with a
-first-order filter (shift 6) of abs(I), or of (abs(I) + abs(Q))/2 in QPSK. At the tick it takes the mean
-of the products completed since the previous tick (up to 7 are counted) and divides it by the amplitude
-through the reciprocal table. When no symbol completed, the previous output is held. The configured
-bandwidth must not exceed one twentieth of the symbol rate; tg_cloop does not enforce this.
+A switch between PLL and COSTAS, and a modulation change between two of BPSK, QPSK and UQPSK, takes
+effect on one tick and keeps the frequency and rate integrators, the smoother, the history and the
+applied bandwidth. Only the discriminator changes (3.4.10).
 
-3.4.10 Suppressed-Carrier Frequency Loops
------------------------------------------
+3.4.10 Suppressed-Carrier Discriminators
+----------------------------------------
 
-In BPSK, QPSK and UQPSK the loop-branch samples span several symbols at the high symbol rates
-(up to 256 ksym/s against R_LOOP = 91.1 kS/s), so their lag products carry no frequency information.
-In these modes the FLLs run on the unrotated symbol-rate I and Q from tg_demod, once symbol timing is
-acquired, raised to the second power (BPSK, UQPSK) or the fourth power (QPSK) to remove the data. The
-discriminator output is then divided by 2 or 4 by a shift, and the power estimates are formed from the
-same raised samples.
+In BPSK, QPSK and UQPSK (``cfg.modulation``) the loop-branch samples span several symbols at the high
+symbol rates, so the COSTAS, FLL_WIDE and FLL_NARROW discriminators and the lock indicators are formed
+from the completed symbols on ``sym_i``. The loop-branch discriminators of 3.4.4 keep running and are
+not used. The power of the data-removing nonlinearity is P = 2 in BPSK and UQPSK and P = 4 in QPSK.
+
+3.4.10.1 Symbol Terms
+~~~~~~~~~~~~~~~~~~~~~
+
+Each symbol is first divided by its channel's amplitude S (``demod_i[c].amp``), through the reciprocal
+table of 3.4.4. The normalized half-symbol integrals are u1 = h1/S and u2 = h2/S, and the whole symbol
+is y = u1 + u2 (Q3.14, saturated at +-8). A symbol with S = 0 gives zero terms. From y the data-free
+symbol z = y^2 (BPSK, UQPSK) or z = -y^4 (QPSK) is formed (Q9.8). The sign of the QPSK fourth power is
+inverted because (+-1 +-j)^4 / 4 = -1, so z reads +1 in lock in every modulation. The lag product of
+successive symbols of a channel is X = z(k) conj(z(k-1)) (Q8.9). It is formed only when both symbols
+were taken in the same modulation and no load came between them.
+
+The terms of one symbol are listed in the following table. Es/N0 is written rho, and r is the UQPSK
+arm factor (P_I - P_Q)/(P_I + P_Q).
+
+============= ========== ================================================= ===============================
+Mode          Modulation Term                                              Mean for a small error
+============= ========== ================================================= ===============================
+COSTAS        BPSK       gB(rho) Im(y) sign(Re y)                          phi
+COSTAS        QPSK       gQ(rho) (Im(y) sign(Re y) - Re(y) sign(Im y))     phi
+COSTAS        UQPSK      Re(y) Im(y) / r                                   phi
+FLL_WIDE      all        4 Im(u2 conj(u1))                                 sin(pi df Ts)
+FLL_NARROW    all        sum of w(n) Im(X(n)) / 128 over 7 lag products,   sin(2 pi P df Ts)
+                         divided by r^2 in UQPSK
+============= ========== ================================================= ===============================
+
+Here phi is the carrier phase against the NCO and df the carrier frequency against the NCO, so every
+term is positive for a positive error. Ts is the I symbol period.
+
+The plain UQPSK product has the mean (r/2) sin(2 phi), which has no stable point at 90 degrees. The
+product is used without decisions, because a decision-directed form that weighs the arms locks at 90
+degrees above an Es/N0 of about 14 dB.
+
+The two halves of a symbol carry the same data, so the FLL_WIDE term depends neither on the modulation
+nor on the timing phase. The noise of the halves is independent, so its mean carries no noise term at
+any Es/N0.
+
+FLL_NARROW uses the weighted phase-difference estimator over N = 8 successive z, that is 7 lag
+products. The weights are Kay's 1.5 N / (N^2 - 1) (1 - ((n - 3) / 4)^2) for n = 0 to 6, scaled by 128
+and rounded to 11, 18, 23, 24, 23, 18 and 11, which sum to 128 exactly. One FLL_NARROW term is
+produced per 7 lag products, and the next block starts with the following lag product. Because
+E[z] = S^P exp(jP phi) for circular noise, the mean of X is independent of Es/N0, and the normalization
+by S^2P makes the gain independent of C/N0.
+
+3.4.10.2 Normalizers
+~~~~~~~~~~~~~~~~~~~~
+
+The decision-directed COSTAS forms lose slope at a low Es/N0 because the sign decisions err. For unit
+S their small-error slopes are erf(sqrt(rho)) in BPSK and sqrt(2) (erf(x) - 2x exp(-x^2) / sqrt(pi))
+with x = sqrt(rho / 2) in QPSK, which is 0.63 of its high-SNR value at 5 dB. gB and gQ are the inverses
+of these slopes (gQ includes the factor 1/sqrt(2)). They come from a 256-entry table
+(``tg_cloop_snr_rom``, written by the generator of 3.4.5) indexed by the noise share 1/rho in steps of
+1/128. Because S is unbiased, the mean of abs(y)^2 is 1 + 1/rho. It is filtered per channel over 2^10
+symbols (shift 10, running mean from reset) and is kept through loads. Its excess over one indexes the
+table, clamped to the range 0 to 255 (1/rho up to 2).
+
+The UQPSK arm factor comes from the filtered lag product Xf, a first-order filter of X with shift 8.
+The mean of X is r^2 exp(j 2 pi P df Ts) for UQPSK and exp(j 2 pi P df Ts) for BPSK and QPSK, so
+abs(Xf) is independent of noise, phase and frequency. Its magnitude is formed with max(a, 7a/8 + b/2)
+as in 3.4.4 and floored at 1/16, which limits the normalization to r >= 1/4 (Q arm at least 2.2 dB
+below I). 1/abs(Xf) and 1/sqrt(abs(Xf)) come from the reciprocal table.
+
+3.4.10.3 Errors per Update
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A symbol's term reaches the accumulator of its channel 22 cycles after ``sym_i.valid``. The terms of a
+channel are summed since its previous loop update, up to 31 of them, and the error of the update is
+their mean. An update is every tick in COSTAS, each 8-tick block end in FLL_WIDE and each 32-tick
+block end in FLL_NARROW (3.4.4). Terms computed under another mode are not used. An update without a
+term holds the previous error of the channel, and on the tick of a mode change that error is zero.
+
+The FLL means are converted to the units of 3.4.4, 2 pi df 8T for FLL_WIDE and 2 pi df 32T for
+FLL_NARROW, by the factors 16 T Rs and 32 T Rs / P. T Rs is ``cfg.demod.sym_rate`` times 2^-26, taken
+from bits 28:12 of the word, so the factor saturates above 679 ksym/s. The FLL gains of 3.4.5 then
+apply unchanged, and the COSTAS error uses the PLL gains of the applied bandwidth.
+
+The following table gives the ranges of the symbol FLLs. The outputs saturate at +-16 rad, which is
+reached at abs(df) = 29.0 kHz in FLL_WIDE and 7.25 kHz in FLL_NARROW. Beyond that the output keeps its
+sign up to the sign limit.
+
+============ ======================== ==========================
+Mode         Linear within 10 %       Correct sign
+============ ======================== ==========================
+FLL_WIDE     abs(df) < 0.25 Rs        abs(df) < Rs
+FLL_NARROW   abs(df) < 0.12 Rs / P    abs(df) < Rs / (2P)
+============ ======================== ==========================
+
+3.4.10.4 Loop Gains and Delay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gains stay those of the tick-rate design of 3.4.5. Below R_LOOP a symbol's term is held over the
+Ts / T ticks until the next symbol, which is a zero-order hold of the symbol-rate discriminator, so
+the loop acts as a loop designed per symbol with the gains scaled by Ts / T. Above R_LOOP the mean of
+up to three terms per tick is used. The hold and the term's reference at the symbol centre add a delay
+of at most one symbol period Ts to the loop delay of 3.4.3.
+
+For the third-order prototype (a3 = b3 = 2) the open-loop gain crosses unity at about 2 w0, with a
+phase margin of 60 degrees, and w0 is at most 1.2 B_L (table of 3.4.5). The added delay therefore
+costs at most 2.4 B_L Ts rad of margin. The configured bandwidth must not exceed Rs / 20, which keeps
+this below 0.12 rad (7 degrees) and leaves at least 53 degrees. tg_cloop does not enforce the limit.
+The symbol FLLs add a delay of up to Ts (FLL_WIDE) and up to 8 Ts (FLL_NARROW, one estimator block).
+At 1 ksym/s this costs 4 degrees of the 65 degree margin of FLL_WIDE (w0 = 75 rad/s) and 13 degrees
+of FLL_NARROW (w0 = 28 rad/s).
+
+3.4.10.5 Indicators
+~~~~~~~~~~~~~~~~~~~
+
+The indicators of the suppressed-carrier modes replace those of 3.4.8 in ``status_o`` and are updated
+on every symbol. They are listed in the following table.
+
+================= ===================================================== =====================================
+Output            Value                                                 Asserted when
+================= ===================================================== =====================================
+lock_metric       L = Re(z) filtered over 2^9 symbols, about cos(P phi) (phase_lock) L >= lock_thr, held as
+                                                                        in 3.4.8
+freq metric       Re(Xf) / abs(Xf), about cos(2 pi P df Ts)             (freq_lock) metric >= flock_thr
+phase_var         (1 - L) / 2 in BPSK and UQPSK, (1 - L) / 8 in QPSK    not a flag
+amplitude         S^2 / 2^12 from ``demod_i[c].amp``, every tick        not a flag
+================= ===================================================== =====================================
+
+L reads near +1 in lock in BPSK and QPSK, r cos(2 phi) in UQPSK (0.82 with the Q arm 10 dB below I),
+near 0 with a frequency error and -r in the UQPSK state at 90 degrees. The form
+(I^2 - Q^2) / (I^2 + Q^2) of y^P reads cos(2P phi) and is far noisier, so it is not used. At an Es/N0
+of 5 dB one symbol gives Re(z) with a standard deviation of 0.86 in BPSK and 2.8 in QPSK, which the
+lock filter brings to 0.027 and 0.087. In UQPSK
+phase_var includes the offset (1 - r) / 2. The lock filter starts again as a running mean at a load
+and on the tick at which the loop enters PLL or COSTAS from another mode, and phase_lock stays low for
+the first 256 symbols after such a restart. The lag filter Xf starts again at a load, and freq_lock
+stays low for the first 128 lag products after it. A threshold of 0.7 accepts abs(df) up to
+0.127 Rs / P. The amplitude is the symbol energy, so tg_sup detects fades and the return of the signal
+from it as in PM.
+
+3.4.10.6 Slips and Modulation Changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+COSTAS has P stable points per cycle, so a slip moves the phase deviation psi of 3.4.7 by 1/P cycle,
+0.5 cycle in BPSK and UQPSK and 0.25 cycle in QPSK. A slip detector must therefore trigger at half of
+that, 0.25 cycle in BPSK and UQPSK and 0.125 cycle in QPSK.
+
+Every COSTAS form has the slope +1 at zero error, so a modulation change between BPSK, QPSK and UQPSK in
+COSTAS keeps the phase and the integrators. The z history and the estimator block start again at the
+first symbol of the new modulation. The lock, lag and power filters continue and settle to the new
+modulation within their lengths (2^9, 2^8 and 2^10 symbols). Until the lag filter has settled after a
+change into UQPSK, the UQPSK COSTAS gain is off by up to the factor 1/r.
+
+3.4.10.7 Gain Independence
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Es/N0 relates to carrier C/N0 as C/N0 = Es/N0 + 10 log10(Rs), so an Es/N0 of 5 dB is 35 dB-Hz at
+1 ksym/s and 59 dB-Hz at 256 ksym/s. The symbol discriminators have gains independent of C/N0 over
+the Es/N0 ranges in the following table, within the stated tolerance of the small-error gain of
+3.4.10.1.
+
+============= =================== ============ ==================================================
+Mode          Es/N0               Tolerance    Limit
+============= =================== ============ ==================================================
+COSTAS BPSK   5 dB and above      +-10 %       slope table step, noise of the mean abs(y)^2
+COSTAS QPSK   5 dB and above      +-10 %       slope table step, noise of the mean abs(y)^2
+COSTAS UQPSK  5 dB and above      +-10 %       noise of abs(Xf)
+FLL_WIDE      5 dB and above      +-15 %       none in the mean, the noise of the halves is independent
+FLL_NARROW    5 dB and above      +-15 %       saturation of z, noise of abs(Xf) in UQPSK
+============= =================== ============ ==================================================
+
+The lower limit of 5 dB is the lowest Es/N0 at which the symbol path is specified. Below it the means
+of the UQPSK and FLL terms stay unbiased, while the decision-directed slopes of BPSK and QPSK depend on
+an ever steeper part of the slope table, so their gains follow the estimate of 1/rho less closely.
 
 3.4.11 Limits and Assertions
 ----------------------------
 
 Each integrator saturates at its width (frequency +-2^47 units, rate +-2^47 internal LSB, psi +-8 cycles).
-The suppressed-carrier FLL of 3.4.10 is not built yet. Until it is, the FLL modes use the loop-branch
-discriminators of 3.4.4 in every modulation.
+The symbols of one channel must arrive at least 20 cycles apart, because the symbol path keeps its
+per-channel state without forwarding. At the highest symbol rate of 256 ksym/s they are 364 cycles
+apart. The symbol terms saturate at +-16 rad. The symbol filters average saturated inputs (z and X within
++-256, abs(y)^2 within 64, in units of S^P) and cannot overflow.
+
 The engine asserts that a loop-branch sample never arrives while an update is in progress, that
 ``nco_o.valid`` is high only 64 cycles after a sample, that at most one strobe is set in a sampled
-command, and that ``nco_o`` and ``status_o`` are known out of reset.
+command, and that ``nco_o`` and ``status_o`` are known out of reset. The symbol path asserts that every
+term it passes on carries the mode COSTAS, FLL_WIDE or FLL_NARROW, that the estimator block index stays
+within 0 to 6, that the UQPSK normalizer never falls below its floor, that two symbols of one channel
+are never in its pipeline together, and that its outputs are known.

@@ -22,10 +22,6 @@ module tg_cloop
 
   `include "tg_assert.svh"
 
-  // symbol energy and timing lock are not used by the loop engine yet
-  logic unused_demod;
-  assign unused_demod = ^demod_i;
-
   // ===========================================================================
   // Parameters
   // ===========================================================================
@@ -100,6 +96,7 @@ module tg_cloop
   logic signed [MetricW-1:0] lock_thr_q;
   logic signed [MetricW-1:0] flock_thr_q;
   logic        [  TimeW-1:0] time_q;
+  logic                      sc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,6 +124,7 @@ module tg_cloop
       lock_thr_q    <= cfg_i[loop_i.chan].loop.lock_thr;
       flock_thr_q   <= cfg_i[loop_i.chan].loop.flock_thr;
       time_q        <= time_i;
+      sc_q          <= cfg_i[loop_i.chan].modulation != ModPm;
     end
   end
 
@@ -281,22 +279,70 @@ module tg_cloop
       .amplitude_o  (amplitude)
   );
 
-  logic signed [   ErrW-1:0] err_costas;
-  mod_e        [NumChan-1:0] modulation;
+  // ===========================================================================
+  // Symbol-rate discriminators
+  // ===========================================================================
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_mod
-    assign modulation[c] = cfg_i[c].modulation;
+  logic signed  [   ErrW-1:0]               err_sym;
+  mod_e         [NumChan-1:0]               modulation;
+  loop_mode_e   [NumChan-1:0]               cmd_mode;
+  logic         [NumChan-1:0][ MetricW-1:0] sym_lock_thr;
+  logic         [NumChan-1:0][ MetricW-1:0] sym_flock_thr;
+  logic         [NumChan-1:0][SymRateW-1:0] sym_rate;
+  logic         [NumChan-1:0]               sym_restart;
+  logic         [NumChan-1:0]               sym_lock_start;
+  logic         [NumChan-1:0]               sym_freq_lock;
+  logic         [NumChan-1:0]               sym_phase_lock;
+  logic         [NumChan-1:0][ MetricW-1:0] sym_lock_metric;
+  logic         [NumChan-1:0][        15:0] sym_phase_var;
+  logic         [NumChan-1:0][        15:0] sym_amplitude;
+  sym_contrib_t                             contrib;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_sym_cfg
+    assign modulation[c]     = cfg_i[c].modulation;
+    assign cmd_mode[c]       = cmd_i[c].mode;
+    assign sym_lock_thr[c]   = cfg_i[c].loop.lock_thr;
+    assign sym_flock_thr[c]  = cfg_i[c].loop.flock_thr;
+    assign sym_rate[c]       = cfg_i[c].demod.sym_rate;
+    assign sym_restart[c]    = step && cyc_q == CycStart && cmd_q.load && chan_q == ChanW'(c);
+    assign sym_lock_start[c] = step && cyc_q == CycStart && pll_entry && chan_q == ChanW'(c);
   end
 
-  tg_cloop_costas u_costas (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .sym_i (sym_i),
-      .mod_i (modulation),
-      .busy_i(busy_q),
-      .cyc_i (cyc_q),
-      .chan_i(chan_q),
-      .err_o (err_costas)
+  tg_cloop_sym u_sym (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sym_i        (sym_i),
+      .demod_i      (demod_i),
+      .mod_i        (modulation),
+      .mode_i       (cmd_mode),
+      .lock_thr_i   (sym_lock_thr),
+      .flock_thr_i  (sym_flock_thr),
+      .restart_i    (sym_restart),
+      .lock_start_i (sym_lock_start),
+      .contrib_o    (contrib),
+      .freq_lock_o  (sym_freq_lock),
+      .phase_lock_o (sym_phase_lock),
+      .lock_metric_o(sym_lock_metric),
+      .phase_var_o  (sym_phase_var)
+  );
+
+  tg_cloop_symerr u_symerr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .contrib_i  (contrib),
+      .demod_i    (demod_i),
+      .mod_i      (modulation),
+      .sym_rate_i (sym_rate),
+      .restart_i  (sym_restart),
+      .busy_i     (busy_q),
+      .cyc_i      (cyc_q),
+      .chan_i     (chan_q),
+      .mode_i     (cmd_q.mode),
+      .change_i   (cmd_q.mode != mode_q[chan_q]),
+      .end8_i     (end8),
+      .end32_i    (end32),
+      .err_o      (err_sym),
+      .amplitude_o(sym_amplitude)
   );
 
   logic [BlockW-1:0] block_q;
@@ -392,15 +438,15 @@ module tg_cloop
         end
         LoopCostas: begin
           update_q <= 1'b1;
-          ga_q     <= err_costas;
+          ga_q     <= err_sym;
         end
         LoopFllWide: begin
           update_q <= end8;
-          ga_q     <= err_wide;
+          ga_q     <= sc_q ? err_sym : err_wide;
         end
         LoopFllNarrow: begin
           update_q <= end32;
-          ga_q     <= err_narrow;
+          ga_q     <= sc_q ? err_sym : err_narrow;
         end
         default: begin
         end
@@ -527,41 +573,47 @@ module tg_cloop
   // State write-back
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freq_q      <= '0;
-      rate_q      <= '0;
-      fs_q        <= '0;
-      rs_q        <= '0;
-      psi_q       <= '0;
-      mode_q      <= {NumChan{LoopHold}};
-      bw_q        <= {NumChan{Bw100}};
-      dwell_q     <= '0;
-      tick_time_q <= '0;
-    end else if (step) begin
-      unique case (cyc_q)
-        CycStart: tick_time_q[chan_q] <= time_q;
-        CycWord: begin
-          freq_q[chan_q]  <= freq_new_q;
-          rate_q[chan_q]  <= rate_new_q;
-          mode_q[chan_q]  <= cmd_q.mode;
-          bw_q[chan_q]    <= bw_new_q;
-          dwell_q[chan_q] <= dwell_new_q;
-        end
-        CycSmooth: begin
-          fs_q[chan_q] <= fs_next;
-          rs_q[chan_q] <= rs_next;
-        end
-        CycPsiLeak: begin
-          if (strobe) begin
-            psi_q[chan_q] <= '0;
-          end else begin
-            psi_q[chan_q] <= psi_add_q - (psi_add_q >>> shift_q.leak);
+  for (genvar c = 0; c < NumChan; c++) begin : g_state
+    logic we;
+
+    assign we = step && chan_q == ChanW'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        freq_q[c]      <= '0;
+        rate_q[c]      <= '0;
+        fs_q[c]        <= '0;
+        rs_q[c]        <= '0;
+        psi_q[c]       <= '0;
+        mode_q[c]      <= LoopHold;
+        bw_q[c]        <= Bw100;
+        dwell_q[c]     <= '0;
+        tick_time_q[c] <= '0;
+      end else if (we) begin
+        unique case (cyc_q)
+          CycStart: tick_time_q[c] <= time_q;
+          CycWord: begin
+            freq_q[c]  <= freq_new_q;
+            rate_q[c]  <= rate_new_q;
+            mode_q[c]  <= cmd_q.mode;
+            bw_q[c]    <= bw_new_q;
+            dwell_q[c] <= dwell_new_q;
           end
-        end
-        default: begin
-        end
-      endcase
+          CycSmooth: begin
+            fs_q[c] <= fs_next;
+            rs_q[c] <= rs_next;
+          end
+          CycPsiLeak: begin
+            if (strobe) begin
+              psi_q[c] <= '0;
+            end else begin
+              psi_q[c] <= psi_add_q - (psi_add_q >>> shift_q.leak);
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
@@ -581,17 +633,20 @@ module tg_cloop
     end
   end
 
+  logic [NumChan-1:0] sc_mod;
+
   for (genvar c = 0; c < NumChan; c++) begin : g_status
+    assign sc_mod[c]               = cfg_i[c].modulation != ModPm;
     assign status_o[c].mode        = mode_q[c];
     assign status_o[c].bw          = bw_q[c];
-    assign status_o[c].freq_lock   = freq_lock[c];
-    assign status_o[c].phase_lock  = phase_lock[c];
+    assign status_o[c].freq_lock   = sc_mod[c] ? sym_freq_lock[c] : freq_lock[c];
+    assign status_o[c].phase_lock  = sc_mod[c] ? sym_phase_lock[c] : phase_lock[c];
     assign status_o[c].freq        = freq_q[c];
     assign status_o[c].rate        = RateW'($signed(rate_q[c]) >>> RateFracW);
-    assign status_o[c].lock_metric = lock_metric[c];
-    assign status_o[c].phase_var   = phase_var[c];
+    assign status_o[c].lock_metric = sc_mod[c] ? sym_lock_metric[c] : lock_metric[c];
+    assign status_o[c].phase_var   = sc_mod[c] ? sym_phase_var[c] : phase_var[c];
     assign status_o[c].phase_dev   = 16'($signed(psi_q[c]) >>> 16);
-    assign status_o[c].amplitude   = amplitude[c];
+    assign status_o[c].amplitude   = sc_mod[c] ? sym_amplitude[c] : amplitude[c];
     assign status_o[c].t_tick      = tick_time_q[c];
   end
 

@@ -187,36 +187,38 @@ module tg_cloop_disc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_q     <= '0;
-      sum8_re_q   <= '0;
-      sum8_im_q   <= '0;
-      sum32_re_q  <= '0;
-      sum32_im_q  <= '0;
-      prev8_re_q  <= '0;
-      prev8_im_q  <= '0;
-      prev32_re_q <= '0;
-      prev32_im_q <= '0;
-    end else if (step && cyc_i == CycWrite) begin
-      block_q[chan_i] <= block_q[chan_i] + 1'b1;
-      if (end8_q) begin
-        sum8_re_q[chan_i]  <= '0;
-        sum8_im_q[chan_i]  <= '0;
-        prev8_re_q[chan_i] <= m8_re;
-        prev8_im_q[chan_i] <= m8_im;
-      end else begin
-        sum8_re_q[chan_i] <= s8_re_q;
-        sum8_im_q[chan_i] <= s8_im_q;
-      end
-      if (end32_q) begin
-        sum32_re_q[chan_i]  <= '0;
-        sum32_im_q[chan_i]  <= '0;
-        prev32_re_q[chan_i] <= m32_re;
-        prev32_im_q[chan_i] <= m32_im;
-      end else begin
-        sum32_re_q[chan_i] <= s32_re_q;
-        sum32_im_q[chan_i] <= s32_im_q;
+  for (genvar c = 0; c < NumChan; c++) begin : g_sum
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        block_q[c]     <= '0;
+        sum8_re_q[c]   <= '0;
+        sum8_im_q[c]   <= '0;
+        sum32_re_q[c]  <= '0;
+        sum32_im_q[c]  <= '0;
+        prev8_re_q[c]  <= '0;
+        prev8_im_q[c]  <= '0;
+        prev32_re_q[c] <= '0;
+        prev32_im_q[c] <= '0;
+      end else if (step && cyc_i == CycWrite && chan_i == ChanW'(c)) begin
+        block_q[c] <= block_q[c] + 1'b1;
+        if (end8_q) begin
+          sum8_re_q[c]  <= '0;
+          sum8_im_q[c]  <= '0;
+          prev8_re_q[c] <= m8_re;
+          prev8_im_q[c] <= m8_im;
+        end else begin
+          sum8_re_q[c] <= s8_re_q;
+          sum8_im_q[c] <= s8_im_q;
+        end
+        if (end32_q) begin
+          sum32_re_q[c]  <= '0;
+          sum32_im_q[c]  <= '0;
+          prev32_re_q[c] <= m32_re;
+          prev32_im_q[c] <= m32_im;
+        end else begin
+          sum32_re_q[c] <= s32_re_q;
+          sum32_im_q[c] <= s32_im_q;
+        end
       end
     end
   end
@@ -349,56 +351,62 @@ module tg_cloop_disc
   assign narrow_eff = gear(gear_n_q[chan_i], narrow_shift);
   assign lock_eff   = gear(gear_l_q[chan_i], lock_shift_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      xw_re_q  <= '0;
-      xw_im_q  <= '0;
-      tw_q     <= '0;
-      xn_re_q  <= '0;
-      xn_im_q  <= '0;
-      tn_q     <= '0;
-      lm_q     <= '0;
-      gear_w_q <= '0;
-      gear_n_q <= '0;
-      gear_l_q <= '0;
-      skip_w_q <= '0;
-      skip_n_q <= '0;
-    end else if (step && restart_i && cyc_i == CycFiltW) begin
-      gear_w_q[chan_i] <= '0;
-      gear_n_q[chan_i] <= '0;
-      gear_l_q[chan_i] <= '0;
-      skip_w_q[chan_i] <= SkipBlocks;
-      skip_n_q[chan_i] <= SkipBlocks;
-    end else if (step && lock_start_i && cyc_i == CycFiltW) begin
-      gear_l_q[chan_i] <= '0;
-    end else begin
-      if (step && cyc_i == CycFiltW && end8_q) begin
-        if (skip_w_q[chan_i] != '0) begin
-          skip_w_q[chan_i] <= skip_w_q[chan_i] - 1'b1;
-        end
-        if (fill_w) begin
-          xw_re_q[chan_i] <= filter(xw_re_q[chan_i], x8_re_q, wide_eff);
-          xw_im_q[chan_i] <= filter(xw_im_q[chan_i], x8_im_q, wide_eff);
-          tw_q[chan_i]    <= filter(tw_q[chan_i], t8_q, wide_eff);
-          if (gear_w_q[chan_i] != '1) begin
-            gear_w_q[chan_i] <= gear_w_q[chan_i] + 1'b1;
+  for (genvar c = 0; c < NumChan; c++) begin : g_filter
+    logic chan_we;
+
+    assign chan_we = chan_i == ChanW'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        xw_re_q[c]  <= '0;
+        xw_im_q[c]  <= '0;
+        tw_q[c]     <= '0;
+        xn_re_q[c]  <= '0;
+        xn_im_q[c]  <= '0;
+        tn_q[c]     <= '0;
+        lm_q[c]     <= '0;
+        gear_w_q[c] <= '0;
+        gear_n_q[c] <= '0;
+        gear_l_q[c] <= '0;
+        skip_w_q[c] <= '0;
+        skip_n_q[c] <= '0;
+      end else if (step && chan_we && restart_i && cyc_i == CycFiltW) begin
+        gear_w_q[c] <= '0;
+        gear_n_q[c] <= '0;
+        gear_l_q[c] <= '0;
+        skip_w_q[c] <= SkipBlocks;
+        skip_n_q[c] <= SkipBlocks;
+      end else if (step && chan_we && lock_start_i && cyc_i == CycFiltW) begin
+        gear_l_q[c] <= '0;
+      end else begin
+        if (step && chan_we && cyc_i == CycFiltW && end8_q) begin
+          if (skip_w_q[c] != '0) begin
+            skip_w_q[c] <= skip_w_q[c] - 1'b1;
+          end
+          if (fill_w) begin
+            xw_re_q[c] <= filter(xw_re_q[c], x8_re_q, wide_eff);
+            xw_im_q[c] <= filter(xw_im_q[c], x8_im_q, wide_eff);
+            tw_q[c]    <= filter(tw_q[c], t8_q, wide_eff);
+            if (gear_w_q[c] != '1) begin
+              gear_w_q[c] <= gear_w_q[c] + 1'b1;
+            end
           end
         end
-      end
-      if (step && cyc_i == CycFiltN && end32_q) begin
-        if (skip_n_q[chan_i] != '0) begin
-          skip_n_q[chan_i] <= skip_n_q[chan_i] - 1'b1;
-        end
-        if (fill_n) begin
-          xn_re_q[chan_i] <= filter(xn_re_q[chan_i], x32_re_q, narrow_eff);
-          xn_im_q[chan_i] <= filter(xn_im_q[chan_i], x32_im_q, narrow_eff);
-          tn_q[chan_i]    <= filter(tn_q[chan_i], t32_q, narrow_eff);
-          lm_q[chan_i]    <= filter(lm_q[chan_i], d32_q, lock_eff);
-          if (gear_n_q[chan_i] != '1) begin
-            gear_n_q[chan_i] <= gear_n_q[chan_i] + 1'b1;
+        if (step && chan_we && cyc_i == CycFiltN && end32_q) begin
+          if (skip_n_q[c] != '0) begin
+            skip_n_q[c] <= skip_n_q[c] - 1'b1;
           end
-          if (gear_l_q[chan_i] != '1) begin
-            gear_l_q[chan_i] <= gear_l_q[chan_i] + 1'b1;
+          if (fill_n) begin
+            xn_re_q[c] <= filter(xn_re_q[c], x32_re_q, narrow_eff);
+            xn_im_q[c] <= filter(xn_im_q[c], x32_im_q, narrow_eff);
+            tn_q[c]    <= filter(tn_q[c], t32_q, narrow_eff);
+            lm_q[c]    <= filter(lm_q[c], d32_q, lock_eff);
+            if (gear_n_q[c] != '1) begin
+              gear_n_q[c] <= gear_n_q[c] + 1'b1;
+            end
+            if (gear_l_q[c] != '1) begin
+              gear_l_q[c] <= gear_l_q[c] + 1'b1;
+            end
           end
         end
       end
@@ -496,16 +504,18 @@ module tg_cloop_disc
       .rsqrt_o(nrsqrt)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nw_q <= '0;
-      nn_q <= '0;
-    end else if (step && cyc_i == CycNorm) begin
-      if (end8_q) begin
-        nw_q[chan_i] <= '{lead: wlead, recip: wrecip, rsqrt: wrsqrt};
-      end
-      if (end32_q) begin
-        nn_q[chan_i] <= '{lead: nlead, recip: nrecip, rsqrt: nrsqrt};
+  for (genvar c = 0; c < NumChan; c++) begin : g_norm
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nw_q[c] <= '0;
+        nn_q[c] <= '0;
+      end else if (step && cyc_i == CycNorm && chan_i == ChanW'(c)) begin
+        if (end8_q) begin
+          nw_q[c] <= '{lead: wlead, recip: wrecip, rsqrt: wrsqrt};
+        end
+        if (end32_q) begin
+          nn_q[c] <= '{lead: nlead, recip: nrecip, rsqrt: nrsqrt};
+        end
       end
     end
   end
@@ -625,29 +635,37 @@ module tg_cloop_disc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fmetric_q     <= '0;
-      lock_metric_o <= '0;
-      amplitude_o   <= '0;
-      phase_var_o   <= '0;
-      freq_lock_o   <= '0;
-      phase_lock_o  <= '0;
-    end else if (step && end32_q) begin
-      unique case (cyc_i)
-        CycLock: lock_metric_o[chan_i] <= sat_metric(np >>> 16);
-        CycFreq: fmetric_q <= sat_metric(np >>> 16);
-        CycAmp:  amplitude_o[chan_i] <= (amp_wide > 65535) ? 16'hffff : amp_wide[15:0];
-        CycFlags: begin
-          phase_lock_o[chan_i] <= fill_settled && lock_full && metric_now >= lock_hold;
-          freq_lock_o[chan_i] <= fill_settled && fmetric_q >= flock_thr_i;
-          phase_var_o[chan_i] <= ($signed(
-              lock_metric_o[chan_i]
-          ) >= 16'sd16384) ? 16'd0 : 16'((17'sd16384 - 17'($signed(
-              lock_metric_o[chan_i]
-          ))) >>> 3);
-        end
-        default: begin
-        end
-      endcase
+      fmetric_q <= '0;
+    end else if (step && end32_q && cyc_i == CycFreq) begin
+      fmetric_q <= sat_metric(np >>> 16);
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_lock
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_metric_o[c] <= '0;
+        amplitude_o[c]   <= '0;
+        phase_var_o[c]   <= '0;
+        freq_lock_o[c]   <= '0;
+        phase_lock_o[c]  <= '0;
+      end else if (step && end32_q && chan_i == ChanW'(c)) begin
+        unique case (cyc_i)
+          CycLock: lock_metric_o[c] <= sat_metric(np >>> 16);
+          CycAmp:  amplitude_o[c] <= (amp_wide > 65535) ? 16'hffff : amp_wide[15:0];
+          CycFlags: begin
+            phase_lock_o[c] <= fill_settled && lock_full && metric_now >= lock_hold;
+            freq_lock_o[c] <= fill_settled && fmetric_q >= flock_thr_i;
+            phase_var_o[c] <= ($signed(
+                lock_metric_o[c]
+            ) >= 16'sd16384) ? 16'd0 : 16'((17'sd16384 - 17'($signed(
+                lock_metric_o[c]
+            ))) >>> 3);
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 

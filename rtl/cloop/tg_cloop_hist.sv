@@ -31,24 +31,32 @@ module tg_cloop_hist
   logic [NumChan-1:0][    HistW-1:0]            wptr_q;
   logic [NumChan-1:0][      HistW:0]            count_q;
 
-  always_ff @(posedge clk_i) begin
-    if (write_i && !clear_i) begin
-      freq_q[chan_i][wptr_q[chan_i]] <= freq_i;
-      rate_q[chan_i][wptr_q[chan_i]] <= rate_i;
-    end
-  end
+  for (genvar c = 0; c < NumChan; c++) begin : g_chan
+    logic chan_we;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wptr_q  <= '0;
-      count_q <= '0;
-    end else if (clear_i) begin
-      wptr_q[chan_i]  <= '0;
-      count_q[chan_i] <= '0;
-    end else if (write_i) begin
-      wptr_q[chan_i] <= wptr_q[chan_i] + 1'b1;
-      if (count_q[chan_i] != (HistW + 1)'(HistDepth)) begin
-        count_q[chan_i] <= count_q[chan_i] + 1'b1;
+    assign chan_we = chan_i == ChanW'(c);
+
+    for (genvar e = 0; e < HistDepth; e++) begin : g_entry
+      always_ff @(posedge clk_i) begin
+        if (chan_we && write_i && !clear_i && wptr_q[c] == HistW'(e)) begin
+          freq_q[c][e] <= freq_i;
+          rate_q[c][e] <= rate_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wptr_q[c]  <= '0;
+        count_q[c] <= '0;
+      end else if (chan_we && clear_i) begin
+        wptr_q[c]  <= '0;
+        count_q[c] <= '0;
+      end else if (chan_we && write_i) begin
+        wptr_q[c] <= wptr_q[c] + 1'b1;
+        if (count_q[c] != (HistW + 1)'(HistDepth)) begin
+          count_q[c] <= count_q[c] + 1'b1;
+        end
       end
     end
   end

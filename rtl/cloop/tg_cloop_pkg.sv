@@ -22,6 +22,8 @@ package tg_cloop_pkg;
   localparam int unsigned LeadW = 6;  // leading-one position of a filter value
   localparam int unsigned RecipIdxW = 8;
   localparam int unsigned RecipW = 17;
+  localparam int unsigned SnrIdxW = 8;  // noise share 1/rho, steps of 1/128
+  localparam int unsigned SnrGainW = 17;  // Q5.12
   localparam int unsigned PsiW = 32;  // phase deviation, cycles Q4.28
   localparam int unsigned HistDepth = 16;
   localparam int unsigned HistW = 4;
@@ -64,5 +66,13 @@ package tg_cloop_pkg;
     logic [RecipW-1:0] recip;  // 2^16 / mantissa
     logic [RecipW-1:0] rsqrt;  // 2^16 / sqrt(mantissa * 2^odd)
   } norm_t;
+
+  // one normalized symbol-rate discriminator term, rad Q4.13
+  typedef struct packed {
+    logic                   valid;
+    logic [ChanW-1:0]       chan;
+    loop_mode_e             mode;
+    logic signed [ErrW-1:0] value;
+  } sym_contrib_t;
 
 endpackage

@@ -2,7 +2,8 @@
 # -----------------------------------------------------------------------------
 # tg_cloop_gen.py : loop gain and reciprocal table generator
 # -----------------------------------------------------------------------------
-"""Writes tg_cloop_gain_rom.sv, tg_cloop_shift_rom.sv and tg_cloop_recip_rom.sv.
+"""Writes tg_cloop_gain_rom.sv, tg_cloop_shift_rom.sv, tg_cloop_recip_rom.sv and
+tg_cloop_snr_rom.sv.
 
 The tables are formatted with verible-verilog-format, which must be on PATH.
 
@@ -57,6 +58,12 @@ SETTLE_TAUS = 4
 
 RECIP_IDX_W = 8
 RECIP_W = 17
+
+# decision-directed Costas slope against the noise share 1/rho of the mean |y|^2
+SNR_IDX_W = 8
+SNR_STEP = 1.0 / 128         # 1/rho per index step
+SNR_GAIN_FRAC = 12           # gains Q5.12
+SNR_GAIN_MAX = (1 << 17) - 1
 
 
 # =============================================================================
@@ -226,6 +233,27 @@ def recip_tables():
     return recip, rsqrt
 
 
+def costas_slopes(rho):
+    """Small-error slope of Q sign(I) (BPSK) and of Q sign(I) - I sign(Q) (QPSK)
+    for unit amplitude, at Es/N0 = rho."""
+    xb = math.sqrt(rho)
+    xq = math.sqrt(rho / 2.0)
+    bpsk = math.erf(xb)
+    qpsk = math.sqrt(2.0) * (math.erf(xq) - 2.0 * xq * math.exp(-xq * xq) / math.sqrt(math.pi))
+    return bpsk, qpsk
+
+
+def snr_tables():
+    bpsk = []
+    qpsk = []
+    for i in range(1 << SNR_IDX_W):
+        rho = 1.0 / ((i + 0.5) * SNR_STEP)
+        b, q = costas_slopes(rho)
+        bpsk.append(min(int(round(2**SNR_GAIN_FRAC / b)), SNR_GAIN_MAX))
+        qpsk.append(min(int(round(2**SNR_GAIN_FRAC / q)), SNR_GAIN_MAX))
+    return bpsk, qpsk
+
+
 # =============================================================================
 # Writers
 # =============================================================================
@@ -329,6 +357,32 @@ def write_recip_rom(path, recip, rsqrt):
     path.write_text("\n".join(lines))
 
 
+def write_snr_rom(path, bpsk, qpsk):
+    lines = [BANNER.format(name=path.name, desc="Costas slope correction table, generated")]
+    lines += ["module tg_cloop_snr_rom",
+              "  import tg_cloop_pkg::*;",
+              "(",
+              "  input  logic [SnrIdxW-1:0] index_i,",
+              "  output logic [SnrGainW-1:0] bpsk_o,",
+              "  output logic [SnrGainW-1:0] qpsk_o",
+              ");", ""] + INCLUDE + [
+              "  always_comb begin",
+              "    unique case (index_i)"]
+    for i, (b, q) in enumerate(zip(bpsk, qpsk)):
+        lines.append(f"      8'd{i:<3}: begin")
+        lines.append(f"        bpsk_o = 17'd{b};")
+        lines.append(f"        qpsk_o = 17'd{q};")
+        lines.append("      end")
+    lines += ["      default: begin",
+              "        bpsk_o = '0;",
+              "        qpsk_o = '0;",
+              "      end",
+              "    endcase",
+              "  end", "",
+              "endmodule", ""]
+    path.write_text("\n".join(lines))
+
+
 def report(rows, flls):
     print(f"loop delay {LOOP_DELAY:.3f} ticks, R_LOOP {R_LOOP:.3f} Hz")
     print("bw  code  omega0  K1[Hz/rad]  K2[Hz/tick/rad]  K3[Hz/tick^2/rad]  "
@@ -357,7 +411,10 @@ def main():
     write_shift_rom(out / "tg_cloop_shift_rom.sv", rows)
     recip, rsqrt = recip_tables()
     write_recip_rom(out / "tg_cloop_recip_rom.sv", recip, rsqrt)
-    names = ["tg_cloop_gain_rom.sv", "tg_cloop_shift_rom.sv", "tg_cloop_recip_rom.sv"]
+    bpsk, qpsk = snr_tables()
+    write_snr_rom(out / "tg_cloop_snr_rom.sv", bpsk, qpsk)
+    names = ["tg_cloop_gain_rom.sv", "tg_cloop_shift_rom.sv", "tg_cloop_recip_rom.sv",
+             "tg_cloop_snr_rom.sv"]
     subprocess.run(["verible-verilog-format", "--inplace"] + [str(out / n) for n in names], check=True)
 
 
