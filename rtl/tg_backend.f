@@ -4,6 +4,7 @@
 -f rtl/acq/acq.f
 -f rtl/cloop/cloop.f
 -f rtl/sup/sup.f
+rtl/front/tg_front_log2.sv
 -f rtl/demod/demod.f
 -f rtl/rng/rng.f
 -f rtl/meas/meas.f

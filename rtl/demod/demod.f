@@ -1,4 +1,5 @@
 rtl/demod/tg_demod_pkg.sv
+rtl/demod/tg_demod_recip.sv
 rtl/demod/tg_demod_resid.sv
 rtl/demod/tg_demod_subc.sv
 rtl/demod/tg_demod_sync.sv

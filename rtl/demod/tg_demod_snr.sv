@@ -30,8 +30,8 @@ module tg_demod_snr
 
   localparam int unsigned SquareW = 2 * SymIqW;  // i^2 or q^2
   localparam int unsigned PowerW = 32;  // |y|^2, at most 2^31
-  localparam int unsigned HalfW = PowerW / 2;
-  localparam int unsigned HalfProdW = 2 * (HalfW + 1);
+  localparam int unsigned PowerHalfW = PowerW / 2;
+  localparam int unsigned HalfProdW = 2 * (PowerHalfW + 1);
   localparam int unsigned QuadW = 47;  // |y|^4 / 2^16
   localparam int unsigned SumW = 48;
 
@@ -125,35 +125,35 @@ module tg_demod_snr
   logic signed [HalfProdW-1:0] prod_ll;
 
   tg_mul #(
-      .AW    (HalfW + 1),
-      .BW    (HalfW + 1),
+      .AW    (PowerHalfW + 1),
+      .BW    (PowerHalfW + 1),
       .Stages(2)
   ) u_mul_hh (
       .clk_i(clk_i),
-      .a_i  ({1'b0, power3_q[PowerW-1:HalfW]}),
-      .b_i  ({1'b0, power3_q[PowerW-1:HalfW]}),
+      .a_i  ({1'b0, power3_q[PowerW-1:PowerHalfW]}),
+      .b_i  ({1'b0, power3_q[PowerW-1:PowerHalfW]}),
       .p_o  (prod_hh)
   );
 
   tg_mul #(
-      .AW    (HalfW + 1),
-      .BW    (HalfW + 1),
+      .AW    (PowerHalfW + 1),
+      .BW    (PowerHalfW + 1),
       .Stages(2)
   ) u_mul_hl (
       .clk_i(clk_i),
-      .a_i  ({1'b0, power3_q[PowerW-1:HalfW]}),
-      .b_i  ({1'b0, power3_q[HalfW-1:0]}),
+      .a_i  ({1'b0, power3_q[PowerW-1:PowerHalfW]}),
+      .b_i  ({1'b0, power3_q[PowerHalfW-1:0]}),
       .p_o  (prod_hl)
   );
 
   tg_mul #(
-      .AW    (HalfW + 1),
-      .BW    (HalfW + 1),
+      .AW    (PowerHalfW + 1),
+      .BW    (PowerHalfW + 1),
       .Stages(2)
   ) u_mul_ll (
       .clk_i(clk_i),
-      .a_i  ({1'b0, power3_q[HalfW-1:0]}),
-      .b_i  ({1'b0, power3_q[HalfW-1:0]}),
+      .a_i  ({1'b0, power3_q[PowerHalfW-1:0]}),
+      .b_i  ({1'b0, power3_q[PowerHalfW-1:0]}),
       .p_o  (prod_ll)
   );
 
@@ -161,17 +161,17 @@ module tg_demod_snr
   logic [PowerW-1:0] power5_q;
   logic [PowerW-1:0] power6_q;
   logic [PowerW-1:0] power7_q;
-  logic [  SumW-1:0] quad6_q;
-  logic [ HalfW-1:0] low6_q;
-  logic [ QuadW-1:0] quad7_q;
+  logic [SumW-1:0] quad6_q;
+  logic [PowerHalfW-1:0] low6_q;
+  logic [QuadW-1:0] quad7_q;
 
   always_ff @(posedge clk_i) begin
     power4_q <= power3_q;
     power5_q <= power4_q;
     power6_q <= power5_q;
     power7_q <= power6_q;
-    quad6_q  <= (SumW'(prod_hh) << HalfW) + (SumW'(prod_hl) << 1);
-    low6_q   <= prod_ll[PowerW-1:HalfW];
+    quad6_q  <= (SumW'(prod_hh) << PowerHalfW) + (SumW'(prod_hl) << 1);
+    low6_q   <= prod_ll[PowerW-1:PowerHalfW];
     quad7_q  <= QuadW'(quad6_q + SumW'(low6_q));
   end
 
@@ -546,7 +546,7 @@ module tg_demod_snr
     prod_hh[HalfProdW-1:PowerW],
     prod_hl[HalfProdW-1:PowerW],
     prod_ll[HalfProdW-1:PowerW],
-    prod_ll[HalfW-1:0],
+    prod_ll[PowerHalfW-1:0],
     square_i[SquareW-1],
     square_q[SquareW-1]
   };

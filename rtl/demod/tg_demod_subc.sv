@@ -31,14 +31,14 @@ module tg_demod_subc
   localparam int unsigned MixShift = SinCosW - 1;
 
   // loop error
-  localparam int unsigned RecipW = 17;  // 2^27 / (2 pi amplitude)
+  localparam int unsigned ArmRecipW = 17;  // 2^27 / (2 pi amplitude)
   localparam int unsigned ErrW = 18;  // cycles Q0.20
-  localparam int unsigned ErrProdW = (SymIqW + 1) + (RecipW + 1);
+  localparam int unsigned ErrProdW = (SymIqW + 1) + (ArmRecipW + 1);
   localparam int unsigned ErrShift = 7;
-  localparam int unsigned HalfW = 17;  // normalized half-symbol integral
+  localparam int unsigned ArmHalfW = 17;  // normalized half-symbol integral
   localparam int unsigned HalfShift = 9;
-  localparam int unsigned HalfProdW = SymIqW + RecipW + 1;
-  localparam int unsigned CrossProdW = 2 * HalfW;
+  localparam int unsigned HalfProdW = SymIqW + ArmRecipW + 1;
+  localparam int unsigned CrossProdW = 2 * ArmHalfW;
   localparam int unsigned CrossW = CrossProdW + 1;
   localparam int unsigned CrossShift = 14;
   localparam int unsigned ScRateW = 17;  // symbol rate bits [27:11]
@@ -64,7 +64,7 @@ module tg_demod_subc
   localparam logic signed [ErrW-1:0] ErrLimit = 18'sd131071;  // 0.125
   localparam logic signed [CrossW-1:0] FreqLimit = 35'sd20860;  // 0.25 over 4 pi
 
-  localparam logic [RecipW-1:0] RecipScale = 17'd20861;  // 2^17 / (2 pi)
+  localparam logic [ArmRecipW-1:0] RecipScale = 17'd20861;  // 2^17 / (2 pi)
   localparam int unsigned RecipShift = 10;
 
   typedef struct packed {
@@ -89,17 +89,17 @@ module tg_demod_subc
   // Per-channel loop state
   // ===========================================================================
 
-  logic [NumChan-1:0][ PhaseW-1:0] phase_q;
-  logic [NumChan-1:0][ScFreqW-1:0] freq_int_q;
-  logic [NumChan-1:0][ PhaseW-1:0] step_q;
-  logic [NumChan-1:0]              step_seq_q;
-  logic [NumChan-1:0]              step_done_q;
-  logic [NumChan-1:0][   AmpW-1:0] amp_i_q;
-  logic [NumChan-1:0][   AmpW-1:0] amp_q_q;
-  logic [NumChan-1:0][SettleW-1:0] settle_q;
-  logic [NumChan-1:0]              lock_q;
-  logic [NumChan-1:0][ SymIqW-1:0] amp_int;
-  logic [NumChan-1:0][ RecipW-1:0] recip;
+  logic [NumChan-1:0][   PhaseW-1:0] phase_q;
+  logic [NumChan-1:0][  ScFreqW-1:0] freq_int_q;
+  logic [NumChan-1:0][   PhaseW-1:0] step_q;
+  logic [NumChan-1:0]                step_seq_q;
+  logic [NumChan-1:0]                step_done_q;
+  logic [NumChan-1:0][     AmpW-1:0] amp_i_q;
+  logic [NumChan-1:0][     AmpW-1:0] amp_q_q;
+  logic [NumChan-1:0][  SettleW-1:0] settle_q;
+  logic [NumChan-1:0]                lock_q;
+  logic [NumChan-1:0][   SymIqW-1:0] amp_int;
+  logic [NumChan-1:0][ArmRecipW-1:0] recip;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_amp_int
     assign amp_int[c] = amp_i_q[c][AmpW-1:AmpFracW];
@@ -107,10 +107,10 @@ module tg_demod_subc
 
   tg_demod_recip #(
       .FactorW (1),
-      .ScaleW  (RecipW),
+      .ScaleW  (ArmRecipW),
       .NumShift(RecipShift),
       .DenW    (SymIqW),
-      .QuoW    (RecipW)
+      .QuoW    (ArmRecipW)
   ) u_recip (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -275,19 +275,19 @@ module tg_demod_subc
   // symbol tag, stage 1 to the last write-back
   localparam int unsigned TagLen = 12;
 
-  logic        [  TagLen:1]            sym_valid_q;
-  logic        [  TagLen:1][ChanW-1:0] sym_chan_q;
-  logic signed [  SymIqW:0]            q_signed_q;
-  logic        [SymIqW-1:0]            abs_i_q;
-  logic        [SymIqW-1:0]            abs_q_q;
-  logic        [RecipW-1:0]            recip_q;
-  logic signed [SymIqW-1:0]            h1_i_q;
-  logic signed [SymIqW-1:0]            h1_q_q;
-  logic signed [SymIqW-1:0]            h2_i_q;
-  logic signed [SymIqW-1:0]            h2_q_q;
-  logic        [  AmpW-1:0]            amp_i_sel_q;
-  logic        [  AmpW-1:0]            amp_q_sel_q;
-  logic        [ShiftW-1:0]            amp_shift_q;
+  logic        [     TagLen:1]            sym_valid_q;
+  logic        [     TagLen:1][ChanW-1:0] sym_chan_q;
+  logic signed [     SymIqW:0]            q_signed_q;
+  logic        [   SymIqW-1:0]            abs_i_q;
+  logic        [   SymIqW-1:0]            abs_q_q;
+  logic        [ArmRecipW-1:0]            recip_q;
+  logic signed [   SymIqW-1:0]            h1_i_q;
+  logic signed [   SymIqW-1:0]            h1_q_q;
+  logic signed [   SymIqW-1:0]            h2_i_q;
+  logic signed [   SymIqW-1:0]            h2_q_q;
+  logic        [     AmpW-1:0]            amp_i_sel_q;
+  logic        [     AmpW-1:0]            amp_q_sel_q;
+  logic        [   ShiftW-1:0]            amp_shift_q;
 
   // the filters start as running means, so the loop gain is right from the first symbols
   function automatic logic [ShiftW-1:0] gear_shift(logic [SettleW-1:0] count);
@@ -416,7 +416,7 @@ module tg_demod_subc
 
   tg_mul #(
       .AW    (SymIqW + 1),
-      .BW    (RecipW + 1),
+      .BW    (ArmRecipW + 1),
       .Stages(MulLat)
   ) u_mul_err (
       .clk_i(clk_i),
@@ -427,7 +427,7 @@ module tg_demod_subc
 
   tg_mul #(
       .AW    (SymIqW),
-      .BW    (RecipW + 1),
+      .BW    (ArmRecipW + 1),
       .Stages(MulLat)
   ) u_mul_h1_i (
       .clk_i(clk_i),
@@ -438,7 +438,7 @@ module tg_demod_subc
 
   tg_mul #(
       .AW    (SymIqW),
-      .BW    (RecipW + 1),
+      .BW    (ArmRecipW + 1),
       .Stages(MulLat)
   ) u_mul_h1_q (
       .clk_i(clk_i),
@@ -449,7 +449,7 @@ module tg_demod_subc
 
   tg_mul #(
       .AW    (SymIqW),
-      .BW    (RecipW + 1),
+      .BW    (ArmRecipW + 1),
       .Stages(MulLat)
   ) u_mul_h2_i (
       .clk_i(clk_i),
@@ -460,7 +460,7 @@ module tg_demod_subc
 
   tg_mul #(
       .AW    (SymIqW),
-      .BW    (RecipW + 1),
+      .BW    (ArmRecipW + 1),
       .Stages(MulLat)
   ) u_mul_h2_q (
       .clk_i(clk_i),
@@ -469,15 +469,15 @@ module tg_demod_subc
       .p_o  (h2_q_norm)
   );
 
-  function automatic logic signed [HalfW-1:0] half_sat(logic signed [HalfProdW-1:0] value);
+  function automatic logic signed [ArmHalfW-1:0] half_sat(logic signed [HalfProdW-1:0] value);
     logic signed [HalfProdW-1:0] scaled;
     scaled = value >>> HalfShift;
-    if (scaled > HalfProdW'(2 ** (HalfW - 1) - 1)) begin
-      return {1'b0, {(HalfW - 1) {1'b1}}};
-    end else if (scaled < -HalfProdW'(2 ** (HalfW - 1) - 1)) begin
-      return {1'b1, {(HalfW - 2) {1'b0}}, 1'b1};
+    if (scaled > HalfProdW'(2 ** (ArmHalfW - 1) - 1)) begin
+      return {1'b0, {(ArmHalfW - 1) {1'b1}}};
+    end else if (scaled < -HalfProdW'(2 ** (ArmHalfW - 1) - 1)) begin
+      return {1'b1, {(ArmHalfW - 2) {1'b0}}, 1'b1};
     end
-    return scaled[HalfW-1:0];
+    return scaled[ArmHalfW-1:0];
   endfunction
 
   function automatic logic signed [ErrW-1:0] err_sat(logic signed [ErrProdW-1:0] value);
@@ -491,11 +491,11 @@ module tg_demod_subc
     return scaled[ErrW-1:0];
   endfunction
 
-  logic signed [ ErrW-1:0] err4_q;
-  logic signed [HalfW-1:0] h1_i_n_q;
-  logic signed [HalfW-1:0] h1_q_n_q;
-  logic signed [HalfW-1:0] h2_i_n_q;
-  logic signed [HalfW-1:0] h2_q_n_q;
+  logic signed [ErrW-1:0] err4_q;
+  logic signed [ArmHalfW-1:0] h1_i_n_q;
+  logic signed [ArmHalfW-1:0] h1_q_n_q;
+  logic signed [ArmHalfW-1:0] h2_i_n_q;
+  logic signed [ArmHalfW-1:0] h2_q_n_q;
 
   always_ff @(posedge clk_i) begin
     err4_q   <= err_sat(err_prod);
@@ -510,8 +510,8 @@ module tg_demod_subc
   logic signed [CrossProdW-1:0] cross_b;
 
   tg_mul #(
-      .AW    (HalfW),
-      .BW    (HalfW),
+      .AW    (ArmHalfW),
+      .BW    (ArmHalfW),
       .Stages(MulLat)
   ) u_mul_cross_a (
       .clk_i(clk_i),
@@ -521,8 +521,8 @@ module tg_demod_subc
   );
 
   tg_mul #(
-      .AW    (HalfW),
-      .BW    (HalfW),
+      .AW    (ArmHalfW),
+      .BW    (ArmHalfW),
       .Stages(MulLat)
   ) u_mul_cross_b (
       .clk_i(clk_i),
