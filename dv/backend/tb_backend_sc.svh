@@ -87,13 +87,14 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
   case (name)
     // Line search at 256 ksym/s from +-250 kHz at 10 kHz/s. With the
     // bench's noise white over R_CH the x^2 line is lost below about
-    // 55 dB-Hz and the x^4 line below about 67 dB-Hz in one-frame looks, so
-    // these runs sit 3 dB above. +cn0_db sets a weaker case.
+    // 55 dB-Hz and the x^4 line below about 67 dB-Hz in one-frame looks, and
+    // the symbol path is specified from Es/N0 5 dB (59 dB-Hz), so these runs
+    // sit at 60 and 70 dB-Hz. +cn0_db sets a weaker case.
     "bpsk_line", "uqpsk_line": begin
       run_ms = 400.0;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
-        sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 58.0);
+        sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 60.0);
       end
     end
 

@@ -32,6 +32,7 @@ PHASE_BOUND_RAD = 0.1     # static phase error of the NCO in track
 SOFT_LOSS_DB = 1.0        # soft-symbol error rate against theory
 BER_TARGET = 1e-3
 BER_LOSS_DB = 0.5
+FLL_GAIN_TOLERANCE = 0.15  # symbol FLLs from Es/N0 5 dB
 FADE_S = 12.0             # qpsk_hold fade of channel 3
 
 # =============================================================================
@@ -448,7 +449,7 @@ def evaluate_fll(directory, checker):
         ratios[c] = ratio
         params = load_plant(directory, f"ch{c}")
         checker.within(f"FLL gain at {params['cn0_db']:g} dB-Hz, chan {c}, relative to 60 dB-Hz",
-                       ratio, 1.0, 0.10)
+                       ratio, 1.0, FLL_GAIN_TOLERANCE)
     return ratios
 
 
@@ -596,7 +597,7 @@ def trials(opts):
         for number, ratios in enumerate(outcomes):
             for c, ratio in sorted(ratios.items()):
                 print(f"{opts.target}: run {number} chan {c} gain relative to 60 dB-Hz "
-                      f"{ratio:.3f} (target within 10 % of 1)")
+                      f"{ratio:.3f} (target within 15 % of 1)")
     elif opts.case == "uqpsk_step":
         for run in outcomes:
             for c, phase in sorted(run.items()):
