@@ -25,15 +25,15 @@ STATUS_FIELDS = ["state", "mode", "lock_metric", "locks", "amplitude"]
 MOD_NAMES = {MOD_BPSK: "BPSK", MOD_QPSK: "QPSK", MOD_UQPSK: "UQPSK"}
 POWER = {MOD_BPSK: 2, MOD_QPSK: 4, MOD_UQPSK: 2}
 
-SETTLE_S = 0.02           # after the first TRACK entry, four time constants of Bw300
-SETTLE_LOW_S = 0.5        # the same at 1 ksym/s and Bw30
-LOCK_HOLD_S = 0.04        # least time in TRACK before the end of a run
-PHASE_BOUND_RAD = 0.1     # static phase error of the NCO in track
-SOFT_LOSS_DB = 1.0        # soft-symbol error rate against theory
+SETTLE_S = 0.02            # after the first TRACK entry, four time constants of Bw300
+SETTLE_LOW_S = 0.5         # the same at 1 ksym/s, one lock filter length (2^9 symbols)
+LOCK_HOLD_S = 0.04         # least time in TRACK before the end of a run
+PHASE_BOUND_RAD = 0.1      # static phase error of the NCO in track
+SOFT_LOSS_DB = 1.0         # soft-symbol error rate against theory
 BER_TARGET = 1e-3
 BER_LOSS_DB = 0.5
 FLL_GAIN_TOLERANCE = 0.15  # symbol FLLs from Es/N0 5 dB
-FADE_S = 12.0             # qpsk_hold fade of channel 3
+FADE_S = 12.0              # qpsk_hold fade of channel 3
 
 # =============================================================================
 # Theory
