@@ -155,13 +155,17 @@ def track_entry(track):
 
 
 def residual_at_pull_in(track):
-    """Loop frequency against the truth at the first logged sample in PULL_IN
-    that follows SEARCH, Hz, or None."""
+    """Loop frequency against the truth at the first logged sample of the
+    first PULL_IN with the wide FLL running, so after the load, Hz, or None."""
     state = track["state"]
     entries = np.nonzero((state[1:] == SUP_PULL_IN) & (state[:-1] == SUP_SEARCH))[0]
     if len(entries) == 0:
         return None, None
     k = entries[0] + 1
+    while k < len(state) and state[k] == SUP_PULL_IN and track["mode"][k] != LOOP_FLL_WIDE:
+        k += 1
+    if k == len(state) or state[k] != SUP_PULL_IN:
+        return None, None
     return track["loop_hz"][k] - track["true_hz"][k], track["n"][k] / FS
 
 
