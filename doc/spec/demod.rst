@@ -158,8 +158,8 @@ starts with psi = 0, r = 0 and the first half of a symbol, so its first
 boundary ends a first half. At most one boundary falls in a sample, because
 inc < 2^48.
 
-**Boundary split.** The channel-stream sample of index n integrates the signal
-over the ADC interval (n - 16, n]. In a sample with a boundary, the fraction
+**Boundary split.** The channel-stream sample of index n is taken to cover the
+ADC interval (n - 16, n]. In a sample with a boundary, the fraction
 of the sample after the boundary is taken from the wrapped phase psi':
 
 .. code-block:: text
@@ -167,8 +167,9 @@ of the sample after the boundary is taken from the wrapped phase psi':
    x = floor(psi' / 2^(L + 2)) mod 2^17
    f = min(2^16 - 1, floor(x * R / 2^16))       Q0.16, about psi' / inc
 
-The nominal word stands in for inc, so f ignores r (at most 1e-3 of inc). The
-sample s (re and im alike) is split as
+The nominal word stands in for inc, so f ignores r. The integral part of r is
+within 2^-10 of inc, and the proportional part reaches a few percent only
+while the loop acquires. The sample s (re and im alike) is split as
 
 .. code-block:: text
 
@@ -206,12 +207,14 @@ symbol-power filter P:
 .. code-block:: text
 
    P_k = P_(k-1) + floor((|y_k|^2 - P_(k-1)) / 16)
-   g_k = sat18(floor(e_k * 2^16 / 2^lambda))      lambda = leading one of P_(k-1)
+   g_k = sat18(floor(e_k * 2^16 / 2^lambda))      lambda = leading one of P_(k-2)
 
-where sat18 limits to +-(2^17 - 1). g_k / 2^16 is 2 tau A^2 / 2^lambda for a
-timing error of tau symbols at high SNR, so the detector gain lies between 2
-and 4 per symbol. g_k is taken as 0 for the first 16 symbols after the
-channel starts, while P settles.
+where sat18 limits to +-(2^17 - 1) and lambda is 0 while P is 0. P_(k-2) is
+used because it holds neither y_k nor y_(k-1), which both enter e_k. A
+normalization that held y_(k-1) would shift the lock point at low SNR. g_k /
+2^16 is 2 tau A^2 / 2^lambda for a timing error of tau symbols at high SNR, so
+the detector gain lies between 2 and 4 per symbol. g_k is taken as 0 for the
+first 16 symbols after the channel starts, while P settles.
 
 **Loop filter.** The loop is second order and updates once per symbol. The
 proportional term is a rate offset for the next symbol, and the integral term
@@ -225,7 +228,8 @@ a lasting rate offset:
 
 The gains follow the lock indicator as it stood before symbol k, as the
 following table shows. The loop constants are K1 = Kd 2^-a and K2 = Kd 2^-b
-per symbol, with a detector gain Kd near 2.8.
+per symbol. The table takes the detector gain Kd as 2.8, and over its range
+of 2 to 4 the damping lies between 0.71 and 1.0.
 
 ==============  =====  =====  =========  ==========  ===============
 Lock indicator  a      b      K1         Damping     B_L T (symbol)
@@ -235,7 +239,8 @@ set             7      14     0.022      0.84        0.0075
 ==============  =====  =====  =========  ==========  ===============
 
 The clamp lets the integral follow a symbol-clock offset of up to 2^-10
-(9.8e-4) of the nominal rate, well beyond the plant's 1.2e-4. The new
+(9.8e-4) of the nominal rate, well beyond the symbol-clock Doppler of about
+1.2e-4 expected in use. The new
 increment applies to the channel's samples that reach the synchronizer input
 11 or more cycles after the symbol appears on ``sym_o``.
 
@@ -244,16 +249,18 @@ integrals with that of the integrals across the boundaries:
 
 .. code-block:: text
 
-   D_k = D_(k-1) + floor(((|y_k|^2 - |m_k|^2) - D_(k-1)) / 128)
-   Q_k = Q_(k-1) + floor((|y_k|^2 - Q_(k-1)) / 128)
+   D_k = D_(k-1) + floor(((|y_k|^2 - |m_k|^2) - D_(k-1)) / 256)
+   Q_k = Q_(k-1) + floor((|y_k|^2 - Q_(k-1)) / 256)
 
-In timing lock D/Q is near 1/2 at high SNR (Es/N0 / (2 (Es/N0 + 1)) in
-general), and near 0 without lock. The indicator is set when D_k > floor(Q_k /
-8) and cleared when D_k < floor(Q_k / 16). It stays clear for the first 127
-symbols after the channel starts, so the earliest symbol that can set it is
-the 128th. The indicator is ``status_o[c].timing_lock`` from 8 cycles after
-the ``sym_o`` of the symbol that changed it, and ``sym_o.timing_lock`` is its
-value before that symbol.
+With exact timing D/Q tends to rho / (2 (rho + 1)) for a symbol SNR rho
+(Es/N0), so 1/2 at high SNR, and timing jitter lowers it. Without timing
+lock, or on noise alone, D/Q tends to 0. The indicator is set when D_k >
+floor(Q_k / 4) and cleared when D_k < floor(Q_k / 8), so it needs rho above 1
+(0 dB) even with exact timing. It stays clear for the first 255 symbols after
+the channel starts, so the earliest symbol that can set it is the 256th. The
+indicator is ``status_o[c].timing_lock`` from 8 cycles after the ``sym_o`` of
+the symbol that changed it, and ``sym_o.timing_lock`` is its value before
+that symbol.
 
 **Symbol output.** Every completed I-rate symbol of a running channel is
 presented on ``sym_o`` for one cycle. The following table lists the fields.
@@ -306,8 +313,8 @@ position (o - 1) mod 2^n. Its value is the rounded mean of its I-rate
 integrals, floor((sum q_k + 2^(n-1)) / 2^n) for n > 0 and q_k for n = 0, so
 it has the scale of ``sym_o.q``. The first Q symbol after a start, and the one
 during which o changes, can hold fewer or more I symbols. Each Q symbol is
-presented on ``qsym_t`` to tg_demod_soft 3 cycles after the ``sym_o`` of its
-last I symbol (QarmLatency).
+passed to tg_demod_soft as a ``qsym_t`` record 3 cycles after the ``sym_o`` of
+its last I symbol (QarmLatency).
 
 3.6.4.4 Subcarrier Loop
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,9 +338,9 @@ amplitude of 3.6.4.6, applies a per-channel digital gain towards
 tg_demod_snr forms the symbol moments, the amplitude S and the symbol SNR
 from ``sym_o``. It drives ``snr_o`` and the amplitude of each channel, which
 is ``status_o[c].amp``. It receives the epoch flag of the channel stream
-delayed to the timing of ``sym_o``: the flag of channel c's sample of index
-E arrives in cycle E + L_CS + 4c + 30, the cycle in which a symbol ending in
-that sample would appear. That symbol ended before the epoch.
+delayed to the timing of ``sym_o``. The flag of channel c's sample of index E
+arrives in cycle E + L_CS + 4c + 30, together with any symbol that ends in
+that sample, and such a symbol belongs to the epoch before the flag.
 
 3.6.4.7 Status
 ~~~~~~~~~~~~~~

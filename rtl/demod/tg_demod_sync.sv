@@ -37,12 +37,12 @@ module tg_demod_sync
   localparam int unsigned MulW = 18;
   localparam int unsigned ProdW = 2 * MulW;
   localparam int unsigned ShiftW = 56;
-  localparam int unsigned StartupLog2 = 7;
+  localparam int unsigned StartupLog2 = 8;
   localparam int unsigned LoopStartLog2 = 4;
   localparam int unsigned PowFastShift = 4;
-  localparam int unsigned LockShift = 7;
-  localparam int unsigned LockEnterShift = 3;
-  localparam int unsigned LockLeaveShift = 4;
+  localparam int unsigned LockShift = 8;
+  localparam int unsigned LockEnterShift = 2;
+  localparam int unsigned LockLeaveShift = 3;
   localparam int unsigned PropShiftAcq = 5;
   localparam int unsigned PropShiftTrack = 7;
   localparam int unsigned IntShiftAcq = 10;
@@ -329,8 +329,8 @@ module tg_demod_sync
   // ===========================================================================
 
   // The wrapped phase over the increment is the part of the sample after the
-  // boundary. The nominal word stands in for the increment, because the loop
-  // moves the increment by less than 1e-3 of it.
+  // boundary. The nominal word stands in for the increment, which the loop
+  // moves by a few percent at most, so no divide by the increment is needed.
   localparam int unsigned FracLat = 2;
   localparam int unsigned SplitLat = 2;
   localparam int unsigned SplitProdW = CsW + FracW + 1;
