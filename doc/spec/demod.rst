@@ -140,8 +140,9 @@ each channel, the 18-bit mantissa N and its reciprocal R.
    R = min(2^17 - 1, floor(2^34 / N))
 
 W, L, M and R of a channel change together, at most 90 cycles after a new
-word is committed. A running channel keeps its increment until its next
-symbol, and the new word applies from then on.
+word is committed. A changed word restarts the channel's synchronizer as if
+the channel had just become active (3.6.4.1), so it takes timing afresh at the
+new rate. The Q arm of 3.6.4.3 keeps its state.
 
 **Timing NCO.** Each channel has a half-symbol phase psi (Q0.48 in half
 symbols) and a rate offset r (signed, same unit). On each of the channel's

@@ -197,14 +197,20 @@ module tg_demod_sync
   // Channel activity
   // ===========================================================================
 
-  // one cycle late, so a channel starts with the increment of its new word
+  // A new rate word restarts the channel for one cycle, so no increment of the
+  // old word is used with the new scale.
   logic [NumChan-1:0] run;
+  logic [NumChan-1:0] rate_change;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_change
+    assign rate_change[c] = div_we[c] && (div_word_q != word_q[c]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run <= '0;
     end else begin
-      run <= active_i & rate_ok_q;
+      run <= active_i & rate_ok_q & ~rate_change;
     end
   end
 
