@@ -121,7 +121,8 @@ symbols other than this delay.
 An idle channel holds every synchronizer and Q-arm state of 3.6.4.2 and 3.6.4.3
 at its reset value and emits nothing. When it becomes active (enable set, or
 a mode change that selects a source, or a valid rate word) it starts from
-that state.
+that state. The synchronizer runs in every supervisor state, and a mode
+change between two active configurations keeps its state.
 
 3.6.4.2 Symbol Synchronizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
