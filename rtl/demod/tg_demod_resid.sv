@@ -50,39 +50,40 @@ module tg_demod_resid
   assign next_im   = $signed(sum_im_q[chan_i]) + SumW'(im_i);
   assign block_end = &count_q[chan_i];
 
+  logic [NumChan-1:0] take;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_sum
+    assign take[c] = valid_i && active_i[c] && chan_i == ChanW'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sum_re_q[c] <= '0;
+        sum_im_q[c] <= '0;
+        count_q[c]  <= '0;
+      end else if (!active_i[c]) begin
+        sum_re_q[c] <= '0;
+        sum_im_q[c] <= '0;
+        count_q[c]  <= '0;
+      end else if (take[c]) begin
+        count_q[c]  <= count_q[c] + BlockLog2'(1);
+        sum_re_q[c] <= block_end ? '0 : next_re;
+        sum_im_q[c] <= block_end ? '0 : next_im;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_re_q    <= '0;
-      sum_im_q    <= '0;
-      count_q     <= '0;
       det_valid_q <= 1'b0;
       det_re_q    <= '0;
       det_im_q    <= '0;
       det_chan_q  <= '0;
     end else begin
-      det_valid_q <= 1'b0;
-
-      for (int c = 0; c < NumChan; c++) begin
-        if (!active_i[c]) begin
-          sum_re_q[c] <= '0;
-          sum_im_q[c] <= '0;
-          count_q[c]  <= '0;
-        end
-      end
-
-      if (valid_i && active_i[chan_i]) begin
-        count_q[chan_i] <= count_q[chan_i] + BlockLog2'(1);
-        if (block_end) begin
-          sum_re_q[chan_i] <= '0;
-          sum_im_q[chan_i] <= '0;
-          det_valid_q      <= 1'b1;
-          det_re_q         <= next_re;
-          det_im_q         <= next_im;
-          det_chan_q       <= chan_i;
-        end else begin
-          sum_re_q[chan_i] <= next_re;
-          sum_im_q[chan_i] <= next_im;
-        end
+      det_valid_q <= (|take) && block_end;
+      if ((|take) && block_end) begin
+        det_re_q   <= next_re;
+        det_im_q   <= next_im;
+        det_chan_q <= chan_i;
       end
     end
   end

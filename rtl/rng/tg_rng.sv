@@ -43,17 +43,23 @@ module tg_rng
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pm_q    <= '0;
-      count_q <= '0;
-      len_q   <= '0;
+      pm_q <= '0;
     end else begin
       pm_q <= pm_i;
-      if (pm_i.valid) begin
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_len
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[c] <= '0;
+        len_q[c]   <= '0;
+      end else if (pm_i.valid && pm_i.chan == ChanW'(c)) begin
         if (pm_i.epoch) begin
-          len_q[pm_i.chan]   <= count_q[pm_i.chan];
-          count_q[pm_i.chan] <= LenW'(1);
-        end else if (!(&count_q[pm_i.chan])) begin
-          count_q[pm_i.chan] <= count_q[pm_i.chan] + LenW'(1);
+          len_q[c]   <= count_q[c];
+          count_q[c] <= LenW'(1);
+        end else if (!(&count_q[c])) begin
+          count_q[c] <= count_q[c] + LenW'(1);
         end
       end
     end
