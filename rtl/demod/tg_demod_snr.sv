@@ -24,7 +24,7 @@ module tg_demod_snr
   // Constants
   // ===========================================================================
 
-  localparam int unsigned FilterLog2 = 10;  // symbols per time constant, log2
+  localparam int unsigned FilterLog2 = 12;  // symbols per time constant, log2
   localparam int unsigned CountW = FilterLog2 + 1;
   localparam int unsigned ShiftW = $clog2(FilterLog2 + 1);
 
@@ -210,8 +210,8 @@ module tg_demod_snr
   logic        [ShiftW-1:0] diff_shift_q;
   logic signed [     M2W:0] step2_q;
   logic signed [     M4W:0] step4_q;
-  logic        [   M2W-1:0] base2b_q;
-  logic        [   M4W-1:0] base4b_q;
+  logic        [   M2W-1:0] base2_hold_q;
+  logic        [   M4W-1:0] base4_hold_q;
   logic        [   M2W-1:0] next_m2;
   logic        [   M4W-1:0] next_m4;
   logic                     write_valid;
@@ -232,12 +232,12 @@ module tg_demod_snr
 
     step2_q      <= diff2_q >>> diff_shift_q;
     step4_q      <= diff4_q >>> diff_shift_q;
-    base2b_q     <= base2_q;
-    base4b_q     <= base4_q;
+    base2_hold_q <= base2_q;
+    base4_hold_q <= base4_q;
   end
 
-  assign next_m2     = M2W'($signed({1'b0, base2b_q}) + step2_q);
-  assign next_m4     = M4W'($signed({1'b0, base4b_q}) + step4_q);
+  assign next_m2     = M2W'($signed({1'b0, base2_hold_q}) + step2_q);
+  assign next_m4     = M4W'($signed({1'b0, base4_hold_q}) + step4_q);
   assign write_valid = tag_valid_q[TagLen];
   assign write_chan  = tag_chan_q[TagLen];
 
@@ -282,7 +282,7 @@ module tg_demod_snr
   logic        [          M4W-1:0] quad_mean_q;
   logic        [         RadW-1:0] shifted_q;
   logic        [        MeanW-1:0] multiplier_q;
-  logic        [         RadW-1:0] square_q2;
+  logic        [         RadW-1:0] mean_square_q;
   logic        [         RadW-1:0] radicand_q;
   logic        [     RootRemW-1:0] root_rem_q;
   logic        [        RootW-1:0] root_q;
@@ -303,7 +303,7 @@ module tg_demod_snr
   assign root_shift = {root_rem_q[RootRemW-3:0], radicand_q[RadW-1-:2]};
   assign root_trial = RootRemW'({root_q, 2'b01});
   assign root_fits = root_shift >= root_trial;
-  assign excess = $signed(square_q2 << 1) - $signed(RadW'(quad_mean_q));
+  assign excess = $signed(mean_square_q << 1) - $signed(RadW'(quad_mean_q));
   assign iter_last = iter_q == IterW'(RootW - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,7 +317,7 @@ module tg_demod_snr
       quad_mean_q   <= '0;
       shifted_q     <= '0;
       multiplier_q  <= '0;
-      square_q2     <= '0;
+      mean_square_q <= '0;
       radicand_q    <= '0;
       root_rem_q    <= '0;
       root_q        <= '0;
@@ -325,18 +325,18 @@ module tg_demod_snr
     end else begin
       unique case (slow_state_q)
         SlowSelect: begin
-          mean_q       <= slow_mean;
-          shifted_q    <= RadW'(slow_mean);
-          multiplier_q <= slow_mean;
-          quad_mean_q  <= m4_q[slow_chan_q];
-          slow_ready_q <= count_q[slow_chan_q] != '0;
-          iter_q       <= '0;
-          square_q2    <= '0;
-          slow_state_q <= SlowSquare;
+          mean_q        <= slow_mean;
+          shifted_q     <= RadW'(slow_mean);
+          multiplier_q  <= slow_mean;
+          quad_mean_q   <= m4_q[slow_chan_q];
+          slow_ready_q  <= count_q[slow_chan_q] != '0;
+          iter_q        <= '0;
+          mean_square_q <= '0;
+          slow_state_q  <= SlowSquare;
         end
         SlowSquare: begin
           if (multiplier_q[0]) begin
-            square_q2 <= square_q2 + shifted_q;
+            mean_square_q <= mean_square_q + shifted_q;
           end
           shifted_q    <= shifted_q << 1;
           multiplier_q <= multiplier_q >> 1;
@@ -432,39 +432,39 @@ module tg_demod_snr
   // Epoch: SNR in dB from two logarithms
   // ===========================================================================
 
-  logic                    ep_valid_q;
-  logic        [ChanW-1:0] ep_chan_q;
-  logic        [MeanW-1:0] ep_signal_q;
-  logic        [MeanW-1:0] ep_total_q;
+  logic                    epoch_valid_q;
+  logic        [ChanW-1:0] epoch_chan_q;
+  logic        [MeanW-1:0] epoch_signal_q;
+  logic        [MeanW-1:0] epoch_total_q;
   logic                    log_valid_q;
-  logic        [ChanW-1:0] log_ep_chan_q;
+  logic        [ChanW-1:0] log_chan_in_q;
   logic        [MeanW-1:0] log_signal_q;
   logic        [MeanW-1:0] log_noise_q;
   logic                    log_signal_zero_q;
   logic                    log_noise_zero_q;
   logic signed [  MeanW:0] noise;
 
-  assign noise = $signed({1'b0, ep_total_q}) - $signed({1'b0, ep_signal_q});
+  assign noise = $signed({1'b0, epoch_total_q}) - $signed({1'b0, epoch_signal_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ep_valid_q  <= 1'b0;
-      log_valid_q <= 1'b0;
+      epoch_valid_q <= 1'b0;
+      log_valid_q   <= 1'b0;
     end else begin
-      ep_valid_q  <= epoch_i && enabled[epoch_chan_i] && has_symbols_q[epoch_chan_i]
+      epoch_valid_q  <= epoch_i && enabled[epoch_chan_i] && has_symbols_q[epoch_chan_i]
                    && ready_q[epoch_chan_i];
-      log_valid_q <= ep_valid_q;
+      log_valid_q <= epoch_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ep_chan_q         <= epoch_chan_i;
-    ep_signal_q       <= signal_pwr_q[epoch_chan_i];
-    ep_total_q        <= total_pwr_q[epoch_chan_i];
-    log_ep_chan_q     <= ep_chan_q;
-    log_signal_q      <= ep_signal_q;
+    epoch_chan_q      <= epoch_chan_i;
+    epoch_signal_q    <= signal_pwr_q[epoch_chan_i];
+    epoch_total_q     <= total_pwr_q[epoch_chan_i];
+    log_chan_in_q     <= epoch_chan_q;
+    log_signal_q      <= epoch_signal_q;
     log_noise_q       <= noise[MeanW] ? '0 : noise[MeanW-1:0];
-    log_signal_zero_q <= ep_signal_q == '0;
+    log_signal_zero_q <= epoch_signal_q == '0;
     log_noise_zero_q  <= noise[MeanW] || (noise == '0);
   end
 
@@ -503,7 +503,7 @@ module tg_demod_snr
   logic [LogLat-1:0]            log_noise_zero_pipe_q;
 
   always_ff @(posedge clk_i) begin
-    log_chan_q             <= {log_chan_q[LogLat-2:0], log_ep_chan_q};
+    log_chan_q             <= {log_chan_q[LogLat-2:0], log_chan_in_q};
     log_signal_zero_pipe_q <= {log_signal_zero_pipe_q[LogLat-2:0], log_signal_zero_q};
     log_noise_zero_pipe_q  <= {log_noise_zero_pipe_q[LogLat-2:0], log_noise_zero_q};
   end

@@ -43,7 +43,7 @@ module tg_demod_subc
   localparam int unsigned CrossShift = 14;
   localparam int unsigned ScRateW = 17;  // symbol rate bits [27:11]
   localparam int unsigned RateLsb = 11;
-  localparam int unsigned UpdProdW = ErrW + ScRateW + 1;
+  localparam int unsigned UpdateProdW = ErrW + ScRateW + 1;
 
   // gains as left shifts of error x rate into the Q0.48 frequency
   localparam int unsigned KiWideShift = 0;  // 2^-7 per symbol
@@ -98,6 +98,7 @@ module tg_demod_subc
   logic [NumChan-1:0][   AmpW-1:0] amp_q_q;
   logic [NumChan-1:0][SettleW-1:0] settle_q;
   logic [NumChan-1:0]              lock_q;
+  logic [NumChan-1:0]              coarse_q;
   logic [NumChan-1:0][ SymIqW-1:0] amp_int;
   logic [NumChan-1:0][ RecipW-1:0] recip;
 
@@ -130,32 +131,32 @@ module tg_demod_subc
   logic     [PhaseW-1:0] nco_sc_q;
   logic     [PhaseW-1:0] nco_freq_q;
   logic     [PhaseW-1:0] nco_step_q;
-  logic     [PhaseW-1:0] adv_phase_q;
-  logic     [PhaseW-1:0] adv_freq_q;
-  logic                  adv_valid_q;
-  logic     [ ChanW-1:0] adv_chan_q;
+  logic     [PhaseW-1:0] advance_phase_q;
+  logic     [PhaseW-1:0] advance_freq_q;
+  logic                  advance_valid_q;
+  logic     [ ChanW-1:0] advance_chan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_tag_q    <= '0;
-      adv_valid_q <= 1'b0;
-      adv_chan_q  <= '0;
+      advance_valid_q <= 1'b0;
+      advance_chan_q  <= '0;
     end else begin
-      in_tag_q    <= '{valid: pm_i.valid, chan: pm_i.chan, epoch: pm_i.epoch, value: pm_i.value};
-      adv_valid_q <= in_tag_q.valid && nco_active_q;
-      adv_chan_q  <= in_tag_q.chan;
+      in_tag_q <= '{valid: pm_i.valid, chan: pm_i.chan, epoch: pm_i.epoch, value: pm_i.value};
+      advance_valid_q <= in_tag_q.valid && nco_active_q;
+      advance_chan_q <= in_tag_q.chan;
     end
   end
 
   // a pending proportional step is taken once, by the channel's next sample
   always_ff @(posedge clk_i) begin
-    nco_active_q <= active[pm_i.chan];
-    nco_phase_q  <= active[pm_i.chan] ? phase_q[pm_i.chan] : '0;
-    nco_sc_q     <= cfg_i[pm_i.chan].demod.sc_freq;
-    nco_freq_q   <= freq_int_q[pm_i.chan][ScFreqW-1:FreqShift];
-    nco_step_q   <= (step_seq_q[pm_i.chan] != step_done_q[pm_i.chan]) ? step_q[pm_i.chan] : '0;
-    adv_phase_q  <= nco_phase_q + nco_step_q;
-    adv_freq_q   <= nco_sc_q + nco_freq_q;
+    nco_active_q    <= active[pm_i.chan];
+    nco_phase_q     <= active[pm_i.chan] ? phase_q[pm_i.chan] : '0;
+    nco_sc_q        <= cfg_i[pm_i.chan].demod.sc_freq;
+    nco_freq_q      <= freq_int_q[pm_i.chan][ScFreqW-1:FreqShift];
+    nco_step_q      <= (step_seq_q[pm_i.chan] != step_done_q[pm_i.chan]) ? step_q[pm_i.chan] : '0;
+    advance_phase_q <= nco_phase_q + nco_step_q;
+    advance_freq_q  <= nco_sc_q + nco_freq_q;
   end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_phase
@@ -164,8 +165,8 @@ module tg_demod_subc
         phase_q[c] <= '0;
       end else if (!active[c]) begin
         phase_q[c] <= '0;
-      end else if (adv_valid_q && (adv_chan_q == ChanW'(c))) begin
-        phase_q[c] <= adv_phase_q + adv_freq_q;
+      end else if (advance_valid_q && (advance_chan_q == ChanW'(c))) begin
+        phase_q[c] <= advance_phase_q + advance_freq_q;
       end
     end
 
@@ -385,11 +386,14 @@ module tg_demod_subc
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         lock_q[c]   <= 1'b0;
+        coarse_q[c] <= 1'b1;
         settle_q[c] <= '0;
       end else if (!active[c]) begin
         lock_q[c]   <= 1'b0;
+        coarse_q[c] <= 1'b1;
         settle_q[c] <= '0;
       end else if (sym_valid_q[4] && (sym_chan_q[4] == ChanW'(c))) begin
+        coarse_q[c] <= amp_q_x8_q >= lock_off_q;
         if (!(&settle_q[c])) begin
           settle_q[c] <= settle_q[c] + SettleW'(1);
         end
@@ -555,9 +559,9 @@ module tg_demod_subc
   // Loop filter
   // ===========================================================================
 
-  logic        [ ScRateW-1:0] rate_q   [8:1];
-  logic signed [UpdProdW-1:0] upd_err;
-  logic signed [UpdProdW-1:0] upd_freq;
+  logic        [    ScRateW-1:0] rate_q      [8:1];
+  logic signed [UpdateProdW-1:0] update_err;
+  logic signed [UpdateProdW-1:0] update_freq;
 
   // the symbol rate per sample turns per-symbol gains into NCO units
   always_ff @(posedge clk_i) begin
@@ -571,22 +575,22 @@ module tg_demod_subc
       .AW    (ErrW),
       .BW    (ScRateW + 1),
       .Stages(MulLat)
-  ) u_mul_upd_err (
+  ) u_mul_update_err (
       .clk_i(clk_i),
       .a_i  (err8_q),
       .b_i  ({1'b0, rate_q[8]}),
-      .p_o  (upd_err)
+      .p_o  (update_err)
   );
 
   tg_mul #(
       .AW    (ErrW),
       .BW    (ScRateW + 1),
       .Stages(MulLat)
-  ) u_mul_upd_freq (
+  ) u_mul_update_freq (
       .clk_i(clk_i),
       .a_i  (freq_err8_q),
       .b_i  ({1'b0, rate_q[8]}),
-      .p_o  (upd_freq)
+      .p_o  (update_freq)
   );
 
   function automatic logic signed [ScFreqW-1:0] sat_add(logic signed [ScFreqW-1:0] a,
@@ -609,8 +613,9 @@ module tg_demod_subc
   logic signed [ScFreqW-1:0] freq_sum12_q;
 
   assign lock10 = lock_q[sym_chan_q[10]];
-  assign ki_term = lock10 ? ScFreqW'(upd_err) >>> KiNarrowRight : ScFreqW'(upd_err) <<< KiWideShift;
-  assign kf_term = lock10 ? '0 : ScFreqW'(upd_freq) <<< KfShift;
+  assign ki_term = lock10 ? ScFreqW'(update_err) >>> KiNarrowRight : ScFreqW'(update_err) <<< KiWideShift;
+  // the FLL stops once the arms separate, because its noise would keep the wide loop from locking
+  assign kf_term = (lock10 || !coarse_q[sym_chan_q[10]]) ? '0 : ScFreqW'(update_freq) <<< KfShift;
 
   always_ff @(posedge clk_i) begin
     step9_q        <= lock_q[sym_chan_q[8]] ? PhaseW'(err8_q) << KpNarrowShift
@@ -660,7 +665,7 @@ module tg_demod_subc
   `TG_ASSERT_IMPL(a_rate_range, sym_i.valid && active[sym_i.chan],
                   cfg_i[sym_i.chan].demod.sym_rate[SymRateW-1:RateLsb+ScRateW] == '0)
   `TG_ASSERT_IMPL(a_advance_no_overlap, in_tag_q.valid,
-                  !(adv_valid_q && adv_chan_q == in_tag_q.chan))
+                  !(advance_valid_q && advance_chan_q == in_tag_q.chan))
   `TG_ASSERT_IMPL(
       a_symbols_apart, sym_valid_q[9],
       !(sym_valid_q[10] && sym_chan_q[10] == sym_chan_q[9]) && !(sym_valid_q[11] && sym_chan_q[11] == sym_chan_q[9]) && !(sym_valid_q[12] && sym_chan_q[12] == sym_chan_q[9]))
