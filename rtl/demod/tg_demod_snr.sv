@@ -414,16 +414,16 @@ module tg_demod_snr
       end
     end
 
-    // a symbol in the epoch's own cycle belongs to the new epoch
+    // a symbol in the epoch's own cycle ended before the epoch, so the clear wins
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         has_symbols_q[c] <= 1'b0;
       end else if (!enabled[c]) begin
         has_symbols_q[c] <= 1'b0;
-      end else if (write_valid && (write_chan == ChanW'(c))) begin
-        has_symbols_q[c] <= 1'b1;
       end else if (epoch_i && (epoch_chan_i == ChanW'(c))) begin
         has_symbols_q[c] <= 1'b0;
+      end else if (sym_i.valid && (sym_i.chan == ChanW'(c))) begin
+        has_symbols_q[c] <= 1'b1;
       end
     end
   end
@@ -451,8 +451,8 @@ module tg_demod_snr
       epoch_valid_q <= 1'b0;
       log_valid_q   <= 1'b0;
     end else begin
-      epoch_valid_q  <= epoch_i && enabled[epoch_chan_i] && has_symbols_q[epoch_chan_i]
-                   && ready_q[epoch_chan_i];
+      epoch_valid_q  <= epoch_i && enabled[epoch_chan_i] && ready_q[epoch_chan_i]
+                   && (has_symbols_q[epoch_chan_i] || (sym_i.valid && (sym_i.chan == epoch_chan_i)));
       log_valid_q <= epoch_valid_q;
     end
   end
