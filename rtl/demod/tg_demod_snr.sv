@@ -97,16 +97,36 @@ module tg_demod_snr
   // symbol tag, stage 1 to the write-back
   localparam int unsigned TagLen = 10;
 
-  logic [TagLen:1]            tag_valid_q;
-  logic [TagLen:1][ChanW-1:0] tag_chan_q;
+  logic [   TagLen:1]            tag_valid_q;
+  logic [   TagLen:1][ChanW-1:0] tag_chan_q;
+  logic [   TagLen:1]            tag_restart_q;
+  logic [NumChan-1:0]            timing_seen_q;
+  logic                          restart;
+
+  // symbols from before timing lock are not constant-envelope, so the means start again at lock
+  assign restart = sym_i.timing_lock && !timing_seen_q[sym_i.chan];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_valid_q <= '0;
-      tag_chan_q  <= '0;
+      tag_valid_q   <= '0;
+      tag_chan_q    <= '0;
+      tag_restart_q <= '0;
     end else begin
-      tag_valid_q <= {tag_valid_q[TagLen-1:1], sym_i.valid && enabled[sym_i.chan]};
-      tag_chan_q  <= {tag_chan_q[TagLen-1:1], sym_i.chan};
+      tag_valid_q   <= {tag_valid_q[TagLen-1:1], sym_i.valid && enabled[sym_i.chan]};
+      tag_chan_q    <= {tag_chan_q[TagLen-1:1], sym_i.chan};
+      tag_restart_q <= {tag_restart_q[TagLen-1:1], restart};
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_timing_seen
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        timing_seen_q[c] <= 1'b0;
+      end else if (!enabled[c]) begin
+        timing_seen_q[c] <= 1'b0;
+      end else if (sym_i.valid && (sym_i.chan == ChanW'(c))) begin
+        timing_seen_q[c] <= sym_i.timing_lock;
+      end
     end
   end
 
@@ -220,7 +240,7 @@ module tg_demod_snr
   always_ff @(posedge clk_i) begin
     sel_m2_q     <= m2_q[tag_chan_q[7]];
     sel_m4_q     <= m4_q[tag_chan_q[7]];
-    sel_shift_q  <= gear_shift(count_q[tag_chan_q[7]]);
+    sel_shift_q  <= tag_restart_q[7] ? '0 : gear_shift(count_q[tag_chan_q[7]]);
     sel_x2_q     <= power7_q;
     sel_x4_q     <= quad7_q;
 
@@ -254,7 +274,9 @@ module tg_demod_snr
       end else if (write_valid && (write_chan == ChanW'(c))) begin
         m2_q[c] <= next_m2;
         m4_q[c] <= next_m4;
-        if (!count_q[c][CountW-1]) begin
+        if (tag_restart_q[TagLen]) begin
+          count_q[c] <= CountW'(1);
+        end else if (!count_q[c][CountW-1]) begin
           count_q[c] <= count_q[c] + CountW'(1);
         end
       end
