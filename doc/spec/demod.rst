@@ -321,28 +321,172 @@ its last I symbol (QarmLatency).
 3.6.4.4 Subcarrier Loop
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-tg_demod_subc recovers a BPSK subcarrier from ``pm_o`` in PM with
-``demod.subcarrier`` set. It delivers the subcarrier-mixed samples on
-``tel_o`` SubcLatency cycles after ``pm_o``, one channel-sample per slot, and
-its lock indicator per channel, which is ``status_o[c].sc_lock``. It also
-receives ``sym_o``.
+tg_demod_subc recovers a BPSK subcarrier from ``pm_o``. A channel is active when it is enabled, its
+modulation is PM and ``demod.subcarrier`` is set. Every active channel has a subcarrier NCO. The
+real PM sample is mixed with it into the complex telemetry sample that the symbol synchronizer
+integrates (3.6.4.1), and a Costas loop is closed on the symbols of ``sym_o`` that come back. The
+lock indicator of channel c is ``status_o[c].sc_lock``.
+
+The ports are listed in the following table.
+
+========= ===== ======================== ===============================================
+Port      Dir   Type                     Description
+========= ===== ======================== ===============================================
+clk_i     in    logic                    ADC sample clock
+rst_ni    in    logic                    Asynchronous reset, active low
+pm_i      in    pm_sample_t              PM output, one channel-sample per slot
+cfg_i     in    chan_cfg_t [NumChan]     Active channel configuration
+sym_i     in    sym_iq_t                 Completed symbols of the synchronizer
+tel_o     out   tel_sample_t             Mixed sample, in-phase arm in re, quadrature arm in im
+lock_o    out   logic [NumChan]          Subcarrier lock per channel
+========= ===== ======================== ===============================================
+
+**NCO and mixer.** The phase phi of a channel is held in cycles, Q0.32. Each sample of the channel
+advances it by ``cfg.demod.sc_freq`` plus bits 47:16 of the frequency integrator f (signed, cycles
+per R_CH sample, Q0.48), so the phase stays continuous across every commit. The sample is mixed with
+the phase before the advance:
+
+.. code-block:: text
+
+   tel.re = (pm * cos(2 pi phi) + 2^14) >> 15
+
+   tel.im = (-pm * sin(2 pi phi) + 2^14) >> 15
+
+with sine and cosine of the top 18 bits of phi at amplitude 32,767 and both results saturated to 16
+bits. A subcarrier d cos(2 pi theta) thus gives symbols proportional to d exp(j 2 pi (theta - phi)).
+``tel_o`` is valid exactly 8 cycles (SubcLatency) after ``pm_i``, with the same channel and epoch
+flag, in every slot and every mode. An inactive channel keeps phi, f, its filters and its lock at 0,
+so its ``tel_o.re`` is the PM sample scaled by 32,767/32,768 and ``tel_o.im`` is 0.
+
+**Errors.** Each symbol of an active channel updates its loop. The arm amplitudes Ia and Qa are
+means of abs(I) and abs(Q) with a time constant of 64 symbols. They start as running means and reach
+the full constant at symbol 32, so the loop gain is right from the first symbol. A shared sequential
+divider refreshes R = floor(1024 * 20861 / floor(Ia)) = 2^27 / (2 pi Ia) per channel every 128
+cycles, saturated at 131,071. R saturates below an arm amplitude of 163 LSB, and the loop gain then
+falls in proportion to the amplitude. The Costas error and the half-symbol frequency error are:
+
+.. code-block:: text
+
+   e = sign(I) Q R / 2^7, clipped to +-(2^17 - 1)      cycles Q0.20, +-0.125 cycles
+
+   h = sat17(h R / 2^9) for each of h1_i, h1_q, h2_i, h2_q
+
+   d = (h1_i h2_q - h1_q h2_i) / 2^14, clipped to +-20,860
+
+The halves of one symbol carry the same data, so d measures the frequency offset without data or
+phase dependence. It equals (4 pi)^-1 times the offset in cycles per symbol times 2^20 for a clean
+signal.
+
+**Loop filter.** With r = ``cfg.demod.sym_rate`` bits 27:11 (the symbol rate per sample, 2^21
+units), the loop adds Ki e r 2^7 and, in the coarse state, Kf d r 2^7 to f, which saturates at 48
+bits. The proportional term is a phase step Kp e, taken once by the channel's next sample. The gains
+are in the following table. The damping is 0.707 in every state.
+
+================ ========= ========= ========= ======================
+Loop state       Kp        Ki        Kf        Noise bandwidth Bn T
+================ ========= ========= ========= ======================
+Coarse           2^-3      2^-7      0.0099    0.047
+Unlocked         2^-3      2^-7      0         0.047
+Locked           2^-5      2^-11     0         0.012
+================ ========= ========= ========= ======================
+
+Bn T is per symbol, so the bandwidth scales with the symbol rate (12 Hz locked at 1 ksym/s). The FLL
+term Kf is 2^-3 / (4 pi) in the error's scale. sym_rate must be below 2^28 (364 ksym/s), which an
+assertion checks.
+
+**Lock.** ``lock_o`` is set when 8 Qa < 5 Ia after at least 127 symbols since the channel became
+active, and cleared when 8 Qa > 7 Ia. A locked BPSK channel reads Qa/Ia near 0.18 at an Es/N0 of 10
+dB, and an unlocked one near 1. The channel is in the coarse state while unlocked with 8 Qa >= 7 Ia,
+as evaluated at its last symbol. The frequency term stops once the arms have separated that far,
+because at low Es/N0 its noise would keep the wide loop from locking.
+
+**Timing limits.** The loop reads a channel's state when its symbol arrives and writes it back up to
+12 cycles later. Symbols of one channel must be at least 4 cycles apart, which the symbol rates
+guarantee (at least 22 samples, 352 cycles, per symbol). The NCO writes a phase 2 cycles after
+reading it, against 16 cycles between samples of one channel. Both limits carry assertions.
 
 3.6.4.5 Soft Symbols
 ~~~~~~~~~~~~~~~~~~~~
 
-tg_demod_soft takes ``sym_o``, the Q symbols of 3.6.4.3 and the symbol
-amplitude of 3.6.4.6, applies a per-channel digital gain towards
-``demod.soft_target`` and drives ``soft_o``.
+tg_demod_soft scales each symbol by a per-channel gain and rounds it to an 8-bit soft value. The
+gain holds the soft amplitude of a clean symbol at ``cfg.demod.soft_target`` (T):
+
+.. code-block:: text
+
+   G = floor(T K / S), saturated at 131,071
+
+   soft = clip(round(v G / 2^16), -127, 127)
+
+S is the channel's symbol amplitude from 3.6.4.6. K is 2^16 for BPSK, PM with subcarrier and UQPSK,
+and 92,682 (2^16 sqrt 2) for QPSK, whose arms each carry S / sqrt 2. The shared sequential divider
+refreshes G every 116 cycles per channel. While S is 0 the gain is at its maximum and every soft
+value is +-127.
+
+The values produced per symbol depend on the modulation, as the following table shows.
+
+=============== =============================================== ==========
+Modulation      Values, in order                                 q_branch
+=============== =============================================== ==========
+PM, subcarrier  ``sym_i.i``                                      0
+BPSK            ``sym_i.i``                                      0
+QPSK            ``sym_i.i``, then ``sym_i.q``                    0, 1
+UQPSK           ``sym_i.i``, and the Q symbol of 3.6.4.3         0, 1
+=============== =============================================== ==========
+
+PM without a subcarrier and disabled channels produce none. UQPSK applies the same gain to both
+arms, so each soft value is proportional to its arm's amplitude. Values wait in a queue of four
+entries, which takes up to three per cycle in the order of the table, and ``soft_o`` carries at most
+one per cycle. A value whose queue was empty leaves on ``soft_o`` 6 cycles after its symbol, so the
+QPSK Q value follows one cycle after the I value.
 
 3.6.4.6 Symbol SNR
 ~~~~~~~~~~~~~~~~~~
 
-tg_demod_snr forms the symbol moments, the amplitude S and the symbol SNR
-from ``sym_o``. It drives ``snr_o`` and the amplitude of each channel, which
-is ``status_o[c].amp``. It receives the epoch flag of the channel stream
-delayed to the timing of ``sym_o``. The flag of channel c's sample of index E
-arrives in cycle E + L_CS + 4c + 30, together with any symbol that ends in
-that sample, and such a symbol belongs to the epoch before the flag.
+tg_demod_snr keeps two slow means per channel over the symbols y = I + jQ. M2 is the mean of
+abs(y)^2 (Q32.12, LSB^2) and M4 is the mean of abs(y)^4 / 2^16. Each symbol updates both with
+
+.. code-block:: text
+
+   M = M + floor((x - M) 2^-k), k = min(12, bit length of n)
+
+where n counts the channel's symbols and stops at 4096. n starts at 0 when the channel is enabled,
+and it starts again at 0 with the first symbol whose ``timing_lock`` is set after one whose flag was
+clear, because the symbols before timing lock are not constant-envelope. The first symbols therefore
+form a running mean, and from symbol 2048 on the filter constant is 2^-12 with a time constant of
+4096 symbols. A step in amplitude or noise then settles to 1% in 18,900 symbols (18.9 s at 1 ksym/s,
+74 ms at 256 ksym/s). The long constant is needed for the spread of the estimate at low Es/N0, and
+it makes S follow a fade slowly at low symbol rates.
+
+A sequential unit, shared by the channels in turn (75 cycles each, 300 cycles per round), forms
+
+.. code-block:: text
+
+   m = min(floor(M2 / 2^8), 2^23 - 1)
+
+   P = floor(sqrt(max(0, 2 m^2 - M4)))
+
+   S = floor(sqrt(256 P))
+
+in which m and P are in units of 256 LSB^2, and M4 is in the scale of m^2. For constant-envelope PSK
+in Gaussian noise 2 M2^2 - M4 equals the fourth power of the symbol amplitude, so P estimates S^2
+and m - P the noise power, both without bias. ``amp_o[c]`` is S in the scale of ``sym_iq_t.i``. It
+serves the soft gain, the normalization of every suppressed-carrier discriminator and FLL in
+tg_cloop, and fade detection in tg_sup.
+
+The symbol SNR is Es/N0 = P / (m - P). At the epoch of channel c (``epoch_i`` with ``epoch_chan_i``
+= c, the epoch flag delayed to the timing of ``sym_o``), it is converted to dB as the difference of
+two logarithms of the block power converter of tg_front (leading one and a 64-entry table, each
+within 0.035 dB), and ``snr_o`` carries it in Q8.8 dB 9 cycles later. The value is saturated to the
+Q8.8 range, P = 0 gives -128 dB and m - P <= 0 gives the maximum. An SNR is emitted only when the
+channel is enabled, has completed at least one symbol since its previous epoch, and the sequential
+unit has passed it since its first symbol. A symbol in the epoch's own cycle ended before the epoch,
+so it counts to the epoch that ends. A disabled channel clears its means, counts and results.
+
+A symbol is read 7 cycles after it arrives and written back 3 cycles later, so the symbols of one
+channel must be at least 4 cycles apart. An assertion checks it.
+
+The flag of channel c's sample of index E arrives at tg_demod_snr in cycle
+E + L_CS + 4c + 30, together with any symbol that ends in that sample.
 
 3.6.4.7 Status
 ~~~~~~~~~~~~~~
@@ -370,3 +514,6 @@ A reset also clears every state of the symbol path (timing phases, integrals,
 loop integrators, filters, lock indicators, Q-arm sums and offsets) and the
 rate table of the synchronizer. After reset a channel starts as 3.6.4.2
 describes once the divider has served it, within 90 cycles.
+
+The subcarrier loop, the soft-symbol gain and the SNR unit lose every phase, integrator, filter,
+lock flag, queue entry, mean and result on reset, and ``soft_o`` and ``snr_o`` are held invalid.
