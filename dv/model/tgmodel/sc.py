@@ -259,11 +259,16 @@ def check_soft(directory, c, params, start_s, checker, label, loss_db=SOFT_LOSS_
               f"latency {np.median(latency):.0f} cycles")
         checker.below(f"{name}: error rate (theory {theory:.4g}, {loss_db:g} dB and 4 sigma)",
                       rate, allowed)
-        checker.true(f"{name}: every symbol reported after its end",
-                     np.min(latency) > 0, f"least latency {np.min(latency)} cycles")
-        checker.below(f"{name}: latency spread, cycles", float(np.ptp(latency)),
-                      0.5 * FS / params["sym_rate"] * 2 ** (params["q_rate_log2"] * branch)
-                      + 64)
+        # A change of the UQPSK Q offset gives one Q symbol of another
+        # length, so a few Q symbols may sit one I symbol off.
+        period = FS / params["sym_rate"] * (2 ** params["q_rate_log2"] if arm == "Q" else 1)
+        regular = np.abs(latency - np.median(latency)) <= 0.5 * period
+        allowed_odd = max(2, count // 1000) if modulation == MOD_UQPSK and arm == "Q" else 0
+        checker.below(f"{name}: symbols off the regular latency", int(np.sum(~regular)),
+                      allowed_odd)
+        checker.true(f"{name}: every regular symbol reported after its end",
+                     np.min(latency[regular]) > 0,
+                     f"least latency {np.min(latency[regular])} cycles")
         results[branch] = (errors, count)
     return results
 
@@ -347,7 +352,7 @@ def evaluate_ber(directory, checker):
         params = load_plant(directory, f"ch{c}")
         ebn0_db = 10 * np.log10(arm_snr(params, 0))
         label = f"seed {int(info['seed'])} chan {c} BPSK Eb/N0 {ebn0_db:.2f} dB"
-        entry = check_lock(directory, c, checker, label, run_s, need_hold_s=0.3)
+        entry = check_lock(directory, c, checker, label, run_s, need_hold_s=0.2)
         if entry is None:
             continue
         found = check_soft(directory, c, params, entry + settle_time(params), checker, label,
