@@ -22,6 +22,7 @@ package tg_cloop_pkg;
   localparam int unsigned LeadW = 6;  // leading-one position of a filter value
   localparam int unsigned RecipIdxW = 8;
   localparam int unsigned RecipW = 17;
+  localparam int unsigned UnitW = 18;  // normalized symbol terms
   localparam int unsigned SnrIdxW = 8;  // noise share 1/rho, steps of 1/128
   localparam int unsigned SnrGainW = 17;  // Q5.12
   localparam int unsigned PsiW = 32;  // phase deviation, cycles Q4.28

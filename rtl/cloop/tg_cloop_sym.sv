@@ -33,7 +33,6 @@ module tg_cloop_sym
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned UnitW = 18;  // normalized symbol, Q3.14
   localparam int unsigned HalfProdW = SymIqW + RecipW + 1;
   localparam int unsigned SqW = 2 * UnitW;
   localparam int unsigned ArmW = 16;  // |X| in Q1.15
@@ -42,7 +41,6 @@ module tg_cloop_sym
   localparam int unsigned StateShift = 10;  // Q8.9 input to state
   localparam int unsigned LagShift = 8;  // lag filter, symbols 2^8
   localparam int unsigned LockShift = 9;  // lock filter, symbols 2^9
-  localparam int unsigned PowerShift = 10;  // mean |y|^2 filter, symbols 2^10
   localparam int unsigned FillW = 10;
   localparam int unsigned KayW = 3;
   localparam int unsigned KaySumW = 28;
@@ -112,8 +110,6 @@ module tg_cloop_sym
   logic signed [NumChan-1:0][ StateW-1:0] lock_q;
   logic        [NumChan-1:0][  FillW-1:0] lag_fill_q;
   logic        [NumChan-1:0][  FillW-1:0] lock_fill_q;
-  logic signed [NumChan-1:0][ StateW-1:0] power_q;
-  logic        [NumChan-1:0][  FillW-1:0] power_fill_q;
 
   // ===========================================================================
   // Symbol register and amplitude reciprocal
@@ -512,44 +508,21 @@ module tg_cloop_sym
   );
 
   // ===========================================================================
-  // Mean |y|^2 and decision-directed slope correction
+  // Decision-directed slope correction
   // ===========================================================================
 
-  // Mean |y|^2 over S^2 is 1 + 1/rho, so its excess indexes the table of the
-  // decision-directed Costas slopes.
-  logic signed [    StateW:0] power_diff10_q;
-  logic signed [  StateW-1:0] power_step;
-  logic signed [  StateW-1:0] power_excess;
-  logic        [ SnrIdxW-1:0] snr_idx16_q;
-  logic        [SnrGainW-1:0] snr_bpsk;
-  logic        [SnrGainW-1:0] snr_qpsk;
-  logic        [SnrGainW-1:0] snr_bpsk17_q;
-  logic        [SnrGainW-1:0] snr_qpsk17_q;
+  logic [SnrGainW-1:0] snr_bpsk17_q;
+  logic [SnrGainW-1:0] snr_qpsk17_q;
 
-  assign power_step   = StateW'(power_diff10_q >>> gear(power_fill_q[chan_q[10]], 4'(PowerShift)));
-  assign power_excess = $signed(power_q[chan_q[15]]) - StateW'(2 ** 21);
-
-  always_ff @(posedge clk_i) begin
-    power_diff10_q <= (StateW + 1)'(power9_q) * (StateW + 1)'(2 ** StateShift) -
-        (StateW + 1)'($signed(
-        power_q[chan_q[9]]
-    ));
-    // steps of 1/128 in Q6.21
-    if (power_excess < 0) begin
-      snr_idx16_q <= '0;
-    end else if ((power_excess >>> 14) > StateW'(2 ** SnrIdxW - 1)) begin
-      snr_idx16_q <= '1;
-    end else begin
-      snr_idx16_q <= SnrIdxW'(power_excess >>> 14);
-    end
-    snr_bpsk17_q <= snr_bpsk;
-    snr_qpsk17_q <= snr_qpsk;
-  end
-
-  tg_cloop_snr_rom u_snr_rom (
-      .index_i(snr_idx16_q),
-      .bpsk_o (snr_bpsk),
-      .qpsk_o (snr_qpsk)
+  tg_cloop_snr u_snr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .power_valid_i(valid_q[9]),
+      .power_chan_i (chan_q[9]),
+      .power_i      (power9_q),
+      .query_chan_i (chan_q[15]),
+      .bpsk_o       (snr_bpsk17_q),
+      .qpsk_o       (snr_qpsk17_q)
   );
 
   // ===========================================================================
@@ -702,19 +675,6 @@ module tg_cloop_sym
           if (lag_fill_q[c] != '1) begin
             lag_fill_q[c] <= lag_fill_q[c] + 1'b1;
           end
-        end
-      end
-    end
-
-    // kept through loads, the noise share does not depend on the carrier
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        power_q[c]      <= '0;
-        power_fill_q[c] <= '0;
-      end else if (valid_q[10] && chan_q[10] == ChanW'(c)) begin
-        power_q[c] <= $signed(power_q[c]) + power_step;
-        if (power_fill_q[c] != '1) begin
-          power_fill_q[c] <= power_fill_q[c] + 1'b1;
         end
       end
     end
