@@ -579,8 +579,10 @@ module tg_cloop_sym
       end
       LoopFllNarrow: begin
         use18_q   <= kay_done;
-        // weights sum to 128; Q8.9 to Q4.13
-        value18_q <= sat_unit(64'(kay_next) >>> 3);
+        // A quarter of the term is carried, so that the noise peaks of z^2 at
+        // a low Es/N0 pass up to 64 instead of being clipped at 16, which
+        // would lower the gain. Weights sum to 128, Q8.9 to Q4.13.
+        value18_q <= sat_unit(64'(kay_next) >>> 5);
         gain18_q  <= (mod_q[17] == ModUqpsk) ? recip_d_q[17] : GainOne;
       end
       default: begin

@@ -222,14 +222,15 @@ module tg_cloop_symerr
   logic signed [NumChan-1:0][ErrW-1:0] hold_q;
   logic signed [   ErrW-1:0]           err_new;
 
-  // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL
+  // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL, whose terms
+  // arrive at a quarter
   always_comb begin
     if (take_count_q == '0) begin
       err_new = change_q ? '0 : $signed(hold_q[chan_i]);
     end else begin
       unique case (mode_q)
         LoopFllWide:   err_new = sat_err(mul_p >>> 10);
-        LoopFllNarrow: err_new = sat_err(mul_p >>> ((mod_q == ModQpsk) ? 11 : 10));
+        LoopFllNarrow: err_new = sat_err(mul_p >>> ((mod_q == ModQpsk) ? 9 : 8));
         default:       err_new = mean_q;
       endcase
     end
