@@ -374,8 +374,8 @@ FLL_NARROW uses the weighted phase-difference estimator over N = 8 successive z,
 products. The weights are Kay's 1.5 N / (N^2 - 1) (1 - ((n - 3) / 4)^2) for n = 0 to 6, scaled by 128
 and rounded to 11, 18, 23, 24, 23, 18 and 11, which sum to 128 exactly. One FLL_NARROW term is
 produced per 7 lag products, and the next block starts with the following lag product. Because
-E[z] = S^P exp(jP phi) for circular noise, the mean of X is independent of Es/N0, and the normalization
-by S^2P makes the gain independent of C/N0.
+E[z] = exp(jP phi) for circular noise (r exp(j2 phi) in UQPSK), the mean of X is independent of Es/N0.
+The normalization of y by S is a normalization of X by S^2P, so the gain is independent of C/N0.
 
 3.4.10.2 Normalizers
 ~~~~~~~~~~~~~~~~~~~~
@@ -416,7 +416,7 @@ sign up to the sign limit.
 ============ ======================== ==========================
 Mode         Linear within 10 %       Correct sign
 ============ ======================== ==========================
-FLL_WIDE     abs(df) < 0.25 Rs        abs(df) < Rs
+FLL_WIDE     abs(df) < 0.2 Rs         abs(df) < Rs
 FLL_NARROW   abs(df) < 0.12 Rs / P    abs(df) < Rs / (2P)
 ============ ======================== ==========================
 
@@ -430,12 +430,13 @@ up to three terms per tick is used. The hold and the term's reference at the sym
 of at most one symbol period Ts to the loop delay of 3.4.3.
 
 For the third-order prototype (a3 = b3 = 2) the open-loop gain crosses unity at about 2 w0, with a
-phase margin of 60 degrees, and w0 is at most 1.2 B_L (table of 3.4.5). The added delay therefore
+phase margin of 60 degrees, and w0 in rad/s is at most 1.2 times B_L in Hz (table of 3.4.5). The added delay therefore
 costs at most 2.4 B_L Ts rad of margin. The configured bandwidth must not exceed Rs / 20, which keeps
 this below 0.12 rad (7 degrees) and leaves at least 53 degrees. tg_cloop does not enforce the limit.
 The symbol FLLs add a delay of up to Ts (FLL_WIDE) and up to 8 Ts (FLL_NARROW, one estimator block).
-At 1 ksym/s this costs 4 degrees of the 65 degree margin of FLL_WIDE (w0 = 75 rad/s) and 13 degrees
-of FLL_NARROW (w0 = 28 rad/s).
+Their open-loop gain crosses unity at about 1.55 w0 with a margin of 65 degrees. At 1 ksym/s the
+delay costs 7 degrees of FLL_WIDE (w0 = 75 rad/s) and 20 degrees of FLL_NARROW (w0 = 28 rad/s), and
+less at higher symbol rates.
 
 3.4.10.5 Indicators
 ~~~~~~~~~~~~~~~~~~~
@@ -457,8 +458,9 @@ L reads near +1 in lock in BPSK and QPSK, r cos(2 phi) in UQPSK (0.82 with the Q
 near 0 with a frequency error and -r in the UQPSK state at 90 degrees. The form
 (I^2 - Q^2) / (I^2 + Q^2) of y^P reads cos(2P phi) and is far noisier, so it is not used. At an Es/N0
 of 5 dB one symbol gives Re(z) with a standard deviation of 0.86 in BPSK and 2.8 in QPSK, which the
-lock filter brings to 0.027 and 0.087. In UQPSK
-phase_var includes the offset (1 - r) / 2. The lock filter starts again as a running mean at a load
+lock filter brings to 0.027 and 0.087. In UQPSK phase_var includes the offset (1 - r) / 2.
+
+The lock filter starts again as a running mean at a load
 and on the tick at which the loop enters PLL or COSTAS from another mode, and phase_lock stays low for
 the first 256 symbols after such a restart. The lag filter Xf starts again at a load, and freq_lock
 stays low for the first 128 lag products after it. A threshold of 0.7 accepts abs(df) up to
@@ -492,11 +494,11 @@ Mode          Es/N0               Tolerance    Limit
 COSTAS BPSK   5 dB and above      +-10 %       slope table step, noise of the mean abs(y)^2
 COSTAS QPSK   5 dB and above      +-10 %       slope table step, noise of the mean abs(y)^2
 COSTAS UQPSK  5 dB and above      +-10 %       noise of abs(Xf)
-FLL_WIDE      5 dB and above      +-15 %       none in the mean, the noise of the halves is independent
-FLL_NARROW    5 dB and above      +-15 %       saturation of z, noise of abs(Xf) in UQPSK
+FLL_WIDE      5 dB and above      +-15 %       none in the mean
+FLL_NARROW    5 dB and above      +-15 %       term limit of 3.4.11, noise of abs(Xf) in UQPSK
 ============= =================== ============ ==================================================
 
-The lower limit of 5 dB is the lowest Es/N0 at which the symbol path is specified. Below it the means
+The gains are specified down to an Es/N0 of 5 dB. Below it the means
 of the UQPSK and FLL terms stay unbiased, while the decision-directed slopes of BPSK and QPSK depend on
 an ever steeper part of the slope table, so their gains follow the estimate of 1/rho less closely.
 
@@ -506,7 +508,9 @@ an ever steeper part of the slope table, so their gains follow the estimate of 1
 Each integrator saturates at its width (frequency +-2^47 units, rate +-2^47 internal LSB, psi +-8 cycles).
 The symbols of one channel must arrive at least 20 cycles apart, because the symbol path keeps its
 per-channel state without forwarding. At the highest symbol rate of 256 ksym/s they are 364 cycles
-apart. The symbol terms saturate at +-16 rad. The symbol filters average saturated inputs (z and X within
+apart. The COSTAS and FLL_WIDE terms saturate at +-16 rad. The FLL_NARROW terms are carried at a
+quarter of their value and saturate at +-64, because at an Es/N0 of 5 dB in QPSK a clip at 16 would
+cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol filters average saturated inputs (z and X within
 +-256, abs(y)^2 within 64, in units of S^P) and cannot overflow.
 
 The engine asserts that a loop-branch sample never arrives while an update is in progress, that
