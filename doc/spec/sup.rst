@@ -21,6 +21,7 @@ tick_valid_i   in    logic                          Loop tick (the loop-branch s
 tick_chan_i    in    logic [ChanW-1:0]              Channel of the tick
 cfg_i          in    chan_cfg_t [NumChan]           Active channel configuration
 loop_i         in    loop_status_t [NumChan]        Loop status from tg_cloop
+demod_i        in    demod_status_t [NumChan]       Symbol timing lock and symbol amplitude from tg_demod
 acq_grant_i    in    logic [NumChan-1:0]            Look granted to the channel
 acq_i          in    acq_result_t                   Look result
 time_i         in    logic [63:0]                   ADC sample count
@@ -38,15 +39,20 @@ event_o        out   event_t                        One event per cycle at most
 ---------------
 
 A channel is evaluated at each of its loop ticks (every 1024 cycles). Acquisition results are taken in
-the cycle they arrive. Commands written at a tick, or on a result, are seen by tg_cloop at the channel's
-next tick, and the strobes (load, restore, step) are cleared in the cycle after that tick. The loop
-status read at a tick is the one written after the previous tick of the channel.
+the cycle they arrive, and a modulation commit in the cycle after it is applied. Commands written at a
+tick, on a result or on a commit are seen by tg_cloop at the channel's next tick, and the strobes (load,
+restore, step) are cleared in the cycle after that tick. The loop status read at a tick is the one
+written after the previous tick of the channel.
 
 A lock update is every 32nd tick of the channel, counted from reset. tg_cloop updates its lock
 indicators once per 32 ticks, so every indicator value is examined exactly once. Counts of updates use
 lc = max(1, ``cfg.loop.lock_count``). The lock indicator is phase_lock and freq_lock together. It is
 the condition for entering TRACK as well as for staying there, so a channel never enters TRACK on an
-indicator that would at once count towards its exit.
+indicator that would at once count towards its exit. In BPSK, QPSK and UQPSK tg_cloop derives both
+flags from symbols (phase_lock from cos Pφ), and the supervisor uses them in the same way.
+
+The FLL condition is freq_lock in PM. In BPSK, QPSK and UQPSK it is freq_lock together with
+``demod_i[c].timing_lock``, because the FLLs of these modes work on symbols.
 
 A channel whose ``cfg.enable`` is low is held in IDLE in every cycle. Its counters, requests, strobes,
 pending events and slip state are cleared, ``cmd_o`` holds HOLD with rate 0, and its claim is removed.
@@ -77,13 +83,61 @@ COAST      PULL_IN      carrier power test (3.5.5) passed for lc consecutive  FL
 COAST      SEARCH       ``cfg.loop.coast_timeout`` ticks in COAST             load nominal, rate 0, HOLD, reacq
 ========== ============ ===================================================== ===========================================
 
-Inside PULL_IN the loop moves from FLL_WIDE to FLL_NARROW after freq_lock for lc consecutive updates,
-and from FLL_NARROW to PLL (COSTAS in BPSK, QPSK and UQPSK) after a further lc consecutive updates of
-freq_lock. These changes raise no event. A time-out value of zero disables that time-out.
+A time-out value of zero disables that time-out.
 
 The loss-of-lock bound is proved. Once the lock indicator is low at a lock update in TRACK, and stays
 low, the channel is in COAST after exactly lc lock updates, that is within 32 lc ticks plus one cycle.
 From the moment the carrier is lost, the detection delay adds the lock filter response of tg_cloop (3.4.8).
+
+3.5.3.1 PULL_IN Sub-Modes
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+PULL_IN runs the loop through the sub-modes FLL_WIDE, FLL_NARROW and a phase sub-mode, which is PLL in
+PM and COSTAS in BPSK, QPSK and UQPSK. Entry from SEARCH loads the detection with its rate and starts at
+FLL_WIDE. Entry from COAST or after a false lock starts at FLL_NARROW. In the suppressed-carrier modes
+FLL_WIDE is the half-symbol FLL of tg_cloop, which needs no symbol timing, and it runs while the symbol
+synchronizer of tg_demod acquires. FLL_NARROW there works on the symbols raised to the power P, so it is
+entered only after the FLL condition, which includes ``demod_i[c].timing_lock``, has held for a run of
+lc.
+
+The sub-mode is examined at every lock update. The following table lists the changes. A run counts
+consecutive lock updates, and the time in a sub-mode counts ticks from its entry. These changes raise
+no event.
+
+============ ============ ==============================================================================
+From         To           Condition at a lock update
+============ ============ ==============================================================================
+FLL_WIDE     FLL_NARROW   FLL condition for a run of lc, and at least WideMin ticks in FLL_WIDE
+FLL_NARROW   FLL_WIDE     FLL condition low for a run of lc
+FLL_NARROW   phase        FLL condition for a run of lc, and at least NarrowMin ticks in FLL_NARROW
+phase        TRACK        lock indicator for a run of lc (the transition of 3.5.3)
+phase        FLL_WIDE     FLL condition low for a run of lc, or PhaseMax ticks in the phase sub-mode
+============ ============ ==============================================================================
+
+The constants are listed below.
+
+============ ============= ==========
+Constant     Ticks         Time
+============ ============= ==========
+WideMin      1024          11.2 ms
+NarrowMin    1024          11.2 ms
+PhaseMax     4096          44.9 ms
+============ ============= ==========
+
+A run of lc updates with freq_lock can end a stage within a few milliseconds of a load, while the
+filters of tg_cloop restart as running means and the FLL has hardly moved. The minimum times keep each
+FLL running for 11.2 ms, about 0.6 of the envelope time constant of the wide FLL (18.7 ms) and 0.2 of
+that of the narrow FLL (50 ms). They are short because the pull-in time at high C/N0 grows by their
+sum.
+
+The return to FLL_WIDE covers the cases in which a stage ends with a large error. The freq_lock metric
+repeats every 2.85 kHz of error (3.4.8), and the narrow FLL has a stable point at every multiple of that
+spacing. A narrow FLL that has settled there keeps freq_lock, but the phase loop never locks, so
+PhaseMax returns the channel to the wide FLL, whose discriminator keeps its sign up to 5.69 kHz.
+PhaseMax is 2.7 times the shortest time from the entry to the phase sub-mode to TRACK (16.9 ms with
+lc = 16, the 32 lock updates of the lock filter restart and then lc more). A run of lc updates without
+the FLL condition sends FLL_NARROW and the phase sub-mode back to FLL_WIDE as well. Each return starts
+the stage times again, and the PULL_IN time-out still bounds the whole pull-in.
 
 3.5.4 Search
 ------------
@@ -111,6 +165,40 @@ tick covers the wait until the load is seen, within 1024 cycles. A SEARCH time-o
 (``cfg.acq.search_timeout`` ticks without detection) raises EvAcqTimeout and restarts the count, and
 the search continues.
 
+3.5.4.1 Sub-Bands of the Line Search
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With PowerX2 or PowerX4 a look sees the carrier at p times its offset from the centre (p = 2 or 4). The
+part of the usable band of tg_acq outside its guard band then covers carrier offsets up to
+H = 1536/p bins. When ``cfg.acq.search_bins`` exceeds H, the centre is stepped through sub-bands of
+width 2H around the nominal word. Sub-band j has the centre ``cfg.nominal`` + j 2H 2^22 (NCO word), and
+they are visited in the order j = 0, +1, -1, +2, -2 and so on. A sub-band j other than 0 is used while
+its inner edge (2 abs(j) - 1) H is below ``search_bins``. After the last one the order starts again at 0.
+In PM and in the template search (PowerX1) the centre is never stepped. The sequence of each channel
+is kept by its own ``tg_sup_band``, which precomputes the next centre word two cycles after each step.
+
+The following table gives the sub-bands for a search window of +-250 kHz (``search_bins`` = 1405).
+
+====== ============= ========= ==================================
+p      H             Count     Centres from the nominal
+====== ============= ========= ==================================
+2      768 bins      3         0, +-273.4 kHz
+4      384 bins      5         0, +-136.7 kHz, +-273.4 kHz
+====== ============= ========= ==================================
+
+Each sub-band is held for M looks (M = 8 if ``cfg.acq.m8``, else 4). The AcqNone result of its M-th look
+loads the centre of the next sub-band with rate 0 in HOLD, and the next request follows after the same
+wait as after a recentre. An AcqRecentre result loads the reported frequency as in the table above and
+starts a new dwell of M looks there. The order then continues with the sub-band after the one that was
+interrupted. Every entry to SEARCH starts at sub-band 0, where the nominal word is loaded.
+
+The centre is loaded only between a result and the next request, so every look is captured at one
+centre and carries it in ``acq_req_o[c].centre``. The M-window of tg_acq is kept across a step. Its
+entries hold the NCO word of the peak and the look start time, so entries from different centres lie on
+one frequency axis and enter the fit alike. A look without a candidate enters with its flag clear, so
+after a step a detection needs M passing looks, which the dwell at one centre allows. A line seen both
+before and after a step is at the same NCO word in both entries and is detected across the step.
+
 3.5.5 Coast
 -----------
 
@@ -120,12 +208,15 @@ values from the current TRACK period, because the step of zero issued on entry t
 history of tg_cloop and keeps the smoothed frequency and rate. A TRACK period shorter than 256 ticks
 leaves the history empty, and the restore then uses the smoothed values.
 
-The return of the carrier is detected by a power test. At every lock update in TRACK with the lock
-indicator high, the supervisor keeps ``loop_i[c].amplitude`` as the reference amplitude. In COAST the
-test passes at a lock update when 4 ``amplitude`` >= 3 times the reference, that is when the carrier
-power estimate is at least 9/16 of the value before the fade. The estimate uses the magnitude of the
-lag product, which loses less than 1 dB for a frequency error up to 500 Hz, so the test does not
-depend on the accuracy of the coasted frequency. When the test passes for lc consecutive updates the
+The return of the carrier is detected by a power test on an amplitude a. In PM a is
+``loop_i[c].amplitude``. In BPSK, QPSK and UQPSK there is no carrier line, and a is the symbol amplitude
+S of ``demod_i[c].amp``, which tg_demod forms from the symbol moments without a bias from noise. At
+every lock update in TRACK with the lock indicator high, the supervisor keeps a as the reference. In
+COAST the test passes at a lock update when 4 a >= 3 times the reference, that is when the power
+estimate is at least 9/16 of the value before the fade. The PM estimate uses the magnitude of the lag
+product, which loses less than 1 dB for a frequency error up to 500 Hz, so the test does not depend on
+the accuracy of the coasted frequency. The symbol amplitude is taken from whole-symbol integrals, which
+lose less than 1 dB while the frequency error stays below a quarter of the symbol rate. When the test passes for lc consecutive updates the
 channel returns to PULL_IN at FLL_NARROW from the coasted frequency without a search. The power filters
 of tg_cloop still hold the faded carrier for a few time constants after COAST is entered, so the
 return waits until the test has failed at one update in COAST, or until 8192 ticks (89.9 ms) have
@@ -183,18 +274,39 @@ Code            Hypothesis
 -----------------
 
 In TRACK the slip detector watches ``loop_i[c].phase_dev``, the NCO phase accumulated against the
-smoothed prediction (3.4.7). A slip is counted when abs(phase_dev) reaches 0.5 cycle (0.25 cycle in
-COSTAS) while the lock indicator holds. The detector is then disarmed until abs(phase_dev) falls below
-half that value. Each slip raises EvSlip with arg[0] = 1 for a positive phase jump.
+smoothed prediction (3.4.7). A slip is a jump of one cycle in PM and of 1/P cycle in COSTAS, with P = 2
+in BPSK and UQPSK and P = 4 in QPSK. It is counted when abs(phase_dev) reaches half the jump while the
+lock indicator holds. The detector is then disarmed until abs(phase_dev) falls below a quarter of the
+jump. Each slip raises EvSlip with arg[0] = 1 for a positive phase jump. The thresholds are listed
+below in ``phase_dev`` units (Q4.12 cycles).
+
+============ ============ =========== ============
+Modulation   Jump         Threshold   Rearm below
+============ ============ =========== ============
+PM           1 cycle      2048        1024
+BPSK, UQPSK  1/2 cycle    1024        512
+QPSK         1/4 cycle    512         256
+============ ============ =========== ============
 
 3.5.8 Modulation Commit
 -----------------------
 
-When ``cfg.modulation`` of a channel changes between PM and a suppressed-carrier mode, only the
-discriminator changes. In TRACK the loop mode is switched between PLL and COSTAS at the next tick and the
-integrators are kept. In PULL_IN at the PLL sub-mode the same switch is made. In the other states the
-new modulation is used from the next mode change and no state changes. A modulation change raises
-EvCommit with arg[3:2] the old and arg[1:0] the new modulation.
+A modulation commit changes only the discriminator. The supervisor sees the new ``cfg.modulation`` in
+the cycle after the channel's tick at which the commit is applied, and writes the new mode in that
+cycle. tg_cloop reads the new configuration and the new mode together at the next tick, so the
+discriminator and the mode change on one tick.
+
+Between PM and a suppressed-carrier mode, in TRACK and in PULL_IN at the phase sub-mode, the loop mode
+is switched between PLL and COSTAS and the integrators are kept. Between two suppressed-carrier modes
+the mode stays COSTAS, and tg_cloop changes the discriminator alone. In IDLE, SEARCH, COAST and the FLL
+sub-modes of PULL_IN neither the state nor the mode changes. The new modulation is used from the next
+mode change, and the transition rules apply from the next tick with the new FLL condition, slip
+thresholds and power law. A modulation change raises EvCommit with arg[3:2] the old and arg[1:0] the
+new modulation.
+
+A commit between PM and a suppressed-carrier mode during COAST keeps the power reference, which was
+taken from the other kind of amplitude. The return test then compares unlike amplitudes, and the coast
+time-out bounds the result.
 
 3.5.9 Events
 ------------
@@ -230,12 +342,18 @@ integrator's NCO word (``loop_i[c].freq`` bits 47:8). ``slips_o`` and ``false_lo
 
 The supervisor asserts that at most one strobe of a command is set, that ``acq_req_o.pending`` of a
 channel is low in every state but SEARCH, that a load is never issued while a look of the channel is
-granted and unanswered, and that the TRACK exit bound below holds.
+granted and unanswered, and that the TRACK exit bound below holds. It also asserts that the commanded
+mode in PULL_IN is the one of the sub-mode (FLL_WIDE, FLL_NARROW, or PLL in PM and COSTAS otherwise, for
+the modulation in force) and that the mode in TRACK is PLL in PM and COSTAS otherwise. ``tg_sup_band``
+asserts that no result arrives before the next centre has settled and that a negative sub-band is
+never sub-band 0.
 
 The proof in ``formal/sup_exit`` takes one channel's supervisor with free inputs. An observer counts
 the consecutive lock updates with the lock indicator low while ``state_o`` is TRACK. The proved
 properties are that this count never exceeds lc, and that the channel is not in TRACK in the cycle
 after the count reaches lc. A third property ties the count to the supervisor's own counter. All three
 are proved by k-induction of depth 4 for any ``lock_count`` held constant, with reset applied in the
-first cycle only. The assertions that depend on the acquisition and event handshakes are left to
-simulation, because the proof drives those inputs freely.
+first cycle only. The harness leaves ``demod_i``, ``band_step_i`` and ``band_centre_i`` unconnected,
+and the proof treats them as free inputs like the others. The assertions that depend on the
+acquisition and event handshakes, and the mode assertions, are left to simulation, because the proof
+drives those inputs freely.

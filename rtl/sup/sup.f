@@ -1,5 +1,6 @@
 rtl/sup/tg_sup_bessel_rom.sv
 rtl/sup/tg_sup_fit.sv
 rtl/sup/tg_sup_sbt.sv
+rtl/sup/tg_sup_band.sv
 rtl/sup/tg_sup_chan.sv
 rtl/sup/tg_sup.sv

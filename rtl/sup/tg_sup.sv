@@ -30,10 +30,6 @@ module tg_sup
 
   `include "tg_assert.svh"
 
-  // timing lock and symbol energy are not used by the supervisors yet
-  logic unused_demod;
-  assign unused_demod = ^demod_i;
-
   // ===========================================================================
   // Sideband test
   // ===========================================================================
@@ -58,11 +54,25 @@ module tg_sup
   // Channel supervisors
   // ===========================================================================
 
-  logic [NumChan-1:0][15:0]       ev_pending;
-  logic [NumChan-1:0][15:0][15:0] ev_arg;
-  logic [NumChan-1:0][15:0]       ev_ack;
+  logic [NumChan-1:0]                     band_step;
+  logic [NumChan-1:0][NcoFreqW-1:0]       band_centre;
+  logic [NumChan-1:0][        15:0]       ev_pending;
+  logic [NumChan-1:0][        15:0][15:0] ev_arg;
+  logic [NumChan-1:0][        15:0]       ev_ack;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
+    tg_sup_band u_band (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .cfg_i         (cfg_i[c]),
+        .power_law_i   (power_law_o[c]),
+        .search_i      (state_o[c] == SupSearch),
+        .result_valid_i(acq_i.valid && acq_i.chan == ChanW'(c)),
+        .kind_i        (acq_i.kind),
+        .step_o        (band_step[c]),
+        .centre_o      (band_centre[c])
+    );
+
     tg_sup_chan u_chan (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -73,6 +83,9 @@ module tg_sup
         .result_valid_i (acq_i.valid && acq_i.chan == ChanW'(c)),
         .result_i       (acq_i),
         .time_i         (time_i),
+        .demod_i        (demod_i[c]),
+        .band_step_i    (band_step[c]),
+        .band_centre_i  (band_centre[c]),
         .false_lock_i   (false_lock[c]),
         .fit_code_i     (fit_code),
         .fit_step_i     (fit_step),

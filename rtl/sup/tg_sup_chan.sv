@@ -8,16 +8,23 @@ module tg_sup_chan
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     tick_i,
-    input chan_cfg_t                cfg_i,
+    input logic                      tick_i,
+    input chan_cfg_t                 cfg_i,
     // the status and result structs carry fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input loop_status_t             loop_i,
-    input logic                     grant_i,
-    input logic                     result_valid_i,
-    input acq_result_t              result_i,
+    input loop_status_t              loop_i,
+    input logic                      grant_i,
+    input logic                      result_valid_i,
+    input acq_result_t               result_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [TimeW-1:0] time_i,
+    input logic          [TimeW-1:0] time_i,
+    // timing lock and symbol amplitude only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input demod_status_t             demod_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                       band_step_i,
+    input logic signed [NcoFreqW-1:0] band_centre_i,
 
     input logic                    false_lock_i,
     input logic        [      7:0] fit_code_i,
@@ -52,6 +59,12 @@ module tg_sup_chan
   // once or this many ticks have passed.
   localparam logic [TickW-1:0] CoastGuard = TickW'(8192);
 
+  // PULL_IN stage limits in ticks
+  localparam int unsigned StageW = 16;
+  localparam logic [StageW-1:0] WideMin = StageW'(1024);
+  localparam logic [StageW-1:0] NarrowMin = StageW'(1024);
+  localparam logic [StageW-1:0] PhaseMax = StageW'(4096);
+
   typedef enum logic [1:0] {
     PullWide   = 2'd0,
     PullNarrow = 2'd1,
@@ -71,8 +84,24 @@ module tg_sup_chan
   assign lc         = (cfg_i.loop.lock_count == '0) ? 8'd1 : cfg_i.loop.lock_count;
   assign psk        = cfg_i.modulation != ModPm;
   assign phase_mode = psk ? LoopCostas : LoopPll;
-  assign slip_thr   = psk ? 16'd1024 : 16'd2048;
-  assign slip_rearm = psk ? 16'd512 : 16'd1024;
+
+  // a slip is one cycle in PM and 1/P cycle in COSTAS, detected at half that
+  always_comb begin
+    unique case (cfg_i.modulation)
+      ModPm: begin
+        slip_thr   = 16'd2048;
+        slip_rearm = 16'd1024;
+      end
+      ModQpsk: begin
+        slip_thr   = 16'd512;
+        slip_rearm = 16'd256;
+      end
+      default: begin
+        slip_thr   = 16'd1024;
+        slip_rearm = 16'd512;
+      end
+    endcase
+  end
 
   always_comb begin
     power_law_o = PowerX1;
@@ -136,6 +165,8 @@ module tg_sup_chan
   logic        [   TickW-1:0] timer_q;
   logic        [         7:0] good_q;
   logic        [         7:0] bad_q;
+  logic        [         7:0] miss_q;
+  logic        [  StageW-1:0] stage_q;
   logic                       reacq_q;
   logic        [         1:0] centre_wait_q;
   logic                       look_q;
@@ -163,6 +194,15 @@ module tg_sup_chan
   end
 
   assign timed_out = tick_i && limit != '0 && timer_q + 1'b1 >= limit;
+
+  // run of lock updates, saturating
+  function automatic logic [7:0] count_up(input logic [7:0] count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
+  function automatic logic reached(input logic [7:0] count, input logic [7:0] target);
+    return {1'b0, count} + 9'd1 >= {1'b0, target};
+  endfunction
 
   // ===========================================================================
   // Events
@@ -211,6 +251,7 @@ module tg_sup_chan
   loop_cmd_t         cmd_d;
   logic       [ 7:0] good_d;
   logic       [ 7:0] bad_d;
+  logic       [ 7:0] miss_d;
   logic              reacq_d;
   logic       [ 1:0] centre_wait_d;
   logic              slip_armed_d;
@@ -237,6 +278,15 @@ module tg_sup_chan
     return c;
   endfunction
 
+  // loop mode of a PULL_IN sub-mode
+  function automatic loop_mode_e pull_mode(input pull_e pull, input mod_e modulation);
+    unique case (pull)
+      PullWide:   return LoopFllWide;
+      PullNarrow: return LoopFllNarrow;
+      default:    return (modulation == ModPm) ? LoopPll : LoopCostas;
+    endcase
+  endfunction
+
   function automatic logic [15:0] state_arg(input sup_state_e from, input sup_state_e to);
     return {10'd0, from, to};
   endfunction
@@ -250,10 +300,24 @@ module tg_sup_chan
 
   assign locked = loop_i.phase_lock && loop_i.freq_lock;
 
-  // carrier present: amplitude at least 3/4 of the last locked value
-  logic power_ok;
+  // The FLLs of the suppressed-carrier modes work on symbols, so their stages
+  // hold only while symbol timing is locked.
+  logic fll_hold;
 
-  assign power_ok = {loop_i.amplitude, 2'b00} >= {2'b00, ref_amp_q} + {1'b0, ref_amp_q, 1'b0};
+  assign fll_hold = loop_i.freq_lock && (!psk || demod_i.timing_lock);
+
+  // carrier present: amplitude at least 3/4 of the last locked value, from
+  // the symbol amplitude in the suppressed-carrier modes
+  logic [15:0] amp_now;
+  logic        power_ok;
+
+  assign amp_now  = psk ? demod_i.amp : loop_i.amplitude;
+  assign power_ok = {amp_now, 2'b00} >= {2'b00, ref_amp_q} + {1'b0, ref_amp_q, 1'b0};
+
+  // modulation committed in this cycle
+  logic commit;
+
+  assign commit = cfg_i.modulation != mod_q;
 
   always_comb begin
     state_d       = state_q;
@@ -261,6 +325,7 @@ module tg_sup_chan
     cmd_d         = cmd_q;
     good_d        = good_q;
     bad_d         = bad_q;
+    miss_d        = miss_q;
     reacq_d       = reacq_q;
     centre_wait_d = centre_wait_q;
     slip_armed_d  = slip_armed_q;
@@ -281,8 +346,9 @@ module tg_sup_chan
       end
     end
 
-    // modulation commit changes only the discriminator
-    if (tick_i && cfg_i.modulation != mod_q) begin
+    // The new modulation reaches tg_cloop at the tick after the commit, so
+    // the mode is switched in the cycle after the commit to arrive with it.
+    if (commit) begin
       raise[EvCommit]     = 1'b1;
       raise_arg[EvCommit] = {12'd0, mod_q, cfg_i.modulation};
       if (state_q == SupTrack || (state_q == SupPullIn && pull_q == PullPhase)) begin
@@ -304,6 +370,9 @@ module tg_sup_chan
         if (acq_mine && result_i.kind == AcqRecentre) begin
           cmd_d         = park(cmd_d, NcoFreqW'(result_i.freq >>> FreqFracW));
           centre_wait_d = CentreWait;
+        end else if (acq_mine && result_i.kind == AcqNone && band_step_i) begin
+          cmd_d         = park(cmd_d, band_centre_i);
+          centre_wait_d = CentreWait;
         end else if (acq_mine && result_i.kind == AcqDetect) begin
           ext_start = 1'b1;
         end
@@ -311,6 +380,7 @@ module tg_sup_chan
           state_d    = SupPullIn;
           pull_d     = PullWide;
           good_d     = '0;
+          miss_d     = '0;
           cmd_d.mode = LoopFllWide;
           cmd_d.load = 1'b1;
           cmd_d.freq = ext_freq_q + FreqW'(ext_prod);
@@ -327,23 +397,42 @@ module tg_sup_chan
           centre_wait_d = CentreWait;
           reacq_d       = 1'b1;
         end else if (update) begin
+          miss_d = fll_hold ? '0 : count_up(miss_q);
           unique case (pull_q)
-            PullWide, PullNarrow: begin
-              good_d = loop_i.freq_lock ? good_q + 1'b1 : '0;
-              if (loop_i.freq_lock && good_q + 1'b1 >= lc) begin
+            PullWide: begin
+              good_d = fll_hold ? count_up(good_q) : '0;
+              if (fll_hold && reached(good_q, lc) && stage_q >= WideMin) begin
                 good_d     = '0;
-                pull_d     = (pull_q == PullWide) ? PullNarrow : PullPhase;
-                cmd_d.mode = (pull_q == PullWide) ? LoopFllNarrow : phase_mode;
+                miss_d     = '0;
+                pull_d     = PullNarrow;
+                cmd_d.mode = LoopFllNarrow;
+              end
+            end
+            PullNarrow: begin
+              good_d = fll_hold ? count_up(good_q) : '0;
+              if (!fll_hold && reached(miss_q, lc)) begin
+                miss_d     = '0;
+                pull_d     = PullWide;
+                cmd_d.mode = LoopFllWide;
+              end else if (fll_hold && reached(good_q, lc) && stage_q >= NarrowMin) begin
+                good_d     = '0;
+                pull_d     = PullPhase;
+                cmd_d.mode = phase_mode;
               end
             end
             default: begin
-              good_d = locked ? good_q + 1'b1 : '0;
-              if (locked && good_q + 1'b1 >= lc) begin
+              good_d = locked ? count_up(good_q) : '0;
+              if (locked && reached(good_q, lc)) begin
                 state_d         = SupTrack;
                 bad_d           = '0;
                 slip_armed_d    = 1'b0;
                 cmd_d.step      = 1'b1;
                 cmd_d.step_freq = '0;
+              end else if ((!fll_hold && reached(miss_q, lc)) || stage_q >= PhaseMax) begin
+                good_d     = '0;
+                miss_d     = '0;
+                pull_d     = PullWide;
+                cmd_d.mode = LoopFllWide;
               end
             end
           endcase
@@ -368,6 +457,7 @@ module tg_sup_chan
           state_d                = SupPullIn;
           pull_d                 = PullNarrow;
           good_d                 = '0;
+          miss_d                 = '0;
           cmd_d.mode             = LoopFllNarrow;
           cmd_d.step             = 1'b1;
           cmd_d.step_freq        = fit_step_i;
@@ -408,6 +498,7 @@ module tg_sup_chan
             state_d    = SupPullIn;
             pull_d     = PullNarrow;
             good_d     = '0;
+            miss_d     = '0;
             cmd_d.mode = LoopFllNarrow;
           end
         end
@@ -436,6 +527,8 @@ module tg_sup_chan
       timer_q       <= '0;
       good_q        <= '0;
       bad_q         <= '0;
+      miss_q        <= '0;
+      stage_q       <= '0;
       reacq_q       <= 1'b0;
       centre_wait_q <= '0;
       slip_armed_q  <= 1'b0;
@@ -452,6 +545,8 @@ module tg_sup_chan
       timer_q       <= '0;
       good_q        <= '0;
       bad_q         <= '0;
+      miss_q        <= '0;
+      stage_q       <= '0;
       reacq_q       <= 1'b0;
       centre_wait_q <= '0;
       slip_armed_q  <= 1'b0;
@@ -469,6 +564,8 @@ module tg_sup_chan
       pull_q        <= pull_d;
       good_q        <= good_d;
       bad_q         <= (state_d == SupTrack) ? bad_d : '0;
+      miss_q        <= (state_d == SupPullIn) ? miss_d : '0;
+      mod_q         <= cfg_i.modulation;
       reacq_q       <= reacq_d;
       centre_wait_q <= centre_wait_d;
       slip_armed_q  <= slip_armed_d;
@@ -478,7 +575,11 @@ module tg_sup_chan
       false_locks_q <= false_locks_d;
       if (tick_i) begin
         block_q <= block_q + 1'b1;
-        mod_q   <= cfg_i.modulation;
+      end
+      if (state_d != state_q || pull_d != pull_q) begin
+        stage_q <= '0;
+      end else if (tick_i && stage_q != '1) begin
+        stage_q <= stage_q + 1'b1;
       end
       if (state_d != state_q) begin
         timer_q <= '0;
@@ -508,8 +609,8 @@ module tg_sup_chan
       ref_amp_q <= '0;
     end else if (!cfg_i.enable) begin
       ref_amp_q <= '0;
-    end else if (update && state_q == SupTrack && loop_i.phase_lock && loop_i.freq_lock) begin
-      ref_amp_q <= loop_i.amplitude;
+    end else if (update && state_q == SupTrack && locked) begin
+      ref_amp_q <= amp_now;
     end
   end
 
@@ -580,6 +681,8 @@ module tg_sup_chan
 
 `ifndef FORMAL
   `TG_ASSERT(a_one_strobe, $onehot0({cmd_q.load, cmd_q.restore, cmd_q.step}))
+  `TG_ASSERT(a_pull_mode, state_q != SupPullIn || cmd_q.mode == pull_mode(pull_q, mod_q))
+  `TG_ASSERT(a_track_mode, state_q != SupTrack || cmd_q.mode == pull_mode(PullPhase, mod_q))
   `TG_ASSERT_KNOWN(a_state_known, state_q)
 `endif
   `TG_ASSERT(a_pending_search, !look_q || state_q == SupSearch)
