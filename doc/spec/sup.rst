@@ -302,7 +302,8 @@ the mode stays COSTAS, and tg_cloop changes the discriminator alone. In IDLE, SE
 sub-modes of PULL_IN neither the state nor the mode changes. The new modulation is used from the next
 mode change, and the transition rules apply from the next tick with the new FLL condition, slip
 thresholds and power law. A modulation change raises EvCommit with arg[3:2] the old and arg[1:0] the
-new modulation.
+new modulation, except in IDLE, where a channel that has just been enabled takes its modulation without
+an event.
 
 A commit between PM and a suppressed-carrier mode during COAST keeps the power reference, which was
 taken from the other kind of amplitude. The return test then compares unlike amplitudes, and the coast

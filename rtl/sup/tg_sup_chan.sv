@@ -314,10 +314,11 @@ module tg_sup_chan
   assign amp_now  = psk ? demod_i.amp : loop_i.amplitude;
   assign power_ok = {amp_now, 2'b00} >= {2'b00, ref_amp_q} + {1'b0, ref_amp_q, 1'b0};
 
-  // modulation committed in this cycle
+  // modulation committed in this cycle, taken silently in IDLE where the
+  // channel has just been enabled
   logic commit;
 
-  assign commit = cfg_i.modulation != mod_q;
+  assign commit = cfg_i.modulation != mod_q && state_q != SupIdle;
 
   always_comb begin
     state_d       = state_q;
