@@ -116,13 +116,19 @@ phase        FLL_WIDE     FLL condition low for a run of lc, or PhaseMax ticks i
 
 The constants are listed below.
 
-============ ============= ==========
-Constant     Ticks         Time
-============ ============= ==========
-WideMin      1024          11.2 ms
-NarrowMin    1024          11.2 ms
-PhaseMax     4096          44.9 ms
-============ ============= ==========
+============ ================================ ==========================
+Constant     Ticks                            Time
+============ ================================ ==========================
+WideMin      1024                             11.2 ms
+NarrowMin    1024                             11.2 ms
+PhaseMax     4096 in PM, 4096 + 2^(35 - b)    44.9 ms in PM, 764 ms at
+             otherwise                        1 ksym/s
+============ ================================ ==========================
+
+In BPSK, QPSK and UQPSK, b is the position of the leading one of ``cfg.demod.sym_rate``, taken as 16
+when it is lower. tg_cloop keeps phase_lock low for the first 256 symbols of COSTAS (3.4.10.5), and
+2^(35 - b) ticks are between 512 and 1024 symbol periods, so the phase sub-mode always lasts long enough
+for the lock indicator to be tested.
 
 A run of lc updates with freq_lock can end a stage within a few milliseconds of a load, while the
 filters of tg_cloop restart as running means and the FLL has hardly moved. The minimum times keep each

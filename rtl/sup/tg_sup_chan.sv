@@ -60,10 +60,15 @@ module tg_sup_chan
   localparam logic [TickW-1:0] CoastGuard = TickW'(8192);
 
   // PULL_IN stage limits in ticks
-  localparam int unsigned StageW = 16;
+  localparam int unsigned StageW = TickW;
   localparam logic [StageW-1:0] WideMin = StageW'(1024);
   localparam logic [StageW-1:0] NarrowMin = StageW'(1024);
   localparam logic [StageW-1:0] PhaseMax = StageW'(4096);
+
+  // tg_cloop holds phase_lock low for 256 symbols after COSTAS starts, so the
+  // phase stage gets 2^(35 - msb) more ticks, at least 512 symbol periods
+  localparam int unsigned SymShift = 35;
+  localparam int unsigned SymMsbMin = 16;
 
   typedef enum logic [1:0] {
     PullWide   = 2'd0,
@@ -101,6 +106,32 @@ module tg_sup_chan
         slip_rearm = 16'd512;
       end
     endcase
+  end
+
+  // leading one of the symbol rate word
+  logic [4:0] rate_msb;
+
+  always_comb begin
+    rate_msb = '0;
+    for (int b = 0; b < SymRateW; b++) begin
+      if (cfg_i.demod.sym_rate[b]) begin
+        rate_msb = 5'(b);
+      end
+    end
+  end
+
+  logic [StageW-1:0] phase_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_limit_q <= PhaseMax;
+    end else if (!psk) begin
+      phase_limit_q <= PhaseMax;
+    end else if (rate_msb <= 5'(SymMsbMin)) begin
+      phase_limit_q <= PhaseMax + (StageW'(1) << (SymShift - SymMsbMin));
+    end else begin
+      phase_limit_q <= PhaseMax + (StageW'(1) << (5'(SymShift) - rate_msb));
+    end
   end
 
   always_comb begin
@@ -429,7 +460,7 @@ module tg_sup_chan
                 slip_armed_d    = 1'b0;
                 cmd_d.step      = 1'b1;
                 cmd_d.step_freq = '0;
-              end else if ((!fll_hold && reached(miss_q, lc)) || stage_q >= PhaseMax) begin
+              end else if ((!fll_hold && reached(miss_q, lc)) || stage_q >= phase_limit_q) begin
                 good_d     = '0;
                 miss_d     = '0;
                 pull_d     = PullWide;
