@@ -161,7 +161,7 @@ The result kinds are handled as follows.
 ============ =========================================================================================
 Kind         Action
 ============ =========================================================================================
-AcqNone      request again
+AcqNone      request again, after loading the next sub-band's centre at the end of a dwell (3.5.4.1)
 AcqRecentre  load freq = ``acq_i.freq``, rate 0, HOLD, then request again with the new centre
 AcqDetect    load freq = freq + rate n and rate, with n = ((time_i - t_ref) >> 10) + 1 ticks, FLL_WIDE
 ============ =========================================================================================
@@ -175,8 +175,8 @@ the search continues.
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 With PowerX2 or PowerX4 a look sees the carrier at p times its offset from the centre (p = 2 or 4). The
-part of the usable band of tg_acq outside its guard band then covers carrier offsets up to
-H = 1536/p bins. When ``cfg.acq.search_bins`` exceeds H, the centre is stepped through sub-bands of
+part of the usable band of tg_acq below its guard band (1536 bins, 3.3.2) then covers carrier offsets
+up to H = 1536/p bins. When ``cfg.acq.search_bins`` exceeds H, the centre is stepped through sub-bands of
 width 2H around the nominal word. Sub-band j has the centre ``cfg.nominal`` + j 2H 2^22 (NCO word), and
 they are visited in the order j = 0, +1, -1, +2, -2 and so on. A sub-band j other than 0 is used while
 its inner edge (2 abs(j) - 1) H is below ``search_bins``. After the last one the order starts again at 0.
