@@ -90,7 +90,7 @@ low, the channel is in COAST after exactly lc lock updates, that is within 32 lc
 From the moment the carrier is lost, the detection delay adds the lock filter response of tg_cloop (3.4.8).
 
 3.5.3.1 PULL_IN Sub-Modes
-^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 PULL_IN runs the loop through the sub-modes FLL_WIDE, FLL_NARROW and a phase sub-mode, which is PLL in
 PM and COSTAS in BPSK, QPSK and UQPSK. Entry from SEARCH loads the detection with its rate and starts at
@@ -172,7 +172,7 @@ tick covers the wait until the load is seen, within 1024 cycles. A SEARCH time-o
 the search continues.
 
 3.5.4.1 Sub-Bands of the Line Search
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With PowerX2 or PowerX4 a look sees the carrier at p times its offset from the centre (p = 2 or 4). The
 part of the usable band of tg_acq below its guard band (1536 bins, 3.3.2) then covers carrier offsets
