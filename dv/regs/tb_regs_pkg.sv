@@ -113,6 +113,9 @@ package tb_regs_pkg;
     logic [31:0] status_known[logic [15:0]];
     logic [31:0] status_known_mask[logic [15:0]];
 
+    // upper words a test knows, by the address of their _LO register
+    logic [31:0] upper_known[logic [15:0]];
+
     function new();
       build();
       for (int c = 0; c < NumChan; c++) tick_phase[c] = (67 + 256 * c) % TickCycles;
@@ -241,6 +244,7 @@ package tb_regs_pkg;
       end
       status_known.delete();
       status_known_mask.delete();
+      upper_known.delete();
       holding       = '0;
       holding_known = 1'b1;
     endfunction
@@ -392,7 +396,10 @@ package tb_regs_pkg;
             holding       = '0;
             holding_known = 1'b1;
           end
-          if (entry.chan >= 0 && entry.offset == StaFreqLo) holding_known = 1'b0;
+          if (entry.chan >= 0 && entry.offset == StaFreqLo) begin
+            holding_known = upper_known.exists(addr);
+            if (holding_known) holding = upper_known[addr];
+          end
         end
         default: expected = value[addr];
       endcase

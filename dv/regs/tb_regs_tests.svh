@@ -138,6 +138,186 @@ task automatic test_access();
   sweep_all();
   reg_write(AddrCommit, 32'hF);
   sweep_all();
+
+  tb_info("every set word written with its own value");
+  sweep_sets();
+
+  tb_info("interrupt status set by events, cleared by W1C");
+  irq_must_be_low = 1'b0;
+  access_irq_status();
+
+  tb_info("upper-word holding register with a running channel");
+  access_holding();
+endtask
+
+// Writes a fresh value into every shadow word of every channel, then reads
+// both sets back, so that a write reaching a second word is seen.
+task automatic sweep_sets();
+  logic [31:0] data;
+  for (int round = 0; round < 34; round++) begin
+    foreach (model.info[addr]) begin
+      if (model.info[addr].kind == KindShadow) begin
+        case (round)
+          0:       data = 32'hFFFF_FFFF;
+          1:       data = 32'h0000_0000;
+          default: data = round % 2 == 0 ? 32'h1 << (round / 2 - 1) : 32'(rng.next64());
+        endcase
+        reg_write(addr, legal(addr, data));
+      end
+    end
+    if (round % 8 == 7) reg_write(AddrCommit, 32'hF);
+    foreach (model.info[addr]) begin
+      if (model.info[addr].kind inside {KindShadow, KindActive}) reg_check(addr);
+    end
+  end
+endtask
+
+// random W1C writes against the bits the model knows
+task automatic w1c_round(int unsigned writes);
+  logic [31:0] data;
+  repeat (writes) begin
+    if (rng.chance(0.2)) reg_write(AddrIrqEnable, pattern(), strobe());
+    data = rng.chance(0.5) ? pattern() : ~model.irq_status;
+    reg_write(AddrIrqStatus, data, strobe());
+    reg_check(AddrIrqStatus);
+  end
+endtask
+
+task automatic access_irq_status();
+  logic [31:0] status;
+
+  // one early PPS edge sets the PPS bit
+  reg_write(AddrOutCtrl, 32'h7);
+  reg_write(AddrIrqEnable, 32'h0);
+  reg_write(AddrMeasCtrl, 32'h0000_0A01);
+  pps_pulse();
+  idle(3000);
+  reg_check(AddrIrqStatus);
+  pps_pulse();
+  wait_irq(8'h20, 2000, status);
+  model.irq_status = 32'h20;
+  model.know_status(AddrPpsCounts, 32'h0001_0000);
+  model.forget_status(AddrOutSequence);
+  model.forget_status(AddrOutLevel);
+  reg_check(AddrIrqStatus);
+
+  // bits left out of the write, or behind a low strobe, stay set
+  reg_write(AddrIrqStatus, 32'hFFFF_FFDF);
+  reg_check(AddrIrqStatus);
+  reg_write(AddrIrqStatus, 32'hFFFF_FFFF, 4'hE);
+  reg_check(AddrIrqStatus);
+  reg_write(AddrIrqEnable, 32'h20);
+  reg_check(AddrIrqStatus);
+  tb_check(irq === 1'b1, "irq: irq_o low with the PPS bit set and enabled");
+  reg_write(AddrIrqStatus, 32'h20, 4'h1);
+  tb_check(last_irq_access === 1'b1 && last_irq_ready === 1'b0,
+           "irq: W1C of the last enabled bit does not lower irq_o in its PREADY cycle");
+  reg_check(AddrIrqStatus);
+
+  // a second early edge, then random clears
+  pps_pulse();
+  wait_irq(8'h20, 2000, status);
+  model.irq_status = 32'h20;
+  model.know_status(AddrPpsCounts, 32'h0002_0000);
+  reg_check(AddrPpsCounts);
+  w1c_round(30);
+  reg_write(AddrMeasCtrl, 32'h0000_0A00);
+endtask
+
+// a global status register outside the sample counter pair
+function automatic logic [15:0] other_status();
+  logic [15:0] list[$];
+  list = '{
+      AddrFrontAgc,
+      AddrClipSamples,
+      AddrClipBursts,
+      AddrPpsStatus,
+      AddrPpsCounts,
+      AddrOutOverflow,
+      AddrOutSequence,
+      AddrOutLevel
+  };
+  return list[rng.below(list.size())];
+endfunction
+
+task automatic access_holding();
+  logic signed [39:0] nominal;
+  logic signed [47:0] freq;
+  logic        [15:0] state_addr;
+  logic        [15:0] freq_lo;
+  logic        [15:0] reads      [$];
+  logic        [31:0] status;
+
+  // channel 0 in SEARCH holds the nominal frequency, below -1 MHz so that
+  // the upper word is neither zero nor all ones
+  nominal = -40'sd23_571_234_567;
+  freq = 48'(nominal) <<< 8;
+  foreach (model.info[addr]) begin
+    if (model.info[addr].kind == KindShadow && model.info[addr].chan == 0) begin
+      reg_write(addr, model.info[addr].reset);
+    end
+  end
+  reg_write(model.set_addr(1'b0, 0, SetNominalLo), nominal[31:0]);
+  reg_write(model.set_addr(1'b0, 0, SetNominalHi), {24'h0, nominal[39:32]});
+  reg_write(model.set_addr(1'b0, 0, SetSearchTimeout), 32'h0);
+  reg_write(model.set_addr(1'b0, 0, SetMode), 32'h0000_0201);
+  reg_write(AddrIrqEnable, 32'h01);
+  forget_traffic_status();
+  reg_write(AddrCommit, 32'h1);
+  idle(3 * TickCycles);
+
+  // IDLE to SEARCH sets the STATE bit, which W1C then clears
+  model.irq_known = 8'hFF;
+  wait_irq(8'h01, 1000, status);
+  model.irq_status |= 32'h01;
+  reg_check(AddrIrqStatus);
+  w1c_round(20);
+
+  state_addr = StatusBase + StaState;
+  freq_lo    = StatusBase + StaFreqLo;
+  model.know_status(state_addr, 32'h1, 32'h7);
+  model.know_status(freq_lo, freq[31:0]);
+  model.upper_known[freq_lo] = 32'(freq[47:32]);
+  reg_check(state_addr);
+
+  // fixed orders first, then random ones
+  reads = '{
+      freq_lo,
+      freq_lo + 16'h4,
+      freq_lo,
+      AddrOutSequence,
+      freq_lo + 16'h4,
+      freq_lo,
+      AddrSampleLo,
+      AddrSampleHi,
+      freq_lo + 16'h4,
+      AddrSampleLo,
+      freq_lo,
+      AddrSampleHi,
+      freq_lo,
+      StatusBase + StaTTickLo,
+      freq_lo + 16'h4,
+      freq_lo,
+      AddrClipSamples,
+      AddrPpsStatus,
+      AddrFrontAgc,
+      StatusBase + StaTTickHi
+  };
+  foreach (reads[i]) reg_check(reads[i]);
+  repeat (200) begin
+    case (rng.below(
+        8
+    ))
+      0, 1:    reg_check(freq_lo);
+      2:       reg_check(AddrSampleLo);
+      3:       reg_check(StatusBase + StaTTickLo);
+      4:       reg_check(other_status());
+      default: reg_check(rng.chance(0.5) ? AddrSampleHi : freq_lo + 16'h4);
+    endcase
+  end
+  reg_check(state_addr);
+  model.upper_known.delete();
+  disable_channels(4'b0001);
 endtask
 
 // ============================================================================
@@ -455,11 +635,21 @@ task automatic test_irq();
   reg_write(AddrMeasCtrl, 32'h0000_0A01);
   pps_pulse();
   idle(3000);
+
+  // first edge only becomes the reference, so no event and no record
+  reg_check(AddrIrqStatus);
+  reg_check(AddrPpsCounts);
+  reg_check(AddrOutSequence);
+  tb_check(events.size() == 0, "irq: event record after the first PPS edge");
+
   pps_pulse();
   wait_irq(8'h20, 2000, status);
   tb_check(status[7:0] == 8'h20, $sformatf("irq: status %h after one early PPS", status));
   model.irq_status = 32'h20;
   model.know_status(AddrPpsCounts, 32'h0001_0000);
+
+  // the early edge is one event record
+  model.know_status(AddrOutSequence, 32'h1);
   sweep_all();
   tb_check(irq === 1'b0, "irq: irq_o high with the PPS bit masked");
 
@@ -487,7 +677,9 @@ task automatic test_irq();
   wait_irq(8'h20, 2000, status);
   model.irq_status = 32'h20;
   model.know_status(AddrPpsCounts, 32'h0002_0000);
+  model.know_status(AddrOutSequence, 32'h2);
   reg_check(AddrPpsCounts);
+  reg_check(AddrOutSequence);
   reg_check(AddrIrqStatus);
   tb_check(irq === 1'b1, "irq: irq_o low with an enabled bit set");
   idle(200);
@@ -503,6 +695,7 @@ task automatic test_irq();
   idle(2000);
   reg_check(AddrPpsCounts);
   reg_check(AddrIrqStatus);
+  reg_check(AddrOutSequence);
   tb_check(events.size() == events_before, "irq: event record with the PPS check disabled");
 
   tb_info("event records disabled, interrupt status still set");
@@ -514,6 +707,9 @@ task automatic test_irq();
   wait_irq(8'h20, 2000, status);
   idle(200);
   tb_check(events.size() == events_before, "irq: event record with EVENT_EN clear");
+
+  // discarded events take no sequence number
+  reg_check(AddrOutSequence);
   model.irq_status = 32'h20;
   raw_read(AddrPpsCounts, data);
   tb_check(data inside {32'h0003_0000, 32'h0004_0000}, $sformatf(

@@ -9,7 +9,8 @@ regs_SRCS   := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/regs/tb_regs_pkg.
                dv/regs/tb_regs.sv
 regs_VFLAGS := +incdir+dv/regs -CFLAGS -O2
 
-# reset values, access types, strobes and read-back
+# reset values, access types, strobes, read-back, W1C of set interrupt bits and
+# the upper-word holding register with a running channel
 TESTS += regs_access
 regs_access_BENCH   := regs
 regs_access_ARGS    := +seed=31 +case=access +ops=3000 +max_cycles=200000
