@@ -28,6 +28,8 @@ module tb_top;
   localparam logic [15:0] RegSequence = 16'h0124;
   localparam logic [15:0] ShadowBase = 16'h1000;
   localparam logic [15:0] ActiveBase = 16'h2000;
+  localparam logic [15:0] StatusBase = 16'h3000;
+  localparam logic [15:0] StaState = 16'h0000;
   localparam logic [15:0] SetMode = 16'h0000;
   localparam logic [15:0] SetNominalLo = 16'h0004;
   localparam logic [15:0] SetNominalHi = 16'h0008;
@@ -37,7 +39,9 @@ module tb_top;
 
   localparam longint EpochStep = 64'd61_166_933_333;  // 100 epochs per second
   localparam real ToneHz = 100.0e3;
+  localparam real RangingToneHz = 1.0e6;
   localparam real CarrierRf = 2.2e9;
+  localparam int unsigned MaxPlant = NumChan;
   localparam real NoiseRms = 0.1;  // before the VGAs
   localparam real DdsRef = 400.0e6;
 
@@ -47,6 +51,7 @@ module tb_top;
 
   localparam longint ClockPeriod = 10;
   localparam longint ReportCycles = 9_333_333;
+  localparam int unsigned PollCycles = 93_333;  // 1 ms
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -110,6 +115,9 @@ module tb_top;
 
   tb_signal_cfg            signal;
   tb_plant                 plant;
+  tb_signal_cfg            signals    [MaxPlant];
+  tb_plant                 plants     [MaxPlant];
+  int unsigned             num_plants;
   tb_vga_pair              vga;
   tb_adc                   adc;
   tb_apb_master            master;
@@ -124,25 +132,32 @@ module tb_top;
   real                     gain;
   tb_dds                   dds;
   tb_scoreboard            board;
-  tb_record                earlier    [$];
+  tb_record                earlier    [       $];
   int                      dds_fd;
+  int                      commit_fd;
 
   // The ADC word for edge n is driven half a cycle before it, and the plant
-  // is sampled at the VGA gain of the DAC word in force.
+  // is sampled at the VGA gain of the DAC word in force. Every spacecraft of
+  // the beam adds its own signal, and only the first one adds noise.
   always @(negedge clk) begin
     logic [AdcW-1:0] code;
     logic            over;
+    real             sample;
     if (plant != null) begin
       if (agc_dac !== last_dac) begin
         $fdisplay(dac_fd, "%0d %0d", cycle, agc_dac);
         last_dac = agc_dac;
         gain     = vga.gain(agc_dac);
       end
-      adc.convert(gain * plant.if_sample(), code, over);
+      sample = 0.0;
+      for (int k = 0; k < num_plants; k++) sample += plants[k].if_sample();
+      adc.convert(gain * sample, code, over);
       adc_data = rst_n ? code : '0;
       adc_or   = rst_n ? over : 1'b0;
-      if (plant.n % 16 == 0) plant.write_truth();
-      plant.advance(1);
+      for (int k = 0; k < num_plants; k++) begin
+        if (plants[k].n % 16 == 0) plants[k].write_truth();
+        plants[k].advance(1);
+      end
     end
     cycle++;
   end
@@ -181,24 +196,89 @@ module tb_top;
     tb_check(value != 0, "sample counter not running");
   endtask
 
-  // one PM channel at the plant's nominal IF with one tone
-  task automatic configure_channel(int chan, loop_bw_e bw);
-    logic signed [NcoFreqW-1:0] nominal;
-    nominal = NcoFreqW'(longint'($floor((IfRef - signal.nominal) / RateBb * TwoP40 + 0.5)));
+  function automatic logic [31:0] mode_word(loop_bw_e bw, logic [4:0] tone_en,
+                                            bit subcarrier = 1'b0);
+    return {11'd0, tone_en, 5'd0, bw, 3'd0, subcarrier, 1'b0, ModPm, 1'b1};
+  endfunction
+
+  // one PM channel at the nominal IF of its own spacecraft, every tone of
+  // the spacecraft programmed, the tones in tone_en enabled
+  task automatic configure_channel(int chan, loop_bw_e bw, logic [4:0] tone_en = 5'b00001,
+                                   bit commit = 1'b1);
+    logic signed  [NcoFreqW-1:0] nominal;
+    tb_signal_cfg                sig;
+    logic         [        15:0] tone;
+    sig     = signals[chan];
+    nominal = NcoFreqW'(longint'($floor((IfRef - sig.nominal) / RateBb * TwoP40 + 0.5)));
     master.write(set_addr(ShadowBase, chan, SetNominalLo), nominal[31:0]);
     master.write(set_addr(ShadowBase, chan, SetNominalHi), {24'd0, nominal[39:32]});
-    master.write(set_addr(ShadowBase, chan, SetToneFreq), 32'(longint'($floor(
-                 ToneHz / RateCh * TwoP32 + 0.5))));
-    master.write(set_addr(ShadowBase, chan, SetToneAid), 32'(longint'($floor(
-                 ToneHz / CarrierRf * TwoP32 + 0.5))));
-    master.write(set_addr(ShadowBase, chan, SetToneLevel), {16'd0, 16'(8192)});
-    master.write(set_addr(ShadowBase, chan, SetMode), {11'd0, 5'b00001, 5'd0, bw, 5'd0, ModPm, 1'b1
-                 });
-    master.write(RegCommit, 32'(1 << chan));
+    for (int k = 0; k < sig.tones; k++) begin
+      tone = 16'(k * 16'h0020);
+      master.write(set_addr(ShadowBase, chan, SetToneFreq + tone), 32'(longint'($floor(
+                   sig.tone_freq[k] / RateCh * TwoP32 + 0.5))));
+      master.write(set_addr(ShadowBase, chan, SetToneAid + tone), 32'(longint'($floor(
+                   sig.tone_aid[k] * TwoP32 + 0.5))));
+      master.write(set_addr(ShadowBase, chan, SetToneLevel + tone), {
+                   16'd0, 16'(longint'($floor(sig.tone_index[k] * 8192.0 + 0.5)))});
+    end
+    master.write(set_addr(ShadowBase, chan, SetMode), mode_word(bw, tone_en));
+    if (commit) begin
+      master.write(RegCommit, 32'(1 << chan));
+      repeat (1100) @(negedge clk);
+      master.read_check(RegCommit, 32'h0, 32'h0000_000F);
+      master.read_check(set_addr(ActiveBase, chan, SetMode), mode_word(bw, tone_en));
+    end
+  endtask
+
+  // one commit starts every channel of mask in the same cycle
+  task automatic start_all(logic [NumChan-1:0] mask, output longint start_cycle);
+    master.write(RegCommit, 32'(mask));
+    start_cycle = cycle;
     repeat (1100) @(negedge clk);
     master.read_check(RegCommit, 32'h0, 32'h0000_000F);
-    master.read_check(set_addr(ActiveBase, chan, SetMode), {
-                      11'd0, 5'b00001, 5'd0, bw, 5'd0, ModPm, 1'b1});
+  endtask
+
+  // Reads the sample counter. The count is that of the first access cycle,
+  // which follows the edge that took the ADC word driven at the falling edge
+  // of the setup phase, four falling edges before the read returns. So the
+  // plant index of the count follows from the time alone.
+  task automatic read_count(output logic [31:0] count_lo, output longint count_cycle,
+                            output longint count_index);
+    master.read(RegCountLo, count_lo);
+    count_cycle = cycle;
+    count_index = $time / ClockPeriod - 4;
+  endtask
+
+  // commits a new MODE word on one channel and logs the cycle of the write
+  task automatic commit_mode(int chan, logic [31:0] mode, string what);
+    master.write(set_addr(ShadowBase, chan, SetMode), mode);
+    master.write(RegCommit, 32'(1 << chan));
+    $fdisplay(commit_fd, "%0d %0d %s", chan, cycle, what);
+    tb_info($sformatf("commit on channel %0d: %s", chan, what));
+    repeat (1100) @(negedge clk);
+    master.read_check(set_addr(ActiveBase, chan, SetMode), mode);
+  endtask
+
+  // Polls the channel states until every channel of mask is in TRACK with
+  // phase lock, and gives the bench cycle of the poll that saw it.
+  task automatic wait_locked(logic [NumChan-1:0] mask, longint limit, output longint locked_at);
+    logic [31:0] state;
+    bit          all;
+    locked_at = -1;
+    while (cycle < limit) begin
+      all = 1'b1;
+      for (int c = 0; c < NumChan; c++) begin
+        if (mask[c]) begin
+          master.read(set_addr(StatusBase, c, StaState), state);
+          all &= state[2:0] == 3'd3 && state[13];
+        end
+      end
+      if (all) begin
+        locked_at = cycle;
+        return;
+      end
+      repeat (PollCycles) @(negedge clk);
+    end
   endtask
 
   task automatic configure_global();
@@ -215,7 +295,8 @@ module tb_top;
 
   // Reset in mid-traffic, then an access in the first cycle after it and the
   // reset values of the registers the run depends on.
-  task automatic reset_in_traffic(output logic [31:0] count_lo, output longint count_cycle);
+  task automatic reset_in_traffic(output logic [31:0] count_lo, output longint count_cycle,
+                                  output longint count_index);
     earlier = sink.parser.done;
     sink.parser.done.delete();
     sink.in_reset = 1'b1;
@@ -228,8 +309,7 @@ module tb_top;
     master.read_check(RegOutCtrl, 32'h0000_0007);
     master.read_check(RegSequence, 32'h0000_0000);
     master.read_check(set_addr(ActiveBase, 0, SetMode), 32'h0000_0200);
-    master.read(RegCountLo, count_lo);
-    count_cycle = cycle;
+    read_count(count_lo, count_cycle, count_index);
     configure_global();
     configure_channel(0, Bw100);
     tb_info($sformatf("reset in traffic after %0d records", earlier.size()));
@@ -239,62 +319,148 @@ module tb_top;
   // Run
   // ===========================================================================
 
+  // one spacecraft with a 1.0 rad tone at ToneHz
+  function automatic tb_signal_cfg spacecraft(real nominal, real offset, real rate, real cn0_db,
+                                              real phase0);
+    tb_signal_cfg sig;
+    sig               = new();
+    sig.modulation    = ModPm;
+    sig.nominal       = nominal;
+    sig.offset        = offset;
+    sig.rate          = rate;
+    sig.cn0_db        = cn0_db;
+    sig.phase0        = phase0;
+    sig.tones         = 1;
+    sig.tone_freq[0]  = ToneHz;
+    sig.tone_index[0] = 1.0;
+    sig.tone_aid[0]   = ToneHz / CarrierRf;
+    return sig;
+  endfunction
+
+  // Group delay points: four carriers across the IF band at 60 dB-Hz, each
+  // at the Doppler limit with the sign of +doppler_sign, alternating between
+  // channels. The ranging tone sits at 1 MHz, where 2 ns is 0.002 cycles.
+  // +chans keeps only the first carriers.
+  task automatic setup_delay(tb_random rng);
+    real if_hz[NumChan];
+    int  sign;
+    if_hz = '{60.3e6, 66.7e6, 73.3e6, 79.7e6};
+    sign  = tb_int_arg("doppler_sign", 1) < 0 ? -1 : 1;
+    for (int c = 0; c < NumChan; c++) begin
+      signals[c] =
+          spacecraft(if_hz[c], (c % 2 == 0 ? sign : -sign) * 245.0e3, 0.0, 60.0, rng.uniform());
+      signals[c].tone_freq[0] = RangingToneHz;
+      signals[c].tone_aid[0] = RangingToneHz / CarrierRf;
+      signals[c].noise = c == 0;
+    end
+    num_plants = tb_int_arg("chans", NumChan);
+  endtask
+
+  // Four spacecraft in one beam. Channels 0 and 1 are 3 kHz apart with the
+  // same Doppler, and +imbalance_db makes channel 1 the stronger one.
+  // Channel 3 carries a second tone that a commit later enables.
+  task automatic setup_four(tb_random rng);
+    real cn0;
+    cn0 = tb_real_arg("cn0_db", 50.0);
+    signals[0] = spacecraft(70.000e6, 52.0e3, -2.0e3, cn0, rng.uniform());
+    signals[1] =
+        spacecraft(70.003e6, 52.0e3, -2.0e3, cn0 + tb_real_arg("imbalance_db", 0.0), rng.uniform());
+    signals[2] = spacecraft(64.000e6, -131.0e3, 5.0e3, cn0, rng.uniform());
+    signals[3] = spacecraft(76.000e6, 188.0e3, -10.0e3, cn0, rng.uniform());
+    signals[3].tones = 2;
+    signals[3].tone_freq[1] = 20.0e3;
+    signals[3].tone_index[1] = 0.4;
+    signals[3].tone_aid[1] = 20.0e3 / CarrierRf;
+    for (int c = 1; c < NumChan; c++) signals[c].noise = 1'b0;
+    num_plants = NumChan;
+  endtask
+
+  // Commits on one channel while all four track: a narrowing and a widening
+  // bandwidth commit, a tone-set commit and a PM option commit.
+  task automatic live_commits();
+    int unsigned gap;
+    gap = PollCycles * tb_int_arg("gap_ms", 30);
+    repeat (gap) @(negedge clk);
+    commit_mode(2, mode_word(Bw30, 5'b00001), "bandwidth 100 Hz to 30 Hz");
+    repeat (3 * gap) @(negedge clk);
+    commit_mode(3, mode_word(Bw100, 5'b00011), "second tone enabled");
+    repeat (gap) @(negedge clk);
+    commit_mode(0, mode_word(Bw100, 5'b00001, 1'b1), "subcarrier option set");
+    repeat (gap) @(negedge clk);
+    commit_mode(2, mode_word(Bw100, 5'b00001), "bandwidth 30 Hz to 100 Hz");
+    repeat (gap) @(negedge clk);
+  endtask
+
   initial begin
-    int              fd;
-    real             run_ms;
-    logic     [31:0] count_lo;
-    logic     [31:0] overflow;
-    logic     [31:0] sequence_next;
-    longint          count_cycle;
-    tb_random        rng;
+    int                     fd;
+    real                    run_ms;
+    real                    level;
+    logic     [       31:0] count_lo;
+    logic     [       31:0] overflow;
+    logic     [       31:0] sequence_next;
+    longint                 count_cycle;
+    longint                 count_index;
+    longint                 start_cycle;
+    longint                 locked_at;
+    tb_random               rng;
+    logic     [NumChan-1:0] enabled;
+    longint                 overrange_before;
 
-    dir                  = tb_test_dir();
-    seed                 = tb_seed(1);
-    case_name            = tb_case("smoke");
-    rng                  = new(seed);
-    adc_data             = '0;
-    adc_or               = 1'b0;
-    cycle                = 0;
-    dac_fd               = $fopen({dir, "/dac.txt"}, "w");
-    dds_fd               = $fopen({dir, "/dds.txt"}, "w");
-    dds                  = new(DdsRef);
-    board                = new();
+    dir        = tb_test_dir();
+    seed       = tb_seed(1);
+    case_name  = tb_case("smoke");
+    rng        = new(seed);
+    adc_data   = '0;
+    adc_or     = 1'b0;
+    cycle      = 0;
+    dac_fd     = $fopen({dir, "/dac.txt"}, "w");
+    dds_fd     = $fopen({dir, "/dds.txt"}, "w");
+    commit_fd  = $fopen({dir, "/commits.txt"}, "w");
+    dds        = new(DdsRef);
+    board      = new();
+    num_plants = 1;
+    locked_at  = -1;
 
-    signal               = new();
-    signal.modulation    = ModPm;
-    signal.nominal       = 70.0e6;
-    signal.tones         = 1;
-    signal.tone_freq[0]  = ToneHz;
-    signal.tone_index[0] = 1.0;
-    signal.tone_aid[0]   = ToneHz / CarrierRf;
-    signal.phase0        = rng.uniform();
     case (case_name)
       "smoke": begin
-        run_ms        = 120.0;
-        signal.cn0_db = 60.0;
-        signal.offset = 37.0e3;
-        signal.rate   = 2.0e3;
+        run_ms     = 120.0;
+        signals[0] = spacecraft(70.0e6, 37.0e3, 2.0e3, 60.0, rng.uniform());
       end
       "reset": begin
-        run_ms        = 170.0;
-        signal.cn0_db = 60.0;
-        signal.offset = -52.0e3;
-        signal.rate   = -3.0e3;
+        run_ms     = 170.0;
+        signals[0] = spacecraft(70.0e6, -52.0e3, -3.0e3, 60.0, rng.uniform());
       end
       "uc1": begin
-        run_ms        = 450.0;
-        signal.cn0_db = 38.0;
-        signal.offset = (2.0 * rng.uniform() - 1.0) * 246.0e3;
-        signal.rate   = signal.offset > 0.0 ? -10.0e3 : 10.0e3;
+        run_ms = 450.0;
+        signals[0] =
+            spacecraft(70.0e6, (2.0 * rng.uniform() - 1.0) * 246.0e3, 0.0, 38.0, rng.uniform());
+        signals[0].rate = signals[0].offset > 0.0 ? -10.0e3 : 10.0e3;
+      end
+      "delay": begin
+        run_ms = 400.0;
+        setup_delay(rng);
+      end
+      "four": begin
+        run_ms = 2000.0;
+        setup_four(rng);
       end
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
-        run_ms = 1.0;
+        run_ms     = 1.0;
+        signals[0] = spacecraft(70.0e6, 0.0, 0.0, 60.0, 0.0);
       end
     endcase
-    run_ms                   = tb_real_arg("run_ms", run_ms);
-    run_cycles               = longint'(run_ms * 1.0e-3 * Fs);
-    signal.amplitude         = NoiseRms * $sqrt(2.0 * db_to_lin(signal.cn0_db) / (Fs / 2.0));
+    run_ms     = tb_real_arg("run_ms", run_ms);
+    run_cycles = longint'(run_ms * 1.0e-3 * Fs);
+
+    // amplitudes from each C/N0 against the noise of the first spacecraft,
+    // all scaled by +level_db to move the AGC through its range
+    level      = $sqrt(db_to_lin(tb_real_arg("level_db", 0.0)));
+    for (int k = 0; k < num_plants; k++) begin
+      signals[k].amplitude = level * NoiseRms *
+          $sqrt(2.0 * db_to_lin(signals[k].cn0_db) / (Fs / 2.0));
+    end
+    signal                   = signals[0];
 
     vga                      = new(seed);
     adc                      = new();
@@ -303,14 +469,13 @@ module tb_top;
     sink.stall_probability   = 0.3;
     sink.long_stall_cycles   = 20_000;
     sink.long_stall_interval = 1_000_000;
-    plant                    = new(signal, seed);
-    plant.open_files(dir, "top");
-    tb_info($sformatf("case %s seed %0d: %s", case_name, seed, signal.describe()));
-
-    fd = $fopen({dir, "/top_outside.txt"}, "w");
-    $fdisplay(fd, "epoch_step %0d", EpochStep);
-    $fdisplay(fd, "run_cycles %0d", run_cycles);
-    $fclose(fd);
+    for (int k = 0; k < num_plants; k++) begin
+      plants[k] = new(signals[k], seed + 64'(k));
+      plants[k].open_files(dir, k == 0 ? "top" : $sformatf("top%0d", k));
+      tb_info($sformatf(
+              "case %s seed %0d, spacecraft %0d: %s", case_name, seed, k, signals[k].describe()));
+    end
+    plant = plants[0];
 
     // reset, then the first access right after it
     repeat (10) @(negedge clk);
@@ -319,15 +484,60 @@ module tb_top;
       sink.run();
     join_none
     check_registers();
-    master.read(RegCountLo, count_lo);
-    count_cycle = cycle;
+    read_count(count_lo, count_cycle, count_index);
     configure_global();
-    configure_channel(0, Bw100);
+
+    enabled          = NumChan'((1 << num_plants) - 1);
+    overrange_before = 0;
+    case (case_name)
+      "delay": begin
+        // the AGC settles from its reset word before the channels start, so
+        // the clipping of a strong input in that time is not counted
+        repeat (20 * PollCycles) @(negedge clk);
+        overrange_before = adc.overrange_count;
+        for (int c = 0; c < num_plants; c++) configure_channel(c, Bw100, 5'b00000, 1'b0);
+        start_all(enabled, start_cycle);
+        wait_locked(enabled, start_cycle + run_cycles, locked_at);
+        if (locked_at < 0) begin
+          tb_error($sformatf("delay: channels not all locked within %.0f ms", run_ms));
+          run_cycles = cycle;
+        end else begin
+          tb_info($sformatf(
+                  "delay: all locked %.1f ms after the start",
+                  real'(locked_at - start_cycle) / Fs * 1.0e3
+                  ));
+          for (int c = 0; c < num_plants; c++) begin
+            commit_mode(c, mode_word(Bw100, 5'b00001), "ranging tone enabled");
+          end
+          run_cycles = cycle + longint'(tb_real_arg("hold_ms", 260.0) * 1.0e-3 * Fs);
+        end
+      end
+      "four": begin
+        for (int c = 0; c < NumChan; c++) configure_channel(c, Bw100, 5'b00001, 1'b0);
+        start_all(enabled, start_cycle);
+        wait_locked(enabled, start_cycle + run_cycles, locked_at);
+        if (locked_at < 0) begin
+          tb_error($sformatf("four: channels not all locked within %.0f ms", run_ms));
+          run_cycles = cycle;
+        end else begin
+          tb_info($sformatf(
+                  "four: all locked %.1f ms after the start",
+                  real'(locked_at - start_cycle) / Fs * 1.0e3
+                  ));
+          live_commits();
+          run_cycles = cycle;
+        end
+      end
+      default: begin
+        configure_channel(0, Bw100);
+        start_cycle = cycle;
+      end
+    endcase
     tb_info("configured");
 
     if (case_name == "reset") begin
       #(ClockPeriod * (longint'(50.0e-3 * Fs)));
-      reset_in_traffic(count_lo, count_cycle);
+      reset_in_traffic(count_lo, count_cycle, count_index);
     end
 
     while (cycle < run_cycles) begin
@@ -360,43 +570,59 @@ module tb_top;
       end
     end
     $fclose(fd);
+    fd = $fopen({dir, "/top_outside.txt"}, "w");
+    $fdisplay(fd, "epoch_step %0d", EpochStep);
+    $fdisplay(fd, "run_cycles %0d", run_cycles);
+    $fdisplay(fd, "channels %0d", num_plants);
+    $fdisplay(fd, "start_cycle %0d", start_cycle);
+    $fdisplay(fd, "locked_cycle %0d", locked_at);
+    $fdisplay(fd, "level_db_x100 %0d", longint'(tb_real_arg("level_db", 0.0) * 100.0));
+    $fclose(fd);
     fd = $fopen({dir, "/top_counters.txt"}, "w");
     $fdisplay(fd, "count_lo %0d", count_lo);
     $fdisplay(fd, "count_bench_cycle %0d", count_cycle);
+    $fdisplay(fd, "count_plant_index %0d", count_index);
     $fdisplay(fd, "overflow %0d", overflow);
     $fdisplay(fd, "sequence_next %0d", sequence_next);
     $fdisplay(fd, "records %0d", sink.parser.done.size());
     $fclose(fd);
-    plant.close_files();
+    for (int k = 0; k < num_plants; k++) plants[k].close_files();
     $fclose(dac_fd);
+    $fclose(commit_fd);
 
-    // one record per epoch between the first and the last, none lost
-    begin
+    // one record per channel and epoch between its first and its last
+    for (int c = 0; c < num_plants; c++) begin
       int     meas_records;
       longint first_epoch;
       longint last_epoch;
       meas_records = 0;
+      first_epoch  = 0;
+      last_epoch   = 0;
       foreach (sink.parser.done[k]) begin
-        if (sink.parser.done[k].header.rtype == RecMeas) begin
+        if (sink.parser.done[k].header.rtype == RecMeas && sink.parser.done[k].header.chan == c)
+        begin
           last_epoch = {sink.parser.done[k].words[3], sink.parser.done[k].words[2]};
           if (meas_records == 0) first_epoch = last_epoch;
           meas_records++;
         end
       end
+      board.expect_value($sformatf("channel %0d measurement records", c), $floor(
+                         real'(last_epoch - first_epoch) * 65536.0 / real'(EpochStep) + 0.5) + 1.0,
+                         0.0);
       if (meas_records > 0) begin
-        board.expect_value("measurement records", $floor(
-                           real'(last_epoch - first_epoch) * 65536.0 / real'(EpochStep) + 0.5
-                           ) + 1.0, 0.0);
-        board.observe("measurement records", real'(meas_records));
+        board.observe($sformatf("channel %0d measurement records", c), real'(meas_records));
       end
-      board.expect_value("next sequence number", real'(sink.parser.done.size() + overflow), 0.0);
-      board.observe("next sequence number", real'(sequence_next));
-      board.final_check();
     end
+    board.expect_value("next sequence number", real'(sink.parser.done.size() + overflow), 0.0);
+    board.observe("next sequence number", real'(sequence_next));
+    board.final_check();
     $fclose(dds_fd);
     tb_check(dds.updates > 0, "no DDS word update");
     tb_check(sink.parser.done.size() > 0, "no record at the output");
-    tb_check(adc.overrange_count == 0, "ADC overrange in a run without clipping");
+    tb_check(adc.overrange_count == overrange_before, $sformatf(
+             "%0d ADC overrange samples in a run without clipping",
+             adc.overrange_count - overrange_before
+             ));
     tb_info($sformatf(
             "%0d records, %0d beats, overflow %0d", sink.parser.done.size(), sink.beats, overflow));
     tb_finish();

@@ -31,3 +31,47 @@ top-uc1: $(BUILD)/bench/top/stamp
 	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc1 \
 	  +seed=7 +case=uc1 | tee $(BUILD)/tests/top_uc1/log
 	$(PYTHON) -m tgmodel.records top --dir $(BUILD)/tests/top_uc1 --lock-within 0.4
+
+# group delay of one carrier at 60.3 MHz and +245 kHz, 60 dB-Hz
+TESTS += top_delay
+top_delay_BENCH   := top
+top_delay_ARGS    := +seed=11 +case=delay +chans=1 +doppler_sign=1 +level_db=0 +hold_ms=110
+top_delay_POST    := $(PYTHON) -m tgmodel.records delay --dir $$TEST_DIR
+top_delay_TIMEOUT := 1800
+
+# group delay of four carriers across the band, both Doppler signs and input
+# levels 72 dB apart, outside make test; two runs at a time
+DELAY_LEVELS := -36 36
+DELAY_SIGNS  := 1 -1
+DELAY_RUNS   := $(foreach l,$(DELAY_LEVELS),$(foreach s,$(DELAY_SIGNS),level$(l)_sign$(s)))
+
+.PHONY: top-delay
+top-delay: $(BUILD)/bench/top/stamp
+	@rm -rf $(BUILD)/tests/top_delay_sweep && mkdir -p $(BUILD)/tests/top_delay_sweep
+	@printf '%s\n' $(DELAY_RUNS) | xargs -P 2 -I{} sh -c '\
+	  run={}; level=$${run#level}; level=$${level%_sign*}; sign=$${run#*_sign}; \
+	  dir=$(CURDIR)/$(BUILD)/tests/top_delay_sweep/$$run; mkdir -p $$dir; \
+	  $(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$$dir +seed=12 +case=delay \
+	    +level_db=$$level +doppler_sign=$$sign +hold_ms=160 > $$dir/log 2>&1; \
+	  $(PYTHON) -m tgmodel.records delay --dir $$dir > $$dir/check.log 2>&1; \
+	  echo "$$run: $$(tail -1 $$dir/log), $$(tail -1 $$dir/check.log)"'
+	$(PYTHON) -m tgmodel.records delay-summary --points 16 \
+	  $(addprefix $(BUILD)/tests/top_delay_sweep/,$(DELAY_RUNS))
+
+# four spacecraft, two 3 kHz apart, lock within 2 s of one start, then live
+# commits; equal powers and channel 1 3 dB stronger, outside make test
+UC5_ARGS := +case=four +cn0_db=50 +max_cycles=300000000
+
+.PHONY: top-uc5 top-uc5-imbalance
+top-uc5: $(BUILD)/bench/top/stamp
+	@rm -rf $(BUILD)/tests/top_uc5 && mkdir -p $(BUILD)/tests/top_uc5
+	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc5 \
+	  +seed=21 $(UC5_ARGS) +imbalance_db=0 | tee $(BUILD)/tests/top_uc5/log
+	$(PYTHON) -m tgmodel.records four --dir $(BUILD)/tests/top_uc5 --lock-within 2.0
+
+top-uc5-imbalance: $(BUILD)/bench/top/stamp
+	@rm -rf $(BUILD)/tests/top_uc5_imbalance && mkdir -p $(BUILD)/tests/top_uc5_imbalance
+	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 \
+	  +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc5_imbalance +seed=22 $(UC5_ARGS) +imbalance_db=3 \
+	  | tee $(BUILD)/tests/top_uc5_imbalance/log
+	$(PYTHON) -m tgmodel.records four --dir $(BUILD)/tests/top_uc5_imbalance --lock-within 2.0

@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import json
 import sys
 from pathlib import Path
 
@@ -22,6 +23,8 @@ LENGTHS = {REC_MEAS: MEAS_LENGTH, REC_SYMBOL: SYMBOL_LENGTH, REC_EVENT: EVENT_LE
 FLAG_FREE_RUN, FLAG_AMBIGUOUS, FLAG_NO_TONE, FLAG_NO_PHASE, FLAG_SNR = (1 << k for k in range(5))
 SUP_TRACK = 3
 CHAN_DELAY = 52          # ADC index of a channel sample less the signal's index
+EV_STATE, EV_FALSE_LOCK, EV_SLIP, EV_LOCK_LOSS = 0, 1, 2, 5
+DELAY_BOUND_NS = 2.0     # group delay constant within +-2 ns
 
 # =============================================================================
 # Parsing
@@ -227,21 +230,21 @@ def check_fields(records, directory, stem, chan, offset, checker, label, with_se
         checker.below(f"{label}: Doppler count error in TRACK, cycles",
                       float(np.max(np.abs(errors))), 8 * sigma + 0.01)
 
-    # tone phases of present tones
-    worst = 0.0
-    for fields in locked:
-        for tone in range(len(params["tone"])):
+    # tone phases of present tones, each against its own bound
+    for tone in range(len(params["tone"])):
+        worst = 0.0
+        for fields in locked:
             if not (fields["tone_present"] >> tone) & 1:
                 continue
             expected = tones.tone_phase(truth, tone, fields["epoch_time"] + offset - CHAN_DELAY)
             error = tones.wrap(fields["tone_phase"][tone] / 2.0 ** 32 - expected)
             worst = max(worst, abs(float(error)))
-    bound = 6 * tones.tone_phase_sigma(params, 0, epoch_s) + 0.01 if params["tone"] else 0.0
-    checker.below(f"{label}: tone phase error in TRACK, cycles", worst, bound)
+        bound = 6 * tones.tone_phase_sigma(params, tone, epoch_s) + 0.01
+        checker.below(f"{label}: tone {tone} phase error in TRACK, cycles", worst, bound)
 
 
 # =============================================================================
-# Command line
+# Run checks
 # =============================================================================
 
 
@@ -300,10 +303,32 @@ def check_dds(directory, meas, offset, checker):
                   worst, 0.3 * bandwidth + 2.0)
 
 
+def plant_offset(counters):
+    """Plant index less ADC index. The bench gives the plant index of the
+    sample count it read; older runs give only the bench cycle of the read."""
+    if "count_plant_index" in counters:
+        return counters["count_plant_index"] - counters["count_lo"]
+    return counters["count_bench_cycle"] - counters["count_lo"] - 2
+
+
+def stem_of(chan):
+    return "top" if chan == 0 else f"top{chan}"
+
+
+def bench_passed(directory, checker, label):
+    """The bench's own verdict, from the log of the run."""
+    path = Path(directory, "log")
+    text = path.read_text(errors="replace") if path.exists() else ""
+    checker.true(f"{label}: bench log ends its run with TEST PASSED",
+                 "TEST PASSED" in text and "TEST FAILED" not in text,
+                 "no log" if not text else "")
+
+
 def top(directory, checker, lock_within=None):
     records, leftover = read_word_file(Path(directory, "axis.txt"))
     counters = read_values(Path(directory, "top_counters.txt"))
     outside = read_values(Path(directory, "top_outside.txt"))
+    channels = outside.get("channels", 1)
     checker.equal("top: records received", len(records), counters["records"])
     check_format(records, True, checker, "top")
     check_sequence(records, counters["overflow"], checker, "top")
@@ -320,20 +345,24 @@ def top(directory, checker, lock_within=None):
 
     meas = [decode_meas(r["words"]) for r in records
             if header(r["words"][0])["rtype"] == REC_MEAS]
-    times = np.array([f["epoch_time"] for f in meas], dtype=np.int64)
     step = outside["epoch_step"] / 65536.0
     checker.true("top: measurement records present", len(meas) > 1, f"{len(meas)}")
-    if len(meas) > 1:
-        spacing = np.diff(times)
-        checker.below("top: epoch time spacing error, cycles",
-                      float(np.max(np.abs(spacing - step))), 16.0)
-        checker.equal("top: epoch times off a frame boundary", int(np.sum(times % 16)), 0)
-        checker.equal("top: records without the free-run flag (PPS off)",
-                      sum(1 for f in meas if not f["flags"] & FLAG_FREE_RUN), 0)
-        checker.equal("top: records of a disabled channel", sum(1 for f in meas if f["chan"]), 0)
+    checker.equal("top: records of a disabled channel",
+                  sum(1 for f in meas if f["chan"] >= channels), 0)
+    for chan in range(channels):
+        times = np.array([f["epoch_time"] for f in meas if f["chan"] == chan], dtype=np.int64)
+        checker.true(f"top chan {chan}: measurement records present", len(times) > 1,
+                     f"{len(times)}")
+        if len(times) > 1:
+            checker.below(f"top chan {chan}: epoch time spacing error, cycles",
+                          float(np.max(np.abs(np.diff(times) - step))), 16.0)
+            checker.equal(f"top chan {chan}: epoch times off a frame boundary",
+                          int(np.sum(times % 16)), 0)
+    checker.equal("top: records without the free-run flag (PPS off)",
+                  sum(1 for f in meas if not f["flags"] & FLAG_FREE_RUN), 0)
 
     # AGC word in the record against the DAC word the bench saw at the epoch
-    offset = counters["count_bench_cycle"] - counters["count_lo"] - 2
+    offset = plant_offset(counters)
     dac = np.array([[int(v) for v in line.split()]
                     for line in Path(directory, "dac.txt").read_text().splitlines()])
     wrong = 0
@@ -345,31 +374,198 @@ def top(directory, checker, lock_within=None):
         wrong += int(fields["agc_word"] not in allowed)
     checker.equal("top: records whose AGC word differs from the DAC port", wrong, 0)
 
-    check_fields(records, directory, "top", 0, offset, checker, "top chan 0", True,
-                 step / FS)
+    for chan in range(channels):
+        check_fields(records, directory, stem_of(chan), chan, offset, checker,
+                     f"top chan {chan}", True, step / FS)
 
-    check_dds(directory, meas, offset, checker)
+    check_dds(directory, [f for f in meas if f["chan"] == 0], offset, checker)
 
     if lock_within is not None:
-        found = sustained_lock(meas)
-        text = "no lock" if found is None else f"{found / FS * 1e3:.1f} ms"
-        checker.true(f"top: phase lock held from within {lock_within * 1e3:.0f} ms of reset",
-                     found is not None and found / FS <= lock_within, text)
+        start = outside.get("start_cycle", 0)
+        for chan in range(channels):
+            found = sustained_lock([f for f in meas if f["chan"] == chan])
+            seconds = None if found is None else (found + offset - start) / FS
+            text = "no lock" if seconds is None else f"{seconds * 1e3:.1f} ms"
+            checker.true(f"top chan {chan}: phase lock held from within "
+                         f"{lock_within * 1e3:.0f} ms of the start",
+                         seconds is not None and seconds <= lock_within, text)
+    return records, meas, offset
+
+
+# =============================================================================
+# Group delay
+# =============================================================================
+
+
+def group_delay(directory, checker):
+    """Delay from the ADC port to the reported tone 0 phase of every channel,
+    against the stated 52 cycles. One point per channel goes to delay.json."""
+    bench_passed(directory, checker, "delay")
+    records, meas, offset = top(directory, checker)
+    outside = read_values(Path(directory, "top_outside.txt"))
+    points = []
+    for chan in range(outside.get("channels", 1)):
+        params = load_plant(directory, stem_of(chan))
+        truth = load_truth(directory, stem_of(chan))
+        tone = params["tone"][0]
+        present = [f for f in meas if f["chan"] == chan and f["state"] == SUP_TRACK
+                   and f["phase_lock"] and f["tone_present"] & 1]
+
+        # the first record with the tone may hold a partly enabled epoch
+        present = present[1:]
+        checker.above(f"delay chan {chan}: locked records with the tone", len(present), 8)
+        if len(present) < 8:
+            continue
+        index = np.array([f["epoch_time"] for f in present], dtype=float) + offset - CHAN_DELAY
+        seen = np.array([f["tone_phase"][0] for f in present], dtype=float) / 2.0 ** 32
+        error = tones.wrap(seen - tones.tone_phase(truth, 0, index))
+        rate = tone["freq"] + tone["aid"] * tones.interpolate(truth, "doppler", index)
+        delay_ns = -error / rate * 1e9
+        mean = float(np.mean(delay_ns))
+        spread = float(np.std(delay_ns, ddof=1) / np.sqrt(len(delay_ns)))
+        point = {"dir": str(directory), "chan": chan,
+                 "if_mhz": params["nominal"] / 1e6,
+                 "doppler_khz": float(np.mean(tones.interpolate(truth, "doppler", index))) / 1e3,
+                 "level_db": outside.get("level_db_x100", 0) / 100.0,
+                 "agc_word": float(np.mean([f["agc_word"] for f in present])),
+                 "records": len(present), "delay_error_ns": mean, "standard_error_ns": spread,
+                 "delay_ns": CHAN_DELAY / FS * 1e9 + mean}
+        points.append(point)
+        print(f"    chan {chan}: IF {point['if_mhz']:.3f} MHz, Doppler "
+              f"{point['doppler_khz']:+.1f} kHz, AGC word {point['agc_word']:.0f}, "
+              f"delay {point['delay_ns']:.3f} ns, error {mean:+.3f} ns "
+              f"+- {spread:.3f} over {len(present)} epochs")
+        checker.below(f"delay chan {chan}: delay error against 52 cycles, ns", abs(mean),
+                      DELAY_BOUND_NS)
+    Path(directory, "delay.json").write_text(json.dumps(points, indent=1))
+
+
+def delay_summary(directories, expected_points, checker):
+    """Spread of the group delay over every point of a sweep."""
+    points = []
+    for directory in directories:
+        bench_passed(directory, checker, f"delay sweep {Path(directory).name}")
+        check_log = Path(directory, "check.log")
+        verdict = check_log.read_text().strip().splitlines()[-1] if check_log.exists() else ""
+        checker.true(f"delay sweep {Path(directory).name}: record checks",
+                     verdict.endswith(" 0 failed"), verdict or "no check log")
+        path = Path(directory, "delay.json")
+        checker.true(f"delay sweep {Path(directory).name}: points written", path.exists())
+        if path.exists():
+            points += json.loads(path.read_text())
+    checker.equal("delay sweep: points measured", len(points), expected_points)
+    if not points:
+        return
+    print("    IF MHz   Doppler kHz  level dB  AGC word  delay ns    error ns  +- ns")
+    for p in points:
+        print(f"    {p['if_mhz']:7.3f}  {p['doppler_khz']:+10.1f}  {p['level_db']:+8.1f}  "
+              f"{p['agc_word']:8.0f}  {p['delay_ns']:9.3f}  {p['delay_error_ns']:+9.3f}  "
+              f"{p['standard_error_ns']:5.3f}")
+    errors = np.array([p["delay_error_ns"] for p in points])
+    words = np.array([p["agc_word"] for p in points])
+    print(f"    AGC words {words.min():.0f} to {words.max():.0f}, delay error "
+          f"{errors.min():+.3f} to {errors.max():+.3f} ns")
+    checker.below("delay sweep: largest error against 52 cycles, ns",
+                  float(np.max(np.abs(errors))), DELAY_BOUND_NS)
+    checker.below("delay sweep: half the spread of the delay, ns",
+                  float((errors.max() - errors.min()) / 2), DELAY_BOUND_NS)
+
+
+# =============================================================================
+# Four channels and live commits
+# =============================================================================
+
+
+def read_commits(directory):
+    commits = []
+    for line in Path(directory, "commits.txt").read_text().splitlines():
+        chan, cycle, what = line.split(maxsplit=2)
+        commits.append({"chan": int(chan), "cycle": int(cycle), "what": what})
+    return commits
+
+
+def four_channels(directory, checker, lock_within):
+    """Every channel locked on its own carrier within the limit, and no lock
+    loss, slip, false lock or state change after that, commits included."""
+    bench_passed(directory, checker, "four")
+    records, meas, offset = top(directory, checker, lock_within)
+    outside = read_values(Path(directory, "top_outside.txt"))
+    channels = outside.get("channels", 1)
+    commits = read_commits(directory)
+    checker.above("four: commits made while all channels tracked", len(commits), 4)
+
+    # every channel holds lock from its own lock time, the latest one bounds
+    locked_from = []
+    for chan in range(channels):
+        found = sustained_lock([f for f in meas if f["chan"] == chan])
+        locked_from.append(found if found is not None else float("inf"))
+    all_locked = max(locked_from)
+    if commits:
+        first_commit = min(c["cycle"] for c in commits) - offset
+        checker.true("four: all channels locked before the first commit",
+                     all_locked < first_commit,
+                     f"locked at ADC index {all_locked}, first commit at {first_commit}")
+
+    # events after every channel locked
+    bad = []
+    for r in records:
+        head = header(r["words"][0])
+        if head["rtype"] != REC_EVENT:
+            continue
+        code = head["info"] & 0xF
+        stamp = r["words"][2] | (r["words"][3] << 32)
+        if stamp > all_locked and code in (EV_STATE, EV_FALSE_LOCK, EV_SLIP, EV_LOCK_LOSS):
+            bad.append(f"chan {head['chan']} code {code} arg {r['words'][4]:04x} at {stamp}")
+    checker.equal("four: state, slip, false-lock and lock-loss events after lock", len(bad), 0)
+    for text in bad[:8]:
+        print(f"    {text}")
+
+    # each commit took effect
+    narrowed = [c for c in commits if "to 30 Hz" in c["what"]]
+    for c in narrowed:
+        after = [f for f in meas if f["chan"] == c["chan"] and f["epoch_time"] + offset > c["cycle"]]
+        checker.true(f"four chan {c['chan']}: 30 Hz loop applied after the commit",
+                     any(f["bw"] == 1 for f in after))
+    toned = [c for c in commits if "second tone" in c["what"]]
+    for c in toned:
+        after = [f for f in meas if f["chan"] == c["chan"]
+                 and f["epoch_time"] + offset > c["cycle"] + 0.02 * FS]
+        checker.true(f"four chan {c['chan']}: tone 1 present after the commit",
+                     len(after) > 0 and all(f["tone_present"] & 2 for f in after),
+                     f"{sum(1 for f in after if f['tone_present'] & 2)} of {len(after)}")
+
+
+# =============================================================================
+# Command line
+# =============================================================================
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="tgmodel.records")
     sub = parser.add_subparsers(dest="command", required=True)
-    for name, text in (("backend", "check the back-end bench's measurement records"),
-                       ("top", "check the top-level bench's record stream")):
-        run = sub.add_parser(name, help=text)
-        run.add_argument("--dir", required=True)
-        if name == "top":
-            run.add_argument("--lock-within", type=float, default=None, help="seconds")
+    run = sub.add_parser("backend", help="check the back-end bench's measurement records")
+    run.add_argument("--dir", required=True)
+    run = sub.add_parser("top", help="check the top-level bench's record stream")
+    run.add_argument("--dir", required=True)
+    run.add_argument("--lock-within", type=float, default=None, help="seconds")
+    run = sub.add_parser("delay", help="group delay of one top-level run")
+    run.add_argument("--dir", required=True)
+    run = sub.add_parser("delay-summary", help="group delay over the runs of a sweep")
+    run.add_argument("--points", type=int, required=True)
+    run.add_argument("dirs", nargs="+")
+    run = sub.add_parser("four", help="four channels with live commits")
+    run.add_argument("--dir", required=True)
+    run.add_argument("--lock-within", type=float, default=2.0, help="seconds")
     opts = parser.parse_args(argv)
     checker = Checker("records")
     if opts.command == "top":
         top(opts.dir, checker, opts.lock_within)
+    elif opts.command == "delay":
+        group_delay(opts.dir, checker)
+    elif opts.command == "delay-summary":
+        delay_summary(opts.dirs, opts.points, checker)
+    elif opts.command == "four":
+        four_channels(opts.dir, checker, opts.lock_within)
     else:
         backend(opts.dir, checker)
     return checker.finish()
