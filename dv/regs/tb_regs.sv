@@ -319,26 +319,29 @@ module tb_regs;
 
   real           stall_probability;
   bit            hold_tready;
-  logic   [31:0] current           [      $];
+  logic   [31:0] current           [        $];
   bit            held_beat;
   logic   [31:0] held_data;
   logic          held_last;
 
   bit            seq_gaps_allowed;
   longint        records;
-  longint        records_by_type   [      4];
+  longint        records_by_type   [        4];
   longint        seq_gaps;
   logic   [31:0] next_seq;
   bit            seq_started;
   longint        beats;
   longint        epoch_step_cycles;
-  bit            chan_seen         [NumChan];
-  logic   [63:0] last_epoch        [NumChan];
-  logic   [ 7:0] last_epoch_index  [NumChan];
-  longint        gaps_at_epoch     [NumChan];
+  bit            chan_seen         [  NumChan];
+  logic   [63:0] last_epoch        [  NumChan];
+  logic   [ 7:0] last_epoch_index  [  NumChan];
+  longint        gaps_at_epoch     [  NumChan];
+  bit            symbol_seen       [2*NumChan];
+  logic   [14:0] symbol_count      [2*NumChan];
+  longint        gaps_at_symbol    [2*NumChan];
 
   // last records of each type, for directed checks
-  logic   [31:0] last_event        [      $];
+  logic   [31:0] last_event        [        $];
 
   // every event record in arrival order, with its words
   typedef struct {
@@ -357,6 +360,7 @@ module tb_regs;
     seq_started = 1'b0;
     next_seq    = '0;
     for (int c = 0; c < NumChan; c++) chan_seen[c] = 1'b0;
+    foreach (symbol_seen[p]) symbol_seen[p] = 1'b0;
   endfunction
 
   always @(negedge clk) begin
@@ -435,10 +439,28 @@ module tb_regs;
       tb_check(ev.stamp <= 64'(cycle - model.zero_cycle), $sformatf(
                "stream: event time %0d in the future", ev.stamp));
     end
-    if (header.rtype == RecSymbol) begin
-      tb_check(header.info[15:1] == 0, $sformatf("stream: symbol header %h", current[0]));
-    end
+    if (header.rtype == RecSymbol) check_symbol_count(header);
     if (header.rtype == RecMeas && current.size() == 23) check_meas(header);
+  endfunction
+
+  // The record count of a channel and branch rises by one per record, and a
+  // record dropped in between also counts, so only a sequence gap excuses a
+  // jump. Setting SYMBOL_EN again restarts the count at 0.
+  function automatic void check_symbol_count(rec_header_t header);
+    int packer;
+    packer = 2 * int'(header.chan) + int'(header.info[0]);
+    if (symbol_seen[packer] && gaps_at_symbol[packer] == seq_gaps && header.info[15:1] != 0) begin
+      tb_check(header.info[15:1] == symbol_count[packer] + 15'd1, $sformatf(
+               "stream: channel %0d branch %0d record count %0d after %0d",
+               header.chan,
+               header.info[0],
+               header.info[15:1],
+               symbol_count[packer]
+               ));
+    end
+    symbol_seen[packer]    = 1'b1;
+    symbol_count[packer]   = header.info[15:1];
+    gaps_at_symbol[packer] = seq_gaps;
   endfunction
 
   function automatic void check_meas(rec_header_t header);

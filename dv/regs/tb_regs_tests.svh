@@ -119,6 +119,9 @@ task automatic test_access();
   sweep_all();
   check_named_holes();
 
+  tb_info("every word of the global, set and status blocks");
+  sweep_blocks();
+
   tb_info($sformatf("%0d random accesses", ops));
   for (int i = 0; i < ops; i++) begin
     case (rng.below(
@@ -148,6 +151,18 @@ task automatic test_access();
 
   tb_info("upper-word holding register with a running channel");
   access_holding();
+endtask
+
+// Reads and writes every word address from 0x0000 to 0x3FFC, mapped or not,
+// each against the model, with the set writes kept legal.
+task automatic sweep_blocks();
+  logic [31:0] rdata;
+  bit          error;
+  for (int addr = 0; addr < 'h4000; addr += 4) begin
+    reg_access(16'(addr), 1'b0, '0, 4'h0, 0, rdata, error);
+    reg_access(16'(addr), 1'b1, legal(16'(addr), pattern()), 4'hF, 0, rdata, error);
+  end
+  sweep_all();
 endtask
 
 // Writes a fresh value into every shadow word of every channel, then reads
