@@ -1,0 +1,507 @@
+# -----------------------------------------------------------------------------
+# symbols.py : symbol path checks against the plant's data
+# -----------------------------------------------------------------------------
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy.special import erfc, jv
+from scipy.stats import beta, binom
+
+from tgmodel.dsp import FS, R_CH, Checker
+from tgmodel.plant import (MOD_BPSK, MOD_PM, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant,
+                           load_symbols, uqpsk_amplitudes)
+
+# =============================================================================
+# Bounds
+# =============================================================================
+
+IMPLEMENTATION_LOSS_DB = 1.0  # allowed against theory when counting errors
+SUBCARRIER_LOSS_DB = 2.0  # square-wave reference and harmonics
+ERROR_QUANTILE = 0.999  # error counts above this quantile fail
+CONFIDENCE = 0.95  # reported upper bound of the error rate
+LAG_WINDOW = 4  # symbols searched either side of the time-based estimate
+TIMING_SPREAD = 0.05  # symbol-end jitter after lock, symbols, plus one R_CH sample
+SNR_BOUND_DB = 1.0
+SNR_SKIP_EPOCHS = 2
+SOFT_BOUND_DB = 1.0
+HALF_SUM_BOUND = 1  # LSB between a symbol and the sum of its halves
+
+# Timing acquisition limit, symbols from the first channel sample to timing
+# lock. The specification of the symbol synchronizer states it; None means it
+# states none yet, and the check then fails.
+TIMING_ACQ_SYMBOLS = None
+
+# =============================================================================
+# Theory
+# =============================================================================
+
+
+def q_function(x):
+    return 0.5 * erfc(x / np.sqrt(2))
+
+
+def antipodal_ber(energy_ratio):
+    """Error rate of one antipodal decision with energy over N0 given."""
+    return q_function(np.sqrt(2 * energy_ratio))
+
+
+def error_allowance(count, ber):
+    """Largest error count that the theory allows at ERROR_QUANTILE."""
+    return int(binom.ppf(ERROR_QUANTILE, count, min(ber, 1.0)))
+
+
+def ber_upper(errors, count):
+    if count == 0:
+        return 1.0
+    return float(beta.ppf(CONFIDENCE, errors + 1, count - errors))
+
+
+def noise_density(params):
+    """Complex N0 of the channel stream, rounding to integers included."""
+    amplitude = params["amplitude"]
+    return amplitude ** 2 / 10 ** (params["cn0_db"] / 10) + (2 / 12) / R_CH
+
+
+def true_rate(params, rate):
+    return rate * (1 + params.get("sym_doppler", 0.0))
+
+
+def esn0_truth_db(params):
+    """Es/N0 of a whole symbol, signal power over N0 times the matched
+    filter's noise bandwidth, which is the true symbol rate."""
+    rate = true_rate(params, params["sym_rate"])
+    return 10 * np.log10(params["amplitude"] ** 2 / (noise_density(params) * rate))
+
+
+def arm_energy(params, arm):
+    """Energy over N0 of one decision on one arm."""
+    power = params["amplitude"] ** 2
+    n0 = noise_density(params)
+    modulation = params["modulation"]
+    if modulation == MOD_PM:
+        rate = true_rate(params, params["sc_sym_rate"])
+        return power * 2 * jv(1, params["sc_index"]) ** 2 / (n0 * rate)
+    rate = true_rate(params, params["sym_rate"])
+    if modulation == MOD_BPSK:
+        return power / (n0 * rate)
+    if modulation == MOD_QPSK:
+        return power / 2 / (n0 * rate)
+    i_amp, q_amp = uqpsk_amplitudes(params["q_power_db"])
+    if arm == "i":
+        return power * i_amp ** 2 / (n0 * rate)
+    return power * q_amp ** 2 * (1 << params["q_rate_log2"]) / (n0 * rate)
+
+
+# =============================================================================
+# Run files
+# =============================================================================
+
+
+def read_keys(path):
+    values = {}
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if len(fields) >= 2:
+            values[fields[0]] = fields[1]
+    return values
+
+
+def read_table(path, columns):
+    text = Path(path).read_text().split()
+    if not text:
+        return np.zeros((0, columns), dtype=np.int64)
+    return np.array([int(v) for v in text], dtype=np.int64).reshape(-1, columns)
+
+
+class Channel:
+    """One channel of one run: plant settings, data and the design's outputs."""
+
+    def __init__(self, directory, stem):
+        self.stem = stem
+        self.params = load_plant(directory, stem)
+        bench = read_keys(Path(directory, f"{stem}_demod.txt"))
+        self.first_cycle = int(bench["first_cycle"])
+        self.run_cycles = int(bench["run_cycles"])
+        self.epoch_frames = int(bench["epoch_frames"])
+        self.soft_target = int(bench["soft_target"])
+        self.soft = read_table(Path(directory, f"{stem}_soft.txt"), 3)
+        self.sym = read_table(Path(directory, f"{stem}_sym.txt"), 9)
+        self.snr = read_table(Path(directory, f"{stem}_snr.txt"), 2)
+        self.status = read_table(Path(directory, f"{stem}_status.txt"), 5)
+        self.end_cycle = self.first_cycle + self.run_cycles
+        self.directory = directory
+
+    # -------------------------------------------------------------------------
+    # Plant data
+    # -------------------------------------------------------------------------
+
+    def i_data(self):
+        """Values and exact end cycles of every whole I symbol."""
+        params = self.params
+        boundary_n, values = load_symbols(self.directory, self.stem)
+        rate = true_rate(params, params["sym_rate"])
+        count = np.arange(1, len(boundary_n) + 1)
+        exact = (count - params.get("sym_phase0", 0.0) % 1.0) / rate * FS
+        late = np.max(exact - boundary_n) if len(exact) else 0.0
+        early = np.max(boundary_n - 16 - exact) if len(exact) else 0.0
+        return values[:-1], exact[1:] + self.first_cycle, max(late, early)
+
+    def boundary_data(self, kind):
+        """Q or subcarrier symbols, values and exact end cycles."""
+        _, values, exact = load_boundaries(self.directory, self.stem, kind)
+        return values[:-1], exact[1:] + self.first_cycle
+
+    # -------------------------------------------------------------------------
+    # Design outputs
+    # -------------------------------------------------------------------------
+
+    def first_lock(self, column):
+        """Cycle from which a status bit stays set to the end, else None."""
+        bits = self.status[:, column]
+        if len(bits) == 0 or bits[-1] == 0:
+            return None, 0
+        clear = np.nonzero(bits == 0)[0]
+        start = 0 if len(clear) == 0 else clear[-1] + 1
+        drops = int(np.sum(np.diff(bits) < 0))
+        return int(self.status[start, 0]), drops
+
+    def soft_branch(self, branch):
+        rows = self.soft[self.soft[:, 1] == branch]
+        return rows[:, 0], rows[:, 2].astype(float)
+
+
+# =============================================================================
+# Alignment
+# =============================================================================
+
+
+def align(cycles, values, data, data_end, maps, settle_from):
+    """Finds the lag and ambiguity that match a decision stream to the data.
+
+    values are complex decisions (or real), data the plant's values in the
+    same form, data_end each data symbol's end cycle. The lag is searched in
+    a window around the estimate from time, over the decisions from
+    settle_from on. Returns (lag, map index, correct per decision, data index
+    per decision); decisions without a data symbol are marked -1.
+    """
+    if len(cycles) == 0 or len(data) == 0:
+        return None
+    latest = np.searchsorted(data_end, cycles, side="right") - 1
+    settled = np.nonzero(cycles >= settle_from)[0]
+    if len(settled) == 0:
+        return None
+    centre = int(np.median(latest[settled] - settled))
+    best = None
+    for lag in range(centre - LAG_WINDOW, centre + LAG_WINDOW + 1):
+        index = np.arange(len(values)) + lag
+        valid = (index >= 0) & (index < len(data))
+        use = settled[valid[settled]]
+        if len(use) == 0:
+            continue
+        for k, mapping in enumerate(maps):
+            decided = mapping(values[use])
+            agree = np.mean(decided == data[index[use]])
+            if best is None or agree > best[0]:
+                best = (agree, lag, k)
+    if best is None:
+        return None
+    _, lag, k = best
+    index = np.arange(len(values)) + lag
+    correct = np.full(len(values), -1)
+    valid = (index >= 0) & (index < len(data))
+    correct[valid] = (maps[k](values[valid]) == data[index[valid]]).astype(int)
+    return lag, k, correct, index
+
+
+SIGN_MAPS = [lambda v: np.sign(v).astype(int), lambda v: -np.sign(v).astype(int)]
+
+
+def complex_decision(z):
+    """QPSK decision as a complex integer, ties to +1."""
+    return np.where(z.real >= 0, 1, -1) + 1j * np.where(z.imag >= 0, 1, -1)
+
+
+QPSK_MAPS = [(lambda v, r=r, c=c: complex_decision((np.conj(v) if c else v) * r))
+             for c in (False, True) for r in (1, 1j, -1, -1j)]
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+
+class SymbolChecks:
+
+    def __init__(self, checker, case):
+        self.checker = checker
+        self.case = case
+
+    def errors(self, label, result, lock, energy, cycles, settle_from=None):
+        """Error count from settle_from (default the lock) to the end against
+        the theory's allowance at the arm's energy less the loss."""
+        checker = self.checker
+        if result is None:
+            checker.true(f"{label} aligned with the plant's data", False, "no decisions to align")
+            return None
+        lag, mapping, correct, _ = result
+        start = lock if settle_from is None else settle_from
+        window = (cycles >= start) & (correct >= 0)
+        count = int(np.sum(window))
+        errors = int(np.sum(correct[window] == 0))
+        loss = SUBCARRIER_LOSS_DB if self.case == "subc" else IMPLEMENTATION_LOSS_DB
+        ber = antipodal_ber(energy * 10 ** (-loss / 10))
+        allowed = error_allowance(count, ber)
+        print(f"  info  {label}: lag {lag} map {mapping}, {errors} errors in {count}, "
+              f"rate <= {ber_upper(errors, count):.3g} at {CONFIDENCE:.0%}, "
+              f"theory {antipodal_ber(energy):.3g} at {10 * np.log10(energy):.1f} dB")
+        checker.above(f"{label} decisions counted", count, 50)
+        checker.below(f"{label} errors after acquisition", errors, allowed)
+        return correct
+
+    def acquisition(self, label, channel, lock, rate):
+        checker = self.checker
+        if lock is None:
+            checker.true(f"{label} timing lock held to the end", False, "never set or dropped")
+            return
+        symbols = (lock - channel.first_cycle) / FS * rate
+        print(f"  info  {label}: timing lock at {symbols:.1f} symbols "
+              f"({(lock - channel.first_cycle) / FS * 1e3:.3f} ms)")
+        if TIMING_ACQ_SYMBOLS is None:
+            checker.true(f"{label} timing acquisition within the specification's bound", False,
+                         "the specification states no bound")
+        else:
+            checker.below(f"{label} timing acquisition, symbols", symbols, TIMING_ACQ_SYMBOLS)
+
+    def first_correct(self, label, cycles, correct, channel, rate):
+        """Model's acquisition: the first decision from which all are right."""
+        wrong = np.nonzero(correct == 0)[0]
+        start = 0 if len(wrong) == 0 else wrong[-1] + 1
+        if start >= len(cycles):
+            print(f"  info  {label}: no error-free tail")
+            return None
+        symbols = (cycles[start] - channel.first_cycle) / FS * rate
+        print(f"  info  {label}: error-free from {symbols:.1f} symbols")
+        return cycles[start]
+
+    def symbol_stream(self, label, channel, lock, rate):
+        """sym_o: halves add up, ends follow the true symbol clock."""
+        checker = self.checker
+        rows = channel.sym[channel.sym[:, 0] >= lock] if lock is not None else channel.sym[:0]
+        if len(rows) < 10:
+            checker.true(f"{label} sym_o after lock", False, f"{len(rows)} symbols")
+            return
+        half_i = np.max(np.abs(rows[:, 2] - rows[:, 4] - rows[:, 6]))
+        half_q = np.max(np.abs(rows[:, 3] - rows[:, 5] - rows[:, 7]))
+        checker.below(f"{label} sym_o i against h1 + h2, LSB", half_i, HALF_SUM_BOUND)
+        checker.below(f"{label} sym_o q against h1 + h2, LSB", half_q, HALF_SUM_BOUND)
+        checker.true(f"{label} sym_o timing_lock after status lock", bool(np.all(rows[:, 1] == 1)))
+
+        # symbol ends against the plant's clock, in symbols, circular
+        t_end = np.unwrap(rows[:, 8].astype(float), period=2.0 ** 32)
+        phase = (t_end - channel.first_cycle) / FS * rate + \
+            channel.params.get("sym_phase0", 0.0)
+        angle = np.angle(np.mean(np.exp(2j * np.pi * phase)))
+        offset = (phase - angle / (2 * np.pi) + 0.5) % 1.0 - 0.5
+        spread = np.max(np.abs(offset))
+        limit = TIMING_SPREAD + 16 * rate / FS
+        print(f"  info  {label}: symbol end offset {angle / (2 * np.pi):+.4f} symbols, "
+              f"rms {np.std(offset):.4f}")
+        checker.below(f"{label} symbol-end deviation, symbols", spread, limit)
+
+        duration = (rows[-1, 0] - rows[0, 0]) / FS
+        expected = duration * rate
+        checker.within(f"{label} sym_o count after lock", len(rows) - 1, expected, 2)
+
+    def soft_amplitude(self, label, values, correct, cycles, start, target):
+        use = (cycles >= start) & (correct >= 0)
+        if np.sum(use) < 10:
+            self.checker.true(f"{label} soft amplitude", False, "too few symbols")
+            return
+        sign = np.where(correct[use] == 1, 1, -1)
+        mean = np.mean(np.abs(values[use]) * sign)
+        self.checker.within(f"{label} soft amplitude against target {target}, dB",
+                            20 * np.log10(max(mean, 1e-3) / target), 0.0, SOFT_BOUND_DB)
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+
+def check_bpsk(checks, channel, label):
+    params = channel.params
+    rate = true_rate(params, params["sym_rate"])
+    lock, drops = channel.first_lock(1)
+    checks.acquisition(label, channel, lock, rate)
+    data, data_end, misplaced = channel.i_data()
+    checks.checker.below(f"{label} model boundary times against the plant file, samples",
+                         misplaced, 1e-3)
+    cycles, values = channel.soft_branch(0)
+    checks.checker.equal(f"{label} Q-branch soft symbols in BPSK",
+                         int(np.sum(channel.soft[:, 1] == 1)), 0)
+    settle = lock if lock is not None else channel.end_cycle
+    result = align(cycles, values, data, data_end, SIGN_MAPS, settle)
+    correct = checks.errors(f"{label} soft", result, settle, arm_energy(params, "i"), cycles)
+    if correct is not None:
+        checks.first_correct(f"{label} soft", cycles, correct, channel, rate)
+        checks.soft_amplitude(label, values, correct, cycles, settle, channel.soft_target)
+    rows = channel.sym
+    sym_result = align(rows[:, 0], rows[:, 2].astype(float), data, data_end, SIGN_MAPS, settle)
+    checks.errors(f"{label} sym_o", sym_result, settle, arm_energy(params, "i"), rows[:, 0])
+    checks.symbol_stream(label, channel, lock, rate)
+    return lock
+
+
+def check_qpsk(checks, channel, label):
+    params = channel.params
+    rate = true_rate(params, params["sym_rate"])
+    lock, _ = channel.first_lock(1)
+    checks.acquisition(label, channel, lock, rate)
+    i_values, i_end, _ = channel.i_data()
+    q_values, _ = channel.boundary_data("q")
+    count = min(len(i_values), len(q_values))
+    data = i_values[:count] + 1j * q_values[:count]
+
+    # soft pairs, I then Q
+    branch = channel.soft[:, 1]
+    pairs = len(branch) // 2
+    ordered = bool(np.all(branch[0:2 * pairs:2] == 0) and np.all(branch[1:2 * pairs:2] == 1))
+    checks.checker.true(f"{label} soft symbols alternate I then Q", ordered)
+    cycles = channel.soft[1:2 * pairs:2, 0]
+    values = channel.soft[0:2 * pairs:2, 2] + 1j * channel.soft[1:2 * pairs:2, 2]
+    settle = lock if lock is not None else channel.end_cycle
+    result = align(cycles, values, data, i_end[:count], QPSK_MAPS, settle)
+    if result is None:
+        checks.checker.true(f"{label} soft aligned", False, "nothing to align")
+        return lock
+    lag, mapping, _, index = result
+    mapped = QPSK_MAPS[mapping]
+    valid = (index >= 0) & (index < count)
+    decided = np.zeros(len(values), dtype=complex)
+    decided[valid] = mapped(values[valid])
+    for arm, part in (("I", np.real), ("Q", np.imag)):
+        correct = np.full(len(values), -1)
+        correct[valid] = (part(decided[valid]) == part(data[index[valid]])).astype(int)
+        checks.errors(f"{label} soft {arm}", (lag, mapping, correct, index), settle,
+                      arm_energy(params, arm.lower()), cycles)
+    checks.symbol_stream(label, channel, lock, rate)
+    return lock
+
+
+def check_uqpsk(checks, channel, label):
+    params = channel.params
+    rate = true_rate(params, params["sym_rate"])
+    ratio = 1 << params["q_rate_log2"]
+    lock, _ = channel.first_lock(1)
+    checks.acquisition(label, channel, lock, rate)
+    settle = lock if lock is not None else channel.end_cycle
+
+    i_values, i_end, _ = channel.i_data()
+    cycles, values = channel.soft_branch(0)
+    result = align(cycles, values, i_values, i_end, SIGN_MAPS, settle)
+    checks.errors(f"{label} soft I", result, settle, arm_energy(params, "i"), cycles)
+
+    # Q judged over the second half, after the Q boundary search
+    q_values, q_end = channel.boundary_data("q")
+    q_cycles, q_soft = channel.soft_branch(1)
+    half = channel.first_cycle + channel.run_cycles // 2
+    q_result = align(q_cycles, q_soft, q_values, q_end, SIGN_MAPS, half)
+    correct = checks.errors(f"{label} soft Q (ratio {ratio}, offset "
+                            f"{params.get('q_offset', 0)})", q_result, half,
+                            arm_energy(params, "q"), q_cycles)
+    if correct is not None:
+        checks.first_correct(f"{label} soft Q", q_cycles, correct, channel, rate / ratio)
+    late = q_cycles >= half
+    seen = np.sum(late)
+    expected = (channel.end_cycle - half) / FS * rate / ratio
+    checks.checker.within(f"{label} Q soft symbols in the second half", seen, expected,
+                          2 + 0.02 * expected)
+    first = max(0, int(np.searchsorted(channel.status[:, 0], half, side="right")) - 1)
+    offsets = channel.status[first:, 4]
+    checks.checker.true(f"{label} status q_offset steady in the second half",
+                        len(offsets) > 0 and bool(np.all(offsets == offsets[0])),
+                        f"values {sorted(set(offsets.tolist()))}")
+    checks.symbol_stream(label, channel, lock, rate)
+    return lock
+
+
+def check_snr(checks, channel, label):
+    params = channel.params
+    checker = checks.checker
+    if params["modulation"] == MOD_QPSK:
+        check_qpsk(checks, channel, label)
+    else:
+        check_bpsk(checks, channel, label)
+    truth = esn0_truth_db(params)
+    values = channel.snr[:, 1].astype(np.int64)
+    values = np.where(values >= 1 << 15, values - (1 << 16), values) / 256.0
+    epochs = values[SNR_SKIP_EPOCHS:]
+    print(f"  info  {label}: Es/N0 truth {truth:.2f} dB, reported {np.round(values, 2).tolist()}")
+    if not checker.above(f"{label} SNR epochs after settling", len(epochs), 3):
+        return
+    checker.within(f"{label} reported SNR mean, dB", float(np.mean(epochs)), truth, SNR_BOUND_DB)
+    checker.below(f"{label} reported SNR worst epoch error, dB",
+                  float(np.max(np.abs(epochs - truth))), SNR_BOUND_DB)
+
+
+def check_subcarrier(checks, channel, label):
+    params = channel.params
+    rate = true_rate(params, params["sc_sym_rate"])
+    lock, _ = channel.first_lock(2)
+    timing, _ = channel.first_lock(1)
+    checker = checks.checker
+    if lock is None:
+        checker.true(f"{label} subcarrier lock held to the end", False, "never set or dropped")
+        lock = channel.end_cycle
+    else:
+        print(f"  info  {label}: subcarrier lock at {(lock - channel.first_cycle) / FS * 1e3:.3f} ms")
+    checks.acquisition(label, channel, timing, rate)
+    settle = max(lock, timing if timing is not None else channel.end_cycle)
+    data, data_end = channel.boundary_data("sc")
+    cycles, values = channel.soft_branch(0)
+    result = align(cycles, values, data, data_end, SIGN_MAPS, settle)
+    correct = checks.errors(f"{label} soft", result, settle, arm_energy(params, "i"), cycles)
+    if correct is not None:
+        checks.soft_amplitude(label, values, correct, cycles, settle, channel.soft_target)
+
+
+CASES = {
+    "bpsk_1k": check_bpsk,
+    "bpsk_16k": check_bpsk,
+    "bpsk_256k": check_bpsk,
+    "qpsk": check_qpsk,
+    "uqpsk": check_uqpsk,
+    "snr": check_snr,
+    "subc": check_subcarrier,
+}
+
+
+def check_run(directory):
+    keys = Path(directory, "case.txt").read_text().split()
+    case = keys[1]
+    stems = [keys[k + 1] for k in range(len(keys) - 1) if keys[k] == "stem"]
+    checker = Checker(f"demod_{case}")
+    if case not in CASES or not stems:
+        checker.true("case known with channels", False, f"case {case}, {len(stems)} channels")
+        return checker.finish()
+    checks = SymbolChecks(checker, case)
+    for stem in stems:
+        channel = Channel(directory, stem)
+        CASES[case](checks, channel, stem)
+    return checker.finish()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="tgmodel.symbols")
+    sub = parser.add_subparsers(dest="command", required=True)
+    check = sub.add_parser("check", help="check a tg_demod unit run")
+    check.add_argument("--dir", required=True)
+    opts = parser.parse_args(argv)
+    return check_run(opts.dir)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
