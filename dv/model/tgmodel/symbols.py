@@ -11,8 +11,8 @@ from scipy.special import erfc, jv
 from scipy.stats import beta, binom
 
 from tgmodel.dsp import FS, R_CH, Checker
-from tgmodel.plant import (MOD_BPSK, MOD_PM, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant,
-                           load_symbols, uqpsk_amplitudes)
+from tgmodel.plant import (IF_REF, MOD_BPSK, MOD_PM, MOD_QPSK, MOD_UQPSK, load_boundaries,
+                           load_plant, load_symbols, uqpsk_amplitudes)
 
 # =============================================================================
 # Bounds
@@ -490,6 +490,11 @@ def check_run(directory):
     checks = SymbolChecks(checker, case)
     for stem in stems:
         channel = Channel(directory, stem)
+        params = channel.params
+        carrier = [params.get(k, 0.0) for k in ("offset", "rate", "phase0", "sym_aid")]
+        if not checker.true(f"{stem} carrier at zero, as the symbol times assume",
+                            not any(carrier) and params["nominal"] == IF_REF):
+            continue
         CASES[case](checks, channel, stem)
     return checker.finish()
 

@@ -10,7 +10,8 @@ module tb_demod;
 
   localparam real TotalDbfs = -12.0;  // AGC target at the ADC
   localparam int unsigned ResetCycles = 20;
-  localparam int unsigned FirstFrame = 64;  // cycles from reset release to the first frame
+  // channel 0 slots fall where the channel unit puts them against time_i
+  localparam int unsigned FirstFrame = ChanLatency + 3 * DecCh;
   localparam int unsigned MaxRuns = 2;
 
   // ===========================================================================
@@ -359,10 +360,13 @@ module tb_demod;
   // Runs
   // ===========================================================================
 
+  // outputs are judged from the second edge of the reset on
   task automatic reset_design();
+    @(negedge clk);
     cs       = '0;
     time_now = '0;
     rst_n    = 1'b0;
+    @(posedge clk);
     repeat (ResetCycles) begin
       @(posedge clk);
       tb_check(soft_sym.valid !== 1'b1 && sym.valid !== 1'b1 && snr.valid !== 1'b1,
