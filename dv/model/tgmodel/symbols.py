@@ -23,9 +23,12 @@ SUBCARRIER_LOSS_DB = 2.0  # square-wave reference and harmonics
 ERROR_QUANTILE = 0.999  # error counts above this quantile fail
 CONFIDENCE = 0.95  # reported upper bound of the error rate
 LAG_WINDOW = 4  # symbols searched either side of the time-based estimate
-TIMING_SPREAD = 0.05  # symbol-end jitter after lock, symbols, plus one R_CH sample
+TIMING_BIAS = 0.02  # mean symbol-end error and its drift, symbols
+TIMING_RMS = 0.03  # symbol-end jitter, symbols, judged from TIMING_RMS_FROM_DB
+TIMING_RMS_FROM_DB = 10.0
+DRIFT_SIGMAS = 4.0
 SNR_BOUND_DB = 1.0
-SNR_SKIP_EPOCHS = 2
+SNR_JUDGED_FROM = 2 / 3  # fraction of the run after which epochs are judged
 SOFT_BOUND_DB = 1.0
 HALF_SUM_BOUND = 1  # LSB between a symbol and the sum of its halves
 
@@ -124,6 +127,7 @@ class Channel:
         self.params = load_plant(directory, stem)
         bench = read_keys(Path(directory, f"{stem}_demod.txt"))
         self.first_cycle = int(bench["first_cycle"])
+        self.index_offset = int(bench["index_offset"])  # channel-stream index less plant index
         self.run_cycles = int(bench["run_cycles"])
         self.epoch_frames = int(bench["epoch_frames"])
         self.soft_target = int(bench["soft_target"])
@@ -286,9 +290,11 @@ class SymbolChecks:
         print(f"  info  {label}: error-free from {symbols:.1f} symbols")
         return cycles[start]
 
-    def symbol_stream(self, label, channel, lock, rate):
+    def symbol_stream(self, label, channel, lock, rate, esn0_db, phase0=None):
         """sym_o: halves add up, ends follow the true symbol clock."""
         checker = self.checker
+        if phase0 is None:
+            phase0 = channel.params.get("sym_phase0", 0.0)
         rows = channel.sym[channel.sym[:, 0] >= lock] if lock is not None else channel.sym[:0]
         if len(rows) < 10:
             checker.true(f"{label} sym_o after lock", False, f"{len(rows)} symbols")
@@ -299,31 +305,46 @@ class SymbolChecks:
         checker.below(f"{label} sym_o q against h1 + h2, LSB", half_q, HALF_SUM_BOUND)
         checker.true(f"{label} sym_o timing_lock after status lock", bool(np.all(rows[:, 1] == 1)))
 
-        # symbol ends against the plant's clock, in symbols, circular
+        # symbol ends against the plant's boundaries, both on the ADC index
         t_end = np.unwrap(rows[:, 8].astype(float), period=2.0 ** 32)
-        phase = (t_end - channel.first_cycle) / FS * rate + \
-            channel.params.get("sym_phase0", 0.0)
-        angle = np.angle(np.mean(np.exp(2j * np.pi * phase)))
-        offset = (phase - angle / (2 * np.pi) + 0.5) % 1.0 - 0.5
-        spread = np.max(np.abs(offset))
-        limit = TIMING_SPREAD + 16 * rate / FS
-        print(f"  info  {label}: symbol end offset {angle / (2 * np.pi):+.4f} symbols, "
-              f"rms {np.std(offset):.4f}")
-        checker.below(f"{label} symbol-end deviation, symbols", spread, limit)
+        phase = (t_end - channel.index_offset) / FS * rate + phase0
+        offset = (phase + 0.5) % 1.0 - 0.5
+        # Drift from the second quarter on, after the loop has settled. The
+        # jitter is correlated over the loop's time constant, so its effect
+        # on a quarter's mean is taken from means of 64-symbol batches.
+        quarter = max(1, len(offset) // 4)
+        drift = np.mean(offset[-quarter:]) - np.mean(offset[quarter:2 * quarter])
+        batches = offset[:len(offset) // 64 * 64].reshape(-1, 64).mean(axis=1)
+        spread = np.std(batches) * np.sqrt(2 * 64 / quarter) if len(batches) > 1 else 0.0
+        rms = np.std(offset)
+        print(f"  info  {label}: symbol end against the plant, mean {np.mean(offset):+.4f} "
+              f"rms {rms:.4f} drift {drift:+.4f} (noise {spread:.4f}) symbols")
+        checker.below(f"{label} symbol-end bias, symbols", abs(np.mean(offset)),
+                      TIMING_BIAS + 16 * rate / FS)
+        checker.below(f"{label} symbol-end drift over the run, symbols", abs(drift),
+                      max(TIMING_BIAS, DRIFT_SIGMAS * spread))
+        if esn0_db >= TIMING_RMS_FROM_DB:
+            checker.below(f"{label} symbol-end rms, symbols", rms, TIMING_RMS)
 
         duration = (rows[-1, 0] - rows[0, 0]) / FS
         expected = duration * rate
         checker.within(f"{label} sym_o count after lock", len(rows) - 1, expected, 2)
 
-    def soft_amplitude(self, label, values, correct, cycles, start, target):
+    def soft_amplitude(self, label, values, correct, cycles, start, target, judge):
+        """Mean soft value along the true data against the target. Judged
+        only where the run is long enough for the gain to settle."""
         use = (cycles >= start) & (correct >= 0)
         if np.sum(use) < 10:
             self.checker.true(f"{label} soft amplitude", False, "too few symbols")
             return
         sign = np.where(correct[use] == 1, 1, -1)
         mean = np.mean(np.abs(values[use]) * sign)
-        self.checker.within(f"{label} soft amplitude against target {target}, dB",
-                            20 * np.log10(max(mean, 1e-3) / target), 0.0, SOFT_BOUND_DB)
+        error_db = 20 * np.log10(max(mean, 1e-3) / target)
+        if judge:
+            self.checker.within(f"{label} soft amplitude against target {target}, dB", error_db,
+                                0.0, SOFT_BOUND_DB)
+        else:
+            print(f"  info  {label}: soft amplitude {mean:.1f} against target {target}")
 
 
 # =============================================================================
@@ -331,7 +352,7 @@ class SymbolChecks:
 # =============================================================================
 
 
-def check_bpsk(checks, channel, label):
+def check_bpsk(checks, channel, label, amplitude_from=None):
     params = channel.params
     rate = true_rate(params, params["sym_rate"])
     lock, drops = channel.first_lock(1)
@@ -347,11 +368,13 @@ def check_bpsk(checks, channel, label):
     correct = checks.errors(f"{label} soft", result, settle, arm_energy(params, "i"), cycles)
     if correct is not None:
         checks.first_correct(f"{label} soft", cycles, correct, channel, rate)
-        checks.soft_amplitude(label, values, correct, cycles, settle, channel.soft_target)
+        start = settle if amplitude_from is None else amplitude_from
+        checks.soft_amplitude(label, values, correct, cycles, start, channel.soft_target,
+                              amplitude_from is not None)
     rows = channel.sym
     sym_result = align(rows[:, 0], rows[:, 2].astype(float), data, data_end, SIGN_MAPS, settle)
     checks.errors(f"{label} sym_o", sym_result, settle, arm_energy(params, "i"), rows[:, 0])
-    checks.symbol_stream(label, channel, lock, rate)
+    checks.symbol_stream(label, channel, lock, rate, esn0_truth_db(params))
     return lock
 
 
@@ -387,7 +410,7 @@ def check_qpsk(checks, channel, label):
         correct[valid] = (part(decided[valid]) == part(data[index[valid]])).astype(int)
         checks.errors(f"{label} soft {arm}", (lag, mapping, correct, index), settle,
                       arm_energy(params, arm.lower()), cycles)
-    checks.symbol_stream(label, channel, lock, rate)
+    checks.symbol_stream(label, channel, lock, rate, esn0_truth_db(params))
     return lock
 
 
@@ -424,21 +447,21 @@ def check_uqpsk(checks, channel, label):
     checks.checker.true(f"{label} status q_offset steady in the second half",
                         len(offsets) > 0 and bool(np.all(offsets == offsets[0])),
                         f"values {sorted(set(offsets.tolist()))}")
-    checks.symbol_stream(label, channel, lock, rate)
+    checks.symbol_stream(label, channel, lock, rate, esn0_truth_db(params))
     return lock
 
 
 def check_snr(checks, channel, label):
     params = channel.params
     checker = checks.checker
+    judged_from = channel.first_cycle + int(channel.run_cycles * SNR_JUDGED_FROM)
     if params["modulation"] == MOD_QPSK:
         check_qpsk(checks, channel, label)
     else:
-        check_bpsk(checks, channel, label)
+        check_bpsk(checks, channel, label, judged_from)
     truth = esn0_truth_db(params)
-    values = channel.snr[:, 1].astype(np.int64)
-    values = np.where(values >= 1 << 15, values - (1 << 16), values) / 256.0
-    epochs = values[SNR_SKIP_EPOCHS:]
+    values = channel.snr[:, 1] / 256.0
+    epochs = values[channel.snr[:, 0] >= judged_from]
     print(f"  info  {label}: Es/N0 truth {truth:.2f} dB, reported {np.round(values, 2).tolist()}")
     if not checker.above(f"{label} SNR epochs after settling", len(epochs), 3):
         return
@@ -465,7 +488,9 @@ def check_subcarrier(checks, channel, label):
     result = align(cycles, values, data, data_end, SIGN_MAPS, settle)
     correct = checks.errors(f"{label} soft", result, settle, arm_energy(params, "i"), cycles)
     if correct is not None:
-        checks.soft_amplitude(label, values, correct, cycles, settle, channel.soft_target)
+        checks.soft_amplitude(label, values, correct, cycles, settle, channel.soft_target, False)
+    energy_db = 10 * np.log10(arm_energy(params, "i"))
+    checks.symbol_stream(label, channel, timing, rate, energy_db, 0.0)
 
 
 CASES = {

@@ -24,6 +24,9 @@ module tb_demod;
   logic rst_n = 1'b1;
   always #(ClockPeriod / 2) clk = ~clk;
 
+  // a falling edge before the first clock edge, so the reset acts at once
+  initial #1 rst_n = 1'b0;
+
   tb_watchdog #(.MaxCycles(64'd100_000_000)) u_watchdog (.clk(clk));
 
   cs_sample_t                  cs;
@@ -142,16 +145,17 @@ module tb_demod;
     run_cycles = longint'(30.0e-3 * Fs);
   endfunction
 
-  // three Es/N0 on BPSK and one QPSK, soft targets all different
+  // three Es/N0 on BPSK and one QPSK, soft targets all different, long
+  // enough for the symbol moments to settle
   function automatic void case_snr();
     real esn0_db[NumChan] = '{3.0, 10.0, 17.0, 10.0};
     for (int c = 0; c < NumChan; c++) begin
-      signal[c]             = base_signal(c == 3 ? ModQpsk : ModBpsk, 64.0e3, esn0_db[c]);
+      signal[c]             = base_signal(c == 3 ? ModQpsk : ModBpsk, 256.0e3, esn0_db[c]);
       signal[c].sym_phase0  = 0.3 + 0.15 * real'(c);
       signal[c].sym_doppler = 1.0e-4;
       soft_target[c]        = 24 + 16 * c;
     end
-    run_cycles = longint'(60.0e-3 * Fs);
+    run_cycles = longint'(150.0e-3 * Fs);
   endfunction
 
   // PM without tones, BPSK on a sine subcarrier
@@ -239,6 +243,7 @@ module tb_demod;
       fd            = $fopen({dir, "/", stem(run, c), "_demod.txt"}, "w");
       $fdisplay(fd, "chan %0d", c);
       $fdisplay(fd, "first_cycle %0d", FirstFrame + CyclesPerSlot * c);
+      $fdisplay(fd, "index_offset %0d", FirstFrame - ChanLatency);
       $fdisplay(fd, "run_cycles %0d", run_cycles);
       $fdisplay(fd, "epoch_frames %0d", epoch_frames);
       $fdisplay(fd, "sym_rate_word %0d", cfg[c].demod.sym_rate);
@@ -314,44 +319,50 @@ module tb_demod;
   demod_status_t last_status[NumChan];
 
   function automatic void write_status(int c);
-    $fdisplay(status_fd[c], "%0d %0d %0d %0d %0d", cycle, status[c].timing_lock, status[c].sc_lock,
-              status[c].amp, status[c].q_offset);
+    $fdisplay(status_fd[c], "%0d %0d %0d %0d %0d", cycle, int'(status[c].timing_lock),
+              int'(status[c].sc_lock), int'(status[c].amp), int'(status[c].q_offset));
     last_status[c] = status[c];
   endfunction
 
-  // every output is read in the cycle after it is presented
+  // every output is read in the cycle after it is presented, fields cast
+  // one by one so that each is printed with its own width and sign
   function automatic void capture(bit epoch_now);
+    int c;
     if (soft_sym.valid) begin
+      c = int'(soft_sym.chan);
       tb_check(!$isunknown(soft_sym), "soft_o has unknown bits");
-      tb_check(used[soft_sym.chan], $sformatf("soft symbol on unused chan %0d", soft_sym.chan));
-      if (used[soft_sym.chan]) begin
-        $fdisplay(soft_fd[soft_sym.chan], "%0d %0d %0d", cycle, soft_sym.q_branch, soft_sym.value);
-        soft_count[soft_sym.chan]++;
+      tb_check(used[c], $sformatf("soft symbol on unused chan %0d", c));
+      if (used[c]) begin
+        $fdisplay(soft_fd[c], "%0d %0d %0d", cycle, int'(soft_sym.q_branch), int'(soft_sym.value));
+        soft_count[c]++;
       end
     end
     if (sym.valid) begin
+      c = int'(sym.chan);
       tb_check(!$isunknown(sym), "sym_o has unknown bits");
-      tb_check(used[sym.chan], $sformatf("symbol on unused chan %0d", sym.chan));
-      if (used[sym.chan]) begin
-        $fdisplay(sym_fd[sym.chan], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, sym.timing_lock,
-                  sym.i, sym.q, sym.h1_i, sym.h1_q, sym.h2_i, sym.h2_q, sym.t_end);
-        sym_count[sym.chan]++;
+      tb_check(used[c], $sformatf("symbol on unused chan %0d", c));
+      if (used[c]) begin
+        $fdisplay(sym_fd[c], "%0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, int'(sym.timing_lock),
+                  int'(sym.i), int'(sym.q), int'(sym.h1_i), int'(sym.h1_q), int'(sym.h2_i),
+                  int'(sym.h2_q), longint'(sym.t_end));
+        sym_count[c]++;
       end
     end
     if (snr.valid) begin
+      c = int'(snr.chan);
       tb_check(!$isunknown(snr), "snr_o has unknown bits");
-      tb_check(used[snr.chan], $sformatf("snr on unused chan %0d", snr.chan));
-      if (used[snr.chan]) begin
-        $fdisplay(snr_fd[snr.chan], "%0d %0d", cycle, snr.snr);
-        snr_count[snr.chan]++;
+      tb_check(used[c], $sformatf("snr on unused chan %0d", c));
+      if (used[c]) begin
+        $fdisplay(snr_fd[c], "%0d %0d", cycle, int'(snr.snr));
+        snr_count[c]++;
       end
     end
-    for (int c = 0; c < NumChan; c++) begin
-      if (!used[c]) continue;
-      if (status[c].timing_lock !== last_status[c].timing_lock ||
-          status[c].sc_lock !== last_status[c].sc_lock ||
-          status[c].q_offset !== last_status[c].q_offset || epoch_now) begin
-        write_status(c);
+    for (int k = 0; k < NumChan; k++) begin
+      if (!used[k]) continue;
+      if (status[k].timing_lock !== last_status[k].timing_lock ||
+          status[k].sc_lock !== last_status[k].sc_lock ||
+          status[k].q_offset !== last_status[k].q_offset || epoch_now) begin
+        write_status(k);
       end
     end
   endfunction
@@ -362,10 +373,12 @@ module tb_demod;
 
   // outputs are judged from the second edge of the reset on
   task automatic reset_design();
-    @(negedge clk);
     cs       = '0;
     time_now = '0;
-    rst_n    = 1'b0;
+    if (rst_n !== 1'b0) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+    end
     @(posedge clk);
     repeat (ResetCycles) begin
       @(posedge clk);
