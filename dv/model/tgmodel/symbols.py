@@ -27,6 +27,7 @@ TIMING_BIAS = 0.02  # mean symbol-end error and its drift, symbols
 TIMING_RMS = 0.03  # symbol-end jitter, symbols, judged from TIMING_RMS_FROM_DB
 TIMING_RMS_FROM_DB = 10.0
 DRIFT_SIGMAS = 4.0
+LOCK_HELD_FROM_DB = 10.0  # no lock indicator fall from this Es/N0 up
 SNR_BOUND_DB = 1.0
 SNR_JUDGED_FROM = 2 / 3  # fraction of the run after which epochs are judged
 SOFT_BOUND_DB = 1.0
@@ -163,14 +164,14 @@ class Channel:
     # -------------------------------------------------------------------------
 
     def first_lock(self, column):
-        """Cycle from which a status bit stays set to the end, else None."""
+        """First cycle with a status bit set, else None, and the number of
+        times it fell after that. A bit clear at the end counts as a fall."""
         bits = self.status[:, column]
-        if len(bits) == 0 or bits[-1] == 0:
+        seen = np.nonzero(bits == 1)[0]
+        if len(seen) == 0:
             return None, 0
-        clear = np.nonzero(bits == 0)[0]
-        start = 0 if len(clear) == 0 else clear[-1] + 1
-        drops = int(np.sum(np.diff(bits) < 0))
-        return int(self.status[start, 0]), drops
+        drops = int(np.sum(np.diff(bits[seen[0]:]) < 0))
+        return int(self.status[seen[0], 0]), drops
 
     def soft_branch(self, branch):
         rows = self.soft[self.soft[:, 1] == branch]
@@ -265,10 +266,22 @@ class SymbolChecks:
         checker.below(f"{label} errors after acquisition", errors, allowed)
         return correct
 
-    def acquisition(self, label, channel, lock, rate):
+    def acquisition(self, label, channel, lock, drops, rate, esn0_db, name="timing"):
+        """Lock time against the bound, and the lock held from then on. A
+        fall is allowed below LOCK_HELD_FROM_DB, where the indicator's noise
+        can reach its clear threshold, but the lock must hold at the end."""
         checker = self.checker
         if lock is None:
-            checker.true(f"{label} timing lock held to the end", False, "never set or dropped")
+            checker.true(f"{label} {name} lock set", False, "never set")
+            return
+        column = 1 if name == "timing" else 2
+        checker.true(f"{label} {name} lock set at the end", channel.status[-1, column] == 1)
+        if esn0_db >= LOCK_HELD_FROM_DB:
+            checker.equal(f"{label} {name} lock falls after it was set", drops, 0)
+        else:
+            print(f"  info  {label}: {name} lock fell {drops} times at {esn0_db:.1f} dB")
+        if name != "timing":
+            print(f"  info  {label}: {name} lock at {(lock - channel.first_cycle) / FS * 1e3:.3f} ms")
             return
         symbols = (lock - channel.first_cycle) / FS * rate
         print(f"  info  {label}: timing lock at {symbols:.1f} symbols "
@@ -303,7 +316,11 @@ class SymbolChecks:
         half_q = np.max(np.abs(rows[:, 3] - rows[:, 5] - rows[:, 7]))
         checker.below(f"{label} sym_o i against h1 + h2, LSB", half_i, HALF_SUM_BOUND)
         checker.below(f"{label} sym_o q against h1 + h2, LSB", half_q, HALF_SUM_BOUND)
-        checker.true(f"{label} sym_o timing_lock after status lock", bool(np.all(rows[:, 1] == 1)))
+        if esn0_db >= LOCK_HELD_FROM_DB:
+            checker.true(f"{label} sym_o timing_lock after status lock",
+                         bool(np.all(rows[:, 1] == 1)))
+        else:
+            print(f"  info  {label}: sym_o timing_lock set in {np.mean(rows[:, 1]):.4f} of symbols")
 
         # symbol ends against the plant's boundaries, both on the ADC index
         t_end = np.unwrap(rows[:, 8].astype(float), period=2.0 ** 32)
@@ -356,7 +373,7 @@ def check_bpsk(checks, channel, label, amplitude_from=None):
     params = channel.params
     rate = true_rate(params, params["sym_rate"])
     lock, drops = channel.first_lock(1)
-    checks.acquisition(label, channel, lock, rate)
+    checks.acquisition(label, channel, lock, drops, rate, esn0_truth_db(params))
     data, data_end, misplaced = channel.i_data()
     checks.checker.below(f"{label} model boundary times against the plant file, samples",
                          misplaced, 1e-3)
@@ -381,8 +398,8 @@ def check_bpsk(checks, channel, label, amplitude_from=None):
 def check_qpsk(checks, channel, label):
     params = channel.params
     rate = true_rate(params, params["sym_rate"])
-    lock, _ = channel.first_lock(1)
-    checks.acquisition(label, channel, lock, rate)
+    lock, drops = channel.first_lock(1)
+    checks.acquisition(label, channel, lock, drops, rate, esn0_truth_db(params))
     i_values, i_end, _ = channel.i_data()
     q_values, _ = channel.boundary_data("q")
     count = min(len(i_values), len(q_values))
@@ -418,8 +435,8 @@ def check_uqpsk(checks, channel, label):
     params = channel.params
     rate = true_rate(params, params["sym_rate"])
     ratio = 1 << params["q_rate_log2"]
-    lock, _ = channel.first_lock(1)
-    checks.acquisition(label, channel, lock, rate)
+    lock, drops = channel.first_lock(1)
+    checks.acquisition(label, channel, lock, drops, rate, esn0_truth_db(params))
     settle = lock if lock is not None else channel.end_cycle
 
     i_values, i_end, _ = channel.i_data()
@@ -473,15 +490,13 @@ def check_snr(checks, channel, label):
 def check_subcarrier(checks, channel, label):
     params = channel.params
     rate = true_rate(params, params["sc_sym_rate"])
-    lock, _ = channel.first_lock(2)
-    timing, _ = channel.first_lock(1)
-    checker = checks.checker
+    energy_db = 10 * np.log10(arm_energy(params, "i"))
+    lock, drops = channel.first_lock(2)
+    checks.acquisition(label, channel, lock, drops, rate, energy_db, "subcarrier")
+    timing, timing_drops = channel.first_lock(1)
+    checks.acquisition(label, channel, timing, timing_drops, rate, energy_db)
     if lock is None:
-        checker.true(f"{label} subcarrier lock held to the end", False, "never set or dropped")
         lock = channel.end_cycle
-    else:
-        print(f"  info  {label}: subcarrier lock at {(lock - channel.first_cycle) / FS * 1e3:.3f} ms")
-    checks.acquisition(label, channel, timing, rate)
     settle = max(lock, timing if timing is not None else channel.end_cycle)
     data, data_end = channel.boundary_data("sc")
     cycles, values = channel.soft_branch(0)
@@ -489,7 +504,6 @@ def check_subcarrier(checks, channel, label):
     correct = checks.errors(f"{label} soft", result, settle, arm_energy(params, "i"), cycles)
     if correct is not None:
         checks.soft_amplitude(label, values, correct, cycles, settle, channel.soft_target, False)
-    energy_db = 10 * np.log10(arm_energy(params, "i"))
     checks.symbol_stream(label, channel, timing, rate, energy_db, 0.0)
 
 
