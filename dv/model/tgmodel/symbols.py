@@ -464,6 +464,16 @@ def check_uqpsk(checks, channel, label):
     checks.checker.true(f"{label} status q_offset steady in the second half",
                         len(offsets) > 0 and bool(np.all(offsets == offsets[0])),
                         f"values {sorted(set(offsets.tolist()))}")
+
+    # The design counts I symbols from 0 at its first sym_o symbol, and sym_o
+    # symbol k is plant symbol k + lag, which starts at plant boundary k + lag
+    # + 1. Plant Q symbols start at boundaries equal to the offset mod 2^n.
+    rows = channel.sym
+    sym_result = align(rows[:, 0], rows[:, 2].astype(float), i_values, i_end, SIGN_MAPS, half)
+    if sym_result is not None:
+        expected = (params.get("q_offset", 0) - sym_result[0] - 1) % ratio
+        checks.checker.equal(f"{label} status q_offset against the plant's Q start",
+                             int(channel.status[-1, 4]), expected)
     checks.symbol_stream(label, channel, lock, rate, esn0_truth_db(params))
     return lock
 

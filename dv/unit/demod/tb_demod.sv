@@ -12,7 +12,7 @@ module tb_demod;
   localparam int unsigned ResetCycles = 20;
   // channel 0 slots fall where the channel unit puts them against time_i
   localparam int unsigned FirstFrame = ChanLatency + 3 * DecCh;
-  localparam int unsigned MaxRuns = 2;
+  localparam int unsigned MaxRuns = 3;
 
   // ===========================================================================
   // Clock, reset and design
@@ -122,16 +122,20 @@ module tb_demod;
 
   // Q 10 dB below I. The first run has every offset at a ratio of 4, the
   // second both offsets at 2, ratio 1, and a ratio of 4 again from a late
-  // Q start.
+  // Q start. The third repeats a ratio of 4 with the offsets turned by two,
+  // so the early and late timing phases each meet every offset.
   function automatic void case_uqpsk(int unsigned run);
     int unsigned ratio_log2[NumChan];
     int unsigned offset    [NumChan];
     if (run == 0) begin
       ratio_log2 = '{2, 2, 2, 2};
       offset     = '{0, 1, 2, 3};
-    end else begin
+    end else if (run == 1) begin
       ratio_log2 = '{1, 1, 0, 2};
       offset     = '{0, 1, 0, 3};
+    end else begin
+      ratio_log2 = '{2, 2, 2, 2};
+      offset     = '{2, 3, 0, 1};
     end
     for (int c = 0; c < NumChan; c++) begin
       signal[c]             = base_signal(ModUqpsk, 64.0e3, 25.0);
@@ -184,7 +188,7 @@ module tb_demod;
       "bpsk_256k": case_bpsk(256.0e3, 12.0);
       "qpsk": case_qpsk();
       "uqpsk": begin
-        runs = 2;
+        runs = 3;
         case_uqpsk(run);
       end
       "snr": case_snr();
