@@ -221,12 +221,13 @@ def align(cycles, values, data, data_end, maps, settle_from):
     return lag, k, correct, index
 
 
+# a zero carries no decision and counts as an error
 SIGN_MAPS = [lambda v: np.sign(v).astype(int), lambda v: -np.sign(v).astype(int)]
 
 
 def complex_decision(z):
-    """QPSK decision as a complex integer, ties to +1."""
-    return np.where(z.real >= 0, 1, -1) + 1j * np.where(z.imag >= 0, 1, -1)
+    """QPSK decision as a complex integer, a zero part left at 0."""
+    return np.sign(z.real) + 1j * np.sign(z.imag)
 
 
 QPSK_MAPS = [(lambda v, r=r, c=c: complex_decision((np.conj(v) if c else v) * r))
