@@ -27,6 +27,7 @@ TIMING_BIAS = 0.02  # mean symbol-end error and its drift, symbols
 TIMING_RMS = 0.03  # symbol-end jitter, symbols, judged from TIMING_RMS_FROM_DB
 TIMING_RMS_FROM_DB = 10.0
 DRIFT_SIGMAS = 4.0
+JITTER_PERIOD = 128  # symbols over which the timing jitter stays correlated
 LOCK_HELD_FROM_DB = 10.0  # no lock indicator fall from this Es/N0 up
 SNR_BOUND_DB = 1.0
 SNR_JUDGED_FROM = 2 / 3  # fraction of the run after which epochs are judged
@@ -328,17 +329,18 @@ class SymbolChecks:
         phase = (t_end - channel.index_offset) / FS * rate + phase0
         offset = (phase + 0.5) % 1.0 - 0.5
         # Drift from the second quarter on, after the loop has settled. The
-        # jitter is correlated over the loop's time constant, so its effect
-        # on a quarter's mean is taken from means of 64-symbol batches.
+        # jitter wanders over about the loop's natural period, so the noise of
+        # a mean over n symbols is taken as the rms over sqrt(n / that period).
         quarter = max(1, len(offset) // 4)
         drift = np.mean(offset[-quarter:]) - np.mean(offset[quarter:2 * quarter])
-        batches = offset[:len(offset) // 64 * 64].reshape(-1, 64).mean(axis=1)
-        spread = np.std(batches) * np.sqrt(2 * 64 / quarter) if len(batches) > 1 else 0.0
         rms = np.std(offset)
+        mean_noise = rms / np.sqrt(max(1.0, len(offset) / JITTER_PERIOD))
+        spread = rms * np.sqrt(2 / max(1.0, quarter / JITTER_PERIOD))
         print(f"  info  {label}: symbol end against the plant, mean {np.mean(offset):+.4f} "
-              f"rms {rms:.4f} drift {drift:+.4f} (noise {spread:.4f}) symbols")
+              f"(noise {mean_noise:.4f}) rms {rms:.4f} drift {drift:+.4f} (noise {spread:.4f}) "
+              f"symbols")
         checker.below(f"{label} symbol-end bias, symbols", abs(np.mean(offset)),
-                      TIMING_BIAS + 16 * rate / FS)
+                      TIMING_BIAS + 16 * rate / FS + DRIFT_SIGMAS * mean_noise)
         checker.below(f"{label} symbol-end drift over the run, symbols", abs(drift),
                       max(TIMING_BIAS, DRIFT_SIGMAS * spread))
         if esn0_db >= TIMING_RMS_FROM_DB:

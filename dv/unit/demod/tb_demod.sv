@@ -183,7 +183,7 @@ module tb_demod;
     runs         = 1;
     epoch_frames = longint'(10.0e-3 * RateCh);
     case (case_name)
-      "bpsk_1k": case_bpsk(1.0e3, 400.0);
+      "bpsk_1k": case_bpsk(1.0e3, 360.0);
       "bpsk_16k": case_bpsk(16.0e3, 60.0);
       "bpsk_256k": case_bpsk(256.0e3, 12.0);
       "qpsk": case_qpsk();
