@@ -37,12 +37,12 @@ module tg_demod_sync
   localparam int unsigned MulW = 18;
   localparam int unsigned ProdW = 2 * MulW;
   localparam int unsigned ShiftW = 56;
-  localparam int unsigned StartupLog2 = 7;
+  localparam int unsigned StartupLog2 = 8;
   localparam int unsigned LoopStartLog2 = 4;
   localparam int unsigned PowFastShift = 4;
-  localparam int unsigned LockShift = 7;
-  localparam int unsigned LockEnterShift = 3;
-  localparam int unsigned LockLeaveShift = 4;
+  localparam int unsigned LockShift = 8;
+  localparam int unsigned LockEnterShift = 2;
+  localparam int unsigned LockLeaveShift = 3;
   localparam int unsigned PropShiftAcq = 5;
   localparam int unsigned PropShiftTrack = 7;
   localparam int unsigned IntShiftAcq = 10;
@@ -197,14 +197,20 @@ module tg_demod_sync
   // Channel activity
   // ===========================================================================
 
-  // one cycle late, so a channel starts with the increment of its new word
+  // A new rate word restarts the channel for one cycle, so no increment of the
+  // old word is used with the new scale.
   logic [NumChan-1:0] run;
+  logic [NumChan-1:0] rate_change;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_change
+    assign rate_change[c] = div_we[c] && (div_word_q != word_q[c]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run <= '0;
     end else begin
-      run <= active_i & rate_ok_q;
+      run <= active_i & rate_ok_q & ~rate_change;
     end
   end
 
@@ -329,8 +335,8 @@ module tg_demod_sync
   // ===========================================================================
 
   // The wrapped phase over the increment is the part of the sample after the
-  // boundary. The nominal word stands in for the increment, because the loop
-  // moves the increment by less than 1e-3 of it.
+  // boundary. The nominal word stands in for the increment, which the loop
+  // moves by a few percent at most, so no divide by the increment is needed.
   localparam int unsigned FracLat = 2;
   localparam int unsigned SplitLat = 2;
   localparam int unsigned SplitProdW = CsW + FracW + 1;
