@@ -361,7 +361,7 @@ class SymbolChecks:
         mean = np.mean(np.abs(values[use]) * sign)
         error_db = 20 * np.log10(max(mean, 1e-3) / target)
         if judge:
-            self.checker.within(f"{label} soft amplitude against target {target}, dB", error_db,
+            self.checker.within(f"{label} soft amplitude against target {target:.1f}, dB", error_db,
                                 0.0, SOFT_BOUND_DB)
         else:
             print(f"  info  {label}: soft amplitude {mean:.1f} against target {target}")
@@ -416,6 +416,7 @@ def check_qpsk(checks, channel, label):
     cycles = channel.soft[1:2 * pairs:2, 0]
     values = channel.soft[0:2 * pairs:2, 2] + 1j * channel.soft[1:2 * pairs:2, 2]
     settle = lock if lock is not None else channel.end_cycle
+    half = channel.first_cycle + channel.run_cycles // 2
     result = align(cycles, values, data, i_end[:count], QPSK_MAPS, settle)
     if result is None:
         checks.checker.true(f"{label} soft aligned", False, "nothing to align")
@@ -430,6 +431,9 @@ def check_qpsk(checks, channel, label):
         correct[valid] = (part(decided[valid]) == part(data[index[valid]])).astype(int)
         checks.errors(f"{label} soft {arm}", (lag, mapping, correct, index), settle,
                       arm_energy(params, arm.lower()), cycles)
+        # each arm carries S / sqrt 2, and the gain scales it up to the target
+        checks.soft_amplitude(f"{label} {arm}", part(values), correct, cycles, half,
+                              channel.soft_target, True)
     checks.symbol_stream(label, channel, lock, rate, esn0_truth_db(params))
     return lock
 
@@ -445,18 +449,26 @@ def check_uqpsk(checks, channel, label):
     i_values, i_end, _ = channel.i_data()
     cycles, values = channel.soft_branch(0)
     result = align(cycles, values, i_values, i_end, SIGN_MAPS, settle)
-    checks.errors(f"{label} soft I", result, settle, arm_energy(params, "i"), cycles)
+    correct = checks.errors(f"{label} soft I", result, settle, arm_energy(params, "i"), cycles)
+    half = channel.first_cycle + channel.run_cycles // 2
+
+    # one gain for both arms, so each arm keeps its share of the amplitude
+    i_amp, q_amp = uqpsk_amplitudes(params["q_power_db"])
+    if correct is not None:
+        checks.soft_amplitude(f"{label} I", values, correct, cycles, half,
+                              channel.soft_target * i_amp, True)
 
     # Q judged over the second half, after the Q boundary search
     q_values, q_end = channel.boundary_data("q")
     q_cycles, q_soft = channel.soft_branch(1)
-    half = channel.first_cycle + channel.run_cycles // 2
     q_result = align(q_cycles, q_soft, q_values, q_end, SIGN_MAPS, half)
     correct = checks.errors(f"{label} soft Q (ratio {ratio}, offset "
                             f"{params.get('q_offset', 0)})", q_result, half,
                             arm_energy(params, "q"), q_cycles)
     if correct is not None:
         checks.first_correct(f"{label} soft Q", q_cycles, correct, channel, rate / ratio)
+        checks.soft_amplitude(f"{label} Q", q_soft, correct, q_cycles, half,
+                              channel.soft_target * q_amp, True)
     late = q_cycles >= half
     seen = np.sum(late)
     expected = (channel.end_cycle - half) / FS * rate / ratio
