@@ -331,11 +331,14 @@ class SymbolChecks:
         # Drift from the second quarter on, after the loop has settled. The
         # jitter wanders over about the loop's natural period, so the noise of
         # a mean over n symbols is taken as the rms over sqrt(n / that period).
+        # A short run shows too little of the wander to measure its rms, so
+        # the rms is taken as at least the accepted TIMING_RMS.
         quarter = max(1, len(offset) // 4)
         drift = np.mean(offset[-quarter:]) - np.mean(offset[quarter:2 * quarter])
         rms = np.std(offset)
-        mean_noise = rms / np.sqrt(max(1.0, len(offset) / JITTER_PERIOD))
-        spread = rms * np.sqrt(2 / max(1.0, quarter / JITTER_PERIOD))
+        wander = max(rms, TIMING_RMS)
+        mean_noise = wander / np.sqrt(max(1.0, len(offset) / JITTER_PERIOD))
+        spread = wander * np.sqrt(2 / max(1.0, quarter / JITTER_PERIOD))
         print(f"  info  {label}: symbol end against the plant, mean {np.mean(offset):+.4f} "
               f"(noise {mean_noise:.4f}) rms {rms:.4f} drift {drift:+.4f} (noise {spread:.4f}) "
               f"symbols")
