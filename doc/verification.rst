@@ -206,6 +206,57 @@ acq_abandon     pending dropped and enable lowered in mid-look, and a reset in
                 and looks_o counted from the reset
 =============== =================================================================
 
+2.4 tg_demod
+------------
+
+The bench drives tg_demod alone with the complex baseband of four plants at
+R_CH in the channel slots, placed against ``time_i`` as tg_chan places them.
+The carrier is exactly on the nominal IF at zero phase, so the unrotated
+symbols are aligned. Every channel is in TRACK with its carrier loop in COSTAS
+(PLL in PM), and epochs fall every 10 ms. The model ``tgmodel.symbols`` aligns
+each soft-symbol and ``sym_o`` stream with the plant's data by a search over
+lag (four symbols either side of the estimate from time) and carrier-phase
+ambiguity. Errors are counted from the first timing lock. A count passes up to
+the 0.999 quantile of the binomial count at the theoretical error rate 1 dB
+below the true energy per decision (2 dB for the subcarrier), and a zero soft
+value counts as an error. Es/N0 truth is the carrier power over N0 times the
+true symbol rate, the noise bandwidth of the integrate-and-dump filter.
+
+Every test also checks that each symbol equals the sum of its halves within
+1 LSB, that the ``sym_o`` count matches the true symbol rate within 2, and that
+``t_end`` lies on the plant's boundaries. The mean error must lie within
+0.02 symbol plus one R_CH sample plus four times its noise, the drift from the
+second quarter of the run to the last within 0.02 symbol or four times its
+noise, and the rms within 0.03 symbol from 10 dB Es/N0 up. The noise of a mean
+over n symbols is taken as the rms over sqrt(n / 128), because the jitter
+wanders over about the loop's natural period. From 10 dB up the timing lock must not fall once set. The timing
+acquisition time is checked against the bound stated in the specification of
+the symbol synchronizer. The following table lists the tests.
+
+=============== =================================================================
+Test            Stimulus and checks
+=============== =================================================================
+demod_bpsk_1k   BPSK at 1, 16 and 256 ksym/s and 15 dB Es/N0 for 360, 960 and
+demod_bpsk_16k  3072 symbols, timing phases spread over the symbol, symbol
+demod_bpsk_256k clocks 1e-4 fast or slow, errors of ``soft_o`` and ``sym_o``
+demod_qpsk      QPSK at 64 ksym/s and 15 dB, soft symbols alternate I and Q,
+                errors on both branches
+demod_uqpsk     UQPSK with Q 10 dB below I at 64 ksym/s and 25 dB in three runs
+                with a reset between them: Q at the I rate over 4 from every
+                offset twice, with early and late timing phases, over 2 from
+                both offsets, and at the I rate. I errors from timing lock, Q
+                errors and the Q symbol count over the second half,
+                ``q_offset`` steady there and equal to the plant's Q start in
+                the count of ``sym_o`` symbols
+demod_snr       BPSK at 3, 10 and 17 dB and QPSK at 10 dB, 256 ksym/s, 150 ms,
+                every reported SNR in the last third of the run within 1 dB of
+                truth, soft amplitude there within 1 dB of four different
+                targets
+demod_subc      PM with a BPSK sine subcarrier at 64 to 256 kHz and 8 ksym/s,
+                subcarrier and timing lock, soft symbols against the subcarrier
+                data
+=============== =================================================================
+
 3 Plant and outside models
 ==========================
 
@@ -237,6 +288,12 @@ PM tones                 up to five, m_i sin(2 pi phi_i), peak index m_i in rad,
 PSK subcarrier           m_sc d(t) sin(2 pi f_sc t) added to the PM phase, BPSK data d
 BPSK, QPSK               NRZ symbols, QPSK at 1/sqrt(2) per part
 UQPSK                    Q power relative to I in dB, Q rate the I rate over 2^k
+Q boundaries             from the Q clock by default, or taken from the I boundary count
+                         so that Q symbols start exactly on the I boundaries k equal to a
+                         set offset modulo 2^k
+Symbol clocks            I, Q and subcarrier symbol clocks and the subcarrier frequency
+                         run at 1 + d times nominal plus a set ratio times the carrier
+                         Doppler, from a set initial I timing phase
 Symbol edges             a step that contains a symbol edge carries the mean of the two
                          symbols weighted by time, as an integrating receiver sees it
 Doppler                  offset and rate at t = 0, rate changes at listed times (sweeps,
@@ -303,6 +360,9 @@ STEM_truth.bin           little-endian doubles, ten per record: ADC index, carri
                          Doppler (Hz), Doppler rate (Hz/s), fade gain, phases of tones
                          0 to 4 (cycles, unwrapped)
 STEM_symbols.txt         ADC index and value of every I symbol
+STEM_qsymbols.txt        ADC index at the end of the step, value and exact ADC time of
+                         every Q boundary (QPSK and UQPSK)
+STEM_scsymbols.txt       the same for every subcarrier symbol boundary
 if_adc.bin               ADC codes of the self-check, 16-bit little-endian
 bb_samples.bin           baseband re, im and NCO phase of the self-check, doubles
 ======================== ==============================================================
@@ -315,8 +375,11 @@ checks it from its own files. The IF run is 2^18 samples of PM with tones of
 1.0 rad at 100 kHz and 0.4 rad at 20 kHz, a 0.5 rad sine subcarrier at 330 kHz
 with 2 ksym/s data, 180 kHz of Doppler at 10 kHz/s and 85 dB-Hz, taken through
 the VGA and ADC models. The baseband run is 2^14 samples of UQPSK with Q 10 dB
-below I at a quarter of the I rate, under a fixed NCO. The following table
-lists the checks.
+below I at a quarter of the I rate, under a fixed NCO. A second baseband run
+has UQPSK with aligned Q boundaries from offset 3, symbol-clock Doppler of
+2e-3 and a Doppler-following ratio, and a third has PM with a BPSK sine
+subcarrier under symbol-clock Doppler of 1e-3. The following table lists the
+checks.
 
 ================================== ============================== ========================
 Check                              Expected                       Bound
@@ -333,6 +396,11 @@ IF power at the ADC                carrier plus noise power       2 %
 UQPSK I power and Q/I ratio        set power split                3 %, 0.3 dB
 C/N0 at baseband                   70 dB-Hz                       0.25 dB
 I symbols at baseband              symbol file                    exact
+Q symbols at baseband              Q symbol file                  exact
+I boundaries under clock Doppler   step that holds the exact time 1e-3 samples
+Q boundaries                       on I boundaries at the offset  exact, 1e-3 samples
+symbol rate under clock Doppler    nominal times 1 + d + ratio f  1e-6 relative
+subcarrier boundaries and data     period, symbol file            1e-3 samples, exact
 ADC clip fraction at 1.5 FS        1 - (2/pi) asin(2/3)           0.03
 ================================== ============================== ========================
 

@@ -259,7 +259,9 @@ With exact timing D/Q tends to rho / (2 (rho + 1)) for a symbol SNR rho
 lock, or on noise alone, D/Q tends to 0. The indicator is set when D_k >
 floor(Q_k / 4) and cleared when D_k < floor(Q_k / 8), so it needs rho above 1
 (0 dB) even with exact timing. It stays clear for the first 255 symbols after
-the channel starts, so the earliest symbol that can set it is the 256th. The
+the channel starts, so the earliest symbol that can set it is the 256th. With
+a symbol SNR of 3 dB or more, a symbol-clock offset within 1.2e-4 of the rate
+word and any initial timing phase, it is set by the 512th symbol. The
 indicator is ``status_o[c].timing_lock`` from 8 cycles after the ``sym_o`` of
 the symbol that changed it, and ``sym_o.timing_lock`` is its value before
 that symbol.

@@ -34,10 +34,9 @@ SNR_JUDGED_FROM = 2 / 3  # fraction of the run after which epochs are judged
 SOFT_BOUND_DB = 1.0
 HALF_SUM_BOUND = 1  # LSB between a symbol and the sum of its halves
 
-# Timing acquisition limit, symbols from the first channel sample to timing
-# lock. The specification of the symbol synchronizer states it; None means it
-# states none yet, and the check then fails.
-TIMING_ACQ_SYMBOLS = None
+# Timing acquisition limit of the symbol synchronizer's specification,
+# symbols from the first channel sample to timing lock, from 3 dB Es/N0.
+TIMING_ACQ_SYMBOLS = 512
 
 # =============================================================================
 # Theory
