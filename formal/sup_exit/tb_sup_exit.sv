@@ -5,19 +5,22 @@
 module tb_sup_exit
   import tg_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                tick_i,
-    input chan_cfg_t           cfg_i,
-    input loop_status_t        loop_i,
-    input logic                grant_i,
-    input logic                result_valid_i,
-    input acq_result_t         result_i,
-    input logic         [63:0] time_i,
-    input logic                false_lock_i,
-    input logic         [ 7:0] fit_code_i,
-    input logic         [47:0] fit_step_i,
-    input logic         [15:0] event_ack_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 tick_i,
+    input chan_cfg_t            cfg_i,
+    input loop_status_t         loop_i,
+    input logic                 grant_i,
+    input logic                 result_valid_i,
+    input acq_result_t          result_i,
+    input logic          [63:0] time_i,
+    input demod_status_t        demod_i,
+    input logic                 band_step_i,
+    input logic          [39:0] band_centre_i,
+    input logic                 false_lock_i,
+    input logic          [ 7:0] fit_code_i,
+    input logic          [47:0] fit_step_i,
+    input logic          [15:0] event_ack_i
 );
 
   // lock_count is free at the start and then held, every other input is free
@@ -55,6 +58,9 @@ module tb_sup_exit
       .result_valid_i (result_valid_i),
       .result_i       (result_i),
       .time_i         (time_i),
+      .demod_i        (demod_i),
+      .band_step_i    (band_step_i),
+      .band_centre_i  (band_centre_i),
       .false_lock_i   (false_lock_i),
       .fit_code_i     (fit_code_i),
       .fit_step_i     (fit_step_i),
