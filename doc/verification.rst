@@ -439,6 +439,17 @@ top_reset     make test  as top_smoke at -52 kHz and -3 kHz/s, with a 3-cycle re
 top-uc1       make       one use case 1 trial from the ADC port: 38 dB-Hz, Doppler within
               target     +-246 kHz moving inwards at 10 kHz/s, 1.0 rad tone, 450 ms, lock
                          sustained from within 400 ms
+top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 60 dB-Hz, a 1 MHz tone
+                         enabled by a commit once locked; mean delay from the ADC input to
+                         the reported tone phase within 2 ns of 52 cycles
+top-delay     make       four carriers at 60.3, 66.7, 73.3 and 79.7 MHz, +-245 kHz
+              target     alternating, input levels -36 and +36 dB, both Doppler signs; every
+                         point within 2 ns, and half the spread within 2 ns
+top-uc5       make       four PM carriers at 50 dB-Hz, channels 0 and 1 3 kHz apart, the
+              target     second run (top-uc5-imbalance) with channel 1 3 dB stronger; each
+                         channel locked on its own carrier within 2 s, then bandwidth,
+                         tone-set and PM-option commits with no state, slip, false-lock or
+                         lock-loss event
 ============= ========== ==================================================================
 
 4.2 Record Checks
@@ -446,7 +457,8 @@ top-uc1       make       one use case 1 trial from the ADC port: 38 dB-Hz, Doppl
 
 The following table lists the checks on the record stream. The ADC index of a
 record is mapped to the plant's sample index through the sample counter, read
-once over APB at a known bench cycle, to within 2 cycles. A channel-stream
+once over APB at a known bench cycle, exactly, from the time at which that read
+returned. A channel-stream
 sample of ADC index n carries the signal of index n - 52. The checks marked in
 TRACK take the records in TRACK with phase lock from five loop time constants
 (5 / B_L) after the first such record, when the loop has settled.
@@ -606,7 +618,10 @@ Test            Stimulus and checks
 =============== ===========================================================================
 regs_access     reset value of every register, every named hole, 3000 random reads and
                 writes with all-ones, all-zeros, walking and random data and random
-                strobes, commits of disabled channels, whole map read back
+                strobes, commits of disabled channels, whole map read back, every word
+                address from 0x0000 to 0x3FFC, interrupt bits set by early PPS edges
+                and a state change and cleared by W1C, the holding register with
+                channel 0 in SEARCH
 regs_errors     unmapped and unaligned reads and writes, writes to every read-only
                 register, empty strobes, shadow writes and commits while a commit is
                 pending, each followed by read-back that shows no change

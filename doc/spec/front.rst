@@ -33,7 +33,7 @@ status_o     out   front_status_t         Power, DAC word and clip counters
 Edge 0 is the first rising edge of clk_i at which rst_ni is high. ADC sample n
 is the value of ``adc_data_i`` and ``adc_or_i`` at edge n, where both are
 registered at the port. This agrees with the sample counter of tg_meas, which
-reads n in the cycle that ends with edge n. In what follows x[n] is sample n as
+reads n in the cycle that follows edge n. In what follows x[n] is sample n as
 a signed integer (-8192 to 8191) and o[n] its overrange bit. A register said to
 change at edge e holds its new value in the cycle that follows edge e.
 
