@@ -117,6 +117,7 @@ module tb_backend;
   int              epoch_fd;
   longint          cs_count     [NumChan];
   bit              time_checked;
+  int              case_k_log2;
 
   // ===========================================================================
   // Configuration
@@ -224,8 +225,10 @@ module tb_backend;
     meas_cfg.epoch_step    = 48'(longint'($floor(65536.0 * Fs / 100.0 + 0.5)));
     meas_cfg.pps_tolerance = 16'd933;
     meas_cfg.dds_chan      = '0;
-    meas_cfg.dds_scale     = 32'(longint'($floor(TwoP32 * Fs / 400.0e6 + 0.5)));
+    meas_cfg.dds_scale     = 32'(longint'($floor(TwoP32 * Fs / DdsClock + 0.5)));
     agc_word               = 12'd2048;
+    case_k_log2            = WeakKLog2;
+    pm_defaults();
 
     for (int c = 0; c < NumChan; c++) begin
       signal[c]            = new();
@@ -249,7 +252,8 @@ module tb_backend;
 
       // short run for make test: 50 dB-Hz, Doppler within +-200 kHz at 10 kHz/s
       "quick": begin
-        run_ms = 200.0;
+        run_ms      = 200.0;
+        case_k_log2 = 0;
         for (int c = 0; c < NumChan; c++) begin
           draw_doppler(rng, signal[c], run_ms * 1.0e-3);
           signal[c].offset = 0.8 * signal[c].offset;
@@ -309,7 +313,7 @@ module tb_backend;
 
     // acquisition settings and enabled channels for every case
     for (int c = 0; c < NumChan; c++) begin
-      cfg[c].acq.k_log2 = 2'(tb_int_arg("k_log2", name == "quick" ? 0 : WeakKLog2));
+      cfg[c].acq.k_log2 = 2'(tb_int_arg("k_log2", case_k_log2));
       cfg[c].enable     = c < tb_int_arg("chans", NumChan);
     end
 
@@ -540,6 +544,7 @@ module tb_backend;
     $fclose(record_fd);
     $fclose(event_fd);
     $fclose(epoch_fd);
+    pm_close();
 
     // the wideband section's work was done, and the core answered it
     tb_check(nco_words > 0, "no NCO word from the core");

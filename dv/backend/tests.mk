@@ -51,3 +51,26 @@ trials-hold35: $(BUILD)/bench/backend/stamp
 
 trials-gain: $(BUILD)/bench/backend/stamp
 	$(TRIALS_RUN) --case gain --n $(or $(N),4) --out $(BUILD)/trials/gain --target trials-gain
+
+# ============================================================================
+# PM use cases and corner cases, outside make test
+# ============================================================================
+
+PM_CASES := dds tonedev ambig edge sweep index14
+
+.PHONY: $(addprefix backend-,$(PM_CASES)) trials-fade trials-narrow
+
+# one run of four channels, seed 1
+$(addprefix backend-,$(PM_CASES)): backend-%: $(BUILD)/bench/backend/stamp
+	$(TRIALS_RUN) --case $* --n 4 --first-seed 1 --out $(BUILD)/trials/$* --target backend-$* \
+	  --plusargs "$(TRIALS_ARGS)"
+
+# 50 ms fade in the 100 Hz, 300 Hz, 1 kHz and 100 Hz loops of each run
+trials-fade: $(BUILD)/bench/backend/stamp
+	$(TRIALS_RUN) --case fade --n $(or $(N),100) --out $(BUILD)/trials/fade --target trials-fade \
+	  --plusargs "$(TRIALS_ARGS)"
+
+# commits to 10 Hz from 300 Hz (channels 0 and 1) and 100 Hz (channels 2 and 3)
+trials-narrow: $(BUILD)/bench/backend/stamp
+	$(TRIALS_RUN) --case narrow --n $(or $(N),40) --out $(BUILD)/trials/narrow \
+	  --target trials-narrow --plusargs "$(TRIALS_ARGS)"

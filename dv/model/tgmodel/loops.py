@@ -297,7 +297,14 @@ def enabled_channels(plusargs):
     return NUM_CHAN
 
 
+def evaluators():
+    """Cases of this module and of the PM use-case module."""
+    from tgmodel import usecases
+    return {**EVALUATORS, **usecases.EVALUATORS}
+
+
 def trials(opts):
+    cases = evaluators()
     per_run = enabled_channels(opts.plusargs)
     runs = max(1, (opts.n + per_run - 1) // per_run)
     seeds = [opts.first_seed + k for k in range(runs)]
@@ -311,8 +318,8 @@ def trials(opts):
         if not checker.true(f"simulation {directory.name}", ok):
             misses.append(f"{directory.name}: simulation failed")
             continue
-        outcome = EVALUATORS[opts.case](directory, checker, per_run) \
-            if opts.case in ("uc1", "quick") else EVALUATORS[opts.case](directory, checker)
+        outcome = cases[opts.case](directory, checker, per_run) \
+            if opts.case in ("uc1", "quick") else cases[opts.case](directory, checker)
         report(opts, directory, outcome, misses)
     total = runs * per_run
     if opts.case == "uc1":
@@ -324,6 +331,12 @@ def trials(opts):
     elif opts.case == "hold35":
         print(f"{opts.target}: lock held at 35 dB-Hz in the 10 Hz loop on "
               f"{total - len(misses)} of {total} channels")
+    elif opts.case == "fade":
+        locked = total - len(misses)
+        print(f"{opts.target}: lock regained from memory within 100 ms in {locked} of {total} "
+              f"trials (target at least 95 of 100)")
+        checker.true(f"{opts.target}: regained fraction at least 0.95", locked >= 0.95 * total,
+                     f"{locked}/{total}")
     for miss in misses:
         print(f"{opts.target}: miss {miss}")
     return checker.finish()
@@ -342,6 +355,8 @@ def report(opts, directory, outcome, misses):
             misses.append(f"{name}: ratio {pooled / theory:.3f}")
     elif opts.case == "hold35":
         misses += [f"{name} chan {c}" for c in outcome]
+    elif isinstance(outcome, list):
+        misses += outcome
     elif opts.case == "gain":
         for chan, gain in outcome.items():
             print(f"{opts.target}: {name} chan {chan} loop gain factor {gain:.3f} "
@@ -355,9 +370,9 @@ def main(argv=None):
     sub = parser.add_subparsers(dest="command", required=True)
     check = sub.add_parser("check", help="evaluate one back-end run")
     check.add_argument("--dir", required=True)
-    check.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    check.add_argument("--case", required=True, choices=sorted(evaluators()))
     run = sub.add_parser("trials", help="run and evaluate seeded back-end trials")
-    run.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    run.add_argument("--case", required=True, choices=sorted(evaluators()))
     run.add_argument("--n", type=int, default=100)
     run.add_argument("--bench", required=True)
     run.add_argument("--out", required=True)
@@ -370,7 +385,7 @@ def main(argv=None):
 
     if opts.command == "check":
         checker = Checker(f"backend {opts.case}")
-        EVALUATORS[opts.case](opts.dir, checker)
+        evaluators()[opts.case](opts.dir, checker)
         return checker.finish()
     if opts.command == "trials":
         return trials(opts)

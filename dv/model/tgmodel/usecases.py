@@ -1,0 +1,469 @@
+# -----------------------------------------------------------------------------
+# usecases.py : PM use-case and corner-case figures of back-end runs
+# -----------------------------------------------------------------------------
+
+from pathlib import Path
+
+import numpy as np
+
+from tgmodel import tones
+from tgmodel.dsp import FS
+from tgmodel.loops import (BANDWIDTHS, LOOP_DELAY, NUM_CHAN, PLL_GAINS, SUP_TRACK, TICK,
+                           carrier_cn0, load_bench, load_track, lock_time, unwrapped_error,
+                           window)
+from tgmodel.plant import load_plant, load_truth
+from tgmodel.records import (FLAG_AMBIGUOUS, REC_MEAS, decode_meas, full_words, header,
+                             read_word_file)
+
+SUP_SEARCH, SUP_COAST = 1, 4
+SRC_SUP, SRC_ACQ = 0, 1
+EV_FALSE_LOCK, EV_SLIP, EV_RECENTRE, EV_LOCK_LOSS, EV_DETECT = 1, 2, 4, 5, 10
+CHAN_DELAY = 52          # ADC index of a channel sample less the signal's index
+NCO_DELAY = 12           # cycle of an NCO word less the signal index it enters at
+BW10, BW2000 = 0, 5
+
+# =============================================================================
+# Run files of the PM cases
+# =============================================================================
+
+
+def load_case(directory):
+    """Lines of pm_case.txt grouped by their first word."""
+    notes = {}
+    path = Path(directory, "pm_case.txt")
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if fields:
+            notes.setdefault(fields[0], []).append(fields[1:])
+    return notes
+
+
+def load_events(directory):
+    """events.txt as rows of cycle, source, channel, code, argument."""
+    rows = [[int(v) for v in line.split()]
+            for line in Path(directory, "events.txt").read_text().splitlines() if line.strip()]
+    return np.array(rows, dtype=np.int64).reshape(-1, 5)
+
+
+def events_of(events, chan, source, code, after_cycle=0):
+    keep = ((events[:, 2] == chan) & (events[:, 1] == source) & (events[:, 3] == code)
+            & (events[:, 0] >= after_cycle))
+    return events[keep]
+
+
+def load_meas(directory, chan):
+    records, _ = read_word_file(Path(directory, "records.txt"))
+    return [decode_meas(full_words(r, False)) for r in records
+            if header(r["words"][0])["rtype"] == REC_MEAS and r["chan"] == chan]
+
+
+def settled_records(meas, bandwidth_hz):
+    """Records in TRACK with phase lock, from five loop time constants after
+    the first such record."""
+    locked = [f for f in meas if f["state"] == SUP_TRACK and f["phase_lock"]]
+    if not locked:
+        return []
+    settle = locked[0]["epoch_time"] + 5.0 / bandwidth_hz * FS
+    return [f for f in locked if f["epoch_time"] >= settle]
+
+
+def seconds(track):
+    return track["n"] / FS
+
+
+def state_at(track, time_s):
+    t = seconds(track)
+    k = int(np.searchsorted(t, time_s, side="right")) - 1
+    return int(track["state"][max(k, 0)])
+
+
+def label(directory, chan, params):
+    info = load_bench(directory)
+    return (f"seed {int(info['seed'])} chan {chan} offset {params['offset'] / 1e3:+.1f} kHz "
+            f"rate {params['rate'] / 1e3:+.0f} kHz/s")
+
+
+# =============================================================================
+# DDS word against the true carrier
+# =============================================================================
+
+
+def frequency_noise_lsb(code, cn0_carrier_db, lsb_hz, ticks=200_000):
+    """rms noise of the loop's frequency integrator by linear theory, in DDS
+    LSB, from the loop model's impulse response to an input phase step."""
+    k1, k2, k3 = PLL_GAINS[code]
+    first = int(np.floor(LOOP_DELAY)) + 1
+    part = first - LOOP_DELAY
+    words = np.zeros(ticks)
+    response = np.zeros(ticks)
+    seen = freq = rate = 0.0
+    for k in range(ticks):
+        phase_seen = 0.0
+        if k >= first:
+            phase_seen += part * words[k - first]
+        if k >= first + 1:
+            phase_seen += (1.0 - part) * words[k - first - 1]
+        seen += 2 * np.pi * TICK * phase_seen
+        error = (1.0 if k == 0 else 0.0) - seen
+        old_rate = rate
+        rate += k3 * error
+        freq += old_rate + k2 * error
+        words[k] = freq + k1 * error
+        response[k] = freq
+    variance = 1.0 / (2 * 10 ** (cn0_carrier_db / 10) * TICK)
+    return np.sqrt(variance * np.sum(response ** 2)) / lsb_hz
+
+
+def evaluate_dds(directory, checker):
+    notes = load_case(directory)
+    clock = float(notes["dds_clock"][0][0])
+    lsb_hz = clock / 2 ** 32
+    rows = [line.split() for line in Path(directory, "dds.txt").read_text().splitlines()]
+    switches = np.array([int(r[0]) for r in rows if r[1] == "switch"], dtype=np.int64)
+    words = np.array([[int(r[0]), int(r[1]), int(r[2])] for r in rows if r[1] != "switch"],
+                     dtype=np.int64).reshape(-1, 3)
+    checker.true("dds: DDS words issued", len(words) > 0, f"{len(words)}")
+    if not len(words):
+        return ["no DDS word"]
+
+    # words within two loop ticks of a dds_chan switch may belong to either channel
+    near = np.zeros(len(words), dtype=bool)
+    for cycle in switches:
+        near |= (words[:, 0] >= cycle) & (words[:, 0] < cycle + 2048)
+    words = words[~near]
+
+    misses = []
+    info = load_bench(directory)
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        truth = load_truth(directory, f"ch{c}")
+        track = load_track(directory, c)
+        code = info["chan"][c]["bw"]
+        name = f"dds {BANDWIDTHS[code]:g} Hz loop, {label(directory, c, params)}"
+        if params["noise"]:
+            name += f", {params['cn0_db']:g} dB-Hz"
+        else:
+            name += ", no noise"
+
+        # settled window: 0.2 s after the 10 Hz loop is applied, 20 ms after TRACK
+        # in the 2 kHz loop, and TRACK to the end of the run
+        t = seconds(track)
+        in_track = track["state"] == SUP_TRACK
+        if not in_track[-1]:
+            checker.true(f"{name}: in TRACK at the end of the run", False)
+            misses.append(f"{name}: not in TRACK at the end")
+            continue
+        last_out = np.nonzero(~in_track)[0]
+        start = t[last_out[-1] + 1] if len(last_out) else t[0]
+        applied = np.nonzero(in_track & (track["bw"] == code) & (t >= start))[0]
+        if not len(applied):
+            checker.true(f"{name}: configured bandwidth applied", False)
+            misses.append(f"{name}: bandwidth not applied")
+            continue
+        start = t[applied[0]] + (0.2 if code == BW10 else 0.02)
+
+        # a word of cycle t sets the NCO from signal index t - 12 on
+        mine = words[words[:, 1] == c]
+        mine = mine[(mine[:, 0] - CHAN_DELAY) / FS >= start]
+        index = mine[:, 0] - NCO_DELAY
+        enough = checker.above(f"{name}: DDS words in the settled window", len(mine), 200)
+        if not enough:
+            misses.append(f"{name}: {len(mine)} words in the window")
+            continue
+        true_if = params["nominal"] + tones.interpolate(truth, "doppler", index)
+        error = mine[:, 2] - true_if * 2 ** 32 / clock
+        rms = float(np.sqrt(np.mean(error ** 2)))
+        worst = float(np.max(np.abs(error)))
+        theory = frequency_noise_lsb(code, carrier_cn0(params["cn0_db"], params), lsb_hz) \
+            if params["noise"] else 0.0
+        print(f"backend-dds: {name}: error mean {np.mean(error):+.3f} rms {rms:.3f} "
+              f"max {worst:.3f} LSB over {len(mine)} words from {start:.3f} s, "
+              f"frequency integrator noise by theory {theory:.3f} LSB rms")
+        if not checker.below(f"{name}: DDS word error against the true IF, LSB", worst, 1.0):
+            misses.append(f"{name}: worst {worst:.3f} LSB")
+    return misses
+
+
+# =============================================================================
+# Tone phase deviation
+# =============================================================================
+
+
+def tone_errors(directory, chan, params, truth, tone=0, bandwidth_hz=100.0):
+    meas = settled_records(load_meas(directory, chan), bandwidth_hz)
+    meas = [f for f in meas if (f["tone_present"] >> tone) & 1]
+    times = np.array([f["epoch_time"] for f in meas], dtype=np.int64)
+    seen = np.array([f["tone_phase"][tone] / 2.0 ** 32 for f in meas])
+    expected = tones.tone_phase(truth, tone, times - CHAN_DELAY) if len(times) else seen
+    return times, tones.wrap(seen - expected)
+
+
+def evaluate_tonedev(directory, checker):
+    groups = {}
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        truth = load_truth(directory, f"ch{c}")
+        times, errors = tone_errors(directory, c, params, truth)
+        if len(times) > 1:
+            epoch_s = float(np.median(np.diff(times))) / FS
+            entry = groups.setdefault(params["cn0_db"], {"errors": [], "theory": None})
+            entry["errors"].append(errors - np.angle(np.mean(np.exp(2j * np.pi * errors)))
+                                   / (2 * np.pi))
+            entry["theory"] = tones.tone_phase_sigma(params, 0, epoch_s)
+        print(f"backend-tonedev: chan {c} at {params['cn0_db']:g} dB-Hz: {len(times)} epochs "
+              f"in TRACK")
+    misses = []
+    for cn0 in (45.0, 55.0, 65.0):
+        entry = groups.get(cn0)
+        if entry is None:
+            checker.true(f"tone phase deviation at {cn0:g} dB-Hz measured", False, "no epochs")
+            misses.append(f"{cn0:g} dB-Hz: no epochs in TRACK")
+            continue
+        errors = tones.wrap(np.concatenate(entry["errors"]))
+        sigma = float(np.sqrt(np.mean(errors ** 2)))
+        ratio_db = 20 * np.log10(sigma / entry["theory"])
+        print(f"backend-tonedev: {cn0:g} dB-Hz: deviation {sigma:.5f} cycles over "
+              f"{len(errors)} epochs, theory {entry['theory']:.5f}, {ratio_db:+.2f} dB "
+              f"(target within 1 dB)")
+        checker.above(f"tone phase epochs at {cn0:g} dB-Hz", len(errors), 200)
+        if not checker.within(f"tone phase deviation at {cn0:g} dB-Hz against theory, dB",
+                              ratio_db, 0.0, 1.0) or len(errors) < 200:
+            misses.append(f"{cn0:g} dB-Hz: {ratio_db:+.2f} dB over {len(errors)} epochs")
+    return misses
+
+
+# =============================================================================
+# Ambiguity resolution
+# =============================================================================
+
+MINOR, MAJOR, RATIO = 1, 0, 5
+
+
+def expected_range(truth, index):
+    """Range of the two-step chain (minor tone, then major tone at five times
+    its frequency) from the plant's tone phases, with a zero uplink reference,
+    cycles of the major tone, and the residual of the second step."""
+    minor = np.mod(-tones.tone_phase(truth, MINOR, index), 1.0)
+    major = np.mod(-tones.tone_phase(truth, MAJOR, index), 1.0)
+    coarse = RATIO * minor
+    residual = tones.wrap(coarse - major)
+    return np.mod(coarse - residual, 2.0 ** 16), residual
+
+
+def evaluate_ambig(directory, checker):
+    misses = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        truth = load_truth(directory, f"ch{c}")
+        name = f"ambig {label(directory, c, params)}"
+        meas = settled_records(load_meas(directory, c), 100.0)
+        if not checker.above(f"{name}: settled records in TRACK", len(meas), 5):
+            misses.append(f"{name}: {len(meas)} records in TRACK")
+            continue
+        times = np.array([f["epoch_time"] for f in meas], dtype=np.int64) - CHAN_DELAY
+        ambiguous = np.array([bool(f["flags"] & FLAG_AMBIGUOUS) for f in meas])
+        ranges = np.array([f["range"] for f in meas], dtype=np.int64)
+        present = np.array([f["tone_present"] & 3 for f in meas])
+        expected, residual = expected_range(truth, times)
+        if c == 1:
+            good = (checker.equal(f"{name}: minor tone absent, records flagged ambiguous",
+                                  int(np.sum(~ambiguous)), 0)
+                    & checker.equal(f"{name}: minor tone absent, records with a range",
+                                    int(np.sum(ranges != 0)), 0)
+                    & checker.equal(f"{name}: records with the absent tone present",
+                                    int(np.sum((present & 2) != 0)), 0))
+        elif c == 2:
+            limit = 4096 / 65536
+            checker.above(f"{name}: plant residual against the consistency threshold",
+                          float(np.min(np.abs(residual))), limit)
+            good = (checker.equal(f"{name}: inconsistent minor tone, records flagged ambiguous",
+                                  int(np.sum(~ambiguous)), 0)
+                    & checker.equal(f"{name}: inconsistent minor tone, records with a range",
+                                    int(np.sum(ranges != 0)), 0)
+                    & checker.equal(f"{name}: records without both tones present",
+                                    int(np.sum(present != 3)), 0))
+        else:
+            epoch_s = float(np.median(np.diff(times))) / FS if len(times) > 1 else 0.01
+            bound = 6 * tones.tone_phase_sigma(params, MAJOR, epoch_s) + 0.01
+            seen = ranges[~ambiguous] / 2.0 ** 32
+            error = np.mod(seen - expected[~ambiguous] + 2.0 ** 15, 2.0 ** 16) - 2.0 ** 15
+            worst = float(np.max(np.abs(error))) if len(error) else np.inf
+            good = (checker.equal(f"{name}: consistent tones, records flagged ambiguous",
+                                  int(np.sum(ambiguous)), 0)
+                    & checker.below(f"{name}: range error of resolved records against the "
+                                    f"plant, major cycles", worst, bound))
+        if not good:
+            misses.append(name)
+    return misses
+
+
+# =============================================================================
+# Fade with frequency memory
+# =============================================================================
+
+
+def evaluate_fade(directory, checker, limit_s=0.1):
+    notes = load_case(directory)
+    events = load_events(directory)
+    info = load_bench(directory)
+    misses = []
+    for entry in notes["fade"]:
+        c, start, end = int(entry[0]), float(entry[1]), float(entry[2])
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        bandwidth = BANDWIDTHS[info["chan"][c]["bw"]]
+        name = f"fade {bandwidth:g} Hz loop at {params['cn0_db']:g} dB-Hz, " \
+               f"{label(directory, c, params)}"
+
+        before = lock_time(window(track, 0.0, start))
+        ready = before is not None and state_at(track, start) == SUP_TRACK
+        if not checker.true(f"{name}: locked in TRACK before the fade", ready):
+            misses.append(f"{name}: not locked before the fade")
+            continue
+
+        after = window(track, start)
+        t = seconds(after)
+        searched = bool(np.any(after["state"] == SUP_SEARCH))
+        detects = len(events_of(events, c, SRC_ACQ, EV_DETECT, int(start * FS)))
+        coast = t[after["state"] == SUP_COAST]
+        found = lock_time(window(track, end))
+        back = t[(t >= end) & (after["state"] == SUP_TRACK)]
+        held = bool(np.all(after["state"][t >= end + limit_s] == SUP_TRACK))
+        regained = (not searched and detects == 0 and found is not None
+                    and found - end <= limit_s and held)
+        text = (f"coast from {(coast[0] - start) * 1e3:.1f} ms into the fade" if len(coast)
+                else "no coast") + \
+               (f", TRACK again {(back[0] - end) * 1e3:.1f} ms" if len(back) else
+                ", no TRACK") + \
+               (f", phase lock {(found - end) * 1e3:.1f} ms after the fade" if found is not None
+                else ", no phase lock") + \
+               (", searched" if searched or detects else "")
+        print(f"trials-fade: {name}: {text}")
+        if not checker.true(f"{name}: regained from memory within {limit_s * 1e3:.0f} ms",
+                            regained, text):
+            misses.append(f"{name}: {text}")
+    return misses
+
+
+# =============================================================================
+# Narrowing commits
+# =============================================================================
+
+
+def evaluate_narrow(directory, checker, observe_s=0.2):
+    notes = load_case(directory)
+    events = load_events(directory)
+    info = load_bench(directory)
+    commits = {int(e[0]): int(e[1]) for e in notes.get("commit", [])}
+    misses = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        bandwidth = BANDWIDTHS[info["chan"][c]["bw"]]
+        name = f"narrow {bandwidth:g} Hz to 10 Hz, {label(directory, c, params)}"
+        if not checker.true(f"{name}: commit made 30 ms after TRACK", c in commits):
+            misses.append(f"{name}: never in TRACK, no commit")
+            continue
+        start = (commits[c] - CHAN_DELAY) / FS
+        after = window(track, start)
+        t = seconds(after)
+        error = unwrapped_error(after)
+        excursion = float(np.max(np.abs(error - error[0])) / (2 * np.pi))
+        in_track = float(np.mean(after["state"] == SUP_TRACK))
+        slips = len(events_of(events, c, SRC_SUP, EV_SLIP, commits[c]))
+        reached = t[after["bw"] == BW10]
+        late = not len(reached) or reached[0] > t[-1] - observe_s
+        text = (f"10 Hz applied {(reached[0] - start) * 1e3:.0f} ms after the commit"
+                if len(reached) else "10 Hz never applied") + \
+               f", phase excursion {excursion:.3f} cycles, {slips} slip events"
+        print(f"trials-narrow: {name}: {text}")
+        good = (checker.below(f"{name}: phase excursion after the commit, cycles", excursion, 0.5)
+                & checker.equal(f"{name}: fraction of time in TRACK", in_track, 1.0)
+                & checker.equal(f"{name}: slip events", slips, 0)
+                & checker.true(f"{name}: 10 Hz applied {observe_s * 1e3:.0f} ms before the end",
+                               not late, text))
+        if not good:
+            misses.append(f"{name}: {text}")
+    return misses
+
+
+# =============================================================================
+# Corner cases
+# =============================================================================
+
+
+def evaluate_edge(directory, checker, limit_s=0.4):
+    events = load_events(directory)
+    misses = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        name = (f"edge {'guard band' if c < 2 else 'two tones'}, {len(params['tone'])} "
+                f"tone(s), {label(directory, c, params)}")
+        found = lock_time(track)
+        recentres = events_of(events, c, SRC_ACQ, EV_RECENTRE)
+        text = ("no lock" if found is None else f"lock {found * 1e3:.1f} ms") + \
+               f", {len(recentres)} recentre events"
+        print(f"backend-edge: {name}: {text}")
+        good = (checker.true(f"{name}: phase lock on the carrier within {limit_s * 1e3:.0f} ms",
+                             found is not None and found <= limit_s, text)
+                & checker.above(f"{name}: recentre events", len(recentres), 1))
+        if not good:
+            misses.append(f"{name}: {text}")
+    return misses
+
+
+def evaluate_sweep(directory, checker, limit_s=0.4):
+    notes = load_case(directory)
+    reversal = {int(e[0]): float(e[1]) for e in notes["reverse"]}
+    misses = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        name = f"sweep reversed at {reversal[c] * 1e3:.0f} ms, {label(directory, c, params)}"
+        found = lock_time(track)
+        text = "no lock" if found is None else f"lock {found * 1e3:.1f} ms"
+        print(f"backend-sweep: {name}: {text}")
+        if not checker.true(f"{name}: phase lock within {limit_s * 1e3:.0f} ms",
+                            found is not None and found <= limit_s, text):
+            misses.append(f"{name}: {text}")
+    return misses
+
+
+def evaluate_index14(directory, checker):
+    notes = load_case(directory)
+    events = load_events(directory)
+    misses = []
+    for entry in notes["index"]:
+        c, change, new, programmed = int(entry[0]), float(entry[1]), float(entry[2]), int(entry[3])
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        name = (f"index to {new:g} rad {'programmed' if programmed else 'not programmed'}, "
+                f"{label(directory, c, params)}")
+        before = lock_time(window(track, 0.0, change))
+        ready = before is not None and state_at(track, change) == SUP_TRACK
+        if not checker.true(f"{name}: locked in TRACK before the change", ready):
+            misses.append(f"{name}: not locked before the change")
+            continue
+        after = window(track, change)
+        error = unwrapped_error(after)
+        excursion = float(np.max(np.abs(error - error[0])) / (2 * np.pi))
+        in_track = float(np.mean(after["state"] == SUP_TRACK))
+        cycle = int(change * FS)
+        counts = {code: len(events_of(events, c, SRC_SUP, code, cycle))
+                  for code in (EV_FALSE_LOCK, EV_LOCK_LOSS, EV_SLIP)}
+        text = (f"excursion {excursion:.3f} cycles, TRACK {in_track:.3f}, false locks "
+                f"{counts[EV_FALSE_LOCK]}, losses {counts[EV_LOCK_LOSS]}, slips {counts[EV_SLIP]}")
+        print(f"backend-index14: {name}: {text}")
+        good = (checker.below(f"{name}: phase excursion after the change, cycles", excursion, 0.5)
+                & checker.equal(f"{name}: fraction of time in TRACK", in_track, 1.0)
+                & checker.equal(f"{name}: false-lock, loss and slip events",
+                                sum(counts.values()), 0))
+        if not good:
+            misses.append(f"{name}: {text}")
+    return misses
+
+
+EVALUATORS = {"dds": evaluate_dds, "tonedev": evaluate_tonedev, "ambig": evaluate_ambig,
+              "fade": evaluate_fade, "narrow": evaluate_narrow, "edge": evaluate_edge,
+              "sweep": evaluate_sweep, "index14": evaluate_index14}
