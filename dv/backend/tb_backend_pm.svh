@@ -92,7 +92,7 @@ function automatic bit configure_pm(string name, tb_random rng, inout real run_m
   case (name)
     // DDS word against the true IF, 10 Hz loops at 60 dB-Hz, 2 kHz loops without noise
     "dds": begin
-      run_ms         = 900.0;
+      run_ms         = 1700.0;
       case_k_log2    = 0;
       pm_dds_dwell_s = 5.0e-3;
       pm_dds_fd      = $fopen({dir, "/dds.txt"}, "w");

@@ -22,6 +22,9 @@ CHAN_DELAY = 52          # ADC index of a channel sample less the signal's index
 NCO_DELAY = 12           # cycle of an NCO word less the signal index it enters at
 BW10, BW2000 = 0, 5
 
+# six time constants of the slowest pole per bandwidth code, tg_cloop section
+SETTLE_S = [1.00, 0.334, 0.100, 0.0336, 0.0103, 0.0053]
+
 # =============================================================================
 # Run files of the PM cases
 # =============================================================================
@@ -145,8 +148,8 @@ def evaluate_dds(directory, checker):
         else:
             name += ", no noise"
 
-        # settled window: 0.2 s after the 10 Hz loop is applied, 20 ms after TRACK
-        # in the 2 kHz loop, and TRACK to the end of the run
+        # settled window: from the settling time after the configured bandwidth is
+        # applied to the end of the run, in TRACK throughout
         t = seconds(track)
         in_track = track["state"] == SUP_TRACK
         if not in_track[-1]:
@@ -160,11 +163,12 @@ def evaluate_dds(directory, checker):
             checker.true(f"{name}: configured bandwidth applied", False)
             misses.append(f"{name}: bandwidth not applied")
             continue
-        start = t[applied[0]] + (0.2 if code == BW10 else 0.02)
+        start = t[applied[0]] + SETTLE_S[code]
 
         # a word of cycle t sets the NCO from signal index t - 12 on
         mine = words[words[:, 1] == c]
         mine = mine[(mine[:, 0] - CHAN_DELAY) / FS >= start]
+        mine = mine[mine[:, 0] - NCO_DELAY <= truth["n"][-1]]
         index = mine[:, 0] - NCO_DELAY
         enough = checker.above(f"{name}: DDS words in the settled window", len(mine), 200)
         if not enough:
