@@ -70,7 +70,7 @@ def main():
         print("mutant table is empty")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = max(1, os.cpu_count() or 2)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         for row, outcome, detail in pool.map(run_one, rows):
