@@ -585,7 +585,58 @@ trials-uc1 N=100     25 uc1 runs; prints the lock count against 95 of 100 and ev
 trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s
 trials-hold35        one hold35 run of four channels
 trials-gain          one gain run of four channels
+backend-dds          DDS word at 60 dB-Hz in the 10 Hz loop and without noise in the 2 kHz
+                     loop, each word within one LSB of the plant's true carrier from the
+                     settling time of the tg_cloop specification
+backend-tonedev      tone-phase deviation at 45, 55 and 65 dB-Hz with 1.25 ms epochs, at
+                     least 200 epochs each, within 1 dB of theory
+backend-ambig        an absent and an inconsistent minor tone, ambiguity flag and no range;
+                     with both tones the range within 6 sigma + 0.01 major cycles
+backend-edge         carriers in the guard band and at +-250 kHz with 100 and 200 kHz tones,
+                     recentre and lock on the carrier
+backend-sweep        an uplink sweep that reverses during acquisition
+backend-index14      modulation index raised to 1.4 rad while locked, no state change
+trials-fade N=40     50 ms fade with the rate continuing in the 100 Hz, 300 Hz and 1 kHz
+                     loops, TRACK regained within 100 ms with no SEARCH and no detection
+trials-narrow N=40   narrowing commits from 300 Hz and 100 Hz to 10 Hz at 38 dB-Hz and
+                     10 kHz/s, TRACK throughout, no slip, phase excursion under 0.5 cycle
 ==================== ===========================================================================
+
+5.5 Suppressed-Carrier Cases
+----------------------------
+
+The suppressed-carrier cases run on the same bench with the symbol clock
+coherent with a 2.2 GHz carrier and, in UQPSK, the Q boundaries on I
+boundaries. Their checks (``tgmodel.sc``) take TRACK in COSTAS held to the end
+of the run, the NCO phase on the 1/P grid within 0.1 rad (the rotation is held
+at zero), the loop frequency within 0.3 B_L + 2 Hz, the residual frequency of
+the search after the load within Rs/4, and the soft symbols aligned to the
+plant's I and Q data with an error rate no worse than theory at 1 dB less
+Es/N0 plus four standard deviations. The following table lists the tests and
+targets.
+
+===================== =====================================================================
+Name                  Stimulus and checks
+===================== =====================================================================
+backend_bpsk_line     make test: BPSK at 256 ksym/s, 60 dB-Hz, line search, four channels
+                      from +-250 kHz at 10 kHz/s, 400 ms
+backend_qpsk_line     make test: as backend_bpsk_line in QPSK at 70 dB-Hz
+backend_uqpsk_line    make test: as backend_bpsk_line in UQPSK, Q 10 dB below I, Q rate
+                      ratio 2
+trials-sc-line45      the line cases at 45 dB-Hz
+trials-sc-template    BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search
+trials-sc-ratio       UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
+trials-sc-ber         BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB, BER with Clopper-Pearson
+                      intervals and the loss at 1e-3 against theory within 0.5 dB
+trials-sc-fll         wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
+                      gain within 15 % of the value at 60 dB-Hz
+trials-sc-step        UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
+                      degrees, none ends at 90 degrees
+trials-sc-hold        QPSK at 35 dB-Hz and 1 ksym/s held in TRACK for 13.5 s, lock metric
+                      locked and in a 30 dB fade
+trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event and a phase
+                      excursion under 1/16 cycle
+===================== =====================================================================
 
 
 6 Register and Output Tests
