@@ -43,13 +43,7 @@ package tg_demod_pkg;
   // ===========================================================================
 
   // input of the symbol synchronizer, one channel-sample per slot
-  typedef struct packed {
-    logic                  valid;
-    logic [ChanW-1:0]      chan;
-    logic                  epoch;
-    logic signed [CsW-1:0] re;
-    logic signed [CsW-1:0] im;
-  } tel_sample_t;
+  typedef cs_sample_t tel_sample_t;
 
   // one UQPSK Q-arm symbol at the Q rate, in the scale of sym_iq_t
   typedef struct packed {

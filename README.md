@@ -4,8 +4,10 @@ Tregaron-TTC is a four-channel digital TT&C receiver core for IHP SG13G2. It
 runs in one clock domain at the ADC rate of 93.333 MHz and is written in
 SystemVerilog. It acquires and tracks residual-carrier PM downlinks with up to
 ±250 kHz of Doppler at 10 kHz/s, measures ranging-tone phase and Doppler with
-constant group delay, and streams measurement and event records over
-AXI4-Stream. Software sees it through an APB4 register block.
+constant group delay, and streams measurement, soft-symbol and event records
+over AXI4-Stream. Software sees it through an APB4 register block. The
+suppressed-carrier path (BPSK, QPSK and UQPSK) is built from search to soft
+symbols, but it does not yet lock reliably (see the known issues).
 
 Test command: `make ci`
 
@@ -28,13 +30,13 @@ Test command: `make ci`
 | tg_front | ADC port with overrange, exact fs/4 conversion, 19-tap half-band to 46.67 MS/s complex, block power detector with log2 in dB, first-order dB-domain AGC loop with hold, step limit and overrange step-down, 12-bit DAC word over 80 dB, saturating clip counters |
 | tg_chan | four channels on two time-shared mixer lanes, 40-bit phase-continuous NCOs with 48-bit integrated carrier phase, CIC and compensating FIR to 5.83 MS/s, acquisition branch (x, x², x⁴, decimation by 8 to 729 kS/s) and loop branch (decimation by 64 to 91.1 kS/s), epoch flags and phase snapshots |
 | tg_acq | 4096-point in-place radix-2² FFT with ping-pong capture, periodogram over K frames, streaming peak passes with guard bins, search windows, claimed windows and the partner rule, PM pattern test with a Bessel table, recentre reports, M-window with trend against look time, template search, fair queue with reacquisition priority |
-| tg_cloop | time-shared loop engine (one channel per 256 cycles), HOLD, wide and narrow FLL, third-order PLL and Costas modes, normalized linear discriminators, six discrete-time gain sets from 10 Hz to 2 kHz, saturating integrators, stepped narrowing, coast memory, lock and phase-variance detectors |
-| tg_sup | per-channel IDLE, SEARCH, PULL_IN, TRACK and COAST, sideband test by power pattern including two-tone cross-products, cycle-slip detection, events |
-| tg_demod | residual-phase rotation at fixed latency, PM quadrature output |
+| tg_cloop | time-shared loop engine (one channel per 256 cycles), HOLD, wide and narrow FLL, third-order PLL and Costas modes, normalized linear discriminators, six discrete-time gain sets from 10 Hz to 2 kHz, saturating integrators, stepped narrowing, coast memory, lock and phase-variance detectors. In BPSK, QPSK and UQPSK a per-symbol pipeline forms the Costas error in one sign convention, the wide FLL on half-symbol integrals, the narrow FLL on y^P with a weighted phase-difference estimator and the cos Pφ lock indicator, all normalized by the symbol amplitude |
+| tg_sup | per-channel IDLE, SEARCH, PULL_IN, TRACK and COAST, sideband test by power pattern including two-tone cross-products, minimum stage times and returns to the wide FLL, line-search sub-bands for x² and x⁴, the suppressed-carrier pull-in order gated by symbol timing lock, cycle slips of 1/P cycle, events |
+| tg_demod | residual-phase rotation at fixed latency, PM quadrature output, PSK subcarrier loop, time-shared symbol synchronizer (timing NCO, integrate-and-dump with the boundary sample split, complex Gardner detector, second-order loop, timing lock) from 1 to 256 ksym/s, UQPSK Q arm with boundary search by position, 8-bit soft symbols after a digital gain, symbol amplitude and SNR from the M2 and M4 moments |
 | tg_rng | five Doppler-aided tone correlators per channel, CORDIC phase and amplitude, uplink reference phase, ambiguity resolution chain with consistency flag |
 | tg_meas | 64-bit sample counter, PPS check, epoch scheduler, measurement records, DDS word from the frequency integrator and rate |
 | tg_csr | APB4 slave with PSTRB and PSLVERR, shadow and active register sets with commit on the loop tick, W1C interrupts |
-| tg_out | staging per source, round-robin arbiter of whole records, sequence numbers, exact overflow count, 2048 x 64 FIFO, AXI4-Stream |
+| tg_out | staging per source, soft-symbol packers of 32 symbols with a record count, round-robin arbiter of whole records, sequence numbers, exact overflow count, 2048 x 64 FIFO, AXI4-Stream |
 
 The specification is in `doc/specification.rst` with one section per unit in
 `doc/spec/`. Ports, registers and record formats are in `doc/interface.rst`,
@@ -52,18 +54,23 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 | `make run-test T=name` | one test |
 | `make formal` | SymbiYosys proofs (acquisition queue bound, supervisor TRACK exit) |
 | `make mutants` | the planted-fault table `dv/mutants.tsv`, each fault applied to a copy |
+| `make trials-uc1 N=100`, `trials-rms`, `trials-hold35`, `trials-gain`, `trials-fade`, `trials-narrow` | PM trials on the back-end bench, outside `make test` |
+| `make backend-dds`, `backend-tonedev`, `backend-ambig`, `backend-edge`, `backend-sweep`, `backend-index14` | single PM back-end runs, outside `make test` |
+| `make trials-sc-line45`, `trials-sc-template`, `trials-sc-ratio`, `trials-sc-ber`, `trials-sc-fll`, `trials-sc-step`, `trials-sc-hold`, `trials-sc-commit` | suppressed-carrier back-end runs, outside `make test` |
+| `make top-uc1`, `top-delay`, `top-uc5`, `top-uc5-imbalance` | top-level runs from the ADC port, outside `make test` |
 | `make synth UNIT=tg_front`, `make pnr UNIT=tg_front` | OpenROAD flow for one unit |
 | `make gls UNIT=tg_front` | synthesized netlist of tg_front in Icarus Verilog, started from X |
 
 `make ci` runs lint, elab, test, formal and mutants. The tools used are Verilator 5.052,
 slang, Verible, Yosys with read_slang, SymbiYosys, Python 3.11 with NumPy and
-SciPy. `.ci/run` installs the Python packages.
+SciPy. `.ci/run` installs the Python packages. The cases behind every target
+are described in `doc/verification.rst`.
 
 ## Measured results
 
 The figures below were measured by the make targets named in the last
-column. Figures of the use cases that have not been run yet are listed under
-known issues, with the target that measures them.
+column. Figures of the use cases that have not been run yet, and every miss,
+are listed under known issues with the target that measures them.
 
 | Figure | Requirement or bound | Measured | Make target |
 |---|---|---|---|
@@ -74,15 +81,30 @@ known issues, with the target that measures them.
 | tg_chan branch outputs against the model | bit-exact | bit-exact | `make test` (chan_filter, chan_branch) |
 | tg_chan phase at the stated group delay | within 0.88 mrad | 2.2e-5 rad or less | `make test` (chan_branch) |
 | tg_acq FFT, periodogram, decisions | equal to the model | equal in 10 of 10 cases | `make test` (acq_*) |
-| Back end, four channels at 50 dB-Hz, offsets to 194 kHz, ±10 kHz/s | phase lock within 160 ms | 80 to 110 ms | `make test` (backend_quick) |
+| tg_demod timing lock, BPSK at 1, 16 and 256 ksym/s, QPSK, UQPSK, symbol-clock offset 1e-4 | by the 512th symbol | at the 256th symbol in every case | `make test` (demod_*) |
+| tg_demod symbol errors after timing lock, 10 dB Es/N0 and above | within the theoretical rate at 1 dB less Es/N0 | 0 errors on every branch | `make test` (demod_*) |
+| tg_demod UQPSK Q boundary at ratios 1, 2 and 4, every start offset | Q data correct after alignment | 0 errors, reported offset equal to the plant's in 12 of 12 | `make test` (demod_uqpsk) |
+| tg_demod symbol SNR at 3, 10 and 17 dB Es/N0 | within 1 dB | 2.63, 9.73 and 16.83 dB, worst epoch 0.55 dB off | `make test` (demod_snr) |
+| tg_demod soft-symbol amplitude | within 1 dB of the target | within 0.15 dB | `make test` (demod_snr, demod_qpsk, demod_uqpsk) |
+| tg_demod PSK subcarrier, 16 ksym/s | lock and correct data | lock at 16.0 ms, 0 errors | `make test` (demod_subc) |
+| Back end, four channels at 50 dB-Hz, offsets to 194 kHz, ±10 kHz/s | phase lock within 160 ms | 90 to 120 ms | `make test` (backend_quick) |
 | Back end, tone phase in TRACK | within 0.044 cycles | 0.0067 cycles or less | `make test` (backend_quick) |
 | Back end, Doppler count in TRACK | within 0.10 cycles | 0.018 cycles or less | `make test` (backend_quick) |
+| Tone-phase deviation against theory at 45, 55 and 65 dB-Hz | within 1 dB | +0.40, -0.06 and -0.58 dB | `make backend-tonedev` |
+| Absent or inconsistent minor tone | ambiguity flag and no range | flag and no range in every record | `make backend-ambig` |
+| 50 ms fade with the rate continuing, 100 Hz, 300 Hz and 1 kHz loops | regained from memory within 100 ms in 95 of 100 | 4 of 4, TRACK 32 to 42 ms after the fade | `make trials-fade N=4` |
+| Group delay, ADC input to tone phase, 60 dB-Hz | constant within ±2 ns | -0.57 to +1.47 ns at 5 of 16 points | `make test` (top_delay), `make top-delay` |
+| Register access, errors, commits, interrupts, stream, reset | against the register model | pass | `make test` (regs_*) |
 | Acquisition queue wait bound | at most 3 grants to others | proved, unbounded | `make formal` (acq_queue) |
 | Supervisor leaves TRACK after lock falls | within lock_count updates | proved, k-induction depth 4 | `make formal` (sup_exit) |
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_chan synthesis, slow corner | no negative setup slack at 10.714 ns | 273,130 cells, -10.7 ns (miss) | `make synth UNIT=tg_chan` |
-| Planted faults | every fault killed | 8 of 16 killed | `make mutants` |
+| Planted faults | every fault killed | @@MUTANTS@@ | `make mutants` |
+
+The tone-deviation, ambiguity and fade figures were measured on the RTL before
+the last changes to tg_rng (settings copied at chain entry) and tg_sup (stage
+times), which do not act on these runs' paths in TRACK.
 
 ## Known issues
 
@@ -90,52 +112,79 @@ Each line gives an open item and its reason. Tests and planted faults
 that fail today are also named in `dv/known_failures.txt`, so that they are
 reported without failing `make test` or `make mutants`.
 
-- The suppressed-carrier path is not built. tg_demod has no subcarrier loop,
-  symbol synchronizer, soft symbols or symbol SNR, so BPSK, QPSK and UQPSK
-  cannot lock (use case 4) and no soft-symbol record is produced. The Costas
-  mode of tg_cloop is built but has no input and has not been run.
-- The suppressed-carrier FLL on symbol-rate I and Q raised to a power
-  (design review DR13) is specified but not built.
-- Use case 1 acceptance (38 dB-Hz, ±250 kHz, 10 kHz/s, 95 of 100 trials within
-  400 ms) has not been run: `make trials-uc1 N=100` takes about 1.5 hours.
-  Runs outside the suite at 38 dB-Hz left some channels in PULL_IN a few kHz
-  off, so pull-in at low C/N0 needs a minimum time per FLL stage and a way
-  back to the wide FLL.
-- rms phase error against theory in the six bandwidths (`make trials-rms`),
-  lock held at 35 dB-Hz (`make trials-hold35`) and loop gain at 35, 38 and
-  60 dB-Hz (`make trials-gain`) have not been run.
-- Use case 2 (false lock and fade trials), use case 3 (group delay sweep,
-  tone-phase deviation, DDS word within one LSB) and use case 5 (four channels,
-  live commits) have no test yet. In the 10 and 30 Hz loops the fade
-  detector is slower than the span of the coast memory, so a fade there
-  restores a memory that has already followed the noise.
+- Suppressed-carrier pull-in at 256 ksym/s fails. The half-symbol wide FLL
+  moves about 250 Hz per update and leaves 0.3 to 2 kHz of error after a line
+  search that was within 10 Hz, and COSTAS then runs away. In directed runs 7
+  of 20 channels reached TRACK, and the three line-search tests
+  (backend_bpsk_line, backend_qpsk_line, backend_uqpsk_line) fail. Where
+  COSTAS did lock, the soft-symbol error rate was 0.0034 to 0.0042 against
+  0.0026 in theory at 5.9 dB Es/N0, and the Doppler count was within 0.010
+  cycles. The freq_lock metric of the symbol FLL still passes at 21 kHz of
+  error at this rate, so it cannot gate the entry to COSTAS.
+- The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
+  65 dB-Hz (x⁴) on the back-end bench, so the line tests run at 60 and
+  70 dB-Hz. `make trials-sc-line45` keeps the 45 dB-Hz case and has not been
+  run.
+- Use case 4 at 1 ksym/s and 35 dB-Hz (`make trials-sc-template`), the BER
+  figure (`make trials-sc-ber`), the FLL gain (`trials-sc-fll`, DR17), the
+  UQPSK handovers (`trials-sc-step`, DR18), the QPSK hold (`trials-sc-hold`,
+  DR21) and the modulation commit (`trials-sc-commit`, DR22) have not been
+  run. The Costas slopes, FLL gains and UQPSK handovers were measured only on
+  a loop bench outside the repository.
+- The symbol FLL_WIDE error saturates at ±16 rad (29 kHz), so above about
+  58 ksym/s the outer part of its ±Rs/2 range pulls in at a limited rate.
+- The timing-lock indicator needs a symbol SNR above 0 dB, so at 35 dB-Hz it
+  cannot set at the highest symbol rates.
+- The symbol amplitude S settles to 1 % in 18,900 symbols, so at low symbol
+  rates it follows a fade slowly, and the supervisor's return test in COAST
+  uses it. A modulation commit between PM and a suppressed-carrier mode
+  during COAST keeps the power reference of the other kind of amplitude.
+- UQPSK soft symbols of the I arm sit 0.4 dB below the target with Q 10 dB
+  down, because one gain serves both arms. The PSK subcarrier loop and the
+  Costas loops leave the data sign ambiguous.
+- Use case 1 misses: `make trials-uc1 N=20` gave 1 of 20 within 400 ms, and
+  `make backend-uc1` 0 of 4 after the supervisor's stage-time change. The
+  trial runs four channels that search at once, so the shared FFT gives each
+  channel one look of four frames in four, and the four looks of a detection
+  take at least 360 ms. A trial needs one searching channel, and at 38 dB-Hz
+  a channel can still return several times from the PLL to the wide FLL
+  before it locks.
+- rms phase error against theory (`make trials-rms`), lock held at 35 dB-Hz
+  (`make trials-hold35`), loop gain at 35, 38 and 60 dB-Hz
+  (`make trials-gain`), narrowing commits (`make trials-narrow`, DR6), the
+  sweep reversal (`make backend-sweep`) and the 1.4 rad index change
+  (`make backend-index14`) have not been run. The fade figure has 4 trials
+  against the 100 of the acceptance.
+- The DDS word misses one LSB. In the 2 kHz loop without noise
+  (`make backend-dds`) it is 2.0 LSB rms and 3.8 LSB at worst, a ripple near
+  9 kHz from the 100 kHz tone aliased into the loop branch. The 10 Hz loop
+  was not run to its settling time.
+- Band edges (`make backend-edge`, DR4): a carrier at +290 kHz is detected in
+  the guard band without a recentre, and carriers at -290 kHz and at
+  ±250 kHz with 100 and 200 kHz tones are not acquired in 450 ms, with no
+  recentre event.
+- Use case 5 (`make top-uc5`): two channels 3 kHz apart at equal power stay
+  in SEARCH without a detection (seen to 473 ms), while the unit test
+  acq_partner passes. The imbalance case and the live commits have not been
+  run. Use case 2 false-lock trials have no target yet.
+- Use case 3 group delay (`make top-delay`) has 5 of its 16 points; the
+  -36 dB runs and the second Doppler sign at +36 dB have not been run. The
+  top-level BPSK and PM-subcarrier trials with soft-symbol records have not
+  been run.
 - The design review rows marked not yet run in `doc/design_review.rst` are
   open.
-- regs_irq fails. An event record appears after the first PPS edge, where the
-  test expects none, and the cause is not found yet.
 - tg_chan does not meet timing and is far too large. Synthesis gives
   -10.7 ns of setup slack at the slow corner and 273,130 cells. The worst
   path starts at an operand register of the FIR multipliers with a fanout of
   541, and the filter delay lines are written through channel-indexed selects.
   The line registers need per-channel write enables, and the FIR multiply
   stage needs its operands duplicated or one more pipeline register.
-- tg_rng is too large for its function. Its shared CORDIC and divider, the
-  per-lane sine generators and multipliers, and the result registers dominate,
-  and it has not been synthesized by the flow yet. Its chain reads the
-  ambiguity settings over 17 cycles, so a commit landing in that window could
-  mix old and new settings.
-- Layout has been run for tg_front only, and detailed routing had not
-  converged (3,331 violations after the second pass) when it was stopped.
-  No other unit has been laid out.
-- Planted faults M1, M5, M8, M9, M11, M12, M13 and M15 survive their tests
-  (`make mutants`, 8 of 16 killed). M8 is equivalent (saturation at OutMax
-  with > or >=) and M1 is equivalent while the ADC sample is valid every
-  cycle, but neither has been proved with eqy. M13 needs a test that clears a
-  set interrupt bit, M15 needs soft symbols, and M5, M9, M11 and M12 need new
-  tests.
-- The mutant shares of tg_cloop, tg_sup, tg_demod, tg_rng and tg_meas (14 of
-  the 30) are not drawn yet, because their use-case tests have not passed.
+- tg_rng is too large for its function and has not been synthesized by the
+  flow. The new units of the symbol path (tg_demod_sync, tg_demod_qarm,
+  tg_demod_subc, tg_demod_soft, tg_demod_snr, tg_cloop_sym, tg_cloop_symerr,
+  tg_sup_band) have not been synthesized either, and tg_demod_sync holds a
+  few stages that chain a small add with a 56-bit variable shift.
+- @@LAYOUT@@
+- @@MUTANTLIST@@
 - The coverage target (90 % of lines and branches) is not built yet.
-- `make ci` took 29 minutes on an 8-core machine, against the ten-minute aim.
-  Most of it is the tg_acq cases, the top-level runs and the mutant builds of
-  the whole top.
+- @@CITIME@@
