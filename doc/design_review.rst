@@ -44,8 +44,9 @@ README until it has.
        sidebands, detections inside a claimed window discarded, SEARCH
        time-out event.
      - acq_partner (make test): two carriers 16.9 bins apart, equal and
-       3 dB apart, each channel on its own. Use case 5 at the top level not
-       yet run.
+       3 dB apart, each channel on its own. make top-uc5 at equal power
+       fails: the two channels 3 kHz apart stay in SEARCH. The imbalance
+       run (make top-uc5-imbalance) not yet run.
    * - DR3
      - Serious
      - A presence check at one sideband position cannot tell a carrier from a
@@ -65,8 +66,9 @@ README until it has.
        taken for a sideband and nothing recentres the NCO.
      - A test position outside the branch passband gives no decision and
        reports the candidate for recentring, as a guard-band maximum does.
-     - Not yet run. Corner cases: carrier in the guard band with a sideband
-       outside, carrier at ±250 kHz with 100 and 200 kHz tones.
+     - make backend-edge fails: a carrier at +290 kHz is detected in the
+       guard band without a recentre, and carriers at -290 kHz and at
+       ±250 kHz with 100 and 200 kHz tones are not acquired in 450 ms.
    * - DR5
      - Serious
      - A modulation commit in TRACK restarted pull-in at FLL_WIDE and lost
@@ -92,8 +94,9 @@ README until it has.
        the 2 kHz loop, tens of LSBs of a 32-bit DDS word.
      - DDS word from the frequency integrator plus rate times the time since
        the tick.
-     - Not yet run. Use case 3, DDS word against the plant's true carrier
-       within one LSB in the 10 Hz and 2 kHz loops.
+     - make backend-dds misses: 2.0 LSB rms and 3.8 LSB at worst in the
+       2 kHz loop without noise, from the tone aliased into the loop branch.
+       The 10 Hz loop not yet run to its settling time.
    * - DR8
      - Serious
      - An x² line search at R_CH leaves a 35 dB-Hz BPSK carrier about
@@ -110,8 +113,9 @@ README until it has.
        the 1 kHz loop.
      - Frequency and rate kept from D ticks earlier and restored on COAST
        entry.
-     - Not yet run. Use case 2 fade trials in the 100 Hz, 300 Hz and 1 kHz
-       loops.
+     - make trials-fade N=4: 4 of 4 regained from memory 32 to 42 ms after
+       the fade without a search. The 100 trials of the acceptance not yet
+       run.
    * - DR10
      - Moderate
      - When other channels detect, a searching channel's looks come closer
@@ -141,8 +145,10 @@ README until it has.
        DDS word are wrong while the symbols stay aligned.
      - In the suppressed-carrier modes the rotation angle is held at zero
        through the same fixed-latency pipeline.
-     - Not yet run. Use case 4, Doppler count against the plant in BPSK and
-       QPSK.
+     - backend_bpsk_line and backend_qpsk_line (make test): where COSTAS
+       locked, the NCO phase sat on the 1/P grid and the Doppler count was
+       within 0.010 cycles. The tests fail on the channels that did not
+       lock.
    * - DR13
      - Serious
      - At 256 ksym/s one loop tick spans 2.8 symbols, so loop-branch samples
@@ -151,7 +157,9 @@ README until it has.
      - In the suppressed-carrier modes symbol timing is acquired first and
        the FLLs run on unrotated symbol-rate I and Q raised to the second or
        fourth power.
-     - Not yet run. Use case 4, BPSK at 256 ksym/s locked from ±250 kHz.
+     - backend_bpsk_line (make test) fails: line search and sub-bands
+       detect every channel within 10 Hz, but the half-symbol wide FLL then
+       leaves 0.3 to 2 kHz and two of four channels reach TRACK.
    * - DR14
      - Serious
      - With two tones at 1.8 rad peak each, the cross-products ±f1±f2 are
@@ -212,8 +220,9 @@ README until it has.
      - In TRACK the I-rate Q-arm integrals are correlated with their
        predecessors per position modulo 2^n, and Q symbols start where the
        sum is smallest.
-     - Not yet run. UQPSK at ratios 1, 2 and 4 with the Q data started at
-       every offset, Q soft symbols against the plant's Q data.
+     - demod_uqpsk (make test): ratios 1, 2 and 4, every start offset, Q
+       soft symbols without error and the reported offset equal to the
+       plant's in 12 of 12.
    * - DR20
      - Serious
      - QPSK at 1 ksym/s, 35 dB-Hz and 10 kHz/s. A flat template leaves the
