@@ -114,10 +114,10 @@ placement.
 ------------
 
 The following table gives the figures measured for tg_front. The synthesis
-figures come from ``make synth UNIT=tg_front``. The layout figures were read
-from the flow's metrics at global route, during ``make pnr UNIT=tg_front``.
-Slacks are worst values over all paths, in ns, and the layout slacks use
-parasitics estimated from the global routes.
+figures come from ``make synth UNIT=tg_front`` and the layout figures from
+``make pnr UNIT=tg_front`` (``summary.txt``), with slacks from parasitics
+extracted after detailed routing. Slacks are worst values over all paths, in
+ns.
 
 ============================ ============ =====================
 Figure                       Value        Make target
@@ -129,22 +129,26 @@ setup slack, fast            4.753        make synth
 hold slack, slow             -0.185       make synth
 hold slack, fast             -0.366       make synth
 die                          779 x 779 um make pnr
-cells after global route     15,634       make pnr
-cell area after global route 213,114 um²  make pnr
-core utilization             38.7 %       make pnr
-hold buffers                 837          make pnr
-setup slack, worst corner    1.479        make pnr, global route
-hold slack, worst corner     0.200        make pnr, global route
-global route wirelength      546,840 um   make pnr, global route
-detailed route               not finished make pnr
+cells after layout           15,579       make pnr
+cell area after layout       212,533 um²  make pnr
+core utilization             38.6 %       make pnr
+signal nets, unrouted        15,477, 0    make pnr
+router DRC violations        0            make pnr
+routed wirelength            352,412 um   make pnr
+setup slack, slow            1.969        make pnr
+setup slack, fast            4.836        make pnr
+hold slack, slow             0.384        make pnr
+hold slack, fast             0.042        make pnr
 ============================ ============ =====================
 
 Hold slack after synthesis is taken with ideal clocks, before hold repair, so a
-negative value there is expected. The detailed router ended its first pass with
-7,215 violations and 357,244 um of wire, had 3,331 after the second, and was
-still in its optimization passes when the figures were taken. The router DRC
-count, unrouted nets and the slow and fast slacks from extracted parasitics
-(``layout_timing.rpt``) are therefore not yet measured.
+negative value there is expected. The layout meets setup and hold at both
+corners. The fast-corner hold slack of 0.042 ns is positive but below the
+0.2 ns margin that hold repair aims at. The detailed router needed four
+optimization passes (7,215, then 3,289 and 205 violations, then none) and
+about 2.5 hours on three cores of a loaded machine. Global routing used 14 %
+of Metal2 and Metal3 and almost none of Metal4 and Metal5, so the violations
+of the early passes came from pin access on Metal2 rather than congestion.
 
 2.2 tg_chan
 -----------
@@ -172,10 +176,10 @@ power_db for the first eight AGC blocks.
 3 Not Run
 =========
 
-The following were not run: the end of the tg_front layout (see 2.1), layout of
-every unit other than tg_front, layout of tg_chan (not ready, see 2.2), KLayout
-DRC and LVS sign-off of the GDS, and gate-level simulation of the routed
-netlist. ``syn/pdn_macro.tcl`` has only been through floorplan, on a test block
+The following were not run: layout of every unit other than tg_front, layout
+of tg_chan (not ready, see 2.2), synthesis of the units of the symbol path,
+KLayout DRC and LVS sign-off of the tg_front GDS, and gate-level simulation of
+the routed netlist. ``syn/pdn_macro.tcl`` has only been through floorplan, on a test block
 holding one 2048 x 64 macro behind registers, where every VDD and VSS shape was
 connected and the macro's VDD!, VDDARRAY! and VSS! pins were joined. That block
 stopped at clock tree synthesis, because the macro's hold time (0.34 ns at the

@@ -58,8 +58,8 @@ foreach corner {slow fast} {
   report_checks -corner $corner -path_delay min -format full_clock_expanded \
     -fields {fanout slew cap} -digits 3
   foreach {check delay} {setup max hold min} {
-    set slack [sta::worst_slack_corner $corner $delay]
-    puts $summary [format "layout_%s_%s_ws %.3f" $corner $check [sta::time_sta_ui $slack]]
+    set slack [worst_slack -corner $corner -$delay]
+    puts $summary [format "layout_%s_%s_ws %.3f" $corner $check $slack]
   }
 }
 puts "==== max slew, capacitance and fanout"
