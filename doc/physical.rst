@@ -144,9 +144,10 @@ hold slack, fast             0.042        make pnr
 Hold slack after synthesis is taken with ideal clocks, before hold repair, so a
 negative value there is expected. The layout meets setup and hold at both
 corners. The fast-corner hold slack of 0.042 ns is positive but below the
-0.2 ns margin that hold repair aims at. The detailed router needed four
-optimization passes (7,215, then 3,289 and 205 violations, then none) and
-about 2.5 hours on three cores of a loaded machine. Global routing used 14 %
+0.2 ns margin that hold repair aims at. The detailed router cleared its
+violations in five passes (7,307, 3,463, 3,289, 205 and none), and the
+antenna repair that followed was routed clean in two more rounds, in about
+2.5 hours on three cores of a loaded machine. Global routing used 14 %
 of Metal2 and Metal3 and almost none of Metal4 and Metal5, so the violations
 of the early passes came from pin access on Metal2 rather than congestion.
 
