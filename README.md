@@ -99,8 +99,9 @@ are listed under known issues with the target that measures them.
 | Supervisor leaves TRACK after lock falls | within lock_count updates | proved, k-induction depth 4 | `make formal` (sup_exit) |
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
+| tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
 | tg_chan synthesis, slow corner | no negative setup slack at 10.714 ns | 273,130 cells, -10.7 ns (miss) | `make synth UNIT=tg_chan` |
-| Planted faults | every fault killed | @@MUTANTS@@ | `make mutants` |
+| Planted faults | every fault killed | 14 of 30 killed | `make mutants` |
 
 The tone-deviation, ambiguity and fade figures were measured on the RTL before
 the last changes to tg_rng (settings copied at chain entry) and tg_sup (stage
@@ -114,9 +115,10 @@ reported without failing `make test` or `make mutants`.
 
 - Suppressed-carrier pull-in at 256 ksym/s fails. The half-symbol wide FLL
   moves about 250 Hz per update and leaves 0.3 to 2 kHz of error after a line
-  search that was within 10 Hz, and COSTAS then runs away. In directed runs 7
-  of 20 channels reached TRACK, and the three line-search tests
-  (backend_bpsk_line, backend_qpsk_line, backend_uqpsk_line) fail. Where
+  search that was within 10 Hz, and COSTAS then runs away. The three
+  line-search tests fail: in 400 ms 2 of 4 channels reach TRACK in
+  backend_bpsk_line, 1 of 4 in backend_qpsk_line and 1 of 4 in
+  backend_uqpsk_line. Where
   COSTAS did lock, the soft-symbol error rate was 0.0034 to 0.0042 against
   0.0026 in theory at 5.9 dB Es/N0, and the Doppler count was within 0.010
   cycles. The freq_lock metric of the symbol FLL still passes at 21 kHz of
@@ -184,7 +186,18 @@ reported without failing `make test` or `make mutants`.
   tg_demod_subc, tg_demod_soft, tg_demod_snr, tg_cloop_sym, tg_cloop_symerr,
   tg_sup_band) have not been synthesized either, and tg_demod_sync holds a
   few stages that chain a small add with a 56-bit variable shift.
-- @@LAYOUT@@
-- @@MUTANTLIST@@
+- Layout has been run for tg_front only. KLayout DRC and LVS sign-off of its
+  GDS and gate-level simulation of the routed netlist have not been run, and
+  no other unit has been laid out.
+- Planted faults M1, M5, M8, M9, M11, M17, M20 to M23 and M26 to M31
+  survive their tests (`make mutants`, 14 of 30 killed), far more than the
+  two waivers allowed. M8 and M20 are equivalent (saturation with > or >=)
+  and M1 is equivalent while the ADC sample is valid every cycle, but none is
+  proved with eqy. M21 to M23 need a false-lock test in make test, M27 and
+  M28 a run with an ambiguity chain, M30 a PPS edge in the back-end test, M17
+  a register run with soft symbols, and M5, M9, M11, M26, M29 and M31 are not
+  analysed yet.
 - The coverage target (90 % of lines and branches) is not built yet.
-- @@CITIME@@
+- `make ci` took 56 minutes on an 8-core machine that was also running a
+  layout, against the half-hour aim. The three failing line-search tests
+  (20 minutes each) and the back-end mutants (eight minutes each) dominate.
