@@ -409,6 +409,25 @@ FLL_NARROW, by the factors 16 T Rs and 32 T Rs / P. T Rs is ``cfg.demod.sym_rate
 from bits 28:12 of the word, so the factor saturates above 679 ksym/s. The FLL gains of 3.4.5 then
 apply unchanged, and the COSTAS error uses the PLL gains of the applied bandwidth.
 
+At and above the line-search crossover (``cfg.demod.sym_rate`` >= ``cfg.acq.line_min_rate``) the
+FLL_WIDE error is further shifted right by b - 19, where b is the position of the leading one of
+``cfg.demod.sym_rate`` (b = 19 at 1 ksym/s). The line search leaves a residual of a few hertz, while
+the noise of the half-symbol term grows with the symbol rate. At 256 ksym/s and an Es/N0 of 6 dB the
+unscaled wide FLL moves the frequency by about 250 Hz per update, so it would throw away the result
+of the search. The following table gives the shift at the rates used on the line search.
+
+============ ===== ========= ===================================
+Rate         b     Shift     Wide FLL bandwidth (nominal 40 Hz)
+============ ===== ========= ===================================
+64 ksym/s    25    6         0.63 Hz
+128 ksym/s   26    7         0.31 Hz
+256 ksym/s   27    8         0.16 Hz
+============ ===== ========= ===================================
+
+The wide stage then holds the detected frequency and rate while the symbol synchronizer acquires, and
+FLL_NARROW takes over from it. Below the crossover the template search leaves up to a quarter of the
+symbol rate, and FLL_WIDE runs at its full gain.
+
 The following table gives the ranges of the symbol FLLs. The outputs saturate at +-16 rad, which is
 reached at abs(df) = 29.0 kHz in FLL_WIDE and 7.25 kHz in FLL_NARROW. Beyond that the output keeps its
 sign up to the sign limit.
@@ -449,7 +468,9 @@ Output            Value                                                 Asserted
 ================= ===================================================== =====================================
 lock_metric       L = Re(z) filtered over 2^9 symbols, about cos(P phi) (phase_lock) L >= lock_thr, held as
                                                                         in 3.4.8
-freq metric       Re(Xf) / abs(Xf), about cos(2 pi P df Ts)             (freq_lock) metric >= flock_thr
+freq metric       Re(Xf) / abs(Xf), about cos(2 pi P df Ts)             (freq_lock) see below
+frequency error   E = Im(Xf) / abs(Xf) filtered, about                  (freq_lock) see below
+                  sin(2 pi P df Ts)
 phase_var         (1 - L) / 2 in BPSK and UQPSK, (1 - L) / 8 in QPSK    not a flag
 amplitude         S^2 / 2^12 from ``demod_i[c].amp``, every tick        not a flag
 ================= ===================================================== =====================================
@@ -463,9 +484,40 @@ lock filter brings to 0.027 and 0.087. In UQPSK phase_var includes the offset (1
 The lock filter starts again as a running mean at a load
 and on the tick at which the loop enters PLL or COSTAS from another mode, and phase_lock stays low for
 the first 256 symbols after such a restart. The lag filter Xf starts again at a load, and freq_lock
-stays low for the first 128 lag products after it. A threshold of 0.7 accepts abs(df) up to
-0.127 Rs / P. The amplitude is the symbol energy, so tg_sup detects fades and the return of the signal
-from it as in PM.
+stays low for the first 128 lag products after it. The amplitude is the symbol energy, so tg_sup
+detects fades and the return of the signal from it as in PM.
+
+freq_lock states that the frequency error is small enough for COSTAS to close. The cos metric alone
+cannot say so at high symbol rates, because a threshold of 0.7 accepts abs(df) up to 0.127 Rs / P,
+which is 16 kHz at 256 ksym/s in BPSK. The frequency error E is therefore kept per channel. Once the
+lag filter has taken 128 lag products, every symbol updates E += (Im(Xf) / abs(Xf) - E) 2^-f, with
+f = min(12, max(4, b - 15)) and b the leading-one position of ``cfg.demod.sym_rate`` (3.4.10.3). The
+filter spans 2^f symbols, which is between 11 and 23 ms at every rate from 1 to 256 ksym/s, and starts
+as a running mean at a load. freq_lock is set at a symbol when all of the following hold:
+
+* the lag filter has taken 128 lag products and E has taken 2^(f - 1) symbols,
+* the cos metric is at least ``cfg.loop.flock_thr``,
+* abs(E) <= 2^-5, or abs(E) <= 2^-4 while freq_lock is already set.
+
+The threshold on E is a frequency threshold that scales with the symbol rate, abs(df) <= Rs / (64 pi
+P), and twice that for the hold. The following table gives the values.
+
+============ ============ ================ ================
+Rate         Modulation   Set below        Held below
+============ ============ ================ ================
+256 ksym/s   BPSK, UQPSK  637 Hz           1273 Hz
+256 ksym/s   QPSK         318 Hz           637 Hz
+64 ksym/s    BPSK, UQPSK  159 Hz           318 Hz
+1 ksym/s     BPSK, UQPSK  2.5 Hz           5.0 Hz
+============ ============ ================ ================
+
+From the noise of the lag products, E is estimated to carry about 0.009 rms (180 Hz) at 256 ksym/s
+and an Es/N0 of 6 dB in BPSK, so the set level is 3.5 standard deviations and the hold level 7 from a
+zero error. At 1 ksym/s the lag filter dominates and E is estimated at about 0.03 rms at an Es/N0 of
+5 dB, close to the set level, so freq_lock is slow to set there. These noise figures are estimates and
+have not been measured. Because E is a sine, it also passes near df = k Rs / P.
+The cos metric rejects the odd multiples, and the FLLs of 3.4.10.1 keep the correct sign only up to
+Rs / (2P), so the narrow FLL never settles at an even multiple from the residual of a search.
 
 3.4.10.6 Slips and Modulation Changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -512,6 +564,12 @@ apart. The COSTAS and FLL_WIDE terms saturate at +-16 rad. The FLL_NARROW terms 
 quarter of their value and saturate at +-64, because at an Es/N0 of 5 dB in QPSK a clip at 16 would
 cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol filters average saturated inputs (z and X within
 +-256, abs(y)^2 within 64, in units of S^P) and cannot overflow.
+
+Each integrator update is checked against a reference sum two bits wider, clamped at the limit
+above. The assertions cover the frequency integrator after the rate and after the K2 term, the NCO
+word, the rate integrator, the smoothed frequency and rate and psi, so a wrap or a wrong clamp is
+reported at the update that made it. The lag, lock and frequency-error filters of the symbol path are
+checked for a sum that leaves their width.
 
 The engine asserts that a loop-branch sample never arrives while an update is in progress, that
 ``nco_o.valid`` is high only 64 cycles after a sample, that at most one strobe is set in a sampled

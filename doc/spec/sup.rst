@@ -52,7 +52,9 @@ indicator that would at once count towards its exit. In BPSK, QPSK and UQPSK tg_
 flags from symbols (phase_lock from cos Pφ), and the supervisor uses them in the same way.
 
 The FLL condition is freq_lock in PM. In BPSK, QPSK and UQPSK it is freq_lock together with
-``demod_i[c].timing_lock``, because the FLLs of these modes work on symbols.
+``demod_i[c].timing_lock``, because the FLLs of these modes work on symbols. There freq_lock states
+that the filtered frequency error is within Rs / (64 pi P) (tg_cloop 3.4.10.5), so the FLL condition
+gates the entry to COSTAS on a frequency error that COSTAS can pull in at every symbol rate.
 
 A channel whose ``cfg.enable`` is low is held in IDLE in every cycle. Its counters, requests, strobes,
 pending events and slip state are cleared, ``cmd_o`` holds HOLD with rate 0, and its claim is removed.
@@ -99,6 +101,23 @@ FLL_WIDE is the half-symbol FLL of tg_cloop, which needs no symbol timing, and i
 synchronizer of tg_demod acquires. FLL_NARROW there works on the symbols raised to the power P, so it is
 entered only after the FLL condition, which includes ``demod_i[c].timing_lock``, has held for a run of
 lc.
+
+The sub-mode sequence is the same after a line search and after a template search, and only the wide
+stage differs. Below the crossover (``cfg.demod.sym_rate`` < ``cfg.acq.line_min_rate``) the template
+search leaves up to a quarter of the symbol rate, and FLL_WIDE pulls it in at its full gain. At and
+above the crossover the line search leaves a few hertz, far less than the noise of the half-symbol FLL
+at these rates. tg_cloop then scales the FLL_WIDE error down by 2^(b - 19) (3.4.10.3), so the wide
+stage holds the detected frequency and rate for WideMin while timing is acquired, and FLL_NARROW,
+whose noise falls with the symbol rate, removes the residual. The following table gives the
+suppressed-carrier pull-in at the line-search rates.
+
+============ =================================== ==========================================
+Sub-mode     Loop                                Leaves when
+============ =================================== ==========================================
+FLL_WIDE     half-symbol FLL, error / 2^(b - 19) FLL condition for lc, WideMin elapsed
+FLL_NARROW   FLL on z = y^P, full gain           FLL condition for lc, NarrowMin elapsed
+COSTAS       Costas loop at max(cfg bw, Bw300)   lock indicator for lc (TRACK)
+============ =================================== ==========================================
 
 The sub-mode is examined at every lock update. The following table lists the changes. A run counts
 consecutive lock updates, and the time in a sub-mode counts ticks from its entry. These changes raise

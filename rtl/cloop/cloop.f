@@ -5,6 +5,7 @@ rtl/cloop/tg_cloop_recip_rom.sv
 rtl/cloop/tg_cloop_snr_rom.sv
 rtl/cloop/tg_cloop_hist.sv
 rtl/cloop/tg_cloop_snr.sv
+rtl/cloop/tg_cloop_symind.sv
 rtl/cloop/tg_cloop_sym.sv
 rtl/cloop/tg_cloop_symerr.sv
 rtl/cloop/tg_cloop_disc.sv

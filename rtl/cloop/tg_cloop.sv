@@ -289,6 +289,7 @@ module tg_cloop
   logic         [NumChan-1:0][ MetricW-1:0] sym_lock_thr;
   logic         [NumChan-1:0][ MetricW-1:0] sym_flock_thr;
   logic         [NumChan-1:0][SymRateW-1:0] sym_rate;
+  logic         [NumChan-1:0][SymRateW-1:0] line_rate;
   logic         [NumChan-1:0]               sym_restart;
   logic         [NumChan-1:0]               sym_lock_start;
   logic         [NumChan-1:0]               sym_freq_lock;
@@ -304,6 +305,7 @@ module tg_cloop
     assign sym_lock_thr[c]   = cfg_i[c].loop.lock_thr;
     assign sym_flock_thr[c]  = cfg_i[c].loop.flock_thr;
     assign sym_rate[c]       = cfg_i[c].demod.sym_rate;
+    assign line_rate[c]      = cfg_i[c].acq.line_min_rate;
     assign sym_restart[c]    = step && cyc_q == CycStart && cmd_q.load && chan_q == ChanW'(c);
     assign sym_lock_start[c] = step && cyc_q == CycStart && pll_entry && chan_q == ChanW'(c);
   end
@@ -317,6 +319,7 @@ module tg_cloop
       .mode_i       (cmd_mode),
       .lock_thr_i   (sym_lock_thr),
       .flock_thr_i  (sym_flock_thr),
+      .sym_rate_i   (sym_rate),
       .restart_i    (sym_restart),
       .lock_start_i (sym_lock_start),
       .contrib_o    (contrib),
@@ -333,6 +336,7 @@ module tg_cloop
       .demod_i    (demod_i),
       .mod_i      (modulation),
       .sym_rate_i (sym_rate),
+      .line_rate_i(line_rate),
       .restart_i  (sym_restart),
       .busy_i     (busy_q),
       .cyc_i      (cyc_q),
@@ -659,5 +663,74 @@ module tg_cloop
   `TG_ASSERT(a_nco_slot, !nco_o.valid || (busy_q && cyc_q == 6'(CycNco + 1)))
   `TG_ASSERT_KNOWN(a_nco_known, nco_o)
   `TG_ASSERT_KNOWN(a_status_known, status_o)
+
+`ifndef SYNTHESIS
+  // Integrator checks. Each reference is the sum of the same operands two
+  // bits wider, clamped at the stated limit, so a wrap or a wrong clamp in
+  // the saturating adders shows as a mismatch.
+  localparam int unsigned RefW = IntW + 2;
+
+  function automatic logic signed [IntW-1:0] clamp_int(input logic signed [RefW-1:0] sum);
+    if (sum > RefW'(IntMax)) begin
+      return IntMax;
+    end else if (sum < RefW'(IntMin)) begin
+      return IntMin;
+    end
+    return IntW'(sum);
+  endfunction
+
+  function automatic logic signed [PsiW-1:0] clamp_psi(input logic signed [RefW-1:0] sum);
+    if (sum > RefW'((64'sd1 <<< (PsiW - 1)) - 1)) begin
+      return PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
+    end else if (sum < -RefW'(64'sd1 <<< (PsiW - 1))) begin
+      return PsiW'(-(64'sd1 <<< (PsiW - 1)));
+    end
+    return PsiW'(sum);
+  endfunction
+
+  logic signed [RefW-1:0] rate_ref_q;
+  logic signed [RefW-1:0] freq_mid_ref_q;
+  logic signed [RefW-1:0] freq_new_ref_q;
+  logic signed [RefW-1:0] word_ref_q;
+  logic signed [RefW-1:0] fs_ref_q;
+  logic signed [RefW-1:0] rs_ref_q;
+  logic signed [RefW-1:0] psi_ref_q;
+  logic                   plain_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycRate) begin
+      rate_ref_q     <= RefW'(rate_base) + RefW'(term_q[2]);
+      freq_mid_ref_q <= RefW'(freq_now) + RefW'(rate_whole);
+    end
+    if (step && cyc_q == CycFreq) begin
+      freq_new_ref_q <= RefW'(freq_mid_q) + RefW'(term_q[1]);
+    end
+    if (step && cyc_q == CycWord) begin
+      word_ref_q <= RefW'(freq_new_q) + RefW'(term_q[0]);
+    end
+    if (step && cyc_q == CycSmooth) begin
+      fs_ref_q <= RefW'(predict_q) + RefW'(resid_q >>> shift_q.smooth);
+      rs_ref_q <= RefW'(rs_now) + RefW'(resid_q >>> beta_shift);
+    end
+    if (step && cyc_q == CycPsiAdd) begin
+      psi_ref_q <= RefW'($signed(psi_q[chan_q])) + RefW'(psi_step_q);
+    end
+    plain_q <= !strobe;
+  end
+
+  `TG_ASSERT_IMPL(a_rate_sat, step && cyc_q == CycRate + 1 && plain_q, rate_new_q == clamp_int(
+                  rate_ref_q))
+  `TG_ASSERT_IMPL(a_freq_rate_sat, step && cyc_q == CycRate + 1 && plain_q,
+                  freq_mid_q == clamp_int(freq_mid_ref_q))
+  `TG_ASSERT_IMPL(a_freq_sat, step && cyc_q == CycFreq + 1 && plain_q, freq_new_q == clamp_int(
+                  freq_new_ref_q))
+  `TG_ASSERT_IMPL(a_word_sat, step && cyc_q == CycWord + 1 && plain_q && pll_q,
+                  word_q == clamp_int(word_ref_q))
+  `TG_ASSERT_IMPL(a_smooth_freq_sat, step && cyc_q == CycSmooth + 1 && plain_q,
+                  fs_new_q == clamp_int(fs_ref_q))
+  `TG_ASSERT_IMPL(a_smooth_rate_sat, step && cyc_q == CycSmooth + 1 && plain_q,
+                  rs_q[chan_q] == clamp_int(rs_ref_q))
+  `TG_ASSERT_IMPL(a_psi_sat, step && cyc_q == CycPsiAdd + 1, psi_add_q == clamp_psi(psi_ref_q))
+`endif
 
 endmodule

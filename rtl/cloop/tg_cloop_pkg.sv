@@ -31,6 +31,10 @@ package tg_cloop_pkg;
   localparam int unsigned AgeW = 13;  // ticks, up to 4096
   localparam int unsigned MetricW = 16;  // Q1.14
   localparam int unsigned BlockW = 8;  // tick counter, 256 ticks
+  localparam int unsigned SymStateW = 28;  // symbol filter states, Q8.19
+  localparam int unsigned SymFillW = 10;  // symbol filter fill counters
+  localparam int unsigned SymLagShift = 8;  // lag filter, 2^8 symbols
+  localparam int unsigned SymLockShift = 9;  // lock filter, 2^9 symbols
 
   // ===========================================================================
   // Schedule, cycles after the sample register

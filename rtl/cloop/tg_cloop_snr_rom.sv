@@ -15,1034 +15,525 @@ module tg_cloop_snr_rom
 
   always_comb begin
     unique case (index_i)
-      8'd0: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2896;
-      end
-      8'd1: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2896;
-      end
-      8'd2: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2896;
-      end
-      8'd3: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2896;
-      end
-      8'd4: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2896;
-      end
-      8'd5: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2896;
-      end
-      8'd6: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2897;
-      end
-      8'd7: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2898;
-      end
-      8'd8: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2901;
-      end
-      8'd9: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2907;
-      end
-      8'd10: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2916;
-      end
-      8'd11: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2929;
-      end
-      8'd12: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2945;
-      end
-      8'd13: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2966;
-      end
-      8'd14: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd2991;
-      end
-      8'd15: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd3020;
-      end
-      8'd16: begin
-        bpsk_o = 17'd4096;
-        qpsk_o = 17'd3053;
-      end
-      8'd17: begin
-        bpsk_o = 17'd4097;
-        qpsk_o = 17'd3089;
-      end
-      8'd18: begin
-        bpsk_o = 17'd4097;
-        qpsk_o = 17'd3130;
-      end
-      8'd19: begin
-        bpsk_o = 17'd4097;
-        qpsk_o = 17'd3173;
-      end
-      8'd20: begin
-        bpsk_o = 17'd4098;
-        qpsk_o = 17'd3219;
-      end
-      8'd21: begin
-        bpsk_o = 17'd4098;
-        qpsk_o = 17'd3269;
-      end
-      8'd22: begin
-        bpsk_o = 17'd4099;
-        qpsk_o = 17'd3321;
-      end
-      8'd23: begin
-        bpsk_o = 17'd4100;
-        qpsk_o = 17'd3375;
-      end
-      8'd24: begin
-        bpsk_o = 17'd4101;
-        qpsk_o = 17'd3432;
-      end
-      8'd25: begin
-        bpsk_o = 17'd4102;
-        qpsk_o = 17'd3491;
-      end
-      8'd26: begin
-        bpsk_o = 17'd4104;
-        qpsk_o = 17'd3552;
-      end
-      8'd27: begin
-        bpsk_o = 17'd4105;
-        qpsk_o = 17'd3615;
-      end
-      8'd28: begin
-        bpsk_o = 17'd4107;
-        qpsk_o = 17'd3681;
-      end
-      8'd29: begin
-        bpsk_o = 17'd4109;
-        qpsk_o = 17'd3747;
-      end
-      8'd30: begin
-        bpsk_o = 17'd4111;
-        qpsk_o = 17'd3816;
-      end
-      8'd31: begin
-        bpsk_o = 17'd4114;
-        qpsk_o = 17'd3886;
-      end
-      8'd32: begin
-        bpsk_o = 17'd4117;
-        qpsk_o = 17'd3958;
-      end
-      8'd33: begin
-        bpsk_o = 17'd4119;
-        qpsk_o = 17'd4031;
-      end
-      8'd34: begin
-        bpsk_o = 17'd4123;
-        qpsk_o = 17'd4105;
-      end
-      8'd35: begin
-        bpsk_o = 17'd4126;
-        qpsk_o = 17'd4181;
-      end
-      8'd36: begin
-        bpsk_o = 17'd4129;
-        qpsk_o = 17'd4258;
-      end
-      8'd37: begin
-        bpsk_o = 17'd4133;
-        qpsk_o = 17'd4337;
-      end
-      8'd38: begin
-        bpsk_o = 17'd4137;
-        qpsk_o = 17'd4417;
-      end
-      8'd39: begin
-        bpsk_o = 17'd4141;
-        qpsk_o = 17'd4497;
-      end
-      8'd40: begin
-        bpsk_o = 17'd4145;
-        qpsk_o = 17'd4579;
-      end
-      8'd41: begin
-        bpsk_o = 17'd4150;
-        qpsk_o = 17'd4662;
-      end
-      8'd42: begin
-        bpsk_o = 17'd4155;
-        qpsk_o = 17'd4747;
-      end
-      8'd43: begin
-        bpsk_o = 17'd4160;
-        qpsk_o = 17'd4832;
-      end
-      8'd44: begin
-        bpsk_o = 17'd4165;
-        qpsk_o = 17'd4918;
-      end
-      8'd45: begin
-        bpsk_o = 17'd4170;
-        qpsk_o = 17'd5005;
-      end
-      8'd46: begin
-        bpsk_o = 17'd4175;
-        qpsk_o = 17'd5093;
-      end
-      8'd47: begin
-        bpsk_o = 17'd4181;
-        qpsk_o = 17'd5182;
-      end
-      8'd48: begin
-        bpsk_o = 17'd4186;
-        qpsk_o = 17'd5272;
-      end
-      8'd49: begin
-        bpsk_o = 17'd4192;
-        qpsk_o = 17'd5363;
-      end
-      8'd50: begin
-        bpsk_o = 17'd4198;
-        qpsk_o = 17'd5455;
-      end
-      8'd51: begin
-        bpsk_o = 17'd4204;
-        qpsk_o = 17'd5548;
-      end
-      8'd52: begin
-        bpsk_o = 17'd4211;
-        qpsk_o = 17'd5641;
-      end
-      8'd53: begin
-        bpsk_o = 17'd4217;
-        qpsk_o = 17'd5736;
-      end
-      8'd54: begin
-        bpsk_o = 17'd4224;
-        qpsk_o = 17'd5831;
-      end
-      8'd55: begin
-        bpsk_o = 17'd4230;
-        qpsk_o = 17'd5927;
-      end
-      8'd56: begin
-        bpsk_o = 17'd4237;
-        qpsk_o = 17'd6023;
-      end
-      8'd57: begin
-        bpsk_o = 17'd4244;
-        qpsk_o = 17'd6121;
-      end
-      8'd58: begin
-        bpsk_o = 17'd4251;
-        qpsk_o = 17'd6219;
-      end
-      8'd59: begin
-        bpsk_o = 17'd4258;
-        qpsk_o = 17'd6318;
-      end
-      8'd60: begin
-        bpsk_o = 17'd4265;
-        qpsk_o = 17'd6418;
-      end
-      8'd61: begin
-        bpsk_o = 17'd4273;
-        qpsk_o = 17'd6519;
-      end
-      8'd62: begin
-        bpsk_o = 17'd4280;
-        qpsk_o = 17'd6620;
-      end
-      8'd63: begin
-        bpsk_o = 17'd4287;
-        qpsk_o = 17'd6722;
-      end
-      8'd64: begin
-        bpsk_o = 17'd4295;
-        qpsk_o = 17'd6825;
-      end
-      8'd65: begin
-        bpsk_o = 17'd4303;
-        qpsk_o = 17'd6928;
-      end
-      8'd66: begin
-        bpsk_o = 17'd4310;
-        qpsk_o = 17'd7033;
-      end
-      8'd67: begin
-        bpsk_o = 17'd4318;
-        qpsk_o = 17'd7137;
-      end
-      8'd68: begin
-        bpsk_o = 17'd4326;
-        qpsk_o = 17'd7243;
-      end
-      8'd69: begin
-        bpsk_o = 17'd4334;
-        qpsk_o = 17'd7349;
-      end
-      8'd70: begin
-        bpsk_o = 17'd4342;
-        qpsk_o = 17'd7456;
-      end
-      8'd71: begin
-        bpsk_o = 17'd4350;
-        qpsk_o = 17'd7564;
-      end
-      8'd72: begin
-        bpsk_o = 17'd4359;
-        qpsk_o = 17'd7672;
-      end
-      8'd73: begin
-        bpsk_o = 17'd4367;
-        qpsk_o = 17'd7781;
-      end
-      8'd74: begin
-        bpsk_o = 17'd4375;
-        qpsk_o = 17'd7890;
-      end
-      8'd75: begin
-        bpsk_o = 17'd4383;
-        qpsk_o = 17'd8000;
-      end
-      8'd76: begin
-        bpsk_o = 17'd4392;
-        qpsk_o = 17'd8111;
-      end
-      8'd77: begin
-        bpsk_o = 17'd4400;
-        qpsk_o = 17'd8222;
-      end
-      8'd78: begin
-        bpsk_o = 17'd4409;
-        qpsk_o = 17'd8334;
-      end
-      8'd79: begin
-        bpsk_o = 17'd4417;
-        qpsk_o = 17'd8447;
-      end
-      8'd80: begin
-        bpsk_o = 17'd4426;
-        qpsk_o = 17'd8560;
-      end
-      8'd81: begin
-        bpsk_o = 17'd4435;
-        qpsk_o = 17'd8674;
-      end
-      8'd82: begin
-        bpsk_o = 17'd4443;
-        qpsk_o = 17'd8788;
-      end
-      8'd83: begin
-        bpsk_o = 17'd4452;
-        qpsk_o = 17'd8903;
-      end
-      8'd84: begin
-        bpsk_o = 17'd4461;
-        qpsk_o = 17'd9019;
-      end
-      8'd85: begin
-        bpsk_o = 17'd4469;
-        qpsk_o = 17'd9135;
-      end
-      8'd86: begin
-        bpsk_o = 17'd4478;
-        qpsk_o = 17'd9252;
-      end
-      8'd87: begin
-        bpsk_o = 17'd4487;
-        qpsk_o = 17'd9369;
-      end
-      8'd88: begin
-        bpsk_o = 17'd4496;
-        qpsk_o = 17'd9487;
-      end
-      8'd89: begin
-        bpsk_o = 17'd4505;
-        qpsk_o = 17'd9606;
-      end
-      8'd90: begin
-        bpsk_o = 17'd4514;
-        qpsk_o = 17'd9725;
-      end
-      8'd91: begin
-        bpsk_o = 17'd4523;
-        qpsk_o = 17'd9844;
-      end
-      8'd92: begin
-        bpsk_o = 17'd4532;
-        qpsk_o = 17'd9965;
-      end
-      8'd93: begin
-        bpsk_o = 17'd4541;
-        qpsk_o = 17'd10085;
-      end
-      8'd94: begin
-        bpsk_o = 17'd4550;
-        qpsk_o = 17'd10207;
-      end
-      8'd95: begin
-        bpsk_o = 17'd4559;
-        qpsk_o = 17'd10329;
-      end
-      8'd96: begin
-        bpsk_o = 17'd4568;
-        qpsk_o = 17'd10451;
-      end
-      8'd97: begin
-        bpsk_o = 17'd4577;
-        qpsk_o = 17'd10574;
-      end
-      8'd98: begin
-        bpsk_o = 17'd4586;
-        qpsk_o = 17'd10697;
-      end
-      8'd99: begin
-        bpsk_o = 17'd4596;
-        qpsk_o = 17'd10822;
-      end
-      8'd100: begin
-        bpsk_o = 17'd4605;
-        qpsk_o = 17'd10946;
-      end
-      8'd101: begin
-        bpsk_o = 17'd4614;
-        qpsk_o = 17'd11071;
-      end
-      8'd102: begin
-        bpsk_o = 17'd4623;
-        qpsk_o = 17'd11197;
-      end
-      8'd103: begin
-        bpsk_o = 17'd4632;
-        qpsk_o = 17'd11323;
-      end
-      8'd104: begin
-        bpsk_o = 17'd4642;
-        qpsk_o = 17'd11450;
-      end
-      8'd105: begin
-        bpsk_o = 17'd4651;
-        qpsk_o = 17'd11577;
-      end
-      8'd106: begin
-        bpsk_o = 17'd4660;
-        qpsk_o = 17'd11705;
-      end
-      8'd107: begin
-        bpsk_o = 17'd4669;
-        qpsk_o = 17'd11833;
-      end
-      8'd108: begin
-        bpsk_o = 17'd4679;
-        qpsk_o = 17'd11962;
-      end
-      8'd109: begin
-        bpsk_o = 17'd4688;
-        qpsk_o = 17'd12091;
-      end
-      8'd110: begin
-        bpsk_o = 17'd4697;
-        qpsk_o = 17'd12221;
-      end
-      8'd111: begin
-        bpsk_o = 17'd4706;
-        qpsk_o = 17'd12351;
-      end
-      8'd112: begin
-        bpsk_o = 17'd4716;
-        qpsk_o = 17'd12482;
-      end
-      8'd113: begin
-        bpsk_o = 17'd4725;
-        qpsk_o = 17'd12613;
-      end
-      8'd114: begin
-        bpsk_o = 17'd4734;
-        qpsk_o = 17'd12745;
-      end
-      8'd115: begin
-        bpsk_o = 17'd4744;
-        qpsk_o = 17'd12878;
-      end
-      8'd116: begin
-        bpsk_o = 17'd4753;
-        qpsk_o = 17'd13010;
-      end
-      8'd117: begin
-        bpsk_o = 17'd4762;
-        qpsk_o = 17'd13144;
-      end
-      8'd118: begin
-        bpsk_o = 17'd4772;
-        qpsk_o = 17'd13278;
-      end
-      8'd119: begin
-        bpsk_o = 17'd4781;
-        qpsk_o = 17'd13412;
-      end
-      8'd120: begin
-        bpsk_o = 17'd4790;
-        qpsk_o = 17'd13547;
-      end
-      8'd121: begin
-        bpsk_o = 17'd4800;
-        qpsk_o = 17'd13682;
-      end
-      8'd122: begin
-        bpsk_o = 17'd4809;
-        qpsk_o = 17'd13818;
-      end
-      8'd123: begin
-        bpsk_o = 17'd4818;
-        qpsk_o = 17'd13954;
-      end
-      8'd124: begin
-        bpsk_o = 17'd4828;
-        qpsk_o = 17'd14091;
-      end
-      8'd125: begin
-        bpsk_o = 17'd4837;
-        qpsk_o = 17'd14228;
-      end
-      8'd126: begin
-        bpsk_o = 17'd4847;
-        qpsk_o = 17'd14365;
-      end
-      8'd127: begin
-        bpsk_o = 17'd4856;
-        qpsk_o = 17'd14504;
-      end
-      8'd128: begin
-        bpsk_o = 17'd4865;
-        qpsk_o = 17'd14642;
-      end
-      8'd129: begin
-        bpsk_o = 17'd4875;
-        qpsk_o = 17'd14781;
-      end
-      8'd130: begin
-        bpsk_o = 17'd4884;
-        qpsk_o = 17'd14921;
-      end
-      8'd131: begin
-        bpsk_o = 17'd4893;
-        qpsk_o = 17'd15061;
-      end
-      8'd132: begin
-        bpsk_o = 17'd4903;
-        qpsk_o = 17'd15201;
-      end
-      8'd133: begin
-        bpsk_o = 17'd4912;
-        qpsk_o = 17'd15342;
-      end
-      8'd134: begin
-        bpsk_o = 17'd4921;
-        qpsk_o = 17'd15484;
-      end
-      8'd135: begin
-        bpsk_o = 17'd4931;
-        qpsk_o = 17'd15625;
-      end
-      8'd136: begin
-        bpsk_o = 17'd4940;
-        qpsk_o = 17'd15768;
-      end
-      8'd137: begin
-        bpsk_o = 17'd4949;
-        qpsk_o = 17'd15911;
-      end
-      8'd138: begin
-        bpsk_o = 17'd4959;
-        qpsk_o = 17'd16054;
-      end
-      8'd139: begin
-        bpsk_o = 17'd4968;
-        qpsk_o = 17'd16197;
-      end
-      8'd140: begin
-        bpsk_o = 17'd4977;
-        qpsk_o = 17'd16342;
-      end
-      8'd141: begin
-        bpsk_o = 17'd4987;
-        qpsk_o = 17'd16486;
-      end
-      8'd142: begin
-        bpsk_o = 17'd4996;
-        qpsk_o = 17'd16631;
-      end
-      8'd143: begin
-        bpsk_o = 17'd5005;
-        qpsk_o = 17'd16777;
-      end
-      8'd144: begin
-        bpsk_o = 17'd5015;
-        qpsk_o = 17'd16923;
-      end
-      8'd145: begin
-        bpsk_o = 17'd5024;
-        qpsk_o = 17'd17069;
-      end
-      8'd146: begin
-        bpsk_o = 17'd5033;
-        qpsk_o = 17'd17216;
-      end
-      8'd147: begin
-        bpsk_o = 17'd5042;
-        qpsk_o = 17'd17363;
-      end
-      8'd148: begin
-        bpsk_o = 17'd5052;
-        qpsk_o = 17'd17511;
-      end
-      8'd149: begin
-        bpsk_o = 17'd5061;
-        qpsk_o = 17'd17659;
-      end
-      8'd150: begin
-        bpsk_o = 17'd5070;
-        qpsk_o = 17'd17807;
-      end
-      8'd151: begin
-        bpsk_o = 17'd5080;
-        qpsk_o = 17'd17956;
-      end
-      8'd152: begin
-        bpsk_o = 17'd5089;
-        qpsk_o = 17'd18106;
-      end
-      8'd153: begin
-        bpsk_o = 17'd5098;
-        qpsk_o = 17'd18256;
-      end
-      8'd154: begin
-        bpsk_o = 17'd5107;
-        qpsk_o = 17'd18406;
-      end
-      8'd155: begin
-        bpsk_o = 17'd5117;
-        qpsk_o = 17'd18557;
-      end
-      8'd156: begin
-        bpsk_o = 17'd5126;
-        qpsk_o = 17'd18708;
-      end
-      8'd157: begin
-        bpsk_o = 17'd5135;
-        qpsk_o = 17'd18860;
-      end
-      8'd158: begin
-        bpsk_o = 17'd5144;
-        qpsk_o = 17'd19012;
-      end
-      8'd159: begin
-        bpsk_o = 17'd5153;
-        qpsk_o = 17'd19164;
-      end
-      8'd160: begin
-        bpsk_o = 17'd5163;
-        qpsk_o = 17'd19317;
-      end
-      8'd161: begin
-        bpsk_o = 17'd5172;
-        qpsk_o = 17'd19470;
-      end
-      8'd162: begin
-        bpsk_o = 17'd5181;
-        qpsk_o = 17'd19624;
-      end
-      8'd163: begin
-        bpsk_o = 17'd5190;
-        qpsk_o = 17'd19778;
-      end
-      8'd164: begin
-        bpsk_o = 17'd5199;
-        qpsk_o = 17'd19932;
-      end
-      8'd165: begin
-        bpsk_o = 17'd5209;
-        qpsk_o = 17'd20087;
-      end
-      8'd166: begin
-        bpsk_o = 17'd5218;
-        qpsk_o = 17'd20243;
-      end
-      8'd167: begin
-        bpsk_o = 17'd5227;
-        qpsk_o = 17'd20399;
-      end
-      8'd168: begin
-        bpsk_o = 17'd5236;
-        qpsk_o = 17'd20555;
-      end
-      8'd169: begin
-        bpsk_o = 17'd5245;
-        qpsk_o = 17'd20711;
-      end
-      8'd170: begin
-        bpsk_o = 17'd5254;
-        qpsk_o = 17'd20868;
-      end
-      8'd171: begin
-        bpsk_o = 17'd5263;
-        qpsk_o = 17'd21026;
-      end
-      8'd172: begin
-        bpsk_o = 17'd5273;
-        qpsk_o = 17'd21184;
-      end
-      8'd173: begin
-        bpsk_o = 17'd5282;
-        qpsk_o = 17'd21342;
-      end
-      8'd174: begin
-        bpsk_o = 17'd5291;
-        qpsk_o = 17'd21501;
-      end
-      8'd175: begin
-        bpsk_o = 17'd5300;
-        qpsk_o = 17'd21660;
-      end
-      8'd176: begin
-        bpsk_o = 17'd5309;
-        qpsk_o = 17'd21819;
-      end
-      8'd177: begin
-        bpsk_o = 17'd5318;
-        qpsk_o = 17'd21979;
-      end
-      8'd178: begin
-        bpsk_o = 17'd5327;
-        qpsk_o = 17'd22139;
-      end
-      8'd179: begin
-        bpsk_o = 17'd5336;
-        qpsk_o = 17'd22300;
-      end
-      8'd180: begin
-        bpsk_o = 17'd5345;
-        qpsk_o = 17'd22461;
-      end
-      8'd181: begin
-        bpsk_o = 17'd5354;
-        qpsk_o = 17'd22622;
-      end
-      8'd182: begin
-        bpsk_o = 17'd5363;
-        qpsk_o = 17'd22784;
-      end
-      8'd183: begin
-        bpsk_o = 17'd5372;
-        qpsk_o = 17'd22947;
-      end
-      8'd184: begin
-        bpsk_o = 17'd5381;
-        qpsk_o = 17'd23109;
-      end
-      8'd185: begin
-        bpsk_o = 17'd5390;
-        qpsk_o = 17'd23272;
-      end
-      8'd186: begin
-        bpsk_o = 17'd5399;
-        qpsk_o = 17'd23436;
-      end
-      8'd187: begin
-        bpsk_o = 17'd5408;
-        qpsk_o = 17'd23600;
-      end
-      8'd188: begin
-        bpsk_o = 17'd5417;
-        qpsk_o = 17'd23764;
-      end
-      8'd189: begin
-        bpsk_o = 17'd5426;
-        qpsk_o = 17'd23929;
-      end
-      8'd190: begin
-        bpsk_o = 17'd5435;
-        qpsk_o = 17'd24094;
-      end
-      8'd191: begin
-        bpsk_o = 17'd5444;
-        qpsk_o = 17'd24259;
-      end
-      8'd192: begin
-        bpsk_o = 17'd5453;
-        qpsk_o = 17'd24425;
-      end
-      8'd193: begin
-        bpsk_o = 17'd5462;
-        qpsk_o = 17'd24591;
-      end
-      8'd194: begin
-        bpsk_o = 17'd5471;
-        qpsk_o = 17'd24757;
-      end
-      8'd195: begin
-        bpsk_o = 17'd5480;
-        qpsk_o = 17'd24924;
-      end
-      8'd196: begin
-        bpsk_o = 17'd5488;
-        qpsk_o = 17'd25092;
-      end
-      8'd197: begin
-        bpsk_o = 17'd5497;
-        qpsk_o = 17'd25259;
-      end
-      8'd198: begin
-        bpsk_o = 17'd5506;
-        qpsk_o = 17'd25428;
-      end
-      8'd199: begin
-        bpsk_o = 17'd5515;
-        qpsk_o = 17'd25596;
-      end
-      8'd200: begin
-        bpsk_o = 17'd5524;
-        qpsk_o = 17'd25765;
-      end
-      8'd201: begin
-        bpsk_o = 17'd5533;
-        qpsk_o = 17'd25934;
-      end
-      8'd202: begin
-        bpsk_o = 17'd5542;
-        qpsk_o = 17'd26104;
-      end
-      8'd203: begin
-        bpsk_o = 17'd5550;
-        qpsk_o = 17'd26274;
-      end
-      8'd204: begin
-        bpsk_o = 17'd5559;
-        qpsk_o = 17'd26444;
-      end
-      8'd205: begin
-        bpsk_o = 17'd5568;
-        qpsk_o = 17'd26615;
-      end
-      8'd206: begin
-        bpsk_o = 17'd5577;
-        qpsk_o = 17'd26786;
-      end
-      8'd207: begin
-        bpsk_o = 17'd5586;
-        qpsk_o = 17'd26958;
-      end
-      8'd208: begin
-        bpsk_o = 17'd5594;
-        qpsk_o = 17'd27129;
-      end
-      8'd209: begin
-        bpsk_o = 17'd5603;
-        qpsk_o = 17'd27302;
-      end
-      8'd210: begin
-        bpsk_o = 17'd5612;
-        qpsk_o = 17'd27474;
-      end
-      8'd211: begin
-        bpsk_o = 17'd5621;
-        qpsk_o = 17'd27647;
-      end
-      8'd212: begin
-        bpsk_o = 17'd5629;
-        qpsk_o = 17'd27821;
-      end
-      8'd213: begin
-        bpsk_o = 17'd5638;
-        qpsk_o = 17'd27994;
-      end
-      8'd214: begin
-        bpsk_o = 17'd5647;
-        qpsk_o = 17'd28168;
-      end
-      8'd215: begin
-        bpsk_o = 17'd5655;
-        qpsk_o = 17'd28343;
-      end
-      8'd216: begin
-        bpsk_o = 17'd5664;
-        qpsk_o = 17'd28518;
-      end
-      8'd217: begin
-        bpsk_o = 17'd5673;
-        qpsk_o = 17'd28693;
-      end
-      8'd218: begin
-        bpsk_o = 17'd5682;
-        qpsk_o = 17'd28869;
-      end
-      8'd219: begin
-        bpsk_o = 17'd5690;
-        qpsk_o = 17'd29044;
-      end
-      8'd220: begin
-        bpsk_o = 17'd5699;
-        qpsk_o = 17'd29221;
-      end
-      8'd221: begin
-        bpsk_o = 17'd5707;
-        qpsk_o = 17'd29397;
-      end
-      8'd222: begin
-        bpsk_o = 17'd5716;
-        qpsk_o = 17'd29574;
-      end
-      8'd223: begin
-        bpsk_o = 17'd5725;
-        qpsk_o = 17'd29752;
-      end
-      8'd224: begin
-        bpsk_o = 17'd5733;
-        qpsk_o = 17'd29930;
-      end
-      8'd225: begin
-        bpsk_o = 17'd5742;
-        qpsk_o = 17'd30108;
-      end
-      8'd226: begin
-        bpsk_o = 17'd5751;
-        qpsk_o = 17'd30286;
-      end
-      8'd227: begin
-        bpsk_o = 17'd5759;
-        qpsk_o = 17'd30465;
-      end
-      8'd228: begin
-        bpsk_o = 17'd5768;
-        qpsk_o = 17'd30644;
-      end
-      8'd229: begin
-        bpsk_o = 17'd5776;
-        qpsk_o = 17'd30824;
-      end
-      8'd230: begin
-        bpsk_o = 17'd5785;
-        qpsk_o = 17'd31004;
-      end
-      8'd231: begin
-        bpsk_o = 17'd5793;
-        qpsk_o = 17'd31184;
-      end
-      8'd232: begin
-        bpsk_o = 17'd5802;
-        qpsk_o = 17'd31364;
-      end
-      8'd233: begin
-        bpsk_o = 17'd5810;
-        qpsk_o = 17'd31545;
-      end
-      8'd234: begin
-        bpsk_o = 17'd5819;
-        qpsk_o = 17'd31727;
-      end
-      8'd235: begin
-        bpsk_o = 17'd5828;
-        qpsk_o = 17'd31908;
-      end
-      8'd236: begin
-        bpsk_o = 17'd5836;
-        qpsk_o = 17'd32090;
-      end
-      8'd237: begin
-        bpsk_o = 17'd5844;
-        qpsk_o = 17'd32273;
-      end
-      8'd238: begin
-        bpsk_o = 17'd5853;
-        qpsk_o = 17'd32455;
-      end
-      8'd239: begin
-        bpsk_o = 17'd5861;
-        qpsk_o = 17'd32639;
-      end
-      8'd240: begin
-        bpsk_o = 17'd5870;
-        qpsk_o = 17'd32822;
-      end
-      8'd241: begin
-        bpsk_o = 17'd5878;
-        qpsk_o = 17'd33006;
-      end
-      8'd242: begin
-        bpsk_o = 17'd5887;
-        qpsk_o = 17'd33190;
-      end
-      8'd243: begin
-        bpsk_o = 17'd5895;
-        qpsk_o = 17'd33374;
-      end
-      8'd244: begin
-        bpsk_o = 17'd5904;
-        qpsk_o = 17'd33559;
-      end
-      8'd245: begin
-        bpsk_o = 17'd5912;
-        qpsk_o = 17'd33744;
-      end
-      8'd246: begin
-        bpsk_o = 17'd5920;
-        qpsk_o = 17'd33930;
-      end
-      8'd247: begin
-        bpsk_o = 17'd5929;
-        qpsk_o = 17'd34116;
-      end
-      8'd248: begin
-        bpsk_o = 17'd5937;
-        qpsk_o = 17'd34302;
-      end
-      8'd249: begin
-        bpsk_o = 17'd5946;
-        qpsk_o = 17'd34488;
-      end
-      8'd250: begin
-        bpsk_o = 17'd5954;
-        qpsk_o = 17'd34675;
-      end
-      8'd251: begin
-        bpsk_o = 17'd5962;
-        qpsk_o = 17'd34862;
-      end
-      8'd252: begin
-        bpsk_o = 17'd5971;
-        qpsk_o = 17'd35050;
-      end
-      8'd253: begin
-        bpsk_o = 17'd5979;
-        qpsk_o = 17'd35238;
-      end
-      8'd254: begin
-        bpsk_o = 17'd5987;
-        qpsk_o = 17'd35426;
-      end
-      8'd255: begin
-        bpsk_o = 17'd5996;
-        qpsk_o = 17'd35615;
-      end
-      default: begin
-        bpsk_o = '0;
-        qpsk_o = '0;
-      end
+      8'd0: bpsk_o = 17'd4096;
+      8'd1: bpsk_o = 17'd4096;
+      8'd2: bpsk_o = 17'd4096;
+      8'd3: bpsk_o = 17'd4096;
+      8'd4: bpsk_o = 17'd4096;
+      8'd5: bpsk_o = 17'd4096;
+      8'd6: bpsk_o = 17'd4096;
+      8'd7: bpsk_o = 17'd4096;
+      8'd8: bpsk_o = 17'd4096;
+      8'd9: bpsk_o = 17'd4096;
+      8'd10: bpsk_o = 17'd4096;
+      8'd11: bpsk_o = 17'd4096;
+      8'd12: bpsk_o = 17'd4096;
+      8'd13: bpsk_o = 17'd4096;
+      8'd14: bpsk_o = 17'd4096;
+      8'd15: bpsk_o = 17'd4096;
+      8'd16: bpsk_o = 17'd4096;
+      8'd17: bpsk_o = 17'd4097;
+      8'd18: bpsk_o = 17'd4097;
+      8'd19: bpsk_o = 17'd4097;
+      8'd20: bpsk_o = 17'd4098;
+      8'd21: bpsk_o = 17'd4098;
+      8'd22: bpsk_o = 17'd4099;
+      8'd23: bpsk_o = 17'd4100;
+      8'd24: bpsk_o = 17'd4101;
+      8'd25: bpsk_o = 17'd4102;
+      8'd26: bpsk_o = 17'd4104;
+      8'd27: bpsk_o = 17'd4105;
+      8'd28: bpsk_o = 17'd4107;
+      8'd29: bpsk_o = 17'd4109;
+      8'd30: bpsk_o = 17'd4111;
+      8'd31: bpsk_o = 17'd4114;
+      8'd32: bpsk_o = 17'd4117;
+      8'd33: bpsk_o = 17'd4119;
+      8'd34: bpsk_o = 17'd4123;
+      8'd35: bpsk_o = 17'd4126;
+      8'd36: bpsk_o = 17'd4129;
+      8'd37: bpsk_o = 17'd4133;
+      8'd38: bpsk_o = 17'd4137;
+      8'd39: bpsk_o = 17'd4141;
+      8'd40: bpsk_o = 17'd4145;
+      8'd41: bpsk_o = 17'd4150;
+      8'd42: bpsk_o = 17'd4155;
+      8'd43: bpsk_o = 17'd4160;
+      8'd44: bpsk_o = 17'd4165;
+      8'd45: bpsk_o = 17'd4170;
+      8'd46: bpsk_o = 17'd4175;
+      8'd47: bpsk_o = 17'd4181;
+      8'd48: bpsk_o = 17'd4186;
+      8'd49: bpsk_o = 17'd4192;
+      8'd50: bpsk_o = 17'd4198;
+      8'd51: bpsk_o = 17'd4204;
+      8'd52: bpsk_o = 17'd4211;
+      8'd53: bpsk_o = 17'd4217;
+      8'd54: bpsk_o = 17'd4224;
+      8'd55: bpsk_o = 17'd4230;
+      8'd56: bpsk_o = 17'd4237;
+      8'd57: bpsk_o = 17'd4244;
+      8'd58: bpsk_o = 17'd4251;
+      8'd59: bpsk_o = 17'd4258;
+      8'd60: bpsk_o = 17'd4265;
+      8'd61: bpsk_o = 17'd4273;
+      8'd62: bpsk_o = 17'd4280;
+      8'd63: bpsk_o = 17'd4287;
+      8'd64: bpsk_o = 17'd4295;
+      8'd65: bpsk_o = 17'd4303;
+      8'd66: bpsk_o = 17'd4310;
+      8'd67: bpsk_o = 17'd4318;
+      8'd68: bpsk_o = 17'd4326;
+      8'd69: bpsk_o = 17'd4334;
+      8'd70: bpsk_o = 17'd4342;
+      8'd71: bpsk_o = 17'd4350;
+      8'd72: bpsk_o = 17'd4359;
+      8'd73: bpsk_o = 17'd4367;
+      8'd74: bpsk_o = 17'd4375;
+      8'd75: bpsk_o = 17'd4383;
+      8'd76: bpsk_o = 17'd4392;
+      8'd77: bpsk_o = 17'd4400;
+      8'd78: bpsk_o = 17'd4409;
+      8'd79: bpsk_o = 17'd4417;
+      8'd80: bpsk_o = 17'd4426;
+      8'd81: bpsk_o = 17'd4435;
+      8'd82: bpsk_o = 17'd4443;
+      8'd83: bpsk_o = 17'd4452;
+      8'd84: bpsk_o = 17'd4461;
+      8'd85: bpsk_o = 17'd4469;
+      8'd86: bpsk_o = 17'd4478;
+      8'd87: bpsk_o = 17'd4487;
+      8'd88: bpsk_o = 17'd4496;
+      8'd89: bpsk_o = 17'd4505;
+      8'd90: bpsk_o = 17'd4514;
+      8'd91: bpsk_o = 17'd4523;
+      8'd92: bpsk_o = 17'd4532;
+      8'd93: bpsk_o = 17'd4541;
+      8'd94: bpsk_o = 17'd4550;
+      8'd95: bpsk_o = 17'd4559;
+      8'd96: bpsk_o = 17'd4568;
+      8'd97: bpsk_o = 17'd4577;
+      8'd98: bpsk_o = 17'd4586;
+      8'd99: bpsk_o = 17'd4596;
+      8'd100: bpsk_o = 17'd4605;
+      8'd101: bpsk_o = 17'd4614;
+      8'd102: bpsk_o = 17'd4623;
+      8'd103: bpsk_o = 17'd4632;
+      8'd104: bpsk_o = 17'd4642;
+      8'd105: bpsk_o = 17'd4651;
+      8'd106: bpsk_o = 17'd4660;
+      8'd107: bpsk_o = 17'd4669;
+      8'd108: bpsk_o = 17'd4679;
+      8'd109: bpsk_o = 17'd4688;
+      8'd110: bpsk_o = 17'd4697;
+      8'd111: bpsk_o = 17'd4706;
+      8'd112: bpsk_o = 17'd4716;
+      8'd113: bpsk_o = 17'd4725;
+      8'd114: bpsk_o = 17'd4734;
+      8'd115: bpsk_o = 17'd4744;
+      8'd116: bpsk_o = 17'd4753;
+      8'd117: bpsk_o = 17'd4762;
+      8'd118: bpsk_o = 17'd4772;
+      8'd119: bpsk_o = 17'd4781;
+      8'd120: bpsk_o = 17'd4790;
+      8'd121: bpsk_o = 17'd4800;
+      8'd122: bpsk_o = 17'd4809;
+      8'd123: bpsk_o = 17'd4818;
+      8'd124: bpsk_o = 17'd4828;
+      8'd125: bpsk_o = 17'd4837;
+      8'd126: bpsk_o = 17'd4847;
+      8'd127: bpsk_o = 17'd4856;
+      8'd128: bpsk_o = 17'd4865;
+      8'd129: bpsk_o = 17'd4875;
+      8'd130: bpsk_o = 17'd4884;
+      8'd131: bpsk_o = 17'd4893;
+      8'd132: bpsk_o = 17'd4903;
+      8'd133: bpsk_o = 17'd4912;
+      8'd134: bpsk_o = 17'd4921;
+      8'd135: bpsk_o = 17'd4931;
+      8'd136: bpsk_o = 17'd4940;
+      8'd137: bpsk_o = 17'd4949;
+      8'd138: bpsk_o = 17'd4959;
+      8'd139: bpsk_o = 17'd4968;
+      8'd140: bpsk_o = 17'd4977;
+      8'd141: bpsk_o = 17'd4987;
+      8'd142: bpsk_o = 17'd4996;
+      8'd143: bpsk_o = 17'd5005;
+      8'd144: bpsk_o = 17'd5015;
+      8'd145: bpsk_o = 17'd5024;
+      8'd146: bpsk_o = 17'd5033;
+      8'd147: bpsk_o = 17'd5042;
+      8'd148: bpsk_o = 17'd5052;
+      8'd149: bpsk_o = 17'd5061;
+      8'd150: bpsk_o = 17'd5070;
+      8'd151: bpsk_o = 17'd5080;
+      8'd152: bpsk_o = 17'd5089;
+      8'd153: bpsk_o = 17'd5098;
+      8'd154: bpsk_o = 17'd5107;
+      8'd155: bpsk_o = 17'd5117;
+      8'd156: bpsk_o = 17'd5126;
+      8'd157: bpsk_o = 17'd5135;
+      8'd158: bpsk_o = 17'd5144;
+      8'd159: bpsk_o = 17'd5153;
+      8'd160: bpsk_o = 17'd5163;
+      8'd161: bpsk_o = 17'd5172;
+      8'd162: bpsk_o = 17'd5181;
+      8'd163: bpsk_o = 17'd5190;
+      8'd164: bpsk_o = 17'd5199;
+      8'd165: bpsk_o = 17'd5209;
+      8'd166: bpsk_o = 17'd5218;
+      8'd167: bpsk_o = 17'd5227;
+      8'd168: bpsk_o = 17'd5236;
+      8'd169: bpsk_o = 17'd5245;
+      8'd170: bpsk_o = 17'd5254;
+      8'd171: bpsk_o = 17'd5263;
+      8'd172: bpsk_o = 17'd5273;
+      8'd173: bpsk_o = 17'd5282;
+      8'd174: bpsk_o = 17'd5291;
+      8'd175: bpsk_o = 17'd5300;
+      8'd176: bpsk_o = 17'd5309;
+      8'd177: bpsk_o = 17'd5318;
+      8'd178: bpsk_o = 17'd5327;
+      8'd179: bpsk_o = 17'd5336;
+      8'd180: bpsk_o = 17'd5345;
+      8'd181: bpsk_o = 17'd5354;
+      8'd182: bpsk_o = 17'd5363;
+      8'd183: bpsk_o = 17'd5372;
+      8'd184: bpsk_o = 17'd5381;
+      8'd185: bpsk_o = 17'd5390;
+      8'd186: bpsk_o = 17'd5399;
+      8'd187: bpsk_o = 17'd5408;
+      8'd188: bpsk_o = 17'd5417;
+      8'd189: bpsk_o = 17'd5426;
+      8'd190: bpsk_o = 17'd5435;
+      8'd191: bpsk_o = 17'd5444;
+      8'd192: bpsk_o = 17'd5453;
+      8'd193: bpsk_o = 17'd5462;
+      8'd194: bpsk_o = 17'd5471;
+      8'd195: bpsk_o = 17'd5480;
+      8'd196: bpsk_o = 17'd5488;
+      8'd197: bpsk_o = 17'd5497;
+      8'd198: bpsk_o = 17'd5506;
+      8'd199: bpsk_o = 17'd5515;
+      8'd200: bpsk_o = 17'd5524;
+      8'd201: bpsk_o = 17'd5533;
+      8'd202: bpsk_o = 17'd5542;
+      8'd203: bpsk_o = 17'd5550;
+      8'd204: bpsk_o = 17'd5559;
+      8'd205: bpsk_o = 17'd5568;
+      8'd206: bpsk_o = 17'd5577;
+      8'd207: bpsk_o = 17'd5586;
+      8'd208: bpsk_o = 17'd5594;
+      8'd209: bpsk_o = 17'd5603;
+      8'd210: bpsk_o = 17'd5612;
+      8'd211: bpsk_o = 17'd5621;
+      8'd212: bpsk_o = 17'd5629;
+      8'd213: bpsk_o = 17'd5638;
+      8'd214: bpsk_o = 17'd5647;
+      8'd215: bpsk_o = 17'd5655;
+      8'd216: bpsk_o = 17'd5664;
+      8'd217: bpsk_o = 17'd5673;
+      8'd218: bpsk_o = 17'd5682;
+      8'd219: bpsk_o = 17'd5690;
+      8'd220: bpsk_o = 17'd5699;
+      8'd221: bpsk_o = 17'd5707;
+      8'd222: bpsk_o = 17'd5716;
+      8'd223: bpsk_o = 17'd5725;
+      8'd224: bpsk_o = 17'd5733;
+      8'd225: bpsk_o = 17'd5742;
+      8'd226: bpsk_o = 17'd5751;
+      8'd227: bpsk_o = 17'd5759;
+      8'd228: bpsk_o = 17'd5768;
+      8'd229: bpsk_o = 17'd5776;
+      8'd230: bpsk_o = 17'd5785;
+      8'd231: bpsk_o = 17'd5793;
+      8'd232: bpsk_o = 17'd5802;
+      8'd233: bpsk_o = 17'd5810;
+      8'd234: bpsk_o = 17'd5819;
+      8'd235: bpsk_o = 17'd5828;
+      8'd236: bpsk_o = 17'd5836;
+      8'd237: bpsk_o = 17'd5844;
+      8'd238: bpsk_o = 17'd5853;
+      8'd239: bpsk_o = 17'd5861;
+      8'd240: bpsk_o = 17'd5870;
+      8'd241: bpsk_o = 17'd5878;
+      8'd242: bpsk_o = 17'd5887;
+      8'd243: bpsk_o = 17'd5895;
+      8'd244: bpsk_o = 17'd5904;
+      8'd245: bpsk_o = 17'd5912;
+      8'd246: bpsk_o = 17'd5920;
+      8'd247: bpsk_o = 17'd5929;
+      8'd248: bpsk_o = 17'd5937;
+      8'd249: bpsk_o = 17'd5946;
+      8'd250: bpsk_o = 17'd5954;
+      8'd251: bpsk_o = 17'd5962;
+      8'd252: bpsk_o = 17'd5971;
+      8'd253: bpsk_o = 17'd5979;
+      8'd254: bpsk_o = 17'd5987;
+      8'd255: bpsk_o = 17'd5996;
+      default: bpsk_o = '0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (index_i)
+      8'd0: qpsk_o = 17'd2896;
+      8'd1: qpsk_o = 17'd2896;
+      8'd2: qpsk_o = 17'd2896;
+      8'd3: qpsk_o = 17'd2896;
+      8'd4: qpsk_o = 17'd2896;
+      8'd5: qpsk_o = 17'd2896;
+      8'd6: qpsk_o = 17'd2897;
+      8'd7: qpsk_o = 17'd2898;
+      8'd8: qpsk_o = 17'd2901;
+      8'd9: qpsk_o = 17'd2907;
+      8'd10: qpsk_o = 17'd2916;
+      8'd11: qpsk_o = 17'd2929;
+      8'd12: qpsk_o = 17'd2945;
+      8'd13: qpsk_o = 17'd2966;
+      8'd14: qpsk_o = 17'd2991;
+      8'd15: qpsk_o = 17'd3020;
+      8'd16: qpsk_o = 17'd3053;
+      8'd17: qpsk_o = 17'd3089;
+      8'd18: qpsk_o = 17'd3130;
+      8'd19: qpsk_o = 17'd3173;
+      8'd20: qpsk_o = 17'd3219;
+      8'd21: qpsk_o = 17'd3269;
+      8'd22: qpsk_o = 17'd3321;
+      8'd23: qpsk_o = 17'd3375;
+      8'd24: qpsk_o = 17'd3432;
+      8'd25: qpsk_o = 17'd3491;
+      8'd26: qpsk_o = 17'd3552;
+      8'd27: qpsk_o = 17'd3615;
+      8'd28: qpsk_o = 17'd3681;
+      8'd29: qpsk_o = 17'd3747;
+      8'd30: qpsk_o = 17'd3816;
+      8'd31: qpsk_o = 17'd3886;
+      8'd32: qpsk_o = 17'd3958;
+      8'd33: qpsk_o = 17'd4031;
+      8'd34: qpsk_o = 17'd4105;
+      8'd35: qpsk_o = 17'd4181;
+      8'd36: qpsk_o = 17'd4258;
+      8'd37: qpsk_o = 17'd4337;
+      8'd38: qpsk_o = 17'd4417;
+      8'd39: qpsk_o = 17'd4497;
+      8'd40: qpsk_o = 17'd4579;
+      8'd41: qpsk_o = 17'd4662;
+      8'd42: qpsk_o = 17'd4747;
+      8'd43: qpsk_o = 17'd4832;
+      8'd44: qpsk_o = 17'd4918;
+      8'd45: qpsk_o = 17'd5005;
+      8'd46: qpsk_o = 17'd5093;
+      8'd47: qpsk_o = 17'd5182;
+      8'd48: qpsk_o = 17'd5272;
+      8'd49: qpsk_o = 17'd5363;
+      8'd50: qpsk_o = 17'd5455;
+      8'd51: qpsk_o = 17'd5548;
+      8'd52: qpsk_o = 17'd5641;
+      8'd53: qpsk_o = 17'd5736;
+      8'd54: qpsk_o = 17'd5831;
+      8'd55: qpsk_o = 17'd5927;
+      8'd56: qpsk_o = 17'd6023;
+      8'd57: qpsk_o = 17'd6121;
+      8'd58: qpsk_o = 17'd6219;
+      8'd59: qpsk_o = 17'd6318;
+      8'd60: qpsk_o = 17'd6418;
+      8'd61: qpsk_o = 17'd6519;
+      8'd62: qpsk_o = 17'd6620;
+      8'd63: qpsk_o = 17'd6722;
+      8'd64: qpsk_o = 17'd6825;
+      8'd65: qpsk_o = 17'd6928;
+      8'd66: qpsk_o = 17'd7033;
+      8'd67: qpsk_o = 17'd7137;
+      8'd68: qpsk_o = 17'd7243;
+      8'd69: qpsk_o = 17'd7349;
+      8'd70: qpsk_o = 17'd7456;
+      8'd71: qpsk_o = 17'd7564;
+      8'd72: qpsk_o = 17'd7672;
+      8'd73: qpsk_o = 17'd7781;
+      8'd74: qpsk_o = 17'd7890;
+      8'd75: qpsk_o = 17'd8000;
+      8'd76: qpsk_o = 17'd8111;
+      8'd77: qpsk_o = 17'd8222;
+      8'd78: qpsk_o = 17'd8334;
+      8'd79: qpsk_o = 17'd8447;
+      8'd80: qpsk_o = 17'd8560;
+      8'd81: qpsk_o = 17'd8674;
+      8'd82: qpsk_o = 17'd8788;
+      8'd83: qpsk_o = 17'd8903;
+      8'd84: qpsk_o = 17'd9019;
+      8'd85: qpsk_o = 17'd9135;
+      8'd86: qpsk_o = 17'd9252;
+      8'd87: qpsk_o = 17'd9369;
+      8'd88: qpsk_o = 17'd9487;
+      8'd89: qpsk_o = 17'd9606;
+      8'd90: qpsk_o = 17'd9725;
+      8'd91: qpsk_o = 17'd9844;
+      8'd92: qpsk_o = 17'd9965;
+      8'd93: qpsk_o = 17'd10085;
+      8'd94: qpsk_o = 17'd10207;
+      8'd95: qpsk_o = 17'd10329;
+      8'd96: qpsk_o = 17'd10451;
+      8'd97: qpsk_o = 17'd10574;
+      8'd98: qpsk_o = 17'd10697;
+      8'd99: qpsk_o = 17'd10822;
+      8'd100: qpsk_o = 17'd10946;
+      8'd101: qpsk_o = 17'd11071;
+      8'd102: qpsk_o = 17'd11197;
+      8'd103: qpsk_o = 17'd11323;
+      8'd104: qpsk_o = 17'd11450;
+      8'd105: qpsk_o = 17'd11577;
+      8'd106: qpsk_o = 17'd11705;
+      8'd107: qpsk_o = 17'd11833;
+      8'd108: qpsk_o = 17'd11962;
+      8'd109: qpsk_o = 17'd12091;
+      8'd110: qpsk_o = 17'd12221;
+      8'd111: qpsk_o = 17'd12351;
+      8'd112: qpsk_o = 17'd12482;
+      8'd113: qpsk_o = 17'd12613;
+      8'd114: qpsk_o = 17'd12745;
+      8'd115: qpsk_o = 17'd12878;
+      8'd116: qpsk_o = 17'd13010;
+      8'd117: qpsk_o = 17'd13144;
+      8'd118: qpsk_o = 17'd13278;
+      8'd119: qpsk_o = 17'd13412;
+      8'd120: qpsk_o = 17'd13547;
+      8'd121: qpsk_o = 17'd13682;
+      8'd122: qpsk_o = 17'd13818;
+      8'd123: qpsk_o = 17'd13954;
+      8'd124: qpsk_o = 17'd14091;
+      8'd125: qpsk_o = 17'd14228;
+      8'd126: qpsk_o = 17'd14365;
+      8'd127: qpsk_o = 17'd14504;
+      8'd128: qpsk_o = 17'd14642;
+      8'd129: qpsk_o = 17'd14781;
+      8'd130: qpsk_o = 17'd14921;
+      8'd131: qpsk_o = 17'd15061;
+      8'd132: qpsk_o = 17'd15201;
+      8'd133: qpsk_o = 17'd15342;
+      8'd134: qpsk_o = 17'd15484;
+      8'd135: qpsk_o = 17'd15625;
+      8'd136: qpsk_o = 17'd15768;
+      8'd137: qpsk_o = 17'd15911;
+      8'd138: qpsk_o = 17'd16054;
+      8'd139: qpsk_o = 17'd16197;
+      8'd140: qpsk_o = 17'd16342;
+      8'd141: qpsk_o = 17'd16486;
+      8'd142: qpsk_o = 17'd16631;
+      8'd143: qpsk_o = 17'd16777;
+      8'd144: qpsk_o = 17'd16923;
+      8'd145: qpsk_o = 17'd17069;
+      8'd146: qpsk_o = 17'd17216;
+      8'd147: qpsk_o = 17'd17363;
+      8'd148: qpsk_o = 17'd17511;
+      8'd149: qpsk_o = 17'd17659;
+      8'd150: qpsk_o = 17'd17807;
+      8'd151: qpsk_o = 17'd17956;
+      8'd152: qpsk_o = 17'd18106;
+      8'd153: qpsk_o = 17'd18256;
+      8'd154: qpsk_o = 17'd18406;
+      8'd155: qpsk_o = 17'd18557;
+      8'd156: qpsk_o = 17'd18708;
+      8'd157: qpsk_o = 17'd18860;
+      8'd158: qpsk_o = 17'd19012;
+      8'd159: qpsk_o = 17'd19164;
+      8'd160: qpsk_o = 17'd19317;
+      8'd161: qpsk_o = 17'd19470;
+      8'd162: qpsk_o = 17'd19624;
+      8'd163: qpsk_o = 17'd19778;
+      8'd164: qpsk_o = 17'd19932;
+      8'd165: qpsk_o = 17'd20087;
+      8'd166: qpsk_o = 17'd20243;
+      8'd167: qpsk_o = 17'd20399;
+      8'd168: qpsk_o = 17'd20555;
+      8'd169: qpsk_o = 17'd20711;
+      8'd170: qpsk_o = 17'd20868;
+      8'd171: qpsk_o = 17'd21026;
+      8'd172: qpsk_o = 17'd21184;
+      8'd173: qpsk_o = 17'd21342;
+      8'd174: qpsk_o = 17'd21501;
+      8'd175: qpsk_o = 17'd21660;
+      8'd176: qpsk_o = 17'd21819;
+      8'd177: qpsk_o = 17'd21979;
+      8'd178: qpsk_o = 17'd22139;
+      8'd179: qpsk_o = 17'd22300;
+      8'd180: qpsk_o = 17'd22461;
+      8'd181: qpsk_o = 17'd22622;
+      8'd182: qpsk_o = 17'd22784;
+      8'd183: qpsk_o = 17'd22947;
+      8'd184: qpsk_o = 17'd23109;
+      8'd185: qpsk_o = 17'd23272;
+      8'd186: qpsk_o = 17'd23436;
+      8'd187: qpsk_o = 17'd23600;
+      8'd188: qpsk_o = 17'd23764;
+      8'd189: qpsk_o = 17'd23929;
+      8'd190: qpsk_o = 17'd24094;
+      8'd191: qpsk_o = 17'd24259;
+      8'd192: qpsk_o = 17'd24425;
+      8'd193: qpsk_o = 17'd24591;
+      8'd194: qpsk_o = 17'd24757;
+      8'd195: qpsk_o = 17'd24924;
+      8'd196: qpsk_o = 17'd25092;
+      8'd197: qpsk_o = 17'd25259;
+      8'd198: qpsk_o = 17'd25428;
+      8'd199: qpsk_o = 17'd25596;
+      8'd200: qpsk_o = 17'd25765;
+      8'd201: qpsk_o = 17'd25934;
+      8'd202: qpsk_o = 17'd26104;
+      8'd203: qpsk_o = 17'd26274;
+      8'd204: qpsk_o = 17'd26444;
+      8'd205: qpsk_o = 17'd26615;
+      8'd206: qpsk_o = 17'd26786;
+      8'd207: qpsk_o = 17'd26958;
+      8'd208: qpsk_o = 17'd27129;
+      8'd209: qpsk_o = 17'd27302;
+      8'd210: qpsk_o = 17'd27474;
+      8'd211: qpsk_o = 17'd27647;
+      8'd212: qpsk_o = 17'd27821;
+      8'd213: qpsk_o = 17'd27994;
+      8'd214: qpsk_o = 17'd28168;
+      8'd215: qpsk_o = 17'd28343;
+      8'd216: qpsk_o = 17'd28518;
+      8'd217: qpsk_o = 17'd28693;
+      8'd218: qpsk_o = 17'd28869;
+      8'd219: qpsk_o = 17'd29044;
+      8'd220: qpsk_o = 17'd29221;
+      8'd221: qpsk_o = 17'd29397;
+      8'd222: qpsk_o = 17'd29574;
+      8'd223: qpsk_o = 17'd29752;
+      8'd224: qpsk_o = 17'd29930;
+      8'd225: qpsk_o = 17'd30108;
+      8'd226: qpsk_o = 17'd30286;
+      8'd227: qpsk_o = 17'd30465;
+      8'd228: qpsk_o = 17'd30644;
+      8'd229: qpsk_o = 17'd30824;
+      8'd230: qpsk_o = 17'd31004;
+      8'd231: qpsk_o = 17'd31184;
+      8'd232: qpsk_o = 17'd31364;
+      8'd233: qpsk_o = 17'd31545;
+      8'd234: qpsk_o = 17'd31727;
+      8'd235: qpsk_o = 17'd31908;
+      8'd236: qpsk_o = 17'd32090;
+      8'd237: qpsk_o = 17'd32273;
+      8'd238: qpsk_o = 17'd32455;
+      8'd239: qpsk_o = 17'd32639;
+      8'd240: qpsk_o = 17'd32822;
+      8'd241: qpsk_o = 17'd33006;
+      8'd242: qpsk_o = 17'd33190;
+      8'd243: qpsk_o = 17'd33374;
+      8'd244: qpsk_o = 17'd33559;
+      8'd245: qpsk_o = 17'd33744;
+      8'd246: qpsk_o = 17'd33930;
+      8'd247: qpsk_o = 17'd34116;
+      8'd248: qpsk_o = 17'd34302;
+      8'd249: qpsk_o = 17'd34488;
+      8'd250: qpsk_o = 17'd34675;
+      8'd251: qpsk_o = 17'd34862;
+      8'd252: qpsk_o = 17'd35050;
+      8'd253: qpsk_o = 17'd35238;
+      8'd254: qpsk_o = 17'd35426;
+      8'd255: qpsk_o = 17'd35615;
+      default: qpsk_o = '0;
     endcase
   end
 

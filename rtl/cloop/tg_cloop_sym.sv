@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tg_cloop_sym.sv : symbol-rate discriminators and lock indicators
+// tg_cloop_sym.sv : symbol-rate discriminator terms
 // -----------------------------------------------------------------------------
 
 module tg_cloop_sym
@@ -9,12 +9,13 @@ module tg_cloop_sym
     input logic clk_i,
     input logic rst_ni,
 
-    input sym_iq_t                                  sym_i,
-    input demod_status_t [NumChan-1:0]              demod_i,
-    input mod_e          [NumChan-1:0]              mod_i,
-    input loop_mode_e    [NumChan-1:0]              mode_i,
-    input logic          [NumChan-1:0][MetricW-1:0] lock_thr_i,
-    input logic          [NumChan-1:0][MetricW-1:0] flock_thr_i,
+    input sym_iq_t                                   sym_i,
+    input demod_status_t [NumChan-1:0]               demod_i,
+    input mod_e          [NumChan-1:0]               mod_i,
+    input loop_mode_e    [NumChan-1:0]               mode_i,
+    input logic          [NumChan-1:0][ MetricW-1:0] lock_thr_i,
+    input logic          [NumChan-1:0][ MetricW-1:0] flock_thr_i,
+    input logic          [NumChan-1:0][SymRateW-1:0] sym_rate_i,
 
     input logic [NumChan-1:0] restart_i,
     input logic [NumChan-1:0] lock_start_i,
@@ -35,13 +36,11 @@ module tg_cloop_sym
 
   localparam int unsigned HalfProdW = SymIqW + RecipW + 1;
   localparam int unsigned SqW = 2 * UnitW;
-  localparam int unsigned ArmW = 16;  // |X| in Q1.15
-  localparam int unsigned ArmFloorLead = 11;  // floor 1/16
-  localparam int unsigned StateW = 28;  // filter states, Q8.19
+  localparam int unsigned StateW = SymStateW;
   localparam int unsigned StateShift = 10;  // Q8.9 input to state
-  localparam int unsigned LagShift = 8;  // lag filter, symbols 2^8
-  localparam int unsigned LockShift = 9;  // lock filter, symbols 2^9
-  localparam int unsigned FillW = 10;
+  localparam int unsigned LagShift = SymLagShift;
+  localparam int unsigned LockShift = SymLockShift;
+  localparam int unsigned FillW = SymFillW;
   localparam int unsigned KayW = 3;
   localparam int unsigned KaySumW = 28;
   localparam int unsigned WeightW = 7;
@@ -89,10 +88,6 @@ module tg_cloop_sym
       end
     end
     return (pos < shift) ? pos : shift;
-  endfunction
-
-  function automatic logic [StateW-1:0] abs_state(input logic signed [StateW-1:0] value);
-    return value[StateW-1] ? StateW'(-value) : StateW'(value);
   endfunction
 
   // ===========================================================================
@@ -428,83 +423,40 @@ module tg_cloop_sym
   assign kay_done = valid_q[17] && lag_ok17_q && kay_n17_q == KayW'(6);
 
   // ===========================================================================
-  // Arm normalizer and frequency metric
+  // Normalizers and lock indicators
   // ===========================================================================
 
-  // |X| from max(a, 7a/8 + b/2), floored at 1/16. In BPSK and QPSK it reads
-  // one, in UQPSK the squared arm factor r^2.
-  logic [StateW-1:0] arm_re;
-  logic [StateW-1:0] arm_im;
-  logic [StateW-1:0] arm_a1_q;
-  logic [StateW-1:0] arm_b1_q;
-  logic [StateW-1:0] arm_mag2_q;
-  logic [  ArmW-1:0] arm3_q;
-  logic [       3:0] arm_lead;
-  logic [       3:0] arm_lead4_q;
-  logic [RecipW-1:0] arm_recip;
-  logic [RecipW-1:0] arm_rsqrt;
-  logic [RecipW-1:0] arm_recip4_q;
-  logic [RecipW-1:0] arm_rsqrt4_q;
-  logic [ UnitW-1:0] gain_recip5_q;
-  logic [ UnitW-1:0] gain_rsqrt5_q;
-  logic [       3:0] arm_k;
-  logic [       3:0] arm_h;
+  logic [UnitW-1:0] gain_recip5_q;
+  logic [UnitW-1:0] gain_rsqrt5_q;
 
-  assign arm_re = abs_state($signed(lag_re_q[chan_q[0]]));
-  assign arm_im = abs_state($signed(lag_im_q[chan_q[0]]));
-
-  always_ff @(posedge clk_i) begin
-    arm_a1_q <= (arm_re > arm_im) ? arm_re : arm_im;
-    arm_b1_q <= (arm_re > arm_im) ? arm_im : arm_re;
-    arm_mag2_q <= (arm_a1_q - (arm_a1_q >> 3) + (arm_b1_q >> 1) > arm_a1_q) ?
-        arm_a1_q - (arm_a1_q >> 3) + (arm_b1_q >> 1) : arm_a1_q;
-    // Q8.19 to Q1.15, clamped to [1/16, 2)
-    if ((arm_mag2_q >> 4) >= StateW'(2 ** ArmW)) begin
-      arm3_q <= '1;
-    end else if ((arm_mag2_q >> 4) < StateW'(2 ** ArmFloorLead)) begin
-      arm3_q <= ArmW'(2 ** ArmFloorLead);
-    end else begin
-      arm3_q <= ArmW'(arm_mag2_q >> 4);
-    end
-    arm_lead4_q  <= arm_lead;
-    arm_recip4_q <= arm_recip;
-    arm_rsqrt4_q <= arm_rsqrt;
-  end
-
-  assign arm_lead = lead16(arm3_q);
-  assign arm_k    = 4'd15 - arm_lead4_q;
-  assign arm_h    = (arm_k + 4'd1) >> 1;
-
-  tg_cloop_recip_rom u_arm_rom (
-      .index_i(RecipIdxW'((arm3_q << (4'd15 - arm_lead)) >> (15 - RecipIdxW))),
-      .odd_i  (arm_lead[0] == 1'b0),
-      .recip_o(arm_recip),
-      .rsqrt_o(arm_rsqrt)
-  );
-
-  // 1/|X| and 1/sqrt(|X|) in Q5.12
-  always_ff @(posedge clk_i) begin
-    gain_recip5_q <= UnitW'(arm_recip4_q >> (4'd4 - arm_k));
-    gain_rsqrt5_q <= UnitW'(arm_rsqrt4_q >> (4'd4 - arm_h));
-  end
-
-  // Re(X) / |X|, about cos(P dtheta)
-  logic signed [    UnitW-1:0] freq_a5_q;
-  logic signed [2*UnitW+1-1:0] freq_prod;
-
-  always_ff @(posedge clk_i) begin
-    freq_a5_q <= sat_unit(64'($signed(lag_re_q[chan_q[4]])) >>> 3);
-  end
-
-  tg_mul #(
-      .AW    (UnitW),
-      .BW    (UnitW + 1),
-      .Stages(2)
-  ) u_freq_mul (
-      .clk_i(clk_i),
-      .a_i  (freq_a5_q),
-      .b_i  ({1'b0, gain_recip5_q}),
-      .p_o  (freq_prod)
+  tg_cloop_symind u_ind (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .chan0_i      (chan_q[0]),
+      .chan4_i      (chan_q[4]),
+      .chan13_i     (chan_q[13]),
+      .chan14_i     (chan_q[14]),
+      .chan15_i     (chan_q[15]),
+      .chan16_i     (chan_q[16]),
+      .valid15_i    (valid_q[15]),
+      .valid16_i    (valid_q[16]),
+      .mod16_i      (mod_q[16]),
+      .lag_re_i     (lag_re_q),
+      .lag_im_i     (lag_im_q),
+      .lag_fill_i   (lag_fill_q),
+      .lock_i       (lock_q),
+      .lock_fill_i  (lock_fill_q),
+      .lock_thr_i   (lock_thr_i),
+      .flock_thr_i  (flock_thr_i),
+      .sym_rate_i   (sym_rate_i),
+      .restart_i    (restart_i),
+      .lock_start_i (lock_start_i),
+      .gain_recip_o (gain_recip5_q),
+      .gain_rsqrt_o (gain_rsqrt5_q),
+      .freq_lock_o  (freq_lock_o),
+      .phase_lock_o (phase_lock_o),
+      .lock_metric_o(lock_metric_o),
+      .phase_var_o  (phase_var_o)
   );
 
   // ===========================================================================
@@ -529,15 +481,13 @@ module tg_cloop_sym
   // Contribution: value times gain
   // ===========================================================================
 
-  logic signed [   Depth:10][UnitW-1:0] costas_d_q;
-  logic signed [   Depth:10][UnitW-1:0] wide_d_q;
-  logic        [    Depth:6][UnitW-1:0] recip_d_q;
-  logic        [    Depth:6][UnitW-1:0] rsqrt_d_q;
-  logic signed [MetricW-1:0]            fmetric8_q;
-  logic signed [MetricW-1:0]            fmetric_d_q[Depth:9];
-  logic signed [  UnitW-1:0]            value18_q;
-  logic        [  UnitW-1:0]            gain18_q;
-  logic                                 use18_q;
+  logic signed [ Depth:10][UnitW-1:0] costas_d_q;
+  logic signed [ Depth:10][UnitW-1:0] wide_d_q;
+  logic        [  Depth:6][UnitW-1:0] recip_d_q;
+  logic        [  Depth:6][UnitW-1:0] rsqrt_d_q;
+  logic signed [UnitW-1:0]            value18_q;
+  logic        [UnitW-1:0]            gain18_q;
+  logic                               use18_q;
 
   always_ff @(posedge clk_i) begin
     costas_d_q[10] <= costas9_q;
@@ -551,13 +501,6 @@ module tg_cloop_sym
     for (int s = 7; s <= Depth; s++) begin
       recip_d_q[s] <= recip_d_q[s-1];
       rsqrt_d_q[s] <= rsqrt_d_q[s-1];
-    end
-    // Q6.28 to Q1.14
-    fmetric8_q     <= MetricW'((freq_prod >>> 14) > 32767 ? 32767 :
-                               (freq_prod >>> 14) < -32768 ? -32768 : (freq_prod >>> 14));
-    fmetric_d_q[9] <= fmetric8_q;
-    for (int s = 10; s <= Depth; s++) begin
-      fmetric_d_q[s] <= fmetric_d_q[s-1];
     end
   end
 
@@ -697,55 +640,6 @@ module tg_cloop_sym
   end
 
   // ===========================================================================
-  // Lock indicators
-  // ===========================================================================
-
-  // lock filter Q8.19 to Q1.14, saturated
-  logic signed [MetricW-1:0] metric16;
-  logic signed [       31:0] lock_wide;
-  logic signed [MetricW-1:0] lock_hold;
-  logic signed [MetricW-1:0] lock_thr;
-  logic        [       15:0] var_full;
-
-  assign lock_wide = 32'($signed(lock_q[chan_q[16]]) >>> 5);
-  assign metric16  = (lock_wide > 32'sd32767) ? 16'sd32767 :
-      (lock_wide < -32'sd32768) ? -16'sd32768 : lock_wide[MetricW-1:0];
-  assign lock_thr = $signed(lock_thr_i[chan_q[16]]);
-  assign lock_hold = phase_lock_o[chan_q[16]] ? lock_thr - (lock_thr >>> 2) : lock_thr;
-  assign var_full = (metric16 >= 16'sd16384) ? 16'd0 : 16'(17'sd16384 - 17'(metric16));
-
-  for (genvar c = 0; c < NumChan; c++) begin : g_flag
-    logic flag_we;
-    logic lock_full;
-    logic lag_full;
-
-    // filters at full length
-    assign flag_we   = valid_q[16] && chan_q[16] == ChanW'(c);
-    assign lock_full = lock_fill_q[c] >= FillW'(2 ** (LockShift - 1));
-    assign lag_full  = lag_fill_q[c] >= FillW'(2 ** (LagShift - 1));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lock_metric_o[c] <= '0;
-        phase_lock_o[c]  <= 1'b0;
-        freq_lock_o[c]   <= 1'b0;
-        phase_var_o[c]   <= '0;
-      end else if (restart_i[c]) begin
-        phase_lock_o[c] <= 1'b0;
-        freq_lock_o[c]  <= 1'b0;
-      end else if (lock_start_i[c]) begin
-        phase_lock_o[c] <= 1'b0;
-      end else if (flag_we) begin
-        lock_metric_o[c] <= metric16;
-        phase_lock_o[c]  <= lock_full && metric16 >= lock_hold;
-        freq_lock_o[c]   <= lag_full && fmetric_d_q[16] >= $signed(flock_thr_i[c]);
-        // (1 - m) / 2 in BPSK and UQPSK, (1 - m) / 8 in QPSK, Q4.12
-        phase_var_o[c]   <= (mod_q[16] == ModQpsk) ? var_full >> 5 : var_full >> 3;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -756,6 +650,22 @@ module tg_cloop_sym
     `TG_ASSERT(a_spacing, !(valid_q[0] && valid_q[k] && chan_q[0] == chan_q[k]))
   end
   `TG_ASSERT(a_kay_range, !valid_q[17] || kay_n17_q <= KayW'(6))
-  `TG_ASSERT(a_arm_floor, arm3_q >= ArmW'(2 ** ArmFloorLead) || $isunknown(arm3_q))
+
+  // The filters move a fraction of the way to a bounded input, so each sum
+  // fits its state. Each is checked one bit wider.
+  for (genvar c = 0; c < NumChan; c++) begin : g_no_wrap
+    logic signed [StateW:0] lag_re_sum;
+    logic signed [StateW:0] lag_im_sum;
+    logic signed [StateW:0] lock_sum;
+
+    assign lag_re_sum = (StateW + 1)'($signed(lag_re_q[c])) + (StateW + 1)'(lag_step_re);
+    assign lag_im_sum = (StateW + 1)'($signed(lag_im_q[c])) + (StateW + 1)'(lag_step_im);
+    assign lock_sum   = (StateW + 1)'($signed(lock_q[c])) + (StateW + 1)'(lock_step);
+
+    `TG_ASSERT(a_lag_no_wrap,
+               !g_chan[c].lag_we || (lag_re_sum[StateW] == lag_re_sum[StateW-1] &&
+                                                   lag_im_sum[StateW] == lag_im_sum[StateW-1]))
+    `TG_ASSERT(a_lock_no_wrap, !g_chan[c].lock_we || lock_sum[StateW] == lock_sum[StateW-1])
+  end
 
 endmodule

@@ -13,6 +13,7 @@ module tg_cloop_symerr
     input demod_status_t [NumChan-1:0]               demod_i,
     input mod_e          [NumChan-1:0]               mod_i,
     input logic          [NumChan-1:0][SymRateW-1:0] sym_rate_i,
+    input logic          [NumChan-1:0][SymRateW-1:0] line_rate_i,
     input logic          [NumChan-1:0]               restart_i,
 
     input logic                   busy_i,
@@ -39,6 +40,8 @@ module tg_cloop_symerr
   localparam int unsigned MulW = 2 * OpW;
   localparam int unsigned RateOpW = 17;  // symbol rate word bits 28:12
   localparam int unsigned EnergyShift = 12;
+  localparam int unsigned WideLead = 19;  // leading one of the word at 1 ksym/s
+  localparam int unsigned WideShiftW = 4;
 
   localparam logic [5:0] CycTake = 6'd1;
   localparam logic [5:0] CycMean = 6'd2;
@@ -86,6 +89,17 @@ module tg_cloop_symerr
 
   localparam logic signed [ErrW-1:0] ErrMax = {1'b0, {(ErrW - 1) {1'b1}}};
   localparam logic signed [ErrW-1:0] ErrMin = {1'b1, {(ErrW - 1) {1'b0}}};
+
+  function automatic logic [4:0] lead32(input logic [SymRateW-1:0] value);
+    logic [4:0] pos;
+    pos = '0;
+    for (int i = 0; i < SymRateW; i++) begin
+      if (value[i]) begin
+        pos = 5'(i);
+      end
+    end
+    return pos;
+  endfunction
 
   function automatic logic signed [ErrW-1:0] sat_err(input logic signed [MulW-1:0] value);
     if (value > MulW'(ErrMax)) begin
@@ -149,19 +163,23 @@ module tg_cloop_symerr
   // Mean, symbol energy and frequency scale on one multiplier
   // ===========================================================================
 
-  logic signed [   SumW-1:0] take_sum_q;
-  logic        [ CountW-1:0] take_count_q;
-  logic                      take_q;
-  logic                      change_q;
-  loop_mode_e                mode_q;
-  mod_e                      mod_q;
-  logic        [RateOpW-1:0] rate_op_q;
-  logic        [       15:0] amp_q;
-  logic signed [   ErrW-1:0] mean_q;
-  logic signed [    OpW-1:0] mul_a;
-  logic signed [    OpW-1:0] mul_b;
-  logic signed [   MulW-1:0] mul_p;
-  logic signed [   SumW-1:0] mean_in;
+  logic signed [      SumW-1:0] take_sum_q;
+  logic        [    CountW-1:0] take_count_q;
+  logic                         take_q;
+  logic                         change_q;
+  loop_mode_e                   mode_q;
+  mod_e                         mod_q;
+  logic        [   RateOpW-1:0] rate_op_q;
+  logic        [          15:0] amp_q;
+  logic                         line_q;
+  logic        [  SymRateW-1:0] rate_word_q;
+  logic        [WideShiftW-1:0] wide_shift_q;
+  logic        [           4:0] rate_lead;
+  logic signed [      ErrW-1:0] mean_q;
+  logic signed [       OpW-1:0] mul_a;
+  logic signed [       OpW-1:0] mul_b;
+  logic signed [      MulW-1:0] mul_p;
+  logic signed [      SumW-1:0] mean_in;
 
   always_ff @(posedge clk_i) begin
     if (busy_i && cyc_i == CycTake) begin
@@ -173,14 +191,21 @@ module tg_cloop_symerr
       mod_q        <= mod_i[chan_i];
       rate_op_q    <= (sym_rate_i[chan_i][SymRateW-1:29] != '0) ? '1 : sym_rate_i[chan_i][28:12];
       amp_q        <= demod_i[chan_i].amp;
+      line_q       <= sym_rate_i[chan_i] >= line_rate_i[chan_i];
+      rate_word_q  <= sym_rate_i[chan_i];
+    end
+    if (busy_i && cyc_i == CycMean) begin
+      wide_shift_q <= (!line_q || rate_lead <= 5'(WideLead)) ? '0 : WideShiftW'(rate_lead - 5'(WideLead));
     end
     if (busy_i && cyc_i == CycMeanOut) begin
       mean_q <= sat_err(mul_p >>> 14);
     end
   end
 
+  assign rate_lead = lead32(rate_word_q);
+
   // sum in Q6.11 for the mean
-  assign mean_in = take_sum_q >>> 2;
+  assign mean_in   = take_sum_q >>> 2;
 
   always_comb begin
     mul_a = '0;
@@ -223,13 +248,14 @@ module tg_cloop_symerr
   logic signed [   ErrW-1:0]           err_new;
 
   // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL, whose terms
-  // arrive at a quarter
+  // arrive at a quarter. After a line search the half-symbol FLL is scaled
+  // down by the rate, because its noise step would swamp the residual.
   always_comb begin
     if (take_count_q == '0) begin
       err_new = change_q ? '0 : $signed(hold_q[chan_i]);
     end else begin
       unique case (mode_q)
-        LoopFllWide:   err_new = sat_err(mul_p >>> 10);
+        LoopFllWide:   err_new = sat_err(mul_p >>> (5'd10 + 5'(wide_shift_q)));
         LoopFllNarrow: err_new = sat_err(mul_p >>> ((mod_q == ModQpsk) ? 9 : 8));
         default:       err_new = mean_q;
       endcase

@@ -330,6 +330,9 @@ def write_shift_rom(path, rows):
 
 
 def write_recip_rom(path, recip, rsqrt):
+    # Each table stays within 256 words, so that synthesis maps it to logic
+    # rather than reporting a memory above the flow's limit.
+    half = len(rsqrt) // 2
     lines = [BANNER.format(name=path.name, desc="reciprocal and inverse square root table, generated")]
     lines += ["module tg_cloop_recip_rom",
               "  import tg_cloop_pkg::*;",
@@ -339,20 +342,24 @@ def write_recip_rom(path, recip, rsqrt):
               "  output logic [RecipW-1:0]    recip_o,",
               "  output logic [RecipW-1:0]    rsqrt_o",
               ");", ""] + INCLUDE + [
+              "  logic [RecipW-1:0] rsqrt_even;",
+              "  logic [RecipW-1:0] rsqrt_odd;", "",
               "  always_comb begin",
               "    unique case (index_i)"]
     for i, v in enumerate(recip):
         lines.append(f"      8'd{i:<3}: recip_o = 17'd{v};")
     lines += ["      default: recip_o = '0;",
               "    endcase",
-              "  end", "",
-              "  always_comb begin",
-              "    unique case ({odd_i, index_i})"]
-    for i, v in enumerate(rsqrt):
-        lines.append(f"      9'd{i:<3}: rsqrt_o = 17'd{v};")
-    lines += ["      default: rsqrt_o = '0;",
-              "    endcase",
-              "  end", "",
+              "  end", ""]
+    for name, part in (("rsqrt_even", rsqrt[:half]), ("rsqrt_odd", rsqrt[half:])):
+        lines += ["  always_comb begin",
+                  "    unique case (index_i)"]
+        for i, v in enumerate(part):
+            lines.append(f"      8'd{i:<3}: {name} = 17'd{v};")
+        lines += [f"      default: {name} = '0;",
+                  "    endcase",
+                  "  end", ""]
+    lines += ["  assign rsqrt_o = odd_i ? rsqrt_odd : rsqrt_even;", "",
               "endmodule", ""]
     path.write_text("\n".join(lines))
 
@@ -365,21 +372,16 @@ def write_snr_rom(path, bpsk, qpsk):
               "  input  logic [SnrIdxW-1:0] index_i,",
               "  output logic [SnrGainW-1:0] bpsk_o,",
               "  output logic [SnrGainW-1:0] qpsk_o",
-              ");", ""] + INCLUDE + [
-              "  always_comb begin",
-              "    unique case (index_i)"]
-    for i, (b, q) in enumerate(zip(bpsk, qpsk)):
-        lines.append(f"      8'd{i:<3}: begin")
-        lines.append(f"        bpsk_o = 17'd{b};")
-        lines.append(f"        qpsk_o = 17'd{q};")
-        lines.append("      end")
-    lines += ["      default: begin",
-              "        bpsk_o = '0;",
-              "        qpsk_o = '0;",
-              "      end",
-              "    endcase",
-              "  end", "",
-              "endmodule", ""]
+              ");", ""] + INCLUDE
+    for name, table in (("bpsk_o", bpsk), ("qpsk_o", qpsk)):
+        lines += ["  always_comb begin",
+                  "    unique case (index_i)"]
+        for i, v in enumerate(table):
+            lines.append(f"      8'd{i:<3}: {name} = 17'd{v};")
+        lines += [f"      default: {name} = '0;",
+                  "    endcase",
+                  "  end", ""]
+    lines += ["endmodule", ""]
     path.write_text("\n".join(lines))
 
 
