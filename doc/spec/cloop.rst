@@ -410,23 +410,29 @@ from bits 28:12 of the word, so the factor saturates above 679 ksym/s. The FLL g
 apply unchanged, and the COSTAS error uses the PLL gains of the applied bandwidth.
 
 At and above the line-search crossover (``cfg.demod.sym_rate`` >= ``cfg.acq.line_min_rate``) the
-FLL_WIDE error is further shifted right by b - 19, where b is the position of the leading one of
-``cfg.demod.sym_rate`` (b = 19 at 1 ksym/s). The line search leaves a residual of a few hertz, while
-the noise of the half-symbol term grows with the symbol rate. At 256 ksym/s and an Es/N0 of 6 dB the
-unscaled wide FLL moves the frequency by about 250 Hz per update, so it would throw away the result
-of the search. The following table gives the shift at the rates used on the line search.
+FLL_WIDE error is further shifted right by s = b - 19 and the FLL_NARROW error by floor(s / 2), where
+b is the position of the leading one of ``cfg.demod.sym_rate`` (b = 19 at 1 ksym/s). The line search
+leaves a residual of a few hertz, while the noise of both symbol FLLs grows with the symbol rate. At
+256 ksym/s and an Es/N0 of 6 dB the unscaled wide FLL moves the frequency by about 250 Hz per update,
+and the unscaled narrow FLL moved a 7 Hz residual to 347 Hz within 11.6 ms in ``backend_bpsk_line``,
+so either would throw away the result of the search. The following table gives the shifts at the
+rates used on the line search.
 
-============ ===== ========= ===================================
-Rate         b     Shift     Wide FLL bandwidth (nominal 40 Hz)
-============ ===== ========= ===================================
-64 ksym/s    25    6         0.63 Hz
-128 ksym/s   26    7         0.31 Hz
-256 ksym/s   27    8         0.16 Hz
-============ ===== ========= ===================================
+============ ===== ============== ================
+Rate         b     FLL_WIDE shift FLL_NARROW shift
+============ ===== ============== ================
+64 ksym/s    25    6              3
+128 ksym/s   26    7              3
+256 ksym/s   27    8              4
+============ ===== ============== ================
 
-The wide stage then holds the detected frequency and rate while the symbol synchronizer acquires, and
-FLL_NARROW takes over from it. Below the crossover the template search leaves up to a quarter of the
-symbol rate, and FLL_WIDE runs at its full gain.
+A shift scales K2 and K3 together, so the loop keeps its sign and its stability, and its natural
+frequency falls by the square root of the scale.
+
+The FLL stages then hold the detected frequency and rate while the symbol synchronizer acquires and
+freq_lock confirms the frequency error, and COSTAS removes the residual. The narrow FLL keeps enough
+gain to remove an error left by a coast slowly. Below the crossover the template search leaves up to a
+quarter of the symbol rate, and both FLLs run at their full gain.
 
 The following table gives the ranges of the symbol FLLs. The outputs saturate at +-16 rad, which is
 reached at abs(df) = 29.0 kHz in FLL_WIDE and 7.25 kHz in FLL_NARROW. Beyond that the output keeps its

@@ -105,19 +105,20 @@ lc.
 The sub-mode sequence is the same after a line search and after a template search, and only the wide
 stage differs. Below the crossover (``cfg.demod.sym_rate`` < ``cfg.acq.line_min_rate``) the template
 search leaves up to a quarter of the symbol rate, and FLL_WIDE pulls it in at its full gain. At and
-above the crossover the line search leaves a few hertz, far less than the noise of the half-symbol FLL
-at these rates. tg_cloop then scales the FLL_WIDE error down by 2^(b - 19) (3.4.10.3), so the wide
-stage holds the detected frequency and rate for WideMin while timing is acquired, and FLL_NARROW,
-whose noise falls with the symbol rate, removes the residual. The following table gives the
-suppressed-carrier pull-in at the line-search rates.
+above the crossover the line search leaves a few hertz, far less than the noise of the symbol FLLs
+at these rates. tg_cloop then scales both FLL errors down with the symbol rate (3.4.10.3), so the FLL
+stages hold the detected frequency and rate while timing is acquired and freq_lock confirms the
+frequency error, and COSTAS removes the residual. Both stages then need only LineMin instead of
+WideMin and NarrowMin. The following table gives the suppressed-carrier pull-in at the line-search
+rates, with s = b - 19.
 
-============ =================================== ==========================================
-Sub-mode     Loop                                Leaves when
-============ =================================== ==========================================
-FLL_WIDE     half-symbol FLL, error / 2^(b - 19) FLL condition for lc, WideMin elapsed
-FLL_NARROW   FLL on z = y^P, full gain           FLL condition for lc, NarrowMin elapsed
-COSTAS       Costas loop at max(cfg bw, Bw300)   lock indicator for lc (TRACK)
-============ =================================== ==========================================
+============ ===================================== ==========================================
+Sub-mode     Loop                                  Leaves when
+============ ===================================== ==========================================
+FLL_WIDE     half-symbol FLL, error / 2^s          FLL condition for lc, LineMin elapsed
+FLL_NARROW   FLL on z = y^P, error / 2^floor(s/2)  FLL condition for lc, LineMin elapsed
+COSTAS       Costas loop at max(cfg bw, Bw300)     lock indicator for lc (TRACK)
+============ ===================================== ==========================================
 
 The sub-mode is examined at every lock update. The following table lists the changes. A run counts
 consecutive lock updates, and the time in a sub-mode counts ticks from its entry. These changes raise
@@ -140,6 +141,7 @@ Constant     Ticks                            Time
 ============ ================================ ==========================
 WideMin      1024                             11.2 ms
 NarrowMin    1024                             11.2 ms
+LineMin      256                              2.81 ms
 PhaseMax     4096 in PM, 4096 + 2^(35 - b)    44.9 ms in PM, 764 ms at
              otherwise                        1 ksym/s
 ============ ================================ ==========================

@@ -40,8 +40,8 @@ module tg_cloop_symerr
   localparam int unsigned MulW = 2 * OpW;
   localparam int unsigned RateOpW = 17;  // symbol rate word bits 28:12
   localparam int unsigned EnergyShift = 12;
-  localparam int unsigned WideLead = 19;  // leading one of the word at 1 ksym/s
-  localparam int unsigned WideShiftW = 4;
+  localparam int unsigned LineLead = 19;  // leading one of the word at 1 ksym/s
+  localparam int unsigned LineShiftW = 4;
 
   localparam logic [5:0] CycTake = 6'd1;
   localparam logic [5:0] CycMean = 6'd2;
@@ -173,7 +173,7 @@ module tg_cloop_symerr
   logic        [          15:0] amp_q;
   logic                         line_q;
   logic        [  SymRateW-1:0] rate_word_q;
-  logic        [WideShiftW-1:0] wide_shift_q;
+  logic        [LineShiftW-1:0] line_shift_q;
   logic        [           4:0] rate_lead;
   logic signed [      ErrW-1:0] mean_q;
   logic signed [       OpW-1:0] mul_a;
@@ -195,7 +195,7 @@ module tg_cloop_symerr
       rate_word_q  <= sym_rate_i[chan_i];
     end
     if (busy_i && cyc_i == CycMean) begin
-      wide_shift_q <= (!line_q || rate_lead <= 5'(WideLead)) ? '0 : WideShiftW'(rate_lead - 5'(WideLead));
+      line_shift_q <= (!line_q || rate_lead <= 5'(LineLead)) ? '0 : LineShiftW'(rate_lead - 5'(LineLead));
     end
     if (busy_i && cyc_i == CycMeanOut) begin
       mean_q <= sat_err(mul_p >>> 14);
@@ -248,16 +248,19 @@ module tg_cloop_symerr
   logic signed [   ErrW-1:0]           err_new;
 
   // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL, whose terms
-  // arrive at a quarter. After a line search the half-symbol FLL is scaled
-  // down by the rate, because its noise step would swamp the residual.
+  // arrive at a quarter. After a line search both FLLs are scaled down by the
+  // rate, because their noise would swamp the residual of the search. The z
+  // FLL keeps the square root of that scale, so that it can still remove a
+  // coasted error slowly.
   always_comb begin
     if (take_count_q == '0) begin
       err_new = change_q ? '0 : $signed(hold_q[chan_i]);
     end else begin
       unique case (mode_q)
-        LoopFllWide:   err_new = sat_err(mul_p >>> (5'd10 + 5'(wide_shift_q)));
-        LoopFllNarrow: err_new = sat_err(mul_p >>> ((mod_q == ModQpsk) ? 9 : 8));
-        default:       err_new = mean_q;
+        LoopFllWide: err_new = sat_err(mul_p >>> (5'd10 + 5'(line_shift_q)));
+        LoopFllNarrow:
+        err_new = sat_err(mul_p >>> (((mod_q == ModQpsk) ? 5'd9 : 5'd8) + 5'(line_shift_q >> 1)));
+        default: err_new = mean_q;
       endcase
     end
   end

@@ -65,6 +65,10 @@ module tg_sup_chan
   localparam logic [StageW-1:0] NarrowMin = StageW'(1024);
   localparam logic [StageW-1:0] PhaseMax = StageW'(4096);
 
+  // After a line search both FLL stages only hold the detected frequency
+  // while timing and the frequency error are confirmed, so they are short.
+  localparam logic [StageW-1:0] LineMin = StageW'(256);
+
   // tg_cloop holds phase_lock low for 256 symbols after COSTAS starts, so the
   // phase stage gets 2^(35 - msb) more ticks, at least 512 symbol periods
   localparam int unsigned SymShift = 35;
@@ -133,6 +137,21 @@ module tg_sup_chan
       phase_limit_q <= PhaseMax + (StageW'(1) << (5'(SymShift) - rate_msb));
     end
   end
+
+  logic              line_q;
+  logic [StageW-1:0] wide_min;
+  logic [StageW-1:0] narrow_min;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= 1'b0;
+    end else begin
+      line_q <= power_law_o != PowerX1;
+    end
+  end
+
+  assign wide_min   = line_q ? LineMin : WideMin;
+  assign narrow_min = line_q ? LineMin : NarrowMin;
 
   always_comb begin
     power_law_o = PowerX1;
@@ -433,7 +452,7 @@ module tg_sup_chan
           unique case (pull_q)
             PullWide: begin
               good_d = fll_hold ? count_up(good_q) : '0;
-              if (fll_hold && reached(good_q, lc) && stage_q >= WideMin) begin
+              if (fll_hold && reached(good_q, lc) && stage_q >= wide_min) begin
                 good_d     = '0;
                 miss_d     = '0;
                 pull_d     = PullNarrow;
@@ -446,7 +465,7 @@ module tg_sup_chan
                 miss_d     = '0;
                 pull_d     = PullWide;
                 cmd_d.mode = LoopFllWide;
-              end else if (fll_hold && reached(good_q, lc) && stage_q >= NarrowMin) begin
+              end else if (fll_hold && reached(good_q, lc) && stage_q >= narrow_min) begin
                 good_d     = '0;
                 pull_d     = PullPhase;
                 cmd_d.mode = phase_mode;
