@@ -667,7 +667,8 @@ module tg_cloop
 `ifndef SYNTHESIS
   // Integrator checks. Each reference is the sum of the same operands two
   // bits wider, clamped at the stated limit, so a wrap or a wrong clamp in
-  // the saturating adders shows as a mismatch.
+  // the saturating adders shows as a mismatch. An element of a signed packed
+  // array is unsigned, so the terms are cast back to signed.
   localparam int unsigned RefW = IntW + 2;
 
   function automatic logic signed [IntW-1:0] clamp_int(input logic signed [RefW-1:0] sum);
@@ -699,14 +700,14 @@ module tg_cloop
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycRate) begin
-      rate_ref_q     <= RefW'(rate_base) + RefW'(term_q[2]);
+      rate_ref_q     <= RefW'(rate_base) + RefW'($signed(term_q[2]));
       freq_mid_ref_q <= RefW'(freq_now) + RefW'(rate_whole);
     end
     if (step && cyc_q == CycFreq) begin
-      freq_new_ref_q <= RefW'(freq_mid_q) + RefW'(term_q[1]);
+      freq_new_ref_q <= RefW'(freq_mid_q) + RefW'($signed(term_q[1]));
     end
     if (step && cyc_q == CycWord) begin
-      word_ref_q <= RefW'(freq_new_q) + RefW'(term_q[0]);
+      word_ref_q <= RefW'(freq_new_q) + RefW'($signed(term_q[0]));
     end
     if (step && cyc_q == CycSmooth) begin
       fs_ref_q <= RefW'(predict_q) + RefW'(resid_q >>> shift_q.smooth);
