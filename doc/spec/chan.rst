@@ -345,8 +345,92 @@ channel-stream sample is defined from ADC index 128 on, an acquisition
 sample from ADC index 6144 on and a loop sample from ADC index 4096 on,
 counting bb_i samples before ADC index 0 as zero.
 
-3.2.9 Verification Notes
-------------------------
+3.2.9 Structure
+---------------
+
+tg_chan and tg_chan_branch hold no RAM. Every per-channel value is a
+register written through the write enable of its own channel, and every
+time-shared step selects the operands of one channel with a one-hot select
+before it computes once. The per-channel storage is given in the following
+table, in bits for all four channels.
+
+=======================  ===================================  =====
+Storage                  Contents per channel                 Bits
+=======================  ===================================  =====
+NCO                      P_c, F_c and N_c                     448
+CIC integrators (lanes)  four stages, re and im, 26 bits      832
+Integrator hold          one sample and its epoch flag        212
+CIC combs                four stages, re and im, 26 bits      832
+FIR line                 11 samples and one pending, 17 bits  1,632
+Half-band 1 line         7 samples, 16 bits                   896
+Half-band 2 line         13 samples, 16 bits                  1,664
+Half-band 3 line         49 samples, 16 bits                  6,272
+Loop branch CIC          two integrators, two combs, 28 bits  896
+=======================  ===================================  =====
+
+A half-band line holds the 2K newest even samples, the K newest odd samples
+and the pending odd sample. The filter lines shift once per output of their
+channel and are read at fixed taps. A circular buffer would write one entry
+per sample instead, but in registers it needs a read multiplexer over every
+entry of every channel, about three times the size of the fixed-tap select
+for the third half-band.
+
+The FIR and the half-band stages are one time-shared engine
+(tg_chan_dec2). A start loads a one-hot slot register, one bit per channel
+and term cycle, which moves one place per cycle and selects the two samples
+of each term. The engine has one copy of the slot register for each
+multiplier input, so a select bit drives the 16 or 17 bits of one operand
+of one part. Synthesis must keep these copies (keep attribute), because it
+would otherwise merge them into one register with several hundred loads.
+The coefficient register is copied in the same way for the re and im
+multipliers. The pipeline is given in the following table for a start in cycle 0 and C
+term cycles. Each cycle is one in which the stage's register holds a
+result.
+
+====================  =============  =========================================
+Stage                 Cycle          Operation
+====================  =============  =========================================
+Slot                  1 to C         one-hot slot of the channel and term
+Select                2 to C + 1     two samples and the coefficient held
+Pre-add               3 to C + 2     sample pair added into the multiplier
+Multiply              4 to C + 3     product
+Sum                   5 to C + 4     products of the multipliers of one part
+Accumulate            6 to C + 5     running sum, cleared by the first term
+Round                 C + 6          rounded and saturated output, valid
+====================  =============  =========================================
+
+The engine is used four times as given in the following table.
+
+==============  ===========  =====  ========  ====================
+Filter          Multipliers  Terms  C         Start to output
+==============  ===========  =====  ========  ====================
+FIR             2 per part   6      3         9 cycles
+Half-band 1     1 per part   3      3         9 cycles
+Half-band 2     1 per part   5      5         11 cycles
+Half-band 3     1 per part   17     17        23 cycles
+==============  ===========  =====  ========  ====================
+
+The CIC combs of the wideband section and the integrators and combs of the
+loop branch each read the register of their channel through a one-hot
+select, add once, and write the result back through the channel's enable.
+In the loop branch every step also registers its result for the next step.
+
+The latency from bb_i to cs_o for channel 0 is 28 cycles, made up as given
+in the following table. The FIR starts channel 0 in the cycle in which that
+channel's even sample reaches it.
+
+=========================================  ======
+Path                                       Cycles
+=========================================  ======
+bb_i to the integrator output of the lane  13
+Integrator hold                            1
+CIC combs and gain removal                 5
+FIR, even sample to cs_o                   9
+Total, L_CS - L_F                          28
+=========================================  ======
+
+3.2.10 Verification Notes
+-------------------------
 
 The branch section is bit-exact against the equations above, given its cs_i. The wideband
 section is bit-exact when the model uses the same sine and cosine values as
@@ -357,6 +441,7 @@ tg_sincos is within 1 LSB of those values.
 The following invariants are checked by assertions in the RTL: bb_i.valid
 only in sample cycles, epochs on a multiple of 16, the lane outputs and
 epoch flags in the slots given by the frame counter, the NCO cycle counter
-consistent with the phase at every step, each filter line used once per
-output and never read while it is updated, and cs_i in its slot in the
-branch section.
+consistent with the phase at every step, the phase advancing by exactly the
+word held in the step cycle and holding between steps, each filter line used
+once per output and never read while it is updated, one slot at a time in
+every filter, and cs_i in its slot in the branch section.

@@ -192,7 +192,6 @@ module tg_chan
   // from the sample tags, which are undefined until the lanes have filled.
   logic        [ FrameW-1:0] lane_frame;
   logic                      hold_now;
-  logic        [  ChanW-1:0] hold_chan    [NumLane];
   logic signed [   CicW-1:0] hold_re_q    [NumChan];
   logic signed [   CicW-1:0] hold_im_q    [NumChan];
   logic        [NumChan-1:0] hold_epoch_q;
@@ -210,25 +209,23 @@ module tg_chan
   assign lane_frame = frame_q - FrameW'(LaneLat);
   assign hold_now   = (lane_frame[2:1] == 2'd0);
 
-  for (genvar l = 0; l < NumLane; l++) begin : g_hold_chan
-    assign hold_chan[l] = ChanW'(2 * l) + ChanW'(lane_frame[0]);
-  end
+  for (genvar c = 0; c < NumChan; c++) begin : g_hold
+    logic hold_we;
 
-  always_ff @(posedge clk_i) begin
-    if (hold_now) begin
-      for (int l = 0; l < NumLane; l++) begin
-        hold_re_q[hold_chan[l]] <= lane_out_re[l];
-        hold_im_q[hold_chan[l]] <= lane_out_im[l];
+    assign hold_we = hold_now && (lane_frame[0] == 1'(c % 2));
+
+    always_ff @(posedge clk_i) begin
+      if (hold_we) begin
+        hold_re_q[c] <= lane_out_re[c/2];
+        hold_im_q[c] <= lane_out_im[c/2];
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_epoch_q <= '0;
-    end else if (hold_now) begin
-      for (int l = 0; l < NumLane; l++) begin
-        hold_epoch_q[hold_chan[l]] <= lane_out_tag[l][0];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_epoch_q[c] <= 1'b0;
+      end else if (hold_we) begin
+        hold_epoch_q[c] <= lane_out_tag[c/2][0];
       end
     end
   end

@@ -34,29 +34,76 @@ module tg_chan_comb
   // ===========================================================================
 
   // Stage k subtracts the previous input of the same channel. Combs wrap
-  // modulo 2^InW like the integrators, which keeps the result exact.
-  logic signed [  InW-1:0] delay_re_q    [Order] [NumChan];
-  logic signed [  InW-1:0] delay_im_q    [Order] [NumChan];
-  logic signed [  InW-1:0] stage_re_q    [Order];
-  logic signed [  InW-1:0] stage_im_q    [Order];
+  // modulo 2^InW like the integrators, which keeps the result exact. Each
+  // stage keeps its channel one-hot, one copy per part, so a select bit
+  // drives the delay multiplexer of one part only.
+  localparam int unsigned NumPart = 2;  // re, im
+
+  logic signed [  InW-1:0] stage_q       [Order] [NumPart];
   logic        [ChanW-1:0] stage_chan_q  [Order];
   logic        [ TagW-1:0] stage_tag_q   [Order];
   logic        [Order-1:0] stage_valid_q;
+  logic signed [  InW-1:0] comb_in       [Order] [NumPart];
+  logic        [Order-1:0] comb_valid;
+  logic        [ChanW-1:0] comb_chan     [Order];
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      stage_re_q[0]            <= in_re_i - delay_re_q[0][in_chan_i];
-      stage_im_q[0]            <= in_im_i - delay_im_q[0][in_chan_i];
-      delay_re_q[0][in_chan_i] <= in_re_i;
-      delay_im_q[0][in_chan_i] <= in_im_i;
+  for (genvar k = 0; k < Order; k++) begin : g_stage
+    if (k == 0) begin : g_first
+      assign comb_in[k][0] = in_re_i;
+      assign comb_in[k][1] = in_im_i;
+      assign comb_valid[k] = in_valid_i;
+      assign comb_chan[k]  = in_chan_i;
+    end else begin : g_next
+      assign comb_in[k]    = stage_q[k-1];
+      assign comb_valid[k] = stage_valid_q[k-1];
+      assign comb_chan[k]  = stage_chan_q[k-1];
     end
 
-    for (int k = 1; k < Order; k++) begin
-      if (stage_valid_q[k-1]) begin
-        stage_re_q[k]                    <= stage_re_q[k-1] - delay_re_q[k][stage_chan_q[k-1]];
-        stage_im_q[k]                    <= stage_im_q[k-1] - delay_im_q[k][stage_chan_q[k-1]];
-        delay_re_q[k][stage_chan_q[k-1]] <= stage_re_q[k-1];
-        delay_im_q[k][stage_chan_q[k-1]] <= stage_im_q[k-1];
+    for (genvar p = 0; p < NumPart; p++) begin : g_part
+      logic        [NumChan-1:0] onehot;
+      logic signed [    InW-1:0] delay_q [NumChan];
+      logic signed [    InW-1:0] delayed;
+
+      if (k == 0) begin : g_decode
+        for (genvar c = 0; c < NumChan; c++) begin : g_chan
+          assign onehot[c] = (comb_chan[k] == ChanW'(c));
+        end
+      end else begin : g_held
+        logic [NumChan-1:0] onehot_q;
+
+        (* keep *)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            onehot_q <= '0;
+          end else begin
+            for (int c = 0; c < NumChan; c++) begin
+              onehot_q[c] <= (comb_chan[k-1] == ChanW'(c));
+            end
+          end
+        end
+
+        assign onehot = onehot_q;
+      end
+
+      for (genvar c = 0; c < NumChan; c++) begin : g_delay
+        always_ff @(posedge clk_i) begin
+          if (comb_valid[k] && onehot[c]) begin
+            delay_q[c] <= comb_in[k][p];
+          end
+        end
+      end
+
+      always_comb begin
+        delayed = '0;
+        for (int c = 0; c < NumChan; c++) begin
+          delayed = delayed | (delay_q[c] & {InW{onehot[c]}});
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (comb_valid[k]) begin
+          stage_q[k][p] <= comb_in[k][p] - delayed;
+        end
       end
     end
   end
@@ -89,8 +136,8 @@ module tg_chan_comb
   logic        [ TagW-1:0] out_tag_q;
   logic                    out_valid_q;
 
-  assign round_re = stage_re_q[Order-1] + InW'(1 << (Shift - 1));
-  assign round_im = stage_im_q[Order-1] + InW'(1 << (Shift - 1));
+  assign round_re = stage_q[Order-1][0] + InW'(1 << (Shift - 1));
+  assign round_im = stage_q[Order-1][1] + InW'(1 << (Shift - 1));
 
   always_ff @(posedge clk_i) begin
     out_re_q <= OutW'(round_re >>> Shift);

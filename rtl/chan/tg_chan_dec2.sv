@@ -47,6 +47,8 @@ module tg_chan_dec2
   localparam int unsigned OddLen = HalfBand ? Quarter : 1;
   localparam int unsigned Cycles = (Terms + NumMul - 1) / NumMul;
   localparam int unsigned CountW = Cycles > 1 ? $clog2(Cycles) : 1;
+  localparam int unsigned Slots = NumChan * Cycles;
+  localparam int unsigned NumPart = 2;  // re, im
   localparam int unsigned PreW = InW + 1;
   localparam int unsigned ProdW = PreW + CoefW;
   localparam int unsigned AccW = ProdW + $clog2(Terms) + 1;
@@ -58,68 +60,81 @@ module tg_chan_dec2
 
   // An odd sample waits in its channel's pending register. The even sample
   // that completes an output shifts both in at once, so a channel's line is
-  // stable for a whole output period.
-  logic signed [ InW-1:0] line_re_q[NumChan] [LineLen];
-  logic signed [ InW-1:0] line_im_q[NumChan] [LineLen];
-  logic signed [ InW-1:0] odd_re_q [NumChan] [ OddLen];
-  logic signed [ InW-1:0] odd_im_q [NumChan] [ OddLen];
-  logic signed [ InW-1:0] pend_re_q[NumChan];
-  logic signed [ InW-1:0] pend_im_q[NumChan];
-  logic        [TagW-1:0] tag_q    [NumChan];
+  // stable for a whole output period. Term t of a channel adds the sample
+  // pair (pair_a, pair_b), and the last term is the centre tap alone.
+  logic        [NumChan-1:0] pend_we;
+  logic        [NumChan-1:0] shift_we;
+  logic signed [    InW-1:0] pair_a_re[NumChan][Terms];
+  logic signed [    InW-1:0] pair_a_im[NumChan][Terms];
+  logic signed [    InW-1:0] pair_b_re[NumChan][Terms];
+  logic signed [    InW-1:0] pair_b_im[NumChan][Terms];
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i && !in_even_i) begin
-      pend_re_q[in_chan_i] <= in_re_i;
-      pend_im_q[in_chan_i] <= in_im_i;
-    end
+  for (genvar c = 0; c < NumChan; c++) begin : g_line
+    logic signed [InW-1:0] line_re_q [LineLen];
+    logic signed [InW-1:0] line_im_q [LineLen];
+    logic signed [InW-1:0] pend_re_q;
+    logic signed [InW-1:0] pend_im_q;
 
-    if (in_valid_i && in_even_i) begin
-      line_re_q[in_chan_i][0] <= in_re_i;
-      line_im_q[in_chan_i][0] <= in_im_i;
-      if (HalfBand) begin
-        odd_re_q[in_chan_i][0] <= pend_re_q[in_chan_i];
-        odd_im_q[in_chan_i][0] <= pend_im_q[in_chan_i];
-        for (int i = 1; i < OddLen; i++) begin
-          odd_re_q[in_chan_i][i] <= odd_re_q[in_chan_i][i-1];
-          odd_im_q[in_chan_i][i] <= odd_im_q[in_chan_i][i-1];
-        end
-        for (int i = 1; i < LineLen; i++) begin
-          line_re_q[in_chan_i][i] <= line_re_q[in_chan_i][i-1];
-          line_im_q[in_chan_i][i] <= line_im_q[in_chan_i][i-1];
-        end
-      end else begin
-        line_re_q[in_chan_i][1] <= pend_re_q[in_chan_i];
-        line_im_q[in_chan_i][1] <= pend_im_q[in_chan_i];
-        for (int i = 2; i < LineLen; i++) begin
-          line_re_q[in_chan_i][i] <= line_re_q[in_chan_i][i-2];
-          line_im_q[in_chan_i][i] <= line_im_q[in_chan_i][i-2];
-        end
+    assign pend_we[c]  = in_valid_i && !in_even_i && (in_chan_i == ChanW'(c));
+    assign shift_we[c] = in_valid_i && in_even_i && (in_chan_i == ChanW'(c));
+
+    always_ff @(posedge clk_i) begin
+      if (pend_we[c]) begin
+        pend_re_q <= in_re_i;
+        pend_im_q <= in_im_i;
       end
     end
-  end
 
-  // ===========================================================================
-  // Terms
-  // ===========================================================================
+    for (genvar t = 0; t < Terms - 1; t++) begin : g_pair
+      assign pair_a_re[c][t] = line_re_q[t];
+      assign pair_a_im[c][t] = line_im_q[t];
+      assign pair_b_re[c][t] = line_re_q[LineLen-1-t];
+      assign pair_b_im[c][t] = line_im_q[LineLen-1-t];
+    end
 
-  // term t pairs the taps t and NumTaps-1-t, the last term is the centre
-  logic signed [PreW-1:0] term_re[NumChan][Terms];
-  logic signed [PreW-1:0] term_im[NumChan][Terms];
+    assign pair_b_re[c][Terms-1] = '0;
+    assign pair_b_im[c][Terms-1] = '0;
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_chan
-    for (genvar t = 0; t < Terms; t++) begin : g_term
-      if (t == Terms - 1) begin : g_centre
-        if (HalfBand) begin : g_odd
-          assign term_re[c][t] = PreW'(odd_re_q[c][OddLen-1]);
-          assign term_im[c][t] = PreW'(odd_im_q[c][OddLen-1]);
-        end else begin : g_mid
-          assign term_re[c][t] = PreW'(line_re_q[c][t]);
-          assign term_im[c][t] = PreW'(line_im_q[c][t]);
+    if (HalfBand) begin : g_half_band
+      // even samples in the line, odd samples in a line of their own
+      logic signed [InW-1:0] odd_re_q[OddLen];
+      logic signed [InW-1:0] odd_im_q[OddLen];
+
+      always_ff @(posedge clk_i) begin
+        if (shift_we[c]) begin
+          line_re_q[0] <= in_re_i;
+          line_im_q[0] <= in_im_i;
+          odd_re_q[0]  <= pend_re_q;
+          odd_im_q[0]  <= pend_im_q;
+          for (int i = 1; i < OddLen; i++) begin
+            odd_re_q[i] <= odd_re_q[i-1];
+            odd_im_q[i] <= odd_im_q[i-1];
+          end
+          for (int i = 1; i < LineLen; i++) begin
+            line_re_q[i] <= line_re_q[i-1];
+            line_im_q[i] <= line_im_q[i-1];
+          end
         end
-      end else begin : g_pair
-        assign term_re[c][t] = PreW'(line_re_q[c][t]) + PreW'(line_re_q[c][LineLen-1-t]);
-        assign term_im[c][t] = PreW'(line_im_q[c][t]) + PreW'(line_im_q[c][LineLen-1-t]);
       end
+
+      assign pair_a_re[c][Terms-1] = odd_re_q[OddLen-1];
+      assign pair_a_im[c][Terms-1] = odd_im_q[OddLen-1];
+    end else begin : g_full
+      always_ff @(posedge clk_i) begin
+        if (shift_we[c]) begin
+          line_re_q[0] <= in_re_i;
+          line_im_q[0] <= in_im_i;
+          line_re_q[1] <= pend_re_q;
+          line_im_q[1] <= pend_im_q;
+          for (int i = 2; i < LineLen; i++) begin
+            line_re_q[i] <= line_re_q[i-2];
+            line_im_q[i] <= line_im_q[i-2];
+          end
+        end
+      end
+
+      assign pair_a_re[c][Terms-1] = line_re_q[Terms-1];
+      assign pair_a_im[c][Terms-1] = line_im_q[Terms-1];
     end
   end
 
@@ -133,7 +148,8 @@ module tg_chan_dec2
   logic [ CountW-1:0] count_q;
   logic [  ChanW-1:0] chan_q;
   logic               last_term;
-  logic [NumChan-1:0] primed_q;
+  logic [NumChan-1:0] primed;
+  logic [   TagW-1:0] tag        [NumChan];
   logic               shift_even;
   logic               start_same;
   logic               take;
@@ -141,16 +157,24 @@ module tg_chan_dec2
   assign last_term  = (count_q == CountW'(Cycles - 1));
   assign shift_even = in_valid_i && in_even_i;
   assign start_same = start_i && shift_even && (start_chan_i == in_chan_i);
-  assign take       = start_i && (primed_q[start_chan_i] || start_same);
+  assign take       = start_i && (primed[start_chan_i] || start_same);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      primed_q <= '0;
-      tag_q    <= '{default: '0};
-    end else if (shift_even) begin
-      primed_q[in_chan_i] <= 1'b1;
-      tag_q[in_chan_i]    <= in_tag_i;
+  for (genvar c = 0; c < NumChan; c++) begin : g_chan_state
+    logic            primed_q;
+    logic [TagW-1:0] tag_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        primed_q <= 1'b0;
+        tag_q    <= '0;
+      end else if (shift_we[c]) begin
+        primed_q <= 1'b1;
+        tag_q    <= in_tag_i;
+      end
     end
+
+    assign primed[c] = primed_q;
+    assign tag[c]    = tag_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,28 +196,94 @@ module tg_chan_dec2
   // Operand select
   // ===========================================================================
 
-  logic signed [ PreW-1:0] pre_re_q    [NumMul];
-  logic signed [ PreW-1:0] pre_im_q    [NumMul];
-  logic signed [CoefW-1:0] coef_q      [NumMul];
-  logic                    sel_valid_q;
-  logic                    sel_first_q;
-  logic                    sel_last_q;
-  logic        [ChanW-1:0] sel_chan_q;
-  logic        [ TagW-1:0] sel_tag_q;
+  // Slot c * Cycles + k is channel c in its cycle k. Every multiplier input
+  // keeps its own copy of the one-hot slot register, so a select bit drives
+  // one operand of one part only. The keep attribute stops synthesis from
+  // merging the copies back into one high-fanout register.
+  logic signed [  InW-1:0] op_a_q   [NumMul][NumPart];
+  logic signed [  InW-1:0] op_b_q   [NumMul][NumPart];
+  logic signed [CoefW-1:0] coef_q   [NumMul][NumPart];
+  logic signed [CoefW-1:0] coef_next[NumMul];
 
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < NumMul; j++) begin
-      if ((int'(count_q) * NumMul + j) < Terms) begin
-        pre_re_q[j] <= term_re[chan_q][int'(count_q)*NumMul+j];
-        pre_im_q[j] <= term_im[chan_q][int'(count_q)*NumMul+j];
-        coef_q[j]   <= Coef[int'(count_q)*NumMul+j];
-      end else begin
-        pre_re_q[j] <= '0;
-        pre_im_q[j] <= '0;
-        coef_q[j]   <= '0;
+  for (genvar j = 0; j < NumMul; j++) begin : g_select
+    always_comb begin
+      coef_next[j] = '0;
+      for (int k = 0; k < Cycles; k++) begin
+        if ((k * NumMul + j < Terms) && (count_q == CountW'(k))) begin
+          coef_next[j] = Coef[k*NumMul+j];
+        end
+      end
+    end
+
+    for (genvar p = 0; p < NumPart; p++) begin : g_part
+      logic        [Slots-1:0] slot_a_q;
+      logic        [Slots-1:0] slot_b_q;
+      logic signed [  InW-1:0] pick_a;
+      logic signed [  InW-1:0] pick_b;
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          slot_a_q <= '0;
+        end else begin
+          for (int c = 0; c < NumChan; c++) begin
+            slot_a_q[c*Cycles] <= take && (start_chan_i == ChanW'(c));
+            for (int k = 1; k < Cycles; k++) begin
+              slot_a_q[c*Cycles+k] <= slot_a_q[c*Cycles+k-1];
+            end
+          end
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          slot_b_q <= '0;
+        end else begin
+          for (int c = 0; c < NumChan; c++) begin
+            slot_b_q[c*Cycles] <= take && (start_chan_i == ChanW'(c));
+            for (int k = 1; k < Cycles; k++) begin
+              slot_b_q[c*Cycles+k] <= slot_b_q[c*Cycles+k-1];
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        pick_a = '0;
+        pick_b = '0;
+        for (int c = 0; c < NumChan; c++) begin
+          for (int k = 0; k < Cycles; k++) begin
+            if (k * NumMul + j < Terms) begin
+              if (p == 0) begin
+                pick_a = pick_a | (pair_a_re[c][k*NumMul+j] & {InW{slot_a_q[c*Cycles+k]}});
+                pick_b = pick_b | (pair_b_re[c][k*NumMul+j] & {InW{slot_b_q[c*Cycles+k]}});
+              end else begin
+                pick_a = pick_a | (pair_a_im[c][k*NumMul+j] & {InW{slot_a_q[c*Cycles+k]}});
+                pick_b = pick_b | (pair_b_im[c][k*NumMul+j] & {InW{slot_b_q[c*Cycles+k]}});
+              end
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        op_a_q[j][p] <= pick_a;
+        op_b_q[j][p] <= pick_b;
+      end
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        coef_q[j][p] <= coef_next[j];
       end
     end
   end
+
+  logic             sel_valid_q;
+  logic             sel_first_q;
+  logic             sel_last_q;
+  logic [ChanW-1:0] sel_chan_q;
+  logic [ TagW-1:0] sel_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,39 +297,33 @@ module tg_chan_dec2
       sel_first_q <= (count_q == '0);
       sel_last_q  <= last_term;
       sel_chan_q  <= chan_q;
-      sel_tag_q   <= tag_q[chan_q];
+      sel_tag_q   <= tag[chan_q];
     end
   end
 
   // ===========================================================================
-  // Multipliers
+  // Pre-add and multipliers
   // ===========================================================================
 
-  logic signed [ProdW-1:0] prod_re[NumMul];
-  logic signed [ProdW-1:0] prod_im[NumMul];
+  // The pre-add sits in front of the multiplier's operand register.
+  logic signed [ PreW-1:0] pre [NumMul][NumPart];
+  logic signed [ProdW-1:0] prod[NumMul][NumPart];
 
   for (genvar j = 0; j < NumMul; j++) begin : g_mul
-    tg_mul #(
-        .AW    (PreW),
-        .BW    (CoefW),
-        .Stages(MulStages)
-    ) u_mul_re (
-        .clk_i(clk_i),
-        .a_i  (pre_re_q[j]),
-        .b_i  (coef_q[j]),
-        .p_o  (prod_re[j])
-    );
+    for (genvar p = 0; p < NumPart; p++) begin : g_part
+      assign pre[j][p] = PreW'(op_a_q[j][p]) + PreW'(op_b_q[j][p]);
 
-    tg_mul #(
-        .AW    (PreW),
-        .BW    (CoefW),
-        .Stages(MulStages)
-    ) u_mul_im (
-        .clk_i(clk_i),
-        .a_i  (pre_im_q[j]),
-        .b_i  (coef_q[j]),
-        .p_o  (prod_im[j])
-    );
+      tg_mul #(
+          .AW    (PreW),
+          .BW    (CoefW),
+          .Stages(MulStages)
+      ) u_mul (
+          .clk_i(clk_i),
+          .a_i  (pre[j][p]),
+          .b_i  (coef_q[j][p]),
+          .p_o  (prod[j][p])
+      );
+    end
   end
 
   logic [MulStages-1:0] mul_valid_q;
@@ -272,37 +356,33 @@ module tg_chan_dec2
   // Accumulate
   // ===========================================================================
 
-  logic signed [ AccW-1:0] sum_re;
-  logic signed [ AccW-1:0] sum_im;
-  logic signed [ AccW-1:0] sum_re_q;
-  logic signed [ AccW-1:0] sum_im_q;
+  logic signed [ AccW-1:0] sum         [NumPart];
+  logic signed [ AccW-1:0] sum_q       [NumPart];
+  logic signed [ AccW-1:0] acc_q       [NumPart];
   logic                    sum_valid_q;
   logic                    sum_first_q;
   logic                    sum_last_q;
   logic        [ChanW-1:0] sum_chan_q;
   logic        [ TagW-1:0] sum_tag_q;
-  logic signed [ AccW-1:0] acc_re_q;
-  logic signed [ AccW-1:0] acc_im_q;
   logic                    acc_done_q;
   logic        [ChanW-1:0] acc_chan_q;
   logic        [ TagW-1:0] acc_tag_q;
 
   always_comb begin
-    sum_re = '0;
-    sum_im = '0;
-    for (int j = 0; j < NumMul; j++) begin
-      sum_re = sum_re + AccW'(prod_re[j]);
-      sum_im = sum_im + AccW'(prod_im[j]);
+    for (int p = 0; p < NumPart; p++) begin
+      sum[p] = '0;
+      for (int j = 0; j < NumMul; j++) begin
+        sum[p] = sum[p] + AccW'(prod[j][p]);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_re_q <= sum_re;
-    sum_im_q <= sum_im;
-
-    if (sum_valid_q) begin
-      acc_re_q <= sum_first_q ? sum_re_q : acc_re_q + sum_re_q;
-      acc_im_q <= sum_first_q ? sum_im_q : acc_im_q + sum_im_q;
+    for (int p = 0; p < NumPart; p++) begin
+      sum_q[p] <= sum[p];
+      if (sum_valid_q) begin
+        acc_q[p] <= sum_first_q ? sum_q[p] : acc_q[p] + sum_q[p];
+      end
     end
   end
 
@@ -332,39 +412,43 @@ module tg_chan_dec2
   // Round and saturate
   // ===========================================================================
 
+  // Saturation reads the bits above the output sign, so the stage holds the
+  // rounding adder alone.
+  localparam int unsigned ScaledW = AccW - CoefFrac;
   localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (CoefFrac - 1);
-  localparam logic signed [AccW-1:0] OutMax = AccW'((1 << (OutW - 1)) - 1);
-  localparam logic signed [AccW-1:0] OutMin = -AccW'(1 << (OutW - 1));
+  localparam logic signed [OutW-1:0] OutMax = {1'b0, {(OutW - 1) {1'b1}}};
+  localparam logic signed [OutW-1:0] OutMin = {1'b1, {(OutW - 1) {1'b0}}};
 
-  logic signed [ AccW-1:0] scaled_re;
-  logic signed [ AccW-1:0] scaled_im;
-  logic signed [ OutW-1:0] out_re_q;
-  logic signed [ OutW-1:0] out_im_q;
-  logic        [ChanW-1:0] out_chan_q;
-  logic        [ TagW-1:0] out_tag_q;
-  logic                    out_valid_q;
+  logic signed [   AccW-1:0] rounded     [NumPart];
+  logic signed [ScaledW-1:0] scaled      [NumPart];
+  logic signed [   OutW-1:0] out_q       [NumPart];
+  logic        [  ChanW-1:0] out_chan_q;
+  logic        [   TagW-1:0] out_tag_q;
+  logic                      out_valid_q;
 
-  assign scaled_re = (acc_re_q + Half) >>> CoefFrac;
-  assign scaled_im = (acc_im_q + Half) >>> CoefFrac;
+  for (genvar p = 0; p < NumPart; p++) begin : g_round
+    logic overflow;
 
-  always_ff @(posedge clk_i) begin
-    if (acc_done_q) begin
-      if (scaled_re > OutMax) begin
-        out_re_q <= OutMax[OutW-1:0];
-      end else if (scaled_re < OutMin) begin
-        out_re_q <= OutMin[OutW-1:0];
-      end else begin
-        out_re_q <= scaled_re[OutW-1:0];
-      end
+    assign rounded[p] = acc_q[p] + Half;
+    assign scaled[p] = rounded[p][AccW-1:CoefFrac];
+    assign overflow   = (scaled[p][ScaledW-1:OutW-1] != {(ScaledW - OutW + 1) {1'b0}})
+                     && (scaled[p][ScaledW-1:OutW-1] != {(ScaledW - OutW + 1) {1'b1}});
 
-      if (scaled_im > OutMax) begin
-        out_im_q <= OutMax[OutW-1:0];
-      end else if (scaled_im < OutMin) begin
-        out_im_q <= OutMin[OutW-1:0];
-      end else begin
-        out_im_q <= scaled_im[OutW-1:0];
+    always_ff @(posedge clk_i) begin
+      if (acc_done_q) begin
+        if (overflow) begin
+          out_q[p] <= scaled[p][ScaledW-1] ? OutMin : OutMax;
+        end else begin
+          out_q[p] <= scaled[p][OutW-1:0];
+        end
       end
     end
+
+    // verilator lint_off UNUSEDSIGNAL
+    // fraction bits below the output LSB
+    logic unused_fraction;
+    assign unused_fraction = ^rounded[p][CoefFrac-1:0];
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,8 +468,8 @@ module tg_chan_dec2
   assign out_valid_o = out_valid_q;
   assign out_chan_o  = out_chan_q;
   assign out_tag_o   = out_tag_q;
-  assign out_re_o    = out_re_q;
-  assign out_im_o    = out_im_q;
+  assign out_re_o    = out_q[0];
+  assign out_im_o    = out_q[1];
 
   // ===========================================================================
   // Assertions
@@ -395,19 +479,22 @@ module tg_chan_dec2
 
   // A line is fresh from its even shift until a start takes it. A start in
   // the cycle of the shift takes the new line.
-  logic [NumChan-1:0] fresh_q;
+  logic [NumChan-1:0] fresh;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q <= '0;
-    end else begin
-      if (take) begin
-        fresh_q[start_chan_i] <= 1'b0;
-      end
-      if (shift_even && !start_same) begin
-        fresh_q[in_chan_i] <= 1'b1;
+  for (genvar c = 0; c < NumChan; c++) begin : g_fresh
+    logic fresh_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fresh_q <= 1'b0;
+      end else if (shift_we[c] && !start_same) begin
+        fresh_q <= 1'b1;
+      end else if (take && (start_chan_i == ChanW'(c))) begin
+        fresh_q <= 1'b0;
       end
     end
+
+    assign fresh[c] = fresh_q;
   end
 
 `endif
@@ -416,10 +503,11 @@ module tg_chan_dec2
   `TG_ASSERT_INIT(a_half_band_length, !HalfBand || (NumTaps % 4 == 3))
   `TG_ASSERT_INIT(a_odd_length, NumTaps % 2 == 1)
   `TG_ASSERT_IMPL(a_start_when_free, start_i, !run_q || last_term)
-  `TG_ASSERT_IMPL(a_line_fresh, take, fresh_q[start_chan_i] || start_same)
-  `TG_ASSERT_IMPL(a_line_used, shift_even, !fresh_q[in_chan_i])
+  `TG_ASSERT_IMPL(a_line_fresh, take, fresh[start_chan_i] || start_same)
+  `TG_ASSERT_IMPL(a_line_used, shift_even, !fresh[in_chan_i])
   `TG_ASSERT_IMPL(a_line_stable, run_q && !last_term && in_valid_i && in_even_i,
                   in_chan_i != chan_q)
+  `TG_ASSERT_ONEHOT0(a_one_slot, g_select[0].g_part[0].slot_a_q)
   `TG_ASSERT_KNOWN(a_valid_known, out_valid_o)
 
 endmodule

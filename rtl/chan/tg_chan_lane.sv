@@ -253,14 +253,33 @@ module tg_chan_lane
   logic        [CicOrder-1:0] integ_sub_q;
   logic        [    TagW-1:0] integ_tag_q [CicOrder];
 
-  always_ff @(posedge clk_i) begin
-    integ_re_q[0][mix_out_sub_q] <= integ_re_q[0][mix_out_sub_q] + CicW'(mix_out_re_q);
-    integ_im_q[0][mix_out_sub_q] <= integ_im_q[0][mix_out_sub_q] + CicW'(mix_out_im_q);
-    for (int k = 1; k < CicOrder; k++) begin
-      integ_re_q[k][integ_sub_q[k-1]] <= integ_re_q[k][integ_sub_q[k-1]]
-                                         + integ_re_q[k-1][integ_sub_q[k-1]];
-      integ_im_q[k][integ_sub_q[k-1]] <= integ_im_q[k][integ_sub_q[k-1]]
-                                         + integ_im_q[k-1][integ_sub_q[k-1]];
+  for (genvar k = 0; k < CicOrder; k++) begin : g_integ
+    logic                   sub;
+    logic signed [CicW-1:0] add_re;
+    logic signed [CicW-1:0] add_im;
+    logic signed [CicW-1:0] sum_re;
+    logic signed [CicW-1:0] sum_im;
+
+    if (k == 0) begin : g_first
+      assign sub    = mix_out_sub_q;
+      assign add_re = CicW'(mix_out_re_q);
+      assign add_im = CicW'(mix_out_im_q);
+    end else begin : g_next
+      assign sub    = integ_sub_q[k-1];
+      assign add_re = integ_re_q[k-1][sub];
+      assign add_im = integ_im_q[k-1][sub];
+    end
+
+    assign sum_re = integ_re_q[k][sub] + add_re;
+    assign sum_im = integ_im_q[k][sub] + add_im;
+
+    for (genvar s = 0; s < 2; s++) begin : g_sub
+      always_ff @(posedge clk_i) begin
+        if (sub == 1'(s)) begin
+          integ_re_q[k][s] <= sum_re;
+          integ_im_q[k][s] <= sum_im;
+        end
+      end
     end
   end
 

@@ -55,99 +55,119 @@ module tg_chan_loop
   end
 
   // ===========================================================================
-  // Integrators
+  // Integrators and combs
   // ===========================================================================
 
-  // Integrators and combs wrap modulo 2^IntW by design.
-  logic signed [ IntW-1:0] int1_re_q    [NumChan];
-  logic signed [ IntW-1:0] int1_im_q    [NumChan];
-  logic signed [ IntW-1:0] int2_re_q    [NumChan];
-  logic signed [ IntW-1:0] int2_im_q    [NumChan];
-  logic        [ChanW-1:0] int1_chan_q;
-  logic        [ChanW-1:0] int2_chan_q;
-  logic                    int1_valid_q;
-  logic                    int1_dec_q;
-  logic                    int2_dec_q;
+  // Every step reads its channel's register through a one-hot select, adds
+  // once and writes back through the channel's enable. Its result is also
+  // registered for the next step, which therefore never reads the previous
+  // step's registers. The one-hot select is kept per part, so no select bit
+  // drives both parts. Integrators and combs wrap modulo 2^IntW by design.
+  localparam int unsigned NumPart = 2;  // re, im
+  localparam int unsigned NumStep = 4;  // int1, int2, comb1, comb2
+  localparam logic [NumStep-1:0] StepComb = 4'b1100;
 
-  always_ff @(posedge clk_i) begin
-    if (x_valid_q) begin
-      int1_re_q[x_chan_q] <= int1_re_q[x_chan_q] + IntW'(x_re_q);
-      int1_im_q[x_chan_q] <= int1_im_q[x_chan_q] + IntW'(x_im_q);
-    end
-    if (int1_valid_q) begin
-      int2_re_q[int1_chan_q] <= int2_re_q[int1_chan_q] + int1_re_q[int1_chan_q];
-      int2_im_q[int1_chan_q] <= int2_im_q[int1_chan_q] + int1_im_q[int1_chan_q];
+  logic signed [   IntW-1:0] step_in       [NumStep] [NumPart];
+  logic signed [   IntW-1:0] step_q        [NumStep] [NumPart];
+  logic        [  ChanW-1:0] step_chan     [NumStep];
+  logic        [NumStep-1:0] step_valid;
+  logic        [  ChanW-1:0] int1_chan_q;
+  logic        [  ChanW-1:0] int2_chan_q;
+  logic                      int1_valid_q;
+  logic                      int1_dec_q;
+  logic                      int2_dec_q;
+  logic        [  ChanW-1:0] comb1_chan_q;
+  logic        [  ChanW-1:0] comb2_chan_q;
+  logic                      comb1_valid_q;
+  logic                      comb2_valid_q;
+
+  assign step_in[0][0] = IntW'(x_re_q);
+  assign step_in[0][1] = IntW'(x_im_q);
+  for (genvar s = 1; s < NumStep; s++) begin : g_step_in
+    assign step_in[s] = step_q[s-1];
+  end
+
+  // channel of each step one cycle ahead, for its one-hot register
+  assign step_chan[0] = in_chan_i;
+  assign step_chan[1] = x_chan_q;
+  assign step_chan[2] = int1_chan_q;
+  assign step_chan[3] = int2_chan_q;
+  assign step_valid   = {comb1_valid_q, int2_dec_q, int1_valid_q, x_valid_q};
+
+  for (genvar s = 0; s < NumStep; s++) begin : g_step
+    for (genvar p = 0; p < NumPart; p++) begin : g_part
+      logic        [NumChan-1:0] onehot_q;
+      logic signed [   IntW-1:0] held_q   [NumChan];
+      logic signed [   IntW-1:0] held;
+      logic signed [   IntW-1:0] result;
+      logic signed [   IntW-1:0] kept;
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          onehot_q <= '0;
+        end else begin
+          for (int c = 0; c < NumChan; c++) begin
+            onehot_q[c] <= (step_chan[s] == ChanW'(c));
+          end
+        end
+      end
+
+      always_comb begin
+        held = '0;
+        for (int c = 0; c < NumChan; c++) begin
+          held = held | (held_q[c] & {IntW{onehot_q[c]}});
+        end
+      end
+
+      // an integrator keeps its sum, a comb keeps its input
+      if (StepComb[s]) begin : g_comb
+        assign result = step_in[s][p] - held;
+        assign kept   = step_in[s][p];
+      end else begin : g_integ
+        assign result = held + step_in[s][p];
+        assign kept   = result;
+      end
+
+      for (genvar c = 0; c < NumChan; c++) begin : g_chan
+        always_ff @(posedge clk_i) begin
+          if (step_valid[s] && onehot_q[c]) begin
+            held_q[c] <= kept;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        step_q[s][p] <= result;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      int1_chan_q  <= '0;
-      int2_chan_q  <= '0;
-      int1_valid_q <= 1'b0;
-      int1_dec_q   <= 1'b0;
-      int2_dec_q   <= 1'b0;
-    end else begin
-      int1_chan_q  <= x_chan_q;
-      int2_chan_q  <= int1_chan_q;
-      int1_valid_q <= x_valid_q;
-      int1_dec_q   <= x_dec_q;
-      int2_dec_q   <= int1_dec_q;
-    end
-  end
-
-  // ===========================================================================
-  // Combs at R_LOOP
-  // ===========================================================================
-
-  logic signed [ IntW-1:0] delay1_re_q   [NumChan];
-  logic signed [ IntW-1:0] delay1_im_q   [NumChan];
-  logic signed [ IntW-1:0] delay2_re_q   [NumChan];
-  logic signed [ IntW-1:0] delay2_im_q   [NumChan];
-  logic signed [ IntW-1:0] comb1_re_q;
-  logic signed [ IntW-1:0] comb1_im_q;
-  logic signed [ IntW-1:0] comb2_re_q;
-  logic signed [ IntW-1:0] comb2_im_q;
-  logic        [ChanW-1:0] comb1_chan_q;
-  logic        [ChanW-1:0] comb2_chan_q;
-  logic                    comb1_valid_q;
-  logic                    comb2_valid_q;
-  logic signed [ IntW-1:0] int2_re;
-  logic signed [ IntW-1:0] int2_im;
-
-  assign int2_re = int2_re_q[int2_chan_q];
-  assign int2_im = int2_im_q[int2_chan_q];
-
-  always_ff @(posedge clk_i) begin
-    if (int2_dec_q) begin
-      comb1_re_q               <= int2_re - delay1_re_q[int2_chan_q];
-      comb1_im_q               <= int2_im - delay1_im_q[int2_chan_q];
-      delay1_re_q[int2_chan_q] <= int2_re;
-      delay1_im_q[int2_chan_q] <= int2_im;
-    end
-    if (comb1_valid_q) begin
-      comb2_re_q                <= comb1_re_q - delay2_re_q[comb1_chan_q];
-      comb2_im_q                <= comb1_im_q - delay2_im_q[comb1_chan_q];
-      delay2_re_q[comb1_chan_q] <= comb1_re_q;
-      delay2_im_q[comb1_chan_q] <= comb1_im_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      int1_chan_q   <= '0;
+      int2_chan_q   <= '0;
+      int1_valid_q  <= 1'b0;
+      int1_dec_q    <= 1'b0;
+      int2_dec_q    <= 1'b0;
       comb1_chan_q  <= '0;
       comb2_chan_q  <= '0;
       comb1_valid_q <= 1'b0;
       comb2_valid_q <= 1'b0;
     end else begin
+      int1_chan_q   <= x_chan_q;
+      int2_chan_q   <= int1_chan_q;
+      int1_valid_q  <= x_valid_q;
+      int1_dec_q    <= x_dec_q;
+      int2_dec_q    <= int1_dec_q;
+      comb1_valid_q <= int2_dec_q;
+      comb2_valid_q <= comb1_valid_q;
       if (int2_dec_q) begin
         comb1_chan_q <= int2_chan_q;
       end
       if (comb1_valid_q) begin
         comb2_chan_q <= comb1_chan_q;
       end
-      comb1_valid_q <= int2_dec_q;
-      comb2_valid_q <= comb1_valid_q;
     end
   end
 
@@ -164,8 +184,8 @@ module tg_chan_loop
   logic         [ChanW-1:0] result_chan_q;
   loop_sample_t             loop_q;
 
-  assign round_re = comb2_re_q + IntW'(1 << (Shift - 1));
-  assign round_im = comb2_im_q + IntW'(1 << (Shift - 1));
+  assign round_re = step_q[NumStep-1][0] + IntW'(1 << (Shift - 1));
+  assign round_im = step_q[NumStep-1][1] + IntW'(1 << (Shift - 1));
 
   always_ff @(posedge clk_i) begin
     if (comb2_valid_q) begin

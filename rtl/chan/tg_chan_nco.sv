@@ -77,6 +77,11 @@ module tg_chan_nco
   // Assertions
   // ===========================================================================
 
+  // Each step adds exactly the word held in its cycle, so a word written in
+  // a step cycle takes effect from the following step.
+  `TG_ASSERT_NEXT(a_phase_advance, enable_i && step_i, phase_q == $past(phase_q + freq_q))
+  `TG_ASSERT_NEXT(a_phase_hold, enable_i && !step_i, phase_q == $past(phase_q))
+  `TG_ASSERT_NEXT(a_word_taken, enable_i && freq_we_i, freq_q == $past(freq_i))
   `TG_ASSERT_IMPL(a_count_settled, step_i, !wrap_up_q && !wrap_down_q)
   `TG_ASSERT(a_one_wrap, !(wrap_up_q && wrap_down_q))
   `TG_ASSERT_KNOWN(a_phase_known, phase_q)
