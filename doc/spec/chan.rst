@@ -383,21 +383,32 @@ multiplier input, so a select bit drives the 16 or 17 bits of one operand
 of one part. Synthesis must keep these copies (keep attribute), because it
 would otherwise merge them into one register with several hundred loads.
 The coefficient register is copied in the same way for the re and im
-multipliers. The pipeline is given in the following table for a start in cycle 0 and C
-term cycles. Each cycle is one in which the stage's register holds a
-result.
+multipliers. The pipeline is given in the following table for a start in
+cycle 0 and C term cycles. Each cycle is one in which the stage's register
+holds a result.
 
-====================  =============  =========================================
+====================  =============  ==========================================
 Stage                 Cycle          Operation
-====================  =============  =========================================
+====================  =============  ==========================================
 Slot                  1 to C         one-hot slot of the channel and term
 Select                2 to C + 1     two samples and the coefficient held
 Pre-add               3 to C + 2     sample pair added into the multiplier
-Multiply              4 to C + 3     product
-Sum                   5 to C + 4     products of the multipliers of one part
-Accumulate            6 to C + 5     running sum, cleared by the first term
-Round                 C + 6          rounded and saturated output, valid
-====================  =============  =========================================
+Half products         4 to C + 3     pre-add times the low and the high
+                                     coefficient bits
+Product               5 to C + 4     half products added
+Accumulate            6 to C + 5     one running sum per multiplier, the
+                                     first starting from the rounding constant
+Output                C + 6          running sums added, saturated, valid
+====================  =============  ==========================================
+
+Every product of the block is formed in the same way (tg_chan_mul2),
+because an 18 x 18 or 16 x 16 product of tg_mul does not fit one cycle at
+the slow corner. The multiplicand is multiplied by the low half of the
+other operand (unsigned) and by its high half (signed) in two tg_mul, and
+the two half products are added in the following stage. In the mixer lanes
+that stage takes the place of the sum of the two products, and the sum and
+the rounding constant then form one adder. In the power law the half
+products are added in the rounding stage.
 
 The engine is used four times as given in the following table.
 
@@ -410,10 +421,16 @@ Half-band 2     1 per part   5      5         11 cycles
 Half-band 3     1 per part   17     17        23 cycles
 ==============  ===========  =====  ========  ====================
 
-The CIC combs of the wideband section and the integrators and combs of the
-loop branch each read the register of their channel through a one-hot
-select, add once, and write the result back through the channel's enable.
-In the loop branch every step also registers its result for the next step.
+The two channels of a lane alternate every cycle, so every integrator
+stage of the lane keeps its two sums in a loop of two registers and adds to
+the older one, with no channel select. The combs of the wideband section see
+the four channels in a fixed round robin, so every comb stage keeps the
+previous inputs in a line of four registers that shifts with every input.
+The hold register of the channel entering the combs is picked by a one-hot
+select loaded one cycle ahead from the frame counter. The integrators and
+combs of the loop branch read the register of their channel through a
+one-hot select, add once, and write the result back through the channel's
+enable. Every step there also registers its result for the next step.
 
 The latency from bb_i to cs_o for channel 0 is 28 cycles, made up as given
 in the following table. The FIR starts channel 0 in the cycle in which that

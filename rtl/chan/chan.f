@@ -1,4 +1,5 @@
 rtl/chan/tg_chan_coef_pkg.sv
+rtl/chan/tg_chan_mul2.sv
 rtl/chan/tg_chan_nco.sv
 rtl/chan/tg_chan_lane.sv
 rtl/chan/tg_chan_comb.sv

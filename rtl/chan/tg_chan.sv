@@ -236,6 +236,43 @@ module tg_chan
   assign comb_chan  = comb_frame[2:1];
   assign comb_tag   = {!comb_frame[3], hold_epoch_q[comb_chan]};
 
+  // The hold register of the comb's channel is picked by a one-hot select
+  // taken from the frame counter one cycle ahead, one copy per part. Its
+  // reset value is the pick of the first cycle out of reset.
+  localparam logic [FrameW-1:0] FirstComb = FrameReset - FrameW'(LaneLat + 1);
+  localparam logic [NumChan-1:0] FirstPick = NumChan'(1) << FirstComb[2:1];
+
+  logic signed [CicW-1:0] comb_in[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_comb_pick
+    logic [  ChanW-1:0] next_chan;
+    logic [NumChan-1:0] pick_q;
+
+    assign next_chan = ChanW'((frame_q - FrameW'(LaneLat)) >> 1);
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pick_q <= FirstPick;
+      end else begin
+        for (int c = 0; c < NumChan; c++) begin
+          pick_q[c] <= (next_chan == ChanW'(c));
+        end
+      end
+    end
+
+    always_comb begin
+      comb_in[p] = '0;
+      for (int c = 0; c < NumChan; c++) begin
+        if (p == 0) begin
+          comb_in[p] = comb_in[p] | (hold_re_q[c] & {CicW{pick_q[c]}});
+        end else begin
+          comb_in[p] = comb_in[p] | (hold_im_q[c] & {CicW{pick_q[c]}});
+        end
+      end
+    end
+  end
+
   tg_chan_comb #(
       .Order(4),
       .InW  (CicW),
@@ -248,8 +285,8 @@ module tg_chan
       .in_valid_i (comb_valid),
       .in_chan_i  (comb_chan),
       .in_tag_i   (comb_tag),
-      .in_re_i    (hold_re_q[comb_chan]),
-      .in_im_i    (hold_im_q[comb_chan]),
+      .in_re_i    (comb_in[0]),
+      .in_im_i    (comb_in[1]),
       .out_valid_o(fir_in_valid),
       .out_chan_o (fir_in_chan),
       .out_tag_o  (fir_in_tag),
@@ -334,6 +371,7 @@ module tg_chan
     `TG_ASSERT_IMPL(a_lane_sub_slot, lane_sub[l], lane_frame[0])
     `TG_ASSERT_IMPL(a_lane_epoch_slot, lane_out_tag[l][0], lane_frame[3:1] == 3'd0)
   end
+  `TG_ASSERT_IMPL(a_comb_pick, comb_valid, g_comb_pick[0].pick_q[comb_chan])
   `TG_ASSERT_IMPL(a_cs_slot, cs_o.valid,
                   (frame_q[1:0] == 2'd0) && (cs_o.chan == frame_q[3:2] + 2'd1))
 

@@ -33,10 +33,11 @@ module tg_chan_comb
   // Comb stages
   // ===========================================================================
 
-  // Stage k subtracts the previous input of the same channel. Combs wrap
-  // modulo 2^InW like the integrators, which keeps the result exact. Each
-  // stage keeps its channel one-hot, one copy per part, so a select bit
-  // drives the delay multiplexer of one part only.
+  // The channels arrive in a fixed round robin, so each stage keeps the
+  // previous inputs in a line of one register per channel that shifts with
+  // every input. The line's last register then always holds the previous
+  // input of the arriving channel. Combs wrap modulo 2^InW like the
+  // integrators, which keeps the result exact.
   localparam int unsigned NumPart = 2;  // re, im
 
   logic signed [  InW-1:0] stage_q       [Order] [NumPart];
@@ -45,64 +46,27 @@ module tg_chan_comb
   logic        [Order-1:0] stage_valid_q;
   logic signed [  InW-1:0] comb_in       [Order] [NumPart];
   logic        [Order-1:0] comb_valid;
-  logic        [ChanW-1:0] comb_chan     [Order];
 
   for (genvar k = 0; k < Order; k++) begin : g_stage
     if (k == 0) begin : g_first
       assign comb_in[k][0] = in_re_i;
       assign comb_in[k][1] = in_im_i;
       assign comb_valid[k] = in_valid_i;
-      assign comb_chan[k]  = in_chan_i;
     end else begin : g_next
       assign comb_in[k]    = stage_q[k-1];
       assign comb_valid[k] = stage_valid_q[k-1];
-      assign comb_chan[k]  = stage_chan_q[k-1];
     end
 
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      logic        [NumChan-1:0] onehot;
-      logic signed [    InW-1:0] delay_q [NumChan];
-      logic signed [    InW-1:0] delayed;
-
-      if (k == 0) begin : g_decode
-        for (genvar c = 0; c < NumChan; c++) begin : g_chan
-          assign onehot[c] = (comb_chan[k] == ChanW'(c));
-        end
-      end else begin : g_held
-        logic [NumChan-1:0] onehot_q;
-
-        (* keep *)
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            onehot_q <= '0;
-          end else begin
-            for (int c = 0; c < NumChan; c++) begin
-              onehot_q[c] <= (comb_chan[k-1] == ChanW'(c));
-            end
-          end
-        end
-
-        assign onehot = onehot_q;
-      end
-
-      for (genvar c = 0; c < NumChan; c++) begin : g_delay
-        always_ff @(posedge clk_i) begin
-          if (comb_valid[k] && onehot[c]) begin
-            delay_q[c] <= comb_in[k][p];
-          end
-        end
-      end
-
-      always_comb begin
-        delayed = '0;
-        for (int c = 0; c < NumChan; c++) begin
-          delayed = delayed | (delay_q[c] & {InW{onehot[c]}});
-        end
-      end
+      logic signed [InW-1:0] delay_q[NumChan];
 
       always_ff @(posedge clk_i) begin
         if (comb_valid[k]) begin
-          stage_q[k][p] <= comb_in[k][p] - delayed;
+          delay_q[0]    <= comb_in[k][p];
+          stage_q[k][p] <= comb_in[k][p] - delay_q[NumChan-1];
+          for (int c = 1; c < NumChan; c++) begin
+            delay_q[c] <= delay_q[c-1];
+          end
         end
       end
     end
@@ -166,7 +130,25 @@ module tg_chan_comb
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+
+  logic             seen_q;
+  logic [ChanW-1:0] last_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q      <= 1'b0;
+      last_chan_q <= '0;
+    end else if (in_valid_i) begin
+      seen_q      <= 1'b1;
+      last_chan_q <= in_chan_i;
+    end
+  end
+
+`endif
+
   `TG_ASSERT_KNOWN(a_valid_known, out_valid_o)
   `TG_ASSERT_IMPL(a_chan_known, in_valid_i, !$isunknown(in_chan_i))
+  `TG_ASSERT_IMPL(a_round_robin, in_valid_i && seen_q, in_chan_i == last_chan_q + 1'b1)
 
 endmodule

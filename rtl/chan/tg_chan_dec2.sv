@@ -200,9 +200,9 @@ module tg_chan_dec2
   // keeps its own copy of the one-hot slot register, so a select bit drives
   // one operand of one part only. The keep attribute stops synthesis from
   // merging the copies back into one high-fanout register.
-  logic signed [  InW-1:0] op_a_q   [NumMul][NumPart];
-  logic signed [  InW-1:0] op_b_q   [NumMul][NumPart];
-  logic signed [CoefW-1:0] coef_q   [NumMul][NumPart];
+  logic signed [  InW-1:0] op_a_q   [NumMul] [NumPart];
+  logic signed [  InW-1:0] op_b_q   [NumMul] [NumPart];
+  logic signed [CoefW-1:0] coef     [NumMul] [NumPart];
   logic signed [CoefW-1:0] coef_next[NumMul];
 
   for (genvar j = 0; j < NumMul; j++) begin : g_select
@@ -272,10 +272,14 @@ module tg_chan_dec2
         op_b_q[j][p] <= pick_b;
       end
 
+      logic signed [CoefW-1:0] coef_q;
+
       (* keep *)
       always_ff @(posedge clk_i) begin
-        coef_q[j][p] <= coef_next[j];
+        coef_q <= coef_next[j];
       end
+
+      assign coef[j][p] = coef_q;
     end
   end
 
@@ -305,24 +309,40 @@ module tg_chan_dec2
   // Pre-add and multipliers
   // ===========================================================================
 
-  // The pre-add sits in front of the multiplier's operand register.
-  logic signed [ PreW-1:0] pre [NumMul][NumPart];
-  logic signed [ProdW-1:0] prod[NumMul][NumPart];
+  // The pre-add sits in front of the multiplier's operand register. Each
+  // product comes as two half products, which are added in the next stage,
+  // because a full 18 x 18 product does not fit one cycle at the slow
+  // corner.
+  localparam int unsigned LoW = CoefW / 2;
+  localparam int unsigned HiW = CoefW - LoW;
+  localparam int unsigned LoProdW = PreW + LoW + 1;
+  localparam int unsigned HiProdW = PreW + HiW;
+
+  logic signed [ProdW-1:0] prod_q[NumMul][NumPart];
 
   for (genvar j = 0; j < NumMul; j++) begin : g_mul
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      assign pre[j][p] = PreW'(op_a_q[j][p]) + PreW'(op_b_q[j][p]);
+      logic signed [   PreW-1:0] pre;
+      logic signed [LoProdW-1:0] prod_lo;
+      logic signed [HiProdW-1:0] prod_hi;
 
-      tg_mul #(
-          .AW    (PreW),
-          .BW    (CoefW),
-          .Stages(MulStages)
+      assign pre = PreW'(op_a_q[j][p]) + PreW'(op_b_q[j][p]);
+
+      tg_chan_mul2 #(
+          .AW(PreW),
+          .BW(CoefW)
       ) u_mul (
-          .clk_i(clk_i),
-          .a_i  (pre[j][p]),
-          .b_i  (coef_q[j][p]),
-          .p_o  (prod[j][p])
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .a_i   (pre),
+          .b_i   (coef[j][p]),
+          .lo_o  (prod_lo),
+          .hi_o  (prod_hi)
       );
+
+      always_ff @(posedge clk_i) begin
+        prod_q[j][p] <= (ProdW'(prod_hi) <<< LoW) + ProdW'(prod_lo);
+      end
     end
   end
 
@@ -356,55 +376,62 @@ module tg_chan_dec2
   // Accumulate
   // ===========================================================================
 
-  logic signed [ AccW-1:0] sum         [NumPart];
-  logic signed [ AccW-1:0] sum_q       [NumPart];
-  logic signed [ AccW-1:0] acc_q       [NumPart];
-  logic                    sum_valid_q;
-  logic                    sum_first_q;
-  logic                    sum_last_q;
-  logic        [ChanW-1:0] sum_chan_q;
-  logic        [ TagW-1:0] sum_tag_q;
+  // Every multiplier has its own accumulator. The first one starts from the
+  // rounding constant, so the output stage adds the accumulators alone. An
+  // accumulator runs on between outputs, because only its value after the
+  // last term is used. Each keeps its own copy of the first-term flag.
+  localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (CoefFrac - 1);
+
+  logic signed [ AccW-1:0] acc_q        [NumMul][NumPart];
+  logic                    prod_valid_q;
+  logic                    prod_last_q;
+  logic        [ChanW-1:0] prod_chan_q;
+  logic        [ TagW-1:0] prod_tag_q;
   logic                    acc_done_q;
   logic        [ChanW-1:0] acc_chan_q;
   logic        [ TagW-1:0] acc_tag_q;
 
-  always_comb begin
-    for (int p = 0; p < NumPart; p++) begin
-      sum[p] = '0;
-      for (int j = 0; j < NumMul; j++) begin
-        sum[p] = sum[p] + AccW'(prod[j][p]);
-      end
-    end
-  end
+  for (genvar j = 0; j < NumMul; j++) begin : g_acc
+    localparam logic signed [AccW-1:0] Init = (j == 0) ? Half : '0;
 
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NumPart; p++) begin
-      sum_q[p] <= sum[p];
-      if (sum_valid_q) begin
-        acc_q[p] <= sum_first_q ? sum_q[p] : acc_q[p] + sum_q[p];
+    for (genvar p = 0; p < NumPart; p++) begin : g_part
+      logic                   first_q;
+      logic signed [AccW-1:0] base;
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          first_q <= 1'b0;
+        end else begin
+          first_q <= mul_first_q[MulStages-1];
+        end
+      end
+
+      assign base = first_q ? Init : acc_q[j][p];
+
+      always_ff @(posedge clk_i) begin
+        acc_q[j][p] <= base + AccW'(prod_q[j][p]);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_valid_q <= 1'b0;
-      sum_first_q <= 1'b0;
-      sum_last_q  <= 1'b0;
-      sum_chan_q  <= '0;
-      sum_tag_q   <= '0;
-      acc_done_q  <= 1'b0;
-      acc_chan_q  <= '0;
-      acc_tag_q   <= '0;
+      prod_valid_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+      prod_chan_q  <= '0;
+      prod_tag_q   <= '0;
+      acc_done_q   <= 1'b0;
+      acc_chan_q   <= '0;
+      acc_tag_q    <= '0;
     end else begin
-      sum_valid_q <= mul_valid_q[MulStages-1];
-      sum_first_q <= mul_first_q[MulStages-1];
-      sum_last_q  <= mul_last_q[MulStages-1];
-      sum_chan_q  <= mul_chan_q[MulStages-1];
-      sum_tag_q   <= mul_tag_q[MulStages-1];
-      acc_done_q  <= sum_valid_q && sum_last_q;
-      acc_chan_q  <= sum_chan_q;
-      acc_tag_q   <= sum_tag_q;
+      prod_valid_q <= mul_valid_q[MulStages-1];
+      prod_last_q  <= mul_last_q[MulStages-1];
+      prod_chan_q  <= mul_chan_q[MulStages-1];
+      prod_tag_q   <= mul_tag_q[MulStages-1];
+      acc_done_q   <= prod_valid_q && prod_last_q;
+      acc_chan_q   <= prod_chan_q;
+      acc_tag_q    <= prod_tag_q;
     end
   end
 
@@ -413,26 +440,33 @@ module tg_chan_dec2
   // ===========================================================================
 
   // Saturation reads the bits above the output sign, so the stage holds the
-  // rounding adder alone.
+  // adder of the accumulators alone.
   localparam int unsigned ScaledW = AccW - CoefFrac;
-  localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (CoefFrac - 1);
   localparam logic signed [OutW-1:0] OutMax = {1'b0, {(OutW - 1) {1'b1}}};
   localparam logic signed [OutW-1:0] OutMin = {1'b1, {(OutW - 1) {1'b0}}};
 
-  logic signed [   AccW-1:0] rounded     [NumPart];
+  logic signed [   AccW-1:0] total       [NumPart];
   logic signed [ScaledW-1:0] scaled      [NumPart];
   logic signed [   OutW-1:0] out_q       [NumPart];
   logic        [  ChanW-1:0] out_chan_q;
   logic        [   TagW-1:0] out_tag_q;
   logic                      out_valid_q;
 
+  always_comb begin
+    for (int p = 0; p < NumPart; p++) begin
+      total[p] = '0;
+      for (int j = 0; j < NumMul; j++) begin
+        total[p] = total[p] + acc_q[j][p];
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumPart; p++) begin : g_round
     logic overflow;
 
-    assign rounded[p] = acc_q[p] + Half;
-    assign scaled[p] = rounded[p][AccW-1:CoefFrac];
-    assign overflow   = (scaled[p][ScaledW-1:OutW-1] != {(ScaledW - OutW + 1) {1'b0}})
-                     && (scaled[p][ScaledW-1:OutW-1] != {(ScaledW - OutW + 1) {1'b1}});
+    assign scaled[p] = total[p][AccW-1:CoefFrac];
+    assign overflow  = (scaled[p][ScaledW-1:OutW-1] != {(ScaledW - OutW + 1) {1'b0}})
+                    && (scaled[p][ScaledW-1:OutW-1] != {(ScaledW - OutW + 1) {1'b1}});
 
     always_ff @(posedge clk_i) begin
       if (acc_done_q) begin
@@ -447,7 +481,7 @@ module tg_chan_dec2
     // verilator lint_off UNUSEDSIGNAL
     // fraction bits below the output LSB
     logic unused_fraction;
-    assign unused_fraction = ^rounded[p][CoefFrac-1:0];
+    assign unused_fraction = ^total[p][CoefFrac-1:0];
     // verilator lint_on UNUSEDSIGNAL
   end
 

@@ -139,64 +139,57 @@ module tg_chan_lane
   // Complex mixer
   // ===========================================================================
 
-  logic signed [  BbW-1:0] mix_re;
-  logic signed [  BbW-1:0] mix_im;
-  logic signed [ProdW-1:0] prod_rc;
-  logic signed [ProdW-1:0] prod_is;
-  logic signed [ProdW-1:0] prod_ic;
-  logic signed [ProdW-1:0] prod_rs;
+  // Each product comes as two half products, which are added in the next
+  // stage, because a full 16 x 16 product does not fit one cycle at the slow
+  // corner. Product k is re cos, im sin, im cos and re sin.
+  localparam int unsigned NumProd = 4;
+  localparam int unsigned LoW = SinCosW / 2;
+  localparam int unsigned HiW = SinCosW - LoW;
 
-  assign mix_re = align_re_q[AlignLat-1];
-  assign mix_im = align_im_q[AlignLat-1];
+  logic signed [    BbW-1:0] mix_re;
+  logic signed [    BbW-1:0] mix_im;
+  logic signed [    BbW-1:0] mul_a  [NumProd];
+  logic signed [SinCosW-1:0] mul_b  [NumProd];
+  logic signed [  ProdW-1:0] prod_q [NumProd];
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_rc (
-      .clk_i(clk_i),
-      .a_i  (mix_re),
-      .b_i  (cos_val),
-      .p_o  (prod_rc)
-  );
+  assign mix_re   = align_re_q[AlignLat-1];
+  assign mix_im   = align_im_q[AlignLat-1];
+  assign mul_a[0] = mix_re;
+  assign mul_b[0] = cos_val;
+  assign mul_a[1] = mix_im;
+  assign mul_b[1] = sin_val;
+  assign mul_a[2] = mix_im;
+  assign mul_b[2] = cos_val;
+  assign mul_a[3] = mix_re;
+  assign mul_b[3] = sin_val;
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_is (
-      .clk_i(clk_i),
-      .a_i  (mix_im),
-      .b_i  (sin_val),
-      .p_o  (prod_is)
-  );
+  for (genvar k = 0; k < NumProd; k++) begin : g_prod
+    logic signed [  BbW+LoW:0] prod_lo;
+    logic signed [BbW+HiW-1:0] prod_hi;
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_ic (
-      .clk_i(clk_i),
-      .a_i  (mix_im),
-      .b_i  (cos_val),
-      .p_o  (prod_ic)
-  );
+    tg_chan_mul2 #(
+        .AW(BbW),
+        .BW(SinCosW)
+    ) u_mul (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   (mul_a[k]),
+        .b_i   (mul_b[k]),
+        .lo_o  (prod_lo),
+        .hi_o  (prod_hi)
+    );
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_rs (
-      .clk_i(clk_i),
-      .a_i  (mix_re),
-      .b_i  (sin_val),
-      .p_o  (prod_rs)
-  );
+    always_ff @(posedge clk_i) begin
+      prod_q[k] <= (ProdW'(prod_hi) <<< LoW) + ProdW'(prod_lo);
+    end
+  end
+
+  // The sum and the rounding constant form one adder, in the stage that
+  // held the sum alone before the products were split.
+  localparam logic signed [SumW-1:0] Half = SumW'(1 << (MixShift - 1));
 
   logic        [MulStages-1:0] mul_sub_q;
   logic        [     TagW-1:0] mul_tag_q     [MulStages];
-  logic signed [     SumW-1:0] sum_re_q;
-  logic signed [     SumW-1:0] sum_im_q;
   logic                        sum_sub_q;
   logic        [     TagW-1:0] sum_tag_q;
   logic signed [     SumW-1:0] round_re;
@@ -205,11 +198,6 @@ module tg_chan_lane
   logic signed [     MixW-1:0] mix_out_im_q;
   logic                        mix_out_sub_q;
   logic        [     TagW-1:0] mix_out_tag_q;
-
-  always_ff @(posedge clk_i) begin
-    sum_re_q <= SumW'(prod_rc) + SumW'(prod_is);
-    sum_im_q <= SumW'(prod_ic) - SumW'(prod_rs);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,8 +221,8 @@ module tg_chan_lane
   end
 
   // round half up to 18 bits
-  assign round_re = sum_re_q + SumW'(1 << (MixShift - 1));
-  assign round_im = sum_im_q + SumW'(1 << (MixShift - 1));
+  assign round_re = SumW'(prod_q[0]) + SumW'(prod_q[1]) + Half;
+  assign round_im = SumW'(prod_q[2]) - SumW'(prod_q[3]) + Half;
 
   always_ff @(posedge clk_i) begin
     mix_out_re_q <= MixW'(round_re >>> MixShift);
@@ -245,41 +233,33 @@ module tg_chan_lane
   // CIC integrators
   // ===========================================================================
 
-  // Each stage holds one register per channel of the lane. The channel
-  // alternates every cycle, so stage k works on the channel that stage k-1
-  // finished in the previous cycle. Integrators wrap modulo 2^CicW by design.
+  // The two channels of the lane alternate every cycle, so each stage keeps
+  // its two sums in a loop of two registers. The newest sum is in slot 0 and
+  // the other channel's sum, the one added to now, in slot 1. Stage k adds
+  // the sum that stage k-1 made in the previous cycle. Integrators wrap
+  // modulo 2^CicW by design.
   logic signed [    CicW-1:0] integ_re_q  [CicOrder] [2];
   logic signed [    CicW-1:0] integ_im_q  [CicOrder] [2];
   logic        [CicOrder-1:0] integ_sub_q;
   logic        [    TagW-1:0] integ_tag_q [CicOrder];
 
   for (genvar k = 0; k < CicOrder; k++) begin : g_integ
-    logic                   sub;
     logic signed [CicW-1:0] add_re;
     logic signed [CicW-1:0] add_im;
-    logic signed [CicW-1:0] sum_re;
-    logic signed [CicW-1:0] sum_im;
 
     if (k == 0) begin : g_first
-      assign sub    = mix_out_sub_q;
       assign add_re = CicW'(mix_out_re_q);
       assign add_im = CicW'(mix_out_im_q);
     end else begin : g_next
-      assign sub    = integ_sub_q[k-1];
-      assign add_re = integ_re_q[k-1][sub];
-      assign add_im = integ_im_q[k-1][sub];
+      assign add_re = integ_re_q[k-1][0];
+      assign add_im = integ_im_q[k-1][0];
     end
 
-    assign sum_re = integ_re_q[k][sub] + add_re;
-    assign sum_im = integ_im_q[k][sub] + add_im;
-
-    for (genvar s = 0; s < 2; s++) begin : g_sub
-      always_ff @(posedge clk_i) begin
-        if (sub == 1'(s)) begin
-          integ_re_q[k][s] <= sum_re;
-          integ_im_q[k][s] <= sum_im;
-        end
-      end
+    always_ff @(posedge clk_i) begin
+      integ_re_q[k][0] <= integ_re_q[k][1] + add_re;
+      integ_im_q[k][0] <= integ_im_q[k][1] + add_im;
+      integ_re_q[k][1] <= integ_re_q[k][0];
+      integ_im_q[k][1] <= integ_im_q[k][0];
     end
   end
 
@@ -298,8 +278,8 @@ module tg_chan_lane
 
   assign out_sub_o = integ_sub_q[CicOrder-1];
   assign out_tag_o = integ_tag_q[CicOrder-1];
-  assign out_re_o  = integ_re_q[CicOrder-1][integ_sub_q[CicOrder-1]];
-  assign out_im_o  = integ_im_q[CicOrder-1][integ_sub_q[CicOrder-1]];
+  assign out_re_o  = integ_re_q[CicOrder-1][0];
+  assign out_im_o  = integ_im_q[CicOrder-1][0];
 
   // ===========================================================================
   // Assertions

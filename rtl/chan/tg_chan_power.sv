@@ -27,7 +27,6 @@ module tg_chan_power
   `include "tg_assert.svh"
 
   localparam int unsigned Latency = 10;
-  localparam int unsigned MulStages = 2;
   localparam int unsigned SqInW = CsW + 1;  // a + b and a - b
   localparam int unsigned SqW = 2 * SqInW;  // x^2 exact
   localparam int unsigned WW = 17;  // x^2 rescaled for x^4
@@ -94,13 +93,19 @@ module tg_chan_power
   // Square of x
   // ===========================================================================
 
-  logic signed [  CsW-1:0] x_re_q   [Latency-1];
-  logic signed [  CsW-1:0] x_im_q   [Latency-1];
-  logic signed [SqInW-1:0] x_sum_q;
-  logic signed [SqInW-1:0] x_diff_q;
-  logic signed [  SqW-1:0] sq_re;
-  logic signed [2*CsW-1:0] sq_cross;
-  logic signed [    SqW:0] sq_im;
+  // Every product arrives as two half products (tg_chan_mul2), which are
+  // added in the rounding stage together with its rounding constant.
+  localparam int unsigned SqLoW = SqInW / 2;
+  localparam int unsigned CrossLoW = CsW / 2;
+
+  logic signed [           CsW-1:0] x_re_q      [Latency-1];
+  logic signed [           CsW-1:0] x_im_q      [Latency-1];
+  logic signed [         SqInW-1:0] x_sum_q;
+  logic signed [         SqInW-1:0] x_diff_q;
+  logic signed [     SqInW+SqLoW:0] sq_re_lo;
+  logic signed [     SqW-SqLoW-1:0] sq_re_hi;
+  logic signed [    CsW+CrossLoW:0] sq_cross_lo;
+  logic signed [2*CsW-CrossLoW-1:0] sq_cross_hi;
 
   always_ff @(posedge clk_i) begin
     x_re_q[0] <= in_re_i;
@@ -113,77 +118,84 @@ module tg_chan_power
     x_diff_q <= SqInW'(x_re_q[0]) - SqInW'(x_im_q[0]);
   end
 
-  tg_mul #(
-      .AW    (SqInW),
-      .BW    (SqInW),
-      .Stages(MulStages)
+  tg_chan_mul2 #(
+      .AW(SqInW),
+      .BW(SqInW)
   ) u_mul_sq_re (
       .clk_i(clk_i),
-      .a_i  (x_sum_q),
-      .b_i  (x_diff_q),
-      .p_o  (sq_re)
+      .rst_ni(rst_ni),
+      .a_i(x_sum_q),
+      .b_i(x_diff_q),
+      .lo_o(sq_re_lo),
+      .hi_o(sq_re_hi)
   );
 
-  tg_mul #(
-      .AW    (CsW),
-      .BW    (CsW),
-      .Stages(MulStages)
+  tg_chan_mul2 #(
+      .AW(CsW),
+      .BW(CsW)
   ) u_mul_sq_im (
       .clk_i(clk_i),
-      .a_i  (x_re_q[1]),
-      .b_i  (x_im_q[1]),
-      .p_o  (sq_cross)
+      .rst_ni(rst_ni),
+      .a_i(x_re_q[1]),
+      .b_i(x_im_q[1]),
+      .lo_o(sq_cross_lo),
+      .hi_o(sq_cross_hi)
   );
-
-  assign sq_im = (SqW + 1)'(sq_cross) <<< 1;
 
   // ===========================================================================
   // Rescale the square
   // ===========================================================================
 
-  logic signed [SqW:0]    sq_re_wide;
-  logic signed [SqW:0]    x2_re_round;
-  logic signed [SqW:0]    x2_im_round;
-  logic signed [SqW:0]    w_re_round;
-  logic signed [SqW:0]    w_im_round;
-  logic signed [AcqW-1:0] x2_re_q [X2Delay];
-  logic signed [AcqW-1:0] x2_im_q [X2Delay];
-  logic signed [WW-1:0]   w_re_q;
-  logic signed [WW-1:0]   w_im_q;
+  // y2 = (a + b)(a - b) + j 2ab, rounded once for the x^2 output and once
+  // for w
+  logic signed [   SqW:0] x2_re_sum;
+  logic signed [   SqW:0] x2_im_sum;
+  logic signed [   SqW:0] w_re_sum;
+  logic signed [   SqW:0] w_im_sum;
+  logic signed [AcqW-1:0] x2_re_q   [X2Delay];
+  logic signed [AcqW-1:0] x2_im_q   [X2Delay];
+  logic signed [  WW-1:0] w_re_q;
+  logic signed [  WW-1:0] w_im_q;
 
-  assign sq_re_wide  = (SqW + 1)'(sq_re);
-  assign x2_re_round = (sq_re_wide + (SqW + 1)'(1 << (Sq2Shift - 1))) >>> Sq2Shift;
-  assign x2_im_round = (sq_im + (SqW + 1)'(1 << (Sq2Shift - 1))) >>> Sq2Shift;
-  assign w_re_round  = (sq_re_wide + (SqW + 1)'(1 << (WShift - 1))) >>> WShift;
-  assign w_im_round  = (sq_im + (SqW + 1)'(1 << (WShift - 1))) >>> WShift;
+  assign x2_re_sum = ((SqW + 1)'(sq_re_hi) <<< SqLoW) + (SqW + 1)'(sq_re_lo)
+                   + (SqW + 1)'(1 << (Sq2Shift - 1));
+  assign x2_im_sum = ((SqW + 1)'(sq_cross_hi) <<< (CrossLoW + 1)) + ((SqW + 1)'(sq_cross_lo) <<< 1)
+                   + (SqW + 1)'(1 << (Sq2Shift - 1));
+  assign w_re_sum  = ((SqW + 1)'(sq_re_hi) <<< SqLoW) + (SqW + 1)'(sq_re_lo)
+                   + (SqW + 1)'(1 << (WShift - 1));
+  assign w_im_sum  = ((SqW + 1)'(sq_cross_hi) <<< (CrossLoW + 1)) + ((SqW + 1)'(sq_cross_lo) <<< 1)
+                   + (SqW + 1)'(1 << (WShift - 1));
 
   always_ff @(posedge clk_i) begin
-    x2_re_q[0] <= sat_out((QuW + 1)'(x2_re_round));
-    x2_im_q[0] <= sat_out((QuW + 1)'(x2_im_round));
+    x2_re_q[0] <= sat_out((QuW + 1)'(x2_re_sum >>> Sq2Shift));
+    x2_im_q[0] <= sat_out((QuW + 1)'(x2_im_sum >>> Sq2Shift));
     for (int i = 1; i < X2Delay; i++) begin
       x2_re_q[i] <= x2_re_q[i-1];
       x2_im_q[i] <= x2_im_q[i-1];
     end
-    w_re_q <= sat_w(w_re_round);
-    w_im_q <= sat_w(w_im_round);
+    w_re_q <= sat_w(w_re_sum >>> WShift);
+    w_im_q <= sat_w(w_im_sum >>> WShift);
   end
 
   // ===========================================================================
   // Square of w
   // ===========================================================================
 
-  logic signed [QuInW-1:0] w_sum_q;
-  logic signed [QuInW-1:0] w_diff_q;
-  logic signed [   WW-1:0] w_re_d_q;
-  logic signed [   WW-1:0] w_im_d_q;
-  logic signed [  QuW-1:0] qu_re;
-  logic signed [ 2*WW-1:0] qu_cross;
-  logic signed [    QuW:0] qu_re_wide;
-  logic signed [    QuW:0] qu_im;
-  logic signed [    QuW:0] x4_re_round;
-  logic signed [    QuW:0] x4_im_round;
-  logic signed [ AcqW-1:0] x4_re_q;
-  logic signed [ AcqW-1:0] x4_im_q;
+  localparam int unsigned QuLoW = QuInW / 2;
+  localparam int unsigned WLoW = WW / 2;
+
+  logic signed [    QuInW-1:0] w_sum_q;
+  logic signed [    QuInW-1:0] w_diff_q;
+  logic signed [       WW-1:0] w_re_d_q;
+  logic signed [       WW-1:0] w_im_d_q;
+  logic signed [QuInW+QuLoW:0] qu_re_lo;
+  logic signed [QuW-QuLoW-1:0] qu_re_hi;
+  logic signed [    WW+WLoW:0] qu_cross_lo;
+  logic signed [2*WW-WLoW-1:0] qu_cross_hi;
+  logic signed [        QuW:0] x4_re_sum;
+  logic signed [        QuW:0] x4_im_sum;
+  logic signed [     AcqW-1:0] x4_re_q;
+  logic signed [     AcqW-1:0] x4_im_q;
 
   always_ff @(posedge clk_i) begin
     w_sum_q  <= QuInW'(w_re_q) + QuInW'(w_im_q);
@@ -192,36 +204,38 @@ module tg_chan_power
     w_im_d_q <= w_im_q;
   end
 
-  tg_mul #(
-      .AW    (QuInW),
-      .BW    (QuInW),
-      .Stages(MulStages)
+  tg_chan_mul2 #(
+      .AW(QuInW),
+      .BW(QuInW)
   ) u_mul_qu_re (
       .clk_i(clk_i),
-      .a_i  (w_sum_q),
-      .b_i  (w_diff_q),
-      .p_o  (qu_re)
+      .rst_ni(rst_ni),
+      .a_i(w_sum_q),
+      .b_i(w_diff_q),
+      .lo_o(qu_re_lo),
+      .hi_o(qu_re_hi)
   );
 
-  tg_mul #(
-      .AW    (WW),
-      .BW    (WW),
-      .Stages(MulStages)
+  tg_chan_mul2 #(
+      .AW(WW),
+      .BW(WW)
   ) u_mul_qu_im (
       .clk_i(clk_i),
-      .a_i  (w_re_d_q),
-      .b_i  (w_im_d_q),
-      .p_o  (qu_cross)
+      .rst_ni(rst_ni),
+      .a_i(w_re_d_q),
+      .b_i(w_im_d_q),
+      .lo_o(qu_cross_lo),
+      .hi_o(qu_cross_hi)
   );
 
-  assign qu_re_wide  = (QuW + 1)'(qu_re);
-  assign qu_im       = (QuW + 1)'(qu_cross) <<< 1;
-  assign x4_re_round = (qu_re_wide + (QuW + 1)'(1 << (Qu4Shift - 1))) >>> Qu4Shift;
-  assign x4_im_round = (qu_im + (QuW + 1)'(1 << (Qu4Shift - 1))) >>> Qu4Shift;
+  assign x4_re_sum = ((QuW + 1)'(qu_re_hi) <<< QuLoW) + (QuW + 1)'(qu_re_lo)
+                   + (QuW + 1)'(1 << (Qu4Shift - 1));
+  assign x4_im_sum = ((QuW + 1)'(qu_cross_hi) <<< (WLoW + 1)) + ((QuW + 1)'(qu_cross_lo) <<< 1)
+                   + (QuW + 1)'(1 << (Qu4Shift - 1));
 
   always_ff @(posedge clk_i) begin
-    x4_re_q <= sat_out(x4_re_round);
-    x4_im_q <= sat_out(x4_im_round);
+    x4_re_q <= sat_out(x4_re_sum >>> Qu4Shift);
+    x4_im_q <= sat_out(x4_im_sum >>> Qu4Shift);
   end
 
   // ===========================================================================
