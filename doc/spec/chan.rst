@@ -461,4 +461,6 @@ epoch flags in the slots given by the frame counter, the NCO cycle counter
 consistent with the phase at every step, the phase advancing by exactly the
 word held in the step cycle and holding between steps, each filter line used
 once per output and never read while it is updated, one slot at a time in
-every filter, and cs_i in its slot in the branch section.
+every filter, the channels of the combs in round robin, every pair of half
+products equal to the full product, and cs_i in its slot in the branch
+section.

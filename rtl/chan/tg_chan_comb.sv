@@ -33,40 +33,39 @@ module tg_chan_comb
   // Comb stages
   // ===========================================================================
 
-  // The channels arrive in a fixed round robin, so each stage keeps the
-  // previous inputs in a line of one register per channel that shifts with
-  // every input. The line's last register then always holds the previous
-  // input of the arriving channel. Combs wrap modulo 2^InW like the
-  // integrators, which keeps the result exact.
+  // The channels arrive in a fixed round robin, one input every other
+  // cycle, so each stage keeps its previous inputs in a line that shifts
+  // every cycle and is two registers per channel long. Its last register
+  // then holds the previous input of the arriving channel. The line has no
+  // enable, because an enable toggling every cycle would drive every
+  // register of every stage. Combs wrap modulo 2^InW like the integrators,
+  // which keeps the result exact.
   localparam int unsigned NumPart = 2;  // re, im
+  localparam int unsigned Spacing = 2;  // cycles from one input to the next
+  localparam int unsigned LineLen = Spacing * NumChan;
 
   logic signed [  InW-1:0] stage_q       [Order] [NumPart];
   logic        [ChanW-1:0] stage_chan_q  [Order];
   logic        [ TagW-1:0] stage_tag_q   [Order];
   logic        [Order-1:0] stage_valid_q;
   logic signed [  InW-1:0] comb_in       [Order] [NumPart];
-  logic        [Order-1:0] comb_valid;
 
   for (genvar k = 0; k < Order; k++) begin : g_stage
     if (k == 0) begin : g_first
       assign comb_in[k][0] = in_re_i;
       assign comb_in[k][1] = in_im_i;
-      assign comb_valid[k] = in_valid_i;
     end else begin : g_next
-      assign comb_in[k]    = stage_q[k-1];
-      assign comb_valid[k] = stage_valid_q[k-1];
+      assign comb_in[k] = stage_q[k-1];
     end
 
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      logic signed [InW-1:0] delay_q[NumChan];
+      logic signed [InW-1:0] delay_q[LineLen];
 
       always_ff @(posedge clk_i) begin
-        if (comb_valid[k]) begin
-          delay_q[0]    <= comb_in[k][p];
-          stage_q[k][p] <= comb_in[k][p] - delay_q[NumChan-1];
-          for (int c = 1; c < NumChan; c++) begin
-            delay_q[c] <= delay_q[c-1];
-          end
+        delay_q[0]    <= comb_in[k][p];
+        stage_q[k][p] <= comb_in[k][p] - delay_q[LineLen-1];
+        for (int i = 1; i < LineLen; i++) begin
+          delay_q[i] <= delay_q[i-1];
         end
       end
     end
@@ -149,6 +148,8 @@ module tg_chan_comb
 
   `TG_ASSERT_KNOWN(a_valid_known, out_valid_o)
   `TG_ASSERT_IMPL(a_chan_known, in_valid_i, !$isunknown(in_chan_i))
+  `TG_ASSERT_NEXT(a_spacing, in_valid_i, !in_valid_i)
+  `TG_ASSERT_NEXT(a_no_gap, !in_valid_i, in_valid_i)
   `TG_ASSERT_IMPL(a_round_robin, in_valid_i && seen_q, in_chan_i == last_chan_q + 1'b1)
 
 endmodule

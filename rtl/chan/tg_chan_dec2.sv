@@ -379,8 +379,10 @@ module tg_chan_dec2
   // Every multiplier has its own accumulator. The first one starts from the
   // rounding constant, so the output stage adds the accumulators alone. An
   // accumulator runs on between outputs, because only its value after the
-  // last term is used. Each keeps its own copy of the first-term flag.
+  // last term is used. The first-term flag is copied for every 12 bits.
   localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (CoefFrac - 1);
+  localparam int unsigned FirstBits = 12;  // loads of one first-term flag
+  localparam int unsigned FirstCopies = (AccW + FirstBits - 1) / FirstBits;
 
   logic signed [ AccW-1:0] acc_q        [NumMul][NumPart];
   logic                    prod_valid_q;
@@ -395,19 +397,23 @@ module tg_chan_dec2
     localparam logic signed [AccW-1:0] Init = (j == 0) ? Half : '0;
 
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      logic                   first_q;
-      logic signed [AccW-1:0] base;
+      logic        [FirstCopies-1:0] first_q;
+      logic signed [       AccW-1:0] base;
 
       (* keep *)
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          first_q <= 1'b0;
+          first_q <= '0;
         end else begin
-          first_q <= mul_first_q[MulStages-1];
+          first_q <= {FirstCopies{mul_first_q[MulStages-1]}};
         end
       end
 
-      assign base = first_q ? Init : acc_q[j][p];
+      always_comb begin
+        for (int b = 0; b < AccW; b++) begin
+          base[b] = first_q[b/FirstBits] ? Init[b] : acc_q[j][p][b];
+        end
+      end
 
       always_ff @(posedge clk_i) begin
         acc_q[j][p] <= base + AccW'(prod_q[j][p]);

@@ -139,37 +139,41 @@ module tg_chan_lane
   // Complex mixer
   // ===========================================================================
 
-  // Each product comes as two half products, which are added in the next
-  // stage, because a full 16 x 16 product does not fit one cycle at the slow
-  // corner. Product k is re cos, im sin, im cos and re sin.
-  localparam int unsigned NumProd = 4;
-  localparam int unsigned LoW = SinCosW / 2;
-  localparam int unsigned HiW = SinCosW - LoW;
+  // The complex product takes three real products, p0 = C (a + b),
+  // p1 = a (S + C) and p2 = b (C - S), so that re = p0 - p2 and
+  // im = p0 - p1 exactly. The pre-adds sit in front of the multipliers'
+  // operand registers. Each product comes as two half products, which are
+  // added in the next stage, because a full product does not fit one cycle
+  // at the slow corner.
+  localparam int unsigned NumProd = 3;
+  localparam int unsigned OpW = BbW + 1;
+  localparam int unsigned TrigW = SinCosW + 1;
+  localparam int unsigned GaussW = OpW + TrigW;
+  localparam int unsigned LoW = TrigW / 2;
+  localparam int unsigned HiW = TrigW - LoW;
 
-  logic signed [    BbW-1:0] mix_re;
-  logic signed [    BbW-1:0] mix_im;
-  logic signed [    BbW-1:0] mul_a  [NumProd];
-  logic signed [SinCosW-1:0] mul_b  [NumProd];
-  logic signed [  ProdW-1:0] prod_q [NumProd];
+  logic signed [BbW-1:0] mix_re;
+  logic signed [BbW-1:0] mix_im;
+  logic signed [OpW-1:0] mul_a[NumProd];
+  logic signed [TrigW-1:0] mul_b[NumProd];
+  logic signed [GaussW-1:0] prod_q[NumProd];
 
   assign mix_re   = align_re_q[AlignLat-1];
   assign mix_im   = align_im_q[AlignLat-1];
-  assign mul_a[0] = mix_re;
-  assign mul_b[0] = cos_val;
-  assign mul_a[1] = mix_im;
-  assign mul_b[1] = sin_val;
-  assign mul_a[2] = mix_im;
-  assign mul_b[2] = cos_val;
-  assign mul_a[3] = mix_re;
-  assign mul_b[3] = sin_val;
+  assign mul_a[0] = OpW'(mix_re) + OpW'(mix_im);
+  assign mul_b[0] = TrigW'(cos_val);
+  assign mul_a[1] = OpW'(mix_re);
+  assign mul_b[1] = TrigW'(sin_val) + TrigW'(cos_val);
+  assign mul_a[2] = OpW'(mix_im);
+  assign mul_b[2] = TrigW'(cos_val) - TrigW'(sin_val);
 
   for (genvar k = 0; k < NumProd; k++) begin : g_prod
-    logic signed [  BbW+LoW:0] prod_lo;
-    logic signed [BbW+HiW-1:0] prod_hi;
+    logic signed [  OpW+LoW:0] prod_lo;
+    logic signed [OpW+HiW-1:0] prod_hi;
 
     tg_chan_mul2 #(
-        .AW(BbW),
-        .BW(SinCosW)
+        .AW(OpW),
+        .BW(TrigW)
     ) u_mul (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
@@ -180,7 +184,7 @@ module tg_chan_lane
     );
 
     always_ff @(posedge clk_i) begin
-      prod_q[k] <= (ProdW'(prod_hi) <<< LoW) + ProdW'(prod_lo);
+      prod_q[k] <= (GaussW'(prod_hi) <<< LoW) + GaussW'(prod_lo);
     end
   end
 
@@ -221,8 +225,8 @@ module tg_chan_lane
   end
 
   // round half up to 18 bits
-  assign round_re = SumW'(prod_q[0]) + SumW'(prod_q[1]) + Half;
-  assign round_im = SumW'(prod_q[2]) - SumW'(prod_q[3]) + Half;
+  assign round_re = SumW'(prod_q[0]) - SumW'(prod_q[2]) + Half;
+  assign round_im = SumW'(prod_q[0]) - SumW'(prod_q[1]) + Half;
 
   always_ff @(posedge clk_i) begin
     mix_out_re_q <= MixW'(round_re >>> MixShift);

@@ -93,19 +93,23 @@ module tg_chan_power
   // Square of x
   // ===========================================================================
 
-  // Every product arrives as two half products (tg_chan_mul2), which are
-  // added in the rounding stage together with its rounding constant.
+  // A sample arrives every fourth cycle, so one multiplier forms both
+  // products of a square, the cross product in the sample's second cycle
+  // and (a + b)(a - b) in its third. Each product comes as two half
+  // products (tg_chan_mul2), which are added in the rounding stage together
+  // with its rounding constant.
   localparam int unsigned SqLoW = SqInW / 2;
-  localparam int unsigned CrossLoW = CsW / 2;
+  localparam int unsigned QuLoW = QuInW / 2;
 
-  logic signed [           CsW-1:0] x_re_q      [Latency-1];
-  logic signed [           CsW-1:0] x_im_q      [Latency-1];
-  logic signed [         SqInW-1:0] x_sum_q;
-  logic signed [         SqInW-1:0] x_diff_q;
-  logic signed [     SqInW+SqLoW:0] sq_re_lo;
-  logic signed [     SqW-SqLoW-1:0] sq_re_hi;
-  logic signed [    CsW+CrossLoW:0] sq_cross_lo;
-  logic signed [2*CsW-CrossLoW-1:0] sq_cross_hi;
+  logic signed [      CsW-1:0] x_re_q   [Latency-1];
+  logic signed [      CsW-1:0] x_im_q   [Latency-1];
+  logic signed [    SqInW-1:0] x_sum_q;
+  logic signed [    SqInW-1:0] x_diff_q;
+  logic signed [    SqInW-1:0] sq_a;
+  logic signed [    SqInW-1:0] sq_b;
+  logic signed [SqInW+SqLoW:0] sq_lo;
+  logic signed [SqW-SqLoW-1:0] sq_hi;
+  logic signed [      SqW-1:0] sq_prod;
 
   always_ff @(posedge clk_i) begin
     x_re_q[0] <= in_re_i;
@@ -118,80 +122,70 @@ module tg_chan_power
     x_diff_q <= SqInW'(x_re_q[0]) - SqInW'(x_im_q[0]);
   end
 
+  assign sq_a = valid_q[1] ? x_sum_q : SqInW'(x_re_q[0]);
+  assign sq_b = valid_q[1] ? x_diff_q : SqInW'(x_im_q[0]);
+
   tg_chan_mul2 #(
       .AW(SqInW),
       .BW(SqInW)
-  ) u_mul_sq_re (
-      .clk_i(clk_i),
+  ) u_mul_sq (
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i(x_sum_q),
-      .b_i(x_diff_q),
-      .lo_o(sq_re_lo),
-      .hi_o(sq_re_hi)
+      .a_i   (sq_a),
+      .b_i   (sq_b),
+      .lo_o  (sq_lo),
+      .hi_o  (sq_hi)
   );
 
-  tg_chan_mul2 #(
-      .AW(CsW),
-      .BW(CsW)
-  ) u_mul_sq_im (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .a_i(x_re_q[1]),
-      .b_i(x_im_q[1]),
-      .lo_o(sq_cross_lo),
-      .hi_o(sq_cross_hi)
-  );
+  assign sq_prod = (SqW'(sq_hi) <<< SqLoW) + SqW'(sq_lo);
 
   // ===========================================================================
   // Rescale the square
   // ===========================================================================
 
-  // y2 = (a + b)(a - b) + j 2ab, rounded once for the x^2 output and once
-  // for w
-  logic signed [   SqW:0] x2_re_sum;
-  logic signed [   SqW:0] x2_im_sum;
-  logic signed [   SqW:0] w_re_sum;
-  logic signed [   SqW:0] w_im_sum;
-  logic signed [AcqW-1:0] x2_re_q   [X2Delay];
-  logic signed [AcqW-1:0] x2_im_q   [X2Delay];
-  logic signed [  WW-1:0] w_re_q;
-  logic signed [  WW-1:0] w_im_q;
+  // The cross product is ready in the sample's fourth cycle and the real
+  // part in its fifth. Each result is held or delayed to the cycle that
+  // uses it.
+  logic signed [SqW:0] x2_re_sum;
+  logic signed [SqW:0] x2_im_sum;
+  logic signed [SqW:0] w_re_sum;
+  logic signed [SqW:0] w_im_sum;
+  logic signed [AcqW-1:0] x2_re_q[X2Delay];
+  logic signed [AcqW-1:0] x2_im_q[X2Delay+1];
+  logic signed [WW-1:0] w_re_q;
+  logic signed [WW-1:0] w_im_q;
 
-  assign x2_re_sum = ((SqW + 1)'(sq_re_hi) <<< SqLoW) + (SqW + 1)'(sq_re_lo)
-                   + (SqW + 1)'(1 << (Sq2Shift - 1));
-  assign x2_im_sum = ((SqW + 1)'(sq_cross_hi) <<< (CrossLoW + 1)) + ((SqW + 1)'(sq_cross_lo) <<< 1)
-                   + (SqW + 1)'(1 << (Sq2Shift - 1));
-  assign w_re_sum  = ((SqW + 1)'(sq_re_hi) <<< SqLoW) + (SqW + 1)'(sq_re_lo)
-                   + (SqW + 1)'(1 << (WShift - 1));
-  assign w_im_sum  = ((SqW + 1)'(sq_cross_hi) <<< (CrossLoW + 1)) + ((SqW + 1)'(sq_cross_lo) <<< 1)
-                   + (SqW + 1)'(1 << (WShift - 1));
+  assign x2_re_sum = (SqW + 1)'(sq_prod) + (SqW + 1)'(1 << (Sq2Shift - 1));
+  assign x2_im_sum = ((SqW + 1)'(sq_prod) <<< 1) + (SqW + 1)'(1 << (Sq2Shift - 1));
+  assign w_re_sum  = (SqW + 1)'(sq_prod) + (SqW + 1)'(1 << (WShift - 1));
+  assign w_im_sum  = ((SqW + 1)'(sq_prod) <<< 1) + (SqW + 1)'(1 << (WShift - 1));
 
   always_ff @(posedge clk_i) begin
     x2_re_q[0] <= sat_out((QuW + 1)'(x2_re_sum >>> Sq2Shift));
     x2_im_q[0] <= sat_out((QuW + 1)'(x2_im_sum >>> Sq2Shift));
     for (int i = 1; i < X2Delay; i++) begin
       x2_re_q[i] <= x2_re_q[i-1];
+    end
+    for (int i = 1; i < X2Delay + 1; i++) begin
       x2_im_q[i] <= x2_im_q[i-1];
     end
     w_re_q <= sat_w(w_re_sum >>> WShift);
-    w_im_q <= sat_w(w_im_sum >>> WShift);
+    if (valid_q[2]) begin
+      w_im_q <= sat_w(w_im_sum >>> WShift);
+    end
   end
 
   // ===========================================================================
   // Square of w
   // ===========================================================================
 
-  localparam int unsigned QuLoW = QuInW / 2;
-  localparam int unsigned WLoW = WW / 2;
-
   logic signed [    QuInW-1:0] w_sum_q;
   logic signed [    QuInW-1:0] w_diff_q;
-  logic signed [       WW-1:0] w_re_d_q;
-  logic signed [       WW-1:0] w_im_d_q;
-  logic signed [QuInW+QuLoW:0] qu_re_lo;
-  logic signed [QuW-QuLoW-1:0] qu_re_hi;
-  logic signed [    WW+WLoW:0] qu_cross_lo;
-  logic signed [2*WW-WLoW-1:0] qu_cross_hi;
+  logic signed [    QuInW-1:0] qu_a;
+  logic signed [    QuInW-1:0] qu_b;
+  logic signed [QuInW+QuLoW:0] qu_lo;
+  logic signed [QuW-QuLoW-1:0] qu_hi;
+  logic signed [      QuW-1:0] qu_prod;
   logic signed [        QuW:0] x4_re_sum;
   logic signed [        QuW:0] x4_im_sum;
   logic signed [     AcqW-1:0] x4_re_q;
@@ -200,42 +194,32 @@ module tg_chan_power
   always_ff @(posedge clk_i) begin
     w_sum_q  <= QuInW'(w_re_q) + QuInW'(w_im_q);
     w_diff_q <= QuInW'(w_re_q) - QuInW'(w_im_q);
-    w_re_d_q <= w_re_q;
-    w_im_d_q <= w_im_q;
   end
+
+  assign qu_a = valid_q[5] ? w_sum_q : QuInW'(w_re_q);
+  assign qu_b = valid_q[5] ? w_diff_q : QuInW'(w_im_q);
 
   tg_chan_mul2 #(
       .AW(QuInW),
       .BW(QuInW)
-  ) u_mul_qu_re (
-      .clk_i(clk_i),
+  ) u_mul_qu (
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i(w_sum_q),
-      .b_i(w_diff_q),
-      .lo_o(qu_re_lo),
-      .hi_o(qu_re_hi)
+      .a_i   (qu_a),
+      .b_i   (qu_b),
+      .lo_o  (qu_lo),
+      .hi_o  (qu_hi)
   );
 
-  tg_chan_mul2 #(
-      .AW(WW),
-      .BW(WW)
-  ) u_mul_qu_im (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .a_i(w_re_d_q),
-      .b_i(w_im_d_q),
-      .lo_o(qu_cross_lo),
-      .hi_o(qu_cross_hi)
-  );
-
-  assign x4_re_sum = ((QuW + 1)'(qu_re_hi) <<< QuLoW) + (QuW + 1)'(qu_re_lo)
-                   + (QuW + 1)'(1 << (Qu4Shift - 1));
-  assign x4_im_sum = ((QuW + 1)'(qu_cross_hi) <<< (WLoW + 1)) + ((QuW + 1)'(qu_cross_lo) <<< 1)
-                   + (QuW + 1)'(1 << (Qu4Shift - 1));
+  assign qu_prod   = (QuW'(qu_hi) <<< QuLoW) + QuW'(qu_lo);
+  assign x4_re_sum = (QuW + 1)'(qu_prod) + (QuW + 1)'(1 << (Qu4Shift - 1));
+  assign x4_im_sum = ((QuW + 1)'(qu_prod) <<< 1) + (QuW + 1)'(1 << (Qu4Shift - 1));
 
   always_ff @(posedge clk_i) begin
     x4_re_q <= sat_out(x4_re_sum >>> Qu4Shift);
-    x4_im_q <= sat_out(x4_im_sum >>> Qu4Shift);
+    if (valid_q[6]) begin
+      x4_im_q <= sat_out(x4_im_sum >>> Qu4Shift);
+    end
   end
 
   // ===========================================================================
@@ -249,7 +233,7 @@ module tg_chan_power
     unique case (law_q[Latency-2])
       PowerX2: begin
         out_re_q <= x2_re_q[X2Delay-1];
-        out_im_q <= x2_im_q[X2Delay-1];
+        out_im_q <= x2_im_q[X2Delay];
       end
       PowerX4: begin
         out_re_q <= x4_re_q;
@@ -274,5 +258,6 @@ module tg_chan_power
 
   `TG_ASSERT_KNOWN(a_valid_known, out_valid_o)
   `TG_ASSERT_IMPL(a_law_known, in_valid_i, !$isunknown(in_law_i))
+  `TG_ASSERT_IMPL(a_sample_spacing, in_valid_i, valid_q[2:0] == '0)
 
 endmodule
