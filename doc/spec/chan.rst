@@ -360,7 +360,7 @@ Storage                  Contents per channel                 Bits
 NCO                      P_c, F_c and N_c                     448
 CIC integrators (lanes)  four stages, re and im, 26 bits      832
 Integrator hold          one sample and its epoch flag        212
-CIC combs                four stages, re and im, 26 bits      832
+CIC combs                four stages of two, re and im        1,664
 FIR line                 11 samples and one pending, 17 bits  1,632
 Half-band 1 line         7 samples, 16 bits                   896
 Half-band 2 line         13 samples, 16 bits                  1,664
@@ -405,10 +405,18 @@ Every product of the block is formed in the same way (tg_chan_mul2),
 because an 18 x 18 or 16 x 16 product of tg_mul does not fit one cycle at
 the slow corner. The multiplicand is multiplied by the low half of the
 other operand (unsigned) and by its high half (signed) in two tg_mul, and
-the two half products are added in the following stage. In the mixer lanes
-that stage takes the place of the sum of the two products, and the sum and
-the rounding constant then form one adder. In the power law the half
-products are added in the rounding stage.
+the two half products are added in the following stage.
+
+A mixer lane forms the complex product with three real products,
+p0 = C (a + b), p1 = a (S + C) and p2 = b (C - S), so that
+a C + b S = p0 - p2 and b C - a S = p0 - p1 exactly. The pre-adds sit in
+front of the multipliers' operand registers, and the sums, each with the
+rounding constant, form one adder in the stage that followed the products
+before they were split. The power law has one multiplier for x^2 and one
+for x^4. A channel-stream sample arrives every fourth cycle, so each
+multiplier forms the cross product in one cycle and the product
+(re + im)(re - im) in the next. The half products are added in the
+rounding stage.
 
 The engine is used four times as given in the following table.
 
@@ -424,8 +432,11 @@ Half-band 3     1 per part   17     17        23 cycles
 The two channels of a lane alternate every cycle, so every integrator
 stage of the lane keeps its two sums in a loop of two registers and adds to
 the older one, with no channel select. The combs of the wideband section see
-the four channels in a fixed round robin, so every comb stage keeps the
-previous inputs in a line of four registers that shifts with every input.
+the four channels in a fixed round robin, one input every other cycle, so
+every comb stage keeps its previous inputs in a line of eight registers that
+shifts every cycle. The last register of the line holds the previous input
+of the arriving channel. The line has no write enable, because an enable
+that toggles every cycle would have to drive every register of every stage.
 The hold register of the channel entering the combs is picked by a one-hot
 select loaded one cycle ahead from the frame counter. The integrators and
 combs of the loop branch read the register of their channel through a

@@ -397,21 +397,28 @@ module tg_chan_dec2
     localparam logic signed [AccW-1:0] Init = (j == 0) ? Half : '0;
 
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      logic        [FirstCopies-1:0] first_q;
+      logic        [FirstCopies-1:0] first;
       logic signed [       AccW-1:0] base;
 
-      (* keep *)
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          first_q <= '0;
-        end else begin
-          first_q <= {FirstCopies{mul_first_q[MulStages-1]}};
+      // one register per copy, so that synthesis keeps them apart
+      for (genvar f = 0; f < FirstCopies; f++) begin : g_first
+        logic first_q;
+
+        (* keep *)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            first_q <= 1'b0;
+          end else begin
+            first_q <= mul_first_q[MulStages-1];
+          end
         end
+
+        assign first[f] = first_q;
       end
 
       always_comb begin
         for (int b = 0; b < AccW; b++) begin
-          base[b] = first_q[b/FirstBits] ? Init[b] : acc_q[j][p][b];
+          base[b] = first[b/FirstBits] ? Init[b] : acc_q[j][p][b];
         end
       end
 

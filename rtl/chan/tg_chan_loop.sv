@@ -94,11 +94,15 @@ module tg_chan_loop
   assign step_chan[3] = int2_chan_q;
   assign step_valid   = {comb1_valid_q, int2_dec_q, int1_valid_q, x_valid_q};
 
+  // A channel's register is written at most once every 16 cycles, so its
+  // value is picked one cycle before the step that adds to it, and the step
+  // holds the adder alone.
   for (genvar s = 0; s < NumStep; s++) begin : g_step
     for (genvar p = 0; p < NumPart; p++) begin : g_part
       logic        [NumChan-1:0] onehot_q;
-      logic signed [   IntW-1:0] held_q   [NumChan];
-      logic signed [   IntW-1:0] held;
+      logic signed [   IntW-1:0] held_q      [NumChan];
+      logic signed [   IntW-1:0] pick;
+      logic signed [   IntW-1:0] held_pick_q;
       logic signed [   IntW-1:0] result;
       logic signed [   IntW-1:0] kept;
 
@@ -114,18 +118,24 @@ module tg_chan_loop
       end
 
       always_comb begin
-        held = '0;
+        pick = '0;
         for (int c = 0; c < NumChan; c++) begin
-          held = held | (held_q[c] & {IntW{onehot_q[c]}});
+          if (step_chan[s] == ChanW'(c)) begin
+            pick = held_q[c];
+          end
         end
+      end
+
+      always_ff @(posedge clk_i) begin
+        held_pick_q <= pick;
       end
 
       // an integrator keeps its sum, a comb keeps its input
       if (StepComb[s]) begin : g_comb
-        assign result = step_in[s][p] - held;
+        assign result = step_in[s][p] - held_pick_q;
         assign kept   = step_in[s][p];
       end else begin : g_integ
-        assign result = held + step_in[s][p];
+        assign result = held_pick_q + step_in[s][p];
         assign kept   = result;
       end
 
