@@ -348,8 +348,9 @@ counting bb_i samples before ADC index 0 as zero.
 3.2.9 Structure
 ---------------
 
-tg_chan and tg_chan_branch hold no RAM. Every per-channel value is a
-register written through the write enable of its own channel, and every
+tg_chan and tg_chan_branch hold no RAM. Every per-channel value is held
+in registers that are written through the write enable of their channel or
+shift in a fixed channel order, never through a channel index. Every
 time-shared step selects the operands of one channel with a one-hot select
 before it computes once. The per-channel storage is given in the following
 table, in bits for all four channels.
@@ -439,9 +440,11 @@ of the arriving channel. The line has no write enable, because an enable
 that toggles every cycle would have to drive every register of every stage.
 The hold register of the channel entering the combs is picked by a one-hot
 select loaded one cycle ahead from the frame counter. The integrators and
-combs of the loop branch read the register of their channel through a
-one-hot select, add once, and write the result back through the channel's
-enable. Every step there also registers its result for the next step.
+combs of the loop branch pick the register of their channel one cycle
+before the step, which is safe because a channel's register is written at
+most once in 16 cycles. The step then adds once and writes the result back
+through the channel's enable, and it also registers the result for the next
+step.
 
 The latency from bb_i to cs_o for channel 0 is 28 cycles, made up as given
 in the following table. The FIR starts channel 0 in the cycle in which that
