@@ -287,7 +287,8 @@ candidates are then filtered:
    min abs(o - p·off(nominal_c)), the larger power first on a tie.
 
 If no local maximum qualifies, the look has no candidate (3.3.10). The
-candidate's power P_peak = P[x] is the peak of the ratio test.
+candidate's power P[x] is the peak of the ratio test unless the pattern test
+of 3.3.8 places the carrier elsewhere.
 
 The candidate's sub-bin offset δ (1/16 bin) comes from its larger neighbour.
 With P_n the larger of P[x-1] and P[x+1] (P[x+1] on a tie),
@@ -342,21 +343,40 @@ the carrier hypothesis wins.
 
 In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
 
+The peak of the ratio test is P_peak = P[x] when x_c = x. Otherwise it is
+the carrier line, P_peak = max(P[x_c - 1], P[x_c], P[x_c + 1]), read after
+the claim erasure. The candidate nearest the nominal is often an inner
+sideband, about 4.8 dB below the carrier at 1.0 rad, and at 38 dB-Hz that
+margin decides whether the look passes the ratio test.
+
 3.3.9 Recentre
 --------------
 
-The look gives no decision and reports AcqRecentre with the candidate's
-frequency when the candidate lies in the guard band, or when a first-order
-test position of 3.3.8 (including its neighbours) or x_c falls outside the
-usable band.
-tg_sup then recentres the NCO on the reported frequency and searches again.
-The channel's M-window is cleared.
+The look gives no decision and reports AcqRecentre in the two cases below.
+tg_sup then recentres the NCO on the reported position r and searches
+again, and the channel's M-window is cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - r
+   * - the candidate lies in the guard band, or a first-order test position
+       of 3.3.8 (including its neighbours) falls outside the usable band
+     - x
+   * - otherwise, abs(x_c) > 1536 (the carrier in the guard band or beyond)
+     - x_c
+
+A carrier in the guard band leaves its outer sidebands near or beyond the
+branch passband, so the look is repeated with the carrier at the centre.
 
 3.3.10 Second Peak and Ratio
 ----------------------------
 
 Before the second-peak pass the bins within 4 of the following positions are
-erased: x, x_c, x_c + s_j for every channel j of the partner rule, and in PM the
+erased: x, x_c, x_c + s_j for every channel j of the partner rule,
+x_c + s_j +- F_ji for every usable tone i of such a channel j that is in PM
+(the sidebands of the other carrier, with p = 1), and in PM the
 lines x_c + n·F_i (n = +-1 always, +-2 and +-3 when J(n, m_i) >= 2048) and
 x_c + n_a·F_a + n_b·F_b for every usable pair a < b and n_a, n_b in
 {-2, -1, 1, 2} when (J(abs(n_a), m_a)·J(abs(n_b), m_b)) >> 15 >= 2048. The pass
@@ -434,12 +454,13 @@ of the pulse and falls in the next. Its fields are given below.
      - rate of 3.3.11
      - end of the look
    * - AcqRecentre
-     - (centre + ((x << 22) >>> log2 p))·2^8
+     - (centre + ((r << 22) >>> log2 p))·2^8
      - 0
      - end of the look
 
 ``event_o`` carries EvDetect in the cycle of every AcqDetect, with the
-channel and ``arg`` holding x_c sign-extended to 16 bits. It is idle
+channel and ``arg`` holding x_c sign-extended to 16 bits, and EvRecentre in
+the cycle of every AcqRecentre, with ``arg`` holding r. It is idle
 otherwise. ``looks_o[c]`` counts results for channel c and saturates at
 65535.
 
@@ -465,8 +486,10 @@ in simulation, tone counts as noted).
      - 12
    * - PM reads and pattern test
      - 30 with no tone, about 15,300 with five tones
-   * - pattern erasure
-     - 1,212, plus 9 per erased line
+   * - carrier line read
+     - 6 when x_c differs from x
+   * - pattern and partner-sideband erasure
+     - 1,300, plus 9 per erased line
    * - second-peak pass and ratio test
      - 4,106 (template pass 8,198 + 2W)
    * - M-window, trend and estimate

@@ -97,7 +97,9 @@ module tg_acq
   acq_kind_e                        result_kind_q;
   logic signed [   FreqW-1:0]       result_freq_q;
   logic signed [   RateW-1:0]       result_rate_q;
-  logic        [ NumChan-1:0]       clear_q;
+  logic        [ NumChan-1:0]       window_clear;
+  logic        [ NumChan-1:0]       disabled_q;
+  logic                             clear_look_q;
   logic        [ NumChan-1:0][15:0] looks_q;
 
   logic                             sample_hit;
@@ -108,8 +110,8 @@ module tg_acq
   logic                             search_done;
   logic                             search_found;
   logic                             search_recentre;
+  logic signed [    PosW-1:0]       search_recentre_pos;
   logic                             search_ratio_ok;
-  logic signed [    PosW-1:0]       search_candidate;
   logic signed [    PosW-1:0]       search_carrier;
   logic signed [    PosW+3:0]       search_carrier_fine;
   logic                             fit_done;
@@ -152,7 +154,8 @@ module tg_acq
       fit_push_q     <= 1'b0;
       result_valid_q <= 1'b0;
       result_kind_q  <= AcqNone;
-      clear_q        <= '0;
+      disabled_q     <= '0;
+      clear_look_q   <= 1'b0;
       centre_q       <= '0;
       end_time_q     <= '0;
       look_flag_q    <= '0;
@@ -164,8 +167,9 @@ module tg_acq
       search_start_q <= 1'b0;
       fit_push_q     <= 1'b0;
       result_valid_q <= 1'b0;
+      clear_look_q   <= 1'b0;
       for (int c = 0; c < NumChan; c++) begin
-        clear_q[c] <= !cfg_i[c].enable;
+        disabled_q[c] <= !cfg_i[c].enable;
       end
 
       if (lost) begin
@@ -236,10 +240,10 @@ module tg_acq
               result_valid_q <= !abandon_q;
               result_kind_q <= AcqRecentre;
               result_freq_q <= FreqW'(centre_q + bins_to_nco(
-                  search_candidate, power_shift_q
+                  search_recentre_pos, power_shift_q
               )) <<< FreqFracW;
               result_rate_q <= '0;
-              clear_q[chan_q] <= 1'b1;
+              clear_look_q <= 1'b1;
               state_q <= LookResult;
             end else begin
               fit_push_q <= 1'b1;
@@ -259,7 +263,7 @@ module tg_acq
             result_freq_q  <= fit_detect ? fit_freq : FreqW'(look_freq_q) <<< FreqFracW;
             result_rate_q  <= fit_detect ? fit_rate : '0;
             if (fit_detect || abandon_q) begin
-              clear_q[chan_q] <= 1'b1;
+              clear_look_q <= 1'b1;
             end
             state_q <= LookResult;
           end
@@ -267,18 +271,25 @@ module tg_acq
 
         LookResult: begin
           if (abandon_q) begin
-            clear_q[chan_q] <= 1'b1;
+            clear_look_q <= 1'b1;
           end
           state_q <= LookIdle;
         end
 
         default: begin
-          clear_q[chan_q] <= 1'b1;
+          clear_look_q <= 1'b1;
           if (!fft_busy) begin
             state_q <= LookIdle;
           end
         end
       endcase
+    end
+  end
+
+  // M-window clears, the served channel's after its look
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      window_clear[c] = disabled_q[c] || (clear_look_q && (chan_q == ChanW'(c)));
     end
   end
 
@@ -579,8 +590,8 @@ module tg_acq
       .done_o            (search_done),
       .found_o           (search_found),
       .recentre_o        (search_recentre),
+      .recentre_pos_o    (search_recentre_pos),
       .ratio_ok_o        (search_ratio_ok),
-      .candidate_o       (search_candidate),
       .carrier_o         (search_carrier),
       .carrier_fine_o    (search_carrier_fine)
   );
@@ -606,7 +617,7 @@ module tg_acq
   ) u_fit (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (clear_q),
+      .clear_i     (window_clear),
       .push_i      (fit_push_q),
       .chan_i      (chan_q),
       .freq_i      (look_freq_q),
@@ -626,21 +637,23 @@ module tg_acq
   // Results, counters and events
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      looks_q <= '0;
-    end else if (result_valid_q && (looks_q[chan_q] != '1)) begin
-      looks_q[chan_q] <= looks_q[chan_q] + 1'b1;
+  for (genvar c = 0; c < NumChan; c++) begin : gen_looks
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        looks_q[c] <= '0;
+      end else if (result_valid_q && (chan_q == ChanW'(c)) && (looks_q[c] != '1)) begin
+        looks_q[c] <= looks_q[c] + 1'b1;
+      end
     end
   end
 
-  // detection event in the cycle of its result
+  // detection and recentre events in the cycle of their result
   always_comb begin
     event_o       = '0;
-    event_o.valid = result_valid_q && (result_kind_q == AcqDetect);
+    event_o.valid = result_valid_q && (result_kind_q != AcqNone);
     event_o.chan  = chan_q;
-    event_o.code  = EvDetect;
-    event_o.arg   = 16'(search_carrier);
+    event_o.code  = (result_kind_q == AcqRecentre) ? EvRecentre : EvDetect;
+    event_o.arg   = (result_kind_q == AcqRecentre) ? 16'(search_recentre_pos) : 16'(search_carrier);
   end
 
   always_comb begin

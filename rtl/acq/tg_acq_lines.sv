@@ -35,6 +35,8 @@ module tg_acq_lines
 
     output logic                   claim_valid_o,
     output logic signed [PosW-1:0] claim_pos_o,
+    output logic                   partner_line_valid_o,
+    output logic signed [PosW-1:0] partner_line_pos_o,
     output logic                   pattern_valid_o,
     output logic signed [PosW-1:0] pattern_pos_o
 );
@@ -58,6 +60,21 @@ module tg_acq_lines
       end else begin
         claim_pos_o = PosW'(claim_i[line_chan_i] - claim_tone_i[line_chan_i][claim_tone]);
       end
+    end
+  end
+
+  // tone sidebands of the partner carriers, lines 1 to 10 as for claims
+  logic signed [PosW-1:0] partner_base;
+
+  assign partner_base = PosW'(carrier_i + partner_i[line_chan_i]);
+
+  always_comb begin
+    partner_line_valid_o = partner_valid_i[line_chan_i] && (line_i != '0)
+                         && claim_tone_valid_i[line_chan_i][claim_tone];
+    if (line_i[0]) begin
+      partner_line_pos_o = PosW'(partner_base + claim_tone_i[line_chan_i][claim_tone]);
+    end else begin
+      partner_line_pos_o = PosW'(partner_base - claim_tone_i[line_chan_i][claim_tone]);
     end
   end
 

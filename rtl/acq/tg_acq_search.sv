@@ -51,8 +51,8 @@ module tg_acq_search
     output logic                   done_o,
     output logic                   found_o,
     output logic                   recentre_o,
+    output logic signed [PosW-1:0] recentre_pos_o,
     output logic                   ratio_ok_o,
-    output logic signed [PosW-1:0] candidate_o,
     output logic signed [PosW-1:0] carrier_o,
     output logic signed [PosW+3:0] carrier_fine_o
 );
@@ -78,6 +78,7 @@ module tg_acq_search
     SrchFraction,
     SrchPmRead,
     SrchPmWait,
+    SrchCarrier,
     SrchPattern,
     SrchPass2,
     SrchRatio,
@@ -122,69 +123,60 @@ module tg_acq_search
   // State
   // ===========================================================================
 
-  srch_state_e                              state_q;
-  logic        [   ChanW-1:0]               chan_q;
-  logic                                     pm_mode_q;
+  srch_state_e                          state_q;
+  logic        [   ChanW-1:0]           chan_q;
+  logic                                 pm_mode_q;
 
-  logic        [FftLog2N+1:0]               stream_q;
-  logic        [   ChanW-1:0]               line_chan_q;
-  logic        [         3:0]               line_q;
-  logic        [ToneIdxW-1:0]               tone_a_q;
-  logic        [ToneIdxW-1:0]               tone_b_q;
-  logic        [         2:0]               order_a_q;
-  logic        [         1:0]               order_b_q;
-  logic                                     eval_q;
-  logic                                     line_valid_q;
-  logic signed [    PosW-1:0]               line_pos_q;
-  logic        [         3:0]               erase_q;
-  logic                                     erasing_q;
+  logic        [FftLog2N+1:0]           stream_q;
+  logic        [   ChanW-1:0]           line_chan_q;
+  logic        [         3:0]           line_q;
+  logic        [ToneIdxW-1:0]           tone_a_q;
+  logic        [ToneIdxW-1:0]           tone_b_q;
+  logic        [         2:0]           order_a_q;
+  logic        [         1:0]           order_b_q;
+  logic                                 eval_q;
+  logic                                 line_valid_q;
+  logic signed [    PosW-1:0]           line_pos_q;
+  logic        [         3:0]           erase_q;
+  logic                                 erasing_q;
+  logic                                 walk_partner_q;
+  logic        [         1:0]           carrier_step_q;
+  logic                                 recentre_carrier_q;
 
-  logic        [ NumCand-1:0]               cand_valid_q;
-  logic        [ NumCand-1:0][    PgmW-1:0] cand_power_q;
-  logic        [ NumCand-1:0][FftLog2N-1:0] cand_bin_q;
-  logic        [ NumCand-1:0][ NumChan-1:0] partner_minus_q;
-  logic        [ NumCand-1:0][ NumChan-1:0] partner_plus_q;
 
-  logic        [   CandW-1:0]               probe_cand_q;
-  logic        [   ChanW-1:0]               probe_chan_q;
-  logic                                     probe_side_q;
-  logic        [         1:0]               probe_step_q;
-  logic        [ToneIdxW-1:0]               probe_tone_q;
-  logic                                     probe_order_q;
-  logic        [ 4*NumTone:1]               pm_valid_q;
-  logic                                     probe_end_q;
+  logic        [ 4*NumTone:1]           pm_valid_q;
 
-  logic        [    PgmW-1:0]               left_q;
-  logic        [    PgmW-1:0]               centre_q;
-  logic                                     centre_allowed_q;
-  logic        [FftLog2N-1:0]               centre_bin_q;
-  logic        [    PgmW-1:0]               run_max_q;
-  logic        [    PgmW-1:0]               second_q;
-  logic        [ 4*NumTone:1][    PgmW-1:0] pm_power_q;
+  logic        [    PgmW-1:0]           left_q;
+  logic        [    PgmW-1:0]           centre_q;
+  logic                                 centre_allowed_q;
+  logic        [FftLog2N-1:0]           centre_bin_q;
+  logic        [    PgmW-1:0]           run_max_q;
+  logic        [    PgmW-1:0]           second_q;
+  logic        [ 4*NumTone:1][PgmW-1:0] pm_power_q;
 
-  logic                                     found_q;
-  logic                                     recentre_q;
-  logic                                     ratio_ok_q;
-  logic signed [    PosW-1:0]               candidate_q;
-  logic signed [    PosW-1:0]               carrier_q;
-  logic        [    PgmW-1:0]               peak_q;
-  logic                                     done_q;
-  logic        [         2:0]               ratio_step_q;
-  logic        [        47:0]               ratio_lhs_q;
-  logic        [        47:0]               ratio_rhs_q;
-  logic        [        31:0]               ratio_low_q;
-  logic        [        31:0]               ratio_high_q;
+  logic                                 found_q;
+  logic                                 recentre_q;
+  logic                                 ratio_ok_q;
+  logic signed [    PosW-1:0]           candidate_q;
+  logic signed [    PosW-1:0]           carrier_q;
+  logic        [    PgmW-1:0]           peak_q;
+  logic                                 done_q;
+  logic        [         2:0]           ratio_step_q;
+  logic        [        47:0]           ratio_lhs_q;
+  logic        [        47:0]           ratio_rhs_q;
+  logic        [        31:0]           ratio_low_q;
+  logic        [        31:0]           ratio_high_q;
 
   // sub-bin fraction of the candidate, 1/16 bin
-  logic        [         1:0]               frac_step_q;
-  logic                                     frac_valid_q;
-  logic                                     frac_start;
-  logic                                     frac_done;
-  logic        [    PgmW-1:0]               near_lo_q;
-  logic        [    PgmW-1:0]               near_hi_q;
-  logic signed [         4:0]               fraction;
-  logic signed [    PosW+3:0]               carrier_fine_q;
-  logic                                     near_issue;
+  logic        [         1:0]           frac_step_q;
+  logic                                 frac_valid_q;
+  logic                                 frac_start;
+  logic                                 frac_done;
+  logic        [    PgmW-1:0]           near_lo_q;
+  logic        [    PgmW-1:0]           near_hi_q;
+  logic signed [         4:0]           fraction;
+  logic signed [    PosW+3:0]           carrier_fine_q;
+  logic                                 near_issue;
 
   tg_acq_fraction #(
       .PgmW(PgmW)
@@ -213,125 +205,133 @@ module tg_acq_search
 
   logic                   claim_line_valid;
   logic signed [PosW-1:0] claim_line_pos;
+  logic                   partner_line_valid;
+  logic signed [PosW-1:0] partner_line_pos;
   logic                   pattern_line_valid;
   logic signed [PosW-1:0] pattern_line_pos;
 
   tg_acq_lines #(
       .PosW(PosW)
   ) u_lines (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .chan_i            (chan_q),
-      .pm_mode_i         (pm_mode_q),
-      .line_chan_i       (line_chan_q),
-      .line_i            (line_q),
-      .tone_a_i          (tone_a_q),
-      .tone_b_i          (tone_b_q),
-      .order_a_i         (order_a_q),
-      .order_b_i         (order_b_q),
-      .candidate_i       (candidate_q),
-      .carrier_i         (carrier_q),
-      .claim_valid_i     (claim_valid_i),
-      .claim_i           (claim_i),
-      .claim_tone_valid_i(claim_tone_valid_i),
-      .claim_tone_i      (claim_tone_i),
-      .partner_valid_i   (partner_valid_i),
-      .partner_i         (partner_i),
-      .tone_valid_i      (tone_valid_i),
-      .tone_i            (tone_i),
-      .bessel_i          (bessel_i),
-      .claim_valid_o     (claim_line_valid),
-      .claim_pos_o       (claim_line_pos),
-      .pattern_valid_o   (pattern_line_valid),
-      .pattern_pos_o     (pattern_line_pos)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .chan_i              (chan_q),
+      .pm_mode_i           (pm_mode_q),
+      .line_chan_i         (line_chan_q),
+      .line_i              (line_q),
+      .tone_a_i            (tone_a_q),
+      .tone_b_i            (tone_b_q),
+      .order_a_i           (order_a_q),
+      .order_b_i           (order_b_q),
+      .candidate_i         (candidate_q),
+      .carrier_i           (carrier_q),
+      .claim_valid_i       (claim_valid_i),
+      .claim_i             (claim_i),
+      .claim_tone_valid_i  (claim_tone_valid_i),
+      .claim_tone_i        (claim_tone_i),
+      .partner_valid_i     (partner_valid_i),
+      .partner_i           (partner_i),
+      .tone_valid_i        (tone_valid_i),
+      .tone_i              (tone_i),
+      .bessel_i            (bessel_i),
+      .claim_valid_o       (claim_line_valid),
+      .claim_pos_o         (claim_line_pos),
+      .partner_line_valid_o(partner_line_valid),
+      .partner_line_pos_o  (partner_line_pos),
+      .pattern_valid_o     (pattern_line_valid),
+      .pattern_pos_o       (pattern_line_pos)
   );
 
   // ===========================================================================
   // Probe positions for partner and pattern reads
   // ===========================================================================
 
-  logic signed [PosW-1:0] probe_pos;
-  logic signed [PosW-1:0] probe_centre;
-  logic signed [PosW-1:0] probe_span;
-  logic                   probe_enable;
+  logic                       stream_issue;
+  logic                       reads_idle;
+  logic                       choose_found;
 
-  assign probe_span   = probe_order_q ? PosW'(tone_i[probe_tone_q] << 1) : PosW'(tone_i[probe_tone_q]);
-  assign probe_centre = probe_side_q ? PosW'(candidate_q - probe_span)
-                                     : PosW'(candidate_q + probe_span);
+  logic                       probe_issue;
+  logic signed [    PosW-1:0] probe_pos;
+  logic                       probe_first;
+  logic                       probe_last;
+  logic                       probe_side;
+  logic                       probe_order;
+  logic        [         4:0] probe_slot;
+  logic                       probe_end;
+  logic        [   CandW-1:0] probe_cand;
+  logic                       probe_cand_valid;
+  logic        [FftLog2N-1:0] probe_cand_bin;
 
-  always_comb begin
-    if (state_q == SrchPartner) begin
-      probe_enable = cand_valid_q[probe_cand_q] && partner_valid_i[probe_chan_q];
-      probe_pos = probe_side_q ?
-          PosW'(bin_offset(cand_bin_q[probe_cand_q]) + partner_i[probe_chan_q]) :
-          PosW'(bin_offset(cand_bin_q[probe_cand_q]) - partner_i[probe_chan_q]);
-    end else begin
-      // second-order positions are read only where they lie in the band
-      probe_enable = tone_valid_i[probe_tone_q] && pm_mode_q &&
-          (!probe_order_q || (abs_pos(probe_centre) < PosW'(UsableBins)));
-      probe_pos = probe_centre;
-    end
-    probe_pos = PosW'(probe_pos + PosW'(probe_step_q) - PosW'(1));
-  end
+  tg_acq_probe #(
+      .PosW   (PosW),
+      .NumCand(NumCand)
+  ) u_probe (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .partner_start_i((state_q == SrchPass1) && !stream_issue && reads_idle && !tag_out.valid),
+      .pattern_start_i((state_q == SrchChoose) && choose_found),
+      .partner_i      (state_q == SrchPartner),
+      .pattern_i      (state_q == SrchPmRead),
+      .pm_mode_i      (pm_mode_q),
+      .candidate_i    (candidate_q),
+      .partner_valid_i(partner_valid_i),
+      .partner_pos_i  (partner_i),
+      .tone_valid_i   (tone_valid_i),
+      .tone_i         (tone_i),
+      .cand_o         (probe_cand),
+      .cand_valid_i   (probe_cand_valid),
+      .cand_bin_i     (probe_cand_bin),
+      .issue_o        (probe_issue),
+      .pos_o          (probe_pos),
+      .first_o        (probe_first),
+      .last_o         (probe_last),
+      .side_o         (probe_side),
+      .order_o        (probe_order),
+      .slot_o         (probe_slot),
+      .end_o          (probe_end)
+  );
 
   // ===========================================================================
-  // Candidate insertion
+  // Candidates and the partner rule
   // ===========================================================================
 
-  logic               local_peak;
-  logic [NumCand-1:0] beats;
-  logic [  CandW-1:0] insert_at;
+  logic [FftLog2N-1:0] choose_bin;
+  logic [    PgmW-1:0] choose_power;
 
-  assign local_peak = tag_out.valid && tag_out.judge && centre_allowed_q && (centre_q > left_q)
-                    && (centre_q >= pgm_rdata_i) && (centre_q != '0) && (|beats);
-
-  always_comb begin
-    insert_at = CandW'(NumCand - 1);
-    for (int i = NumCand - 1; i >= 0; i--) begin
-      beats[i] = !cand_valid_q[i] || (centre_q > cand_power_q[i]);
-      if (beats[i]) begin
-        insert_at = CandW'(i);
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Choice among qualifying candidates
-  // ===========================================================================
-
-  logic [NumCand-1:0]           qualifies;
-  logic [NumCand-1:0]           other_carrier;
-  logic [NumCand-1:0][PosW-1:0] distance;
-  logic                         choose_found;
-  logic [  CandW-1:0]           choose_index;
-
-  always_comb begin
-    for (int i = 0; i < NumCand; i++) begin
-      other_carrier[i] = |(partner_minus_q[i] & ~partner_plus_q[i]);
-      qualifies[i] = cand_valid_q[i] && !other_carrier[i]
-                   && ({cand_power_q[i], 2'b00} >= {2'b00, cand_power_q[0]});
-      distance[i] = abs_pos(PosW'(bin_offset(cand_bin_q[i]) - nominal_i));
-    end
-    choose_found = 1'b0;
-    choose_index = '0;
-    for (int i = 0; i < NumCand; i++) begin
-      if (qualifies[i] && (!choose_found || (distance[i] < distance[choose_index]))) begin
-        choose_found = 1'b1;
-        choose_index = CandW'(i);
-      end
-    end
-  end
+  tg_acq_cands #(
+      .PosW   (PosW),
+      .PgmW   (PgmW),
+      .NumCand(NumCand)
+  ) u_cands (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i((state_q == SrchIdle) && start_i),
+      .peak_i       ((state_q == SrchPass1) && tag_out.valid && tag_out.judge && centre_allowed_q
+                     && (centre_q > left_q) && (centre_q >= pgm_rdata_i) && (centre_q != '0)),
+      .power_i(centre_q),
+      .bin_i(centre_bin_q),
+      .mark_i((state_q == SrchPartner) && tag_out.valid && tag_out.last_of_three),
+      .mark_cand_i(tag_out.slot[3:2]),
+      .mark_chan_i(tag_out.slot[1:0]),
+      .mark_plus_i(tag_out.side),
+      .mark_power_i((pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q),
+      .probe_cand_i(probe_cand),
+      .probe_valid_o(probe_cand_valid),
+      .probe_bin_o(probe_cand_bin),
+      .nominal_i(nominal_i),
+      .found_o(choose_found),
+      .bin_o(choose_bin),
+      .power_o(choose_power)
+  );
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
 
-  logic                       stream_issue;
   logic        [FftLog2N-1:0] stream_bin;
   logic                       stream_allowed;
   logic signed [    PosW-1:0] stream_off;
-  logic                       probe_issue;
-  logic                       probe_last;
+  logic                       carrier_issue;
   logic                       erase_write;
   logic        [FftLog2N-1:0] erase_bin;
 
@@ -344,47 +344,65 @@ module tg_acq_search
   ) <= window_i);
   assign stream_issue   = ((state_q == SrchPass1) || (state_q == SrchPass2))
                         && (stream_q <= (FftLog2N + 2)'(StreamLast));
-  assign probe_issue    = ((state_q == SrchPartner) || (state_q == SrchPmRead))
-                        && !probe_end_q && probe_enable;
-  assign probe_last = (probe_step_q == 2'd2);
+  assign carrier_issue = (state_q == SrchCarrier) && (carrier_step_q != 2'd3);
   assign erase_write = erasing_q;
   assign erase_bin = FftLog2N'(line_pos_q + PosW'(erase_q) - PosW'(EraseHalf));
 
   // ===========================================================================
-  // Template stream, two reads per window: the new bin and the one leaving
+  // Template search
   // ===========================================================================
 
-  localparam int unsigned TsumW = PgmW + TemplateW + 1;
-  localparam int unsigned TstepW = FftLog2N + 2;
+  logic                template_q;
+  logic                tissue;
+  logic [FftLog2N-1:0] taddr;
+  logic                tfresh;
+  logic                tempty;
+  logic                tjudge;
+  logic [FftLog2N-1:0] tbin;
+  logic                tallowed;
+  logic                teval;
+  logic                tfound;
+  logic [FftLog2N-1:0] tbest_bin;
+  logic [    PgmW-1:0] tbest;
+  logic [    PgmW-1:0] tsecond;
 
-  logic                        template_q;
-  logic        [TemplateW-1:0] width_q;
-  logic        [          3:0] width_log_q;
-  logic        [   TstepW-1:0] tstep_q;
-  logic                        tphase_q;
-  logic                        tissue;
-  logic        [ FftLog2N-1:0] tcentre_bin;
-  logic signed [     PosW-1:0] tcentre_off;
-  logic                        tallowed;
-  logic        [    TsumW-1:0] tsum_q;
-  logic        [    TsumW-1:0] tbest_q;
-  logic        [    TsumW-1:0] tsecond_q;
-  logic        [ FftLog2N-1:0] tbest_bin_q;
-  logic                        teval_q;
-  logic                        tallowed_q;
-  logic        [ FftLog2N-1:0] tbin_q;
-
-  assign tissue      = ((state_q == SrchTpass1) || (state_q == SrchTpass2))
-                     && (tstep_q <= TstepW'(FftN - 2) + TstepW'(width_q));
-  assign tcentre_bin = FftLog2N'(tstep_q - TstepW'(width_q >> 1));
-  assign tcentre_off = bin_offset(tcentre_bin);
-  assign tallowed = usable(
-      tcentre_off
-  ) && (abs_pos(
-      PosW'(tcentre_off - nominal_i)
-  ) <= window_i) && ((state_q == SrchTpass1) || (abs_pos(
-      PosW'(tcentre_off - candidate_q)
-  ) >= PosW'(width_q)));
+  tg_acq_template #(
+      .PosW     (PosW),
+      .PgmW     (PgmW),
+      .TemplateW(TemplateW)
+  ) u_template (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       ((state_q == SrchIdle) && start_i),
+      .width_i       (width_i),
+      .width_log_i   (width_log_i),
+      .clear_i       (state_q == SrchClaims),
+      .second_start_i(state_q == SrchTchoose),
+      .pass1_i       (state_q == SrchTpass1),
+      .pass2_i       (state_q == SrchTpass2),
+      .nominal_i     (nominal_i),
+      .window_i      (window_i),
+      .candidate_i   (candidate_q),
+      .issue_o       (tissue),
+      .addr_o        (taddr),
+      .fresh_o       (tfresh),
+      .empty_o       (tempty),
+      .judge_o       (tjudge),
+      .bin_o         (tbin),
+      .allowed_o     (tallowed),
+      .ret_valid_i   (tag_out.valid),
+      .ret_fresh_i   (tag_out.fresh),
+      .ret_empty_i   (tag_out.empty),
+      .ret_judge_i   (tag_out.judge),
+      .ret_allowed_i (tag_out.allowed),
+      .ret_bin_i     (tag_out.bin),
+      .rdata_i       (pgm_rdata_i),
+      .eval_o        (teval),
+      .found_o       (tfound),
+      .best_bin_o    (tbest_bin),
+      .best_o        (tbest),
+      .second_o      (tsecond)
+  );
 
   always_comb begin
     tag_d = '0;
@@ -399,25 +417,27 @@ module tg_acq_search
       tag_d.side   = frac_step_q[0];
     end else if (tissue) begin
       tag_d.valid   = 1'b1;
-      tag_d.fresh   = !tphase_q;
-      tag_d.empty   = tphase_q && (tstep_q < TstepW'(width_q));
-      tag_d.judge   = tphase_q && (tstep_q >= TstepW'(width_q) - 1'b1);
-      tag_d.bin     = tcentre_bin;
+      tag_d.fresh   = tfresh;
+      tag_d.empty   = tempty;
+      tag_d.judge   = tjudge;
+      tag_d.bin     = tbin;
       tag_d.allowed = tallowed;
+    end else if (carrier_issue) begin
+      tag_d.valid          = 1'b1;
+      tag_d.first_of_three = (carrier_step_q == 2'd0);
+      tag_d.last_of_three  = (carrier_step_q == 2'd2);
     end else if (probe_issue) begin
       tag_d.valid = 1'b1;
-      tag_d.first_of_three = (probe_step_q == 2'd0);
+      tag_d.first_of_three = probe_first;
       tag_d.last_of_three = probe_last;
-      tag_d.side = probe_side_q;
-      tag_d.slot           = (state_q == SrchPartner)
-                           ? 5'({probe_cand_q, probe_chan_q})
-                           : 5'({probe_tone_q, probe_order_q, probe_side_q} + 1'b1);
+      tag_d.side = probe_side;
+      tag_d.slot = probe_slot;
     end
   end
 
   always_comb begin
-    pgm_req_o   = stream_issue || tissue || near_issue || probe_issue || erase_write;
-    pgm_we_o    = erase_write;
+    pgm_req_o = stream_issue || tissue || near_issue || carrier_issue || probe_issue || erase_write;
+    pgm_we_o = erase_write;
     pgm_wdata_o = '0;
     if (erase_write) begin
       pgm_addr_o = erase_bin;
@@ -426,114 +446,55 @@ module tg_acq_search
     end else if (near_issue) begin
       pgm_addr_o = frac_step_q[0] ? FftLog2N'(candidate_q + 1'b1) : FftLog2N'(candidate_q - 1'b1);
     end else if (tissue) begin
-      pgm_addr_o = tphase_q ? FftLog2N'(tstep_q - TstepW'(width_q)) : FftLog2N'(tstep_q);
+      pgm_addr_o = taddr;
+    end else if (carrier_issue) begin
+      pgm_addr_o = FftLog2N'(carrier_q + PosW'(carrier_step_q) - PosW'(1));
     end else begin
       pgm_addr_o = FftLog2N'(probe_pos);
     end
   end
 
-  logic reads_idle;
   assign reads_idle = !tag_q[0].valid && !tag_q[1].valid;
 
   assign frac_start = (state_q == SrchFraction) && (frac_step_q == 2'd2) && reads_idle
                     && !tag_out.valid;
 
-  // probe walk: step -1, 0, +1, then side, then channel or tone, then candidate
-  logic [   CandW-1:0] probe_cand_d;
-  logic [   ChanW-1:0] probe_chan_d;
-  logic                probe_side_d;
-  logic [         1:0] probe_step_d;
-  logic [ToneIdxW-1:0] probe_tone_d;
-  logic                probe_order_d;
-  logic                probe_end_d;
-  logic                probe_group_end;
-  logic                probe_next_side;
-
-  always_comb begin
-    probe_cand_d = probe_cand_q;
-    probe_chan_d = probe_chan_q;
-    probe_side_d = probe_side_q;
-    probe_step_d = probe_step_q;
-    probe_tone_d = probe_tone_q;
-    probe_order_d = probe_order_q;
-    probe_end_d = probe_end_q;
-    probe_next_side = (!probe_enable || probe_last) && !probe_side_q
-                    && (probe_enable || ((state_q == SrchPmRead) && probe_order_q));
-    probe_group_end = (!probe_enable || probe_last) && !probe_next_side;
-    if (probe_enable && !probe_last) begin
-      probe_step_d = probe_step_q + 1'b1;
-    end else begin
-      probe_step_d = '0;
-      probe_side_d = probe_next_side;
-    end
-    if (probe_group_end) begin
-      if (state_q == SrchPartner) begin
-        probe_chan_d = probe_chan_q + 1'b1;
-        if (probe_chan_q == ChanW'(NumChan - 1)) begin
-          probe_cand_d = probe_cand_q + 1'b1;
-          probe_end_d  = (probe_cand_q == CandW'(NumCand - 1));
-        end
-      end else begin
-        probe_order_d = !probe_order_q;
-        if (probe_order_q || !tone_valid_i[probe_tone_q] || !pm_mode_q) begin
-          probe_order_d = 1'b0;
-          probe_tone_d  = probe_tone_q + 1'b1;
-          probe_end_d   = (probe_tone_q == ToneIdxW'(NumTone - 1));
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= SrchIdle;
-      chan_q          <= '0;
-      pm_mode_q       <= 1'b0;
-      stream_q        <= '0;
-      line_chan_q     <= '0;
-      line_q          <= '0;
-      tone_a_q        <= '0;
-      tone_b_q        <= '0;
-      order_a_q       <= '0;
-      order_b_q       <= '0;
-      eval_q          <= 1'b0;
-      line_valid_q    <= 1'b0;
-      line_pos_q      <= '0;
-      erase_q         <= '0;
-      erasing_q       <= 1'b0;
-      cand_valid_q    <= '0;
-      probe_cand_q    <= '0;
-      probe_chan_q    <= '0;
-      probe_side_q    <= 1'b0;
-      probe_step_q    <= '0;
-      probe_tone_q    <= '0;
-      probe_order_q   <= 1'b0;
-      probe_end_q     <= 1'b0;
-      pm_valid_q      <= '0;
-      template_q      <= 1'b0;
-      width_q         <= '0;
-      width_log_q     <= '0;
-      tstep_q         <= '0;
-      tphase_q        <= 1'b0;
-      teval_q         <= 1'b0;
-      frac_step_q     <= '0;
-      frac_valid_q    <= 1'b0;
-      tag_q           <= '0;
-      found_q         <= 1'b0;
-      recentre_q      <= 1'b0;
-      ratio_ok_q      <= 1'b0;
-      done_q          <= 1'b0;
-      ratio_step_q    <= '0;
-      partner_minus_q <= '0;
-      partner_plus_q  <= '0;
-      candidate_q     <= '0;
-      carrier_q       <= '0;
-      peak_q          <= '0;
-      run_max_q       <= '0;
+      state_q            <= SrchIdle;
+      chan_q             <= '0;
+      pm_mode_q          <= 1'b0;
+      stream_q           <= '0;
+      line_chan_q        <= '0;
+      line_q             <= '0;
+      tone_a_q           <= '0;
+      tone_b_q           <= '0;
+      order_a_q          <= '0;
+      order_b_q          <= '0;
+      eval_q             <= 1'b0;
+      line_valid_q       <= 1'b0;
+      line_pos_q         <= '0;
+      erase_q            <= '0;
+      erasing_q          <= 1'b0;
+      walk_partner_q     <= 1'b0;
+      carrier_step_q     <= '0;
+      recentre_carrier_q <= 1'b0;
+      pm_valid_q         <= '0;
+      template_q         <= 1'b0;
+      frac_step_q        <= '0;
+      frac_valid_q       <= 1'b0;
+      tag_q              <= '0;
+      found_q            <= 1'b0;
+      recentre_q         <= 1'b0;
+      ratio_ok_q         <= 1'b0;
+      done_q             <= 1'b0;
+      ratio_step_q       <= '0;
+      candidate_q        <= '0;
+      carrier_q          <= '0;
+      peak_q             <= '0;
+      run_max_q          <= '0;
     end else begin
-      tag_q <= {tag_q[ReadLat-2:0], tag_d};
-      teval_q <= tag_out.valid && !tag_out.fresh && tag_out.judge
-               && ((state_q == SrchTpass1) || (state_q == SrchTpass2));
+      tag_q  <= {tag_q[ReadLat-2:0], tag_d};
       done_q <= 1'b0;
 
       // erase engine, nine zero writes per line
@@ -548,22 +509,19 @@ module tg_acq_search
       unique case (state_q)
         SrchIdle: begin
           if (start_i) begin
-            state_q         <= SrchClaims;
-            chan_q          <= chan_i;
-            pm_mode_q       <= (cfg_i[chan_i].modulation == ModPm) && (power_shift_i == '0);
-            line_chan_q     <= '0;
-            line_q          <= '0;
-            eval_q          <= 1'b0;
-            cand_valid_q    <= '0;
-            found_q         <= 1'b0;
-            recentre_q      <= 1'b0;
-            ratio_ok_q      <= 1'b0;
-            partner_minus_q <= '0;
-            partner_plus_q  <= '0;
-            template_q      <= template_i;
-            frac_valid_q    <= 1'b0;
-            width_q         <= width_i;
-            width_log_q     <= width_log_i;
+            state_q            <= SrchClaims;
+            chan_q             <= chan_i;
+            pm_mode_q          <= (cfg_i[chan_i].modulation == ModPm) && (power_shift_i == '0);
+            line_chan_q        <= '0;
+            line_q             <= '0;
+            eval_q             <= 1'b0;
+            found_q            <= 1'b0;
+            recentre_q         <= 1'b0;
+            recentre_carrier_q <= 1'b0;
+            walk_partner_q     <= 1'b0;
+            ratio_ok_q         <= 1'b0;
+            template_q         <= template_i;
+            frac_valid_q       <= 1'b0;
           end
         end
 
@@ -571,19 +529,20 @@ module tg_acq_search
           if (!erasing_q) begin
             if (!eval_q) begin
               eval_q       <= 1'b1;
-              line_valid_q <= claim_line_valid;
-              line_pos_q   <= claim_line_pos;
+              line_valid_q <= walk_partner_q ? partner_line_valid : claim_line_valid;
+              line_pos_q   <= walk_partner_q ? partner_line_pos : claim_line_pos;
             end else begin
               eval_q    <= 1'b0;
               erasing_q <= line_valid_q;
               if (line_q == 4'(2 * NumTone)) begin
                 line_q      <= '0;
                 line_chan_q <= line_chan_q + 1'b1;
-                if (line_chan_q == ChanW'(NumChan - 1)) begin
+                if (line_chan_q == ChanW'(NumChan - 1) && walk_partner_q) begin
+                  state_q  <= SrchPass2;
+                  stream_q <= '0;
+                end else if (line_chan_q == ChanW'(NumChan - 1)) begin
                   state_q  <= template_q ? SrchTpass1 : SrchPass1;
                   stream_q <= '0;
-                  tstep_q  <= '0;
-                  tphase_q <= 1'b0;
                 end
               end else begin
                 line_q <= line_q + 1'b1;
@@ -597,12 +556,7 @@ module tg_acq_search
             stream_q <= stream_q + 1'b1;
           end else if (reads_idle && !tag_out.valid) begin
             if (state_q == SrchPass1) begin
-              state_q      <= SrchPartner;
-              probe_cand_q <= '0;
-              probe_chan_q <= '0;
-              probe_side_q <= 1'b0;
-              probe_step_q <= '0;
-              probe_end_q  <= 1'b0;
+              state_q <= SrchPartner;
             end else begin
               state_q      <= SrchRatio;
               ratio_step_q <= '0;
@@ -611,15 +565,7 @@ module tg_acq_search
         end
 
         SrchPartner, SrchPmRead: begin
-          if (!probe_end_q) begin
-            probe_cand_q  <= probe_cand_d;
-            probe_chan_q  <= probe_chan_d;
-            probe_side_q  <= probe_side_d;
-            probe_step_q  <= probe_step_d;
-            probe_tone_q  <= probe_tone_d;
-            probe_order_q <= probe_order_d;
-            probe_end_q   <= probe_end_d;
-          end else if (reads_idle && !tag_out.valid) begin
+          if (probe_end && reads_idle && !tag_out.valid) begin
             if (state_q == SrchPartner) begin
               state_q <= SrchChoose;
             end else begin
@@ -630,20 +576,15 @@ module tg_acq_search
 
         SrchChoose: begin
           found_q     <= choose_found;
-          candidate_q <= bin_offset(cand_bin_q[choose_index]);
-          carrier_q   <= bin_offset(cand_bin_q[choose_index]);
-          peak_q      <= cand_power_q[choose_index];
+          candidate_q <= bin_offset(choose_bin);
+          carrier_q   <= bin_offset(choose_bin);
+          peak_q      <= choose_power;
           if (!choose_found) begin
             state_q <= SrchDone;
           end else begin
-            recentre_q    <= abs_pos(bin_offset(cand_bin_q[choose_index])) > PosW'(GuardBins);
-            state_q       <= SrchFraction;
-            frac_step_q   <= '0;
-            probe_tone_q  <= '0;
-            probe_order_q <= 1'b0;
-            probe_side_q  <= 1'b0;
-            probe_step_q  <= '0;
-            probe_end_q   <= !(|(tone_valid_i)) || !pm_mode_q;
+            recentre_q  <= abs_pos(bin_offset(choose_bin)) > PosW'(GuardBins);
+            state_q     <= SrchFraction;
+            frac_step_q <= '0;
           end
         end
 
@@ -661,23 +602,37 @@ module tg_acq_search
           end
         end
 
+        // a carrier beyond the guard edge is reported for recentring on itself
         SrchPmWait: begin
           if (pm_done_i) begin
-            carrier_q <= PosW'(candidate_q - pm_offset_i);
-            if (!usable(PosW'(candidate_q - pm_offset_i))) begin
-              recentre_q <= 1'b1;
+            carrier_q      <= PosW'(candidate_q - pm_offset_i);
+            carrier_step_q <= '0;
+            if (!recentre_q && (abs_pos(PosW'(candidate_q - pm_offset_i)) > PosW'(GuardBins))) begin
+              recentre_q         <= 1'b1;
+              recentre_carrier_q <= 1'b1;
             end
-            if (recentre_q || !usable(PosW'(candidate_q - pm_offset_i))) begin
+            if (recentre_q || (abs_pos(PosW'(candidate_q - pm_offset_i)) > PosW'(GuardBins))) begin
               state_q <= SrchDone;
+            end else if (pm_offset_i != '0) begin
+              state_q <= SrchCarrier;
             end else begin
-              state_q   <= SrchPattern;
-              line_q    <= '0;
-              tone_a_q  <= '0;
-              tone_b_q  <= '0;
-              order_a_q <= '0;
-              order_b_q <= '0;
-              eval_q    <= 1'b0;
+              state_q <= SrchPattern;
             end
+            line_q    <= '0;
+            tone_a_q  <= '0;
+            tone_b_q  <= '0;
+            order_a_q <= '0;
+            order_b_q <= '0;
+            eval_q    <= 1'b0;
+          end
+        end
+
+        // peak power of the ratio test from the carrier line
+        SrchCarrier: begin
+          if (carrier_issue) begin
+            carrier_step_q <= carrier_step_q + 1'b1;
+          end else if (reads_idle && !tag_out.valid) begin
+            state_q <= SrchPattern;
           end
         end
 
@@ -707,8 +662,10 @@ module tg_acq_search
                     if (tone_a_q != ToneIdxW'(NumTone - 1)) begin
                       tone_a_q <= tone_a_q + 1'b1;
                     end else begin
-                      state_q  <= SrchPass2;
-                      stream_q <= '0;
+                      state_q        <= SrchClaims;
+                      walk_partner_q <= 1'b1;
+                      line_chan_q    <= '0;
+                      line_q         <= '0;
                     end
                   end
                 end
@@ -718,12 +675,7 @@ module tg_acq_search
         end
 
         SrchTpass1, SrchTpass2: begin
-          if (tissue) begin
-            tphase_q <= !tphase_q;
-            if (tphase_q) begin
-              tstep_q <= tstep_q + 1'b1;
-            end
-          end else if (reads_idle && !tag_out.valid && !teval_q) begin
+          if (!tissue && reads_idle && !tag_out.valid && !teval) begin
             if (state_q == SrchTpass1) begin
               state_q <= SrchTchoose;
             end else begin
@@ -734,14 +686,12 @@ module tg_acq_search
         end
 
         SrchTchoose: begin
-          found_q     <= (tbest_q != '0);
-          candidate_q <= bin_offset(tbest_bin_q);
-          carrier_q   <= bin_offset(tbest_bin_q);
-          peak_q      <= PgmW'(tbest_q >> width_log_q);
-          recentre_q  <= abs_pos(bin_offset(tbest_bin_q)) > PosW'(GuardBins);
-          tstep_q     <= '0;
-          tphase_q    <= 1'b0;
-          if ((tbest_q == '0) || (abs_pos(bin_offset(tbest_bin_q)) > PosW'(GuardBins))) begin
+          found_q     <= tfound;
+          candidate_q <= bin_offset(tbest_bin);
+          carrier_q   <= bin_offset(tbest_bin);
+          peak_q      <= tbest;
+          recentre_q  <= abs_pos(bin_offset(tbest_bin)) > PosW'(GuardBins);
+          if (!tfound || (abs_pos(bin_offset(tbest_bin)) > PosW'(GuardBins))) begin
             state_q <= SrchDone;
           end else begin
             state_q <= SrchTpass2;
@@ -763,38 +713,21 @@ module tg_acq_search
       endcase
 
       // returning words
-      if (tag_out.valid && (state_q == SrchPass1)) begin
-        if (local_peak) begin
-          for (int i = NumCand - 1; i > 0; i--) begin
-            if (CandW'(i) > insert_at) begin
-              cand_valid_q[i] <= cand_valid_q[i-1];
-            end
-          end
-          cand_valid_q[insert_at] <= 1'b1;
-        end
-      end
       if (tag_out.valid && tag_out.first_of_three) begin
         run_max_q <= pgm_rdata_i;
       end else if (tag_out.valid && (pgm_rdata_i > run_max_q)) begin
         run_max_q <= pgm_rdata_i;
-      end
-      if (tag_out.valid && tag_out.last_of_three && (state_q == SrchPartner)) begin
-        if ({(pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q, 2'b00}
-            >= {2'b00, cand_power_q[tag_out.slot[3:2]]}) begin
-          if (tag_out.side) begin
-            partner_plus_q[tag_out.slot[3:2]][tag_out.slot[1:0]] <= 1'b1;
-          end else begin
-            partner_minus_q[tag_out.slot[3:2]][tag_out.slot[1:0]] <= 1'b1;
-          end
-        end
       end
       if (state_q == SrchChoose) begin
         pm_valid_q <= '0;
       end else if (tag_out.valid && tag_out.last_of_three && (state_q == SrchPmRead)) begin
         pm_valid_q[tag_out.slot] <= 1'b1;
       end
-      if ((state_q == SrchPmRead) && probe_issue && !probe_order_q && !usable(probe_pos)) begin
+      if ((state_q == SrchPmRead) && probe_issue && !probe_order && !usable(probe_pos)) begin
         recentre_q <= 1'b1;
+      end
+      if (tag_out.valid && tag_out.last_of_three && (state_q == SrchCarrier)) begin
+        peak_q <= (pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q;
       end
     end
   end
@@ -809,16 +742,6 @@ module tg_acq_search
       centre_q         <= pgm_rdata_i;
       centre_allowed_q <= tag_out.allowed;
       centre_bin_q     <= tag_out.bin;
-    end
-    if ((state_q == SrchPass1) && local_peak) begin
-      for (int i = NumCand - 1; i > 0; i--) begin
-        if (CandW'(i) > insert_at) begin
-          cand_power_q[i] <= cand_power_q[i-1];
-          cand_bin_q[i]   <= cand_bin_q[i-1];
-        end
-      end
-      cand_power_q[insert_at] <= centre_q;
-      cand_bin_q[insert_at]   <= centre_bin_q;
     end
     if (state_q == SrchPass2) begin
       if (stream_q == '0) begin
@@ -842,34 +765,8 @@ module tg_acq_search
       carrier_fine_q <= ((PosW + 4)'(carrier_q) <<< 4) + (frac_valid_q ? (PosW + 4)'(fraction) : '0);
     end
 
-    // template sums
-    if ((state_q == SrchClaims) || (state_q == SrchTchoose)) begin
-      tsum_q <= '0;
-    end else if (tag_out.valid && ((state_q == SrchTpass1) || (state_q == SrchTpass2))) begin
-      if (tag_out.fresh) begin
-        tsum_q <= tsum_q + TsumW'(pgm_rdata_i);
-      end else if (!tag_out.empty) begin
-        tsum_q <= tsum_q - TsumW'(pgm_rdata_i);
-      end
-      if (!tag_out.fresh) begin
-        tallowed_q <= tag_out.allowed;
-        tbin_q     <= tag_out.bin;
-      end
-    end
-    if (state_q == SrchClaims) begin
-      tbest_q     <= '0;
-      tbest_bin_q <= '0;
-    end else if (teval_q && (state_q == SrchTpass1) && tallowed_q && (tsum_q > tbest_q)) begin
-      tbest_q     <= tsum_q;
-      tbest_bin_q <= tbin_q;
-    end
-    if (state_q == SrchTchoose) begin
-      tsecond_q <= '0;
-    end else if (teval_q && (state_q == SrchTpass2) && tallowed_q && (tsum_q > tsecond_q)) begin
-      tsecond_q <= tsum_q;
-    end
     if ((state_q == SrchTpass2) && !tissue) begin
-      second_q <= PgmW'(tsecond_q >> width_log_q);
+      second_q <= tsecond;
     end
     if (tag_out.valid && tag_out.last_of_three && (state_q == SrchPmRead)) begin
       pm_power_q[tag_out.slot] <= (pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q;
@@ -894,14 +791,14 @@ module tg_acq_search
   // Outputs
   // ===========================================================================
 
-  assign pm_start_o     = (state_q == SrchPmRead) && probe_end_q && reads_idle && !tag_out.valid;
+  assign pm_start_o     = (state_q == SrchPmRead) && probe_end && reads_idle && !tag_out.valid;
   assign pm_power_o     = {pm_power_q, peak_q};
   assign pm_valid_o     = {pm_valid_q, 1'b1};
   assign done_o         = done_q;
   assign found_o        = found_q;
   assign recentre_o     = recentre_q;
+  assign recentre_pos_o = recentre_carrier_q ? carrier_q : candidate_q;
   assign ratio_ok_o     = ratio_ok_q;
-  assign candidate_o    = candidate_q;
   assign carrier_o      = carrier_q;
   assign carrier_fine_o = carrier_fine_q;
 

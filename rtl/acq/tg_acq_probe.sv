@@ -1,0 +1,181 @@
+// -----------------------------------------------------------------------------
+// tg_acq_probe.sv : partner and pattern read positions
+// -----------------------------------------------------------------------------
+
+module tg_acq_probe
+  import tg_pkg::*;
+#(
+    parameter int unsigned PosW    = 14,
+    parameter int unsigned NumCand = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // walk starts and the state that advances it
+    input logic partner_start_i,
+    input logic pattern_start_i,
+    input logic partner_i,
+    input logic pattern_i,
+
+    input logic                                pm_mode_i,
+    input logic signed [   PosW-1:0]           candidate_i,
+    input logic        [NumChan-1:0]           partner_valid_i,
+    input logic        [NumChan-1:0][PosW-1:0] partner_pos_i,
+    input logic        [NumTone-1:0]           tone_valid_i,
+    input logic        [NumTone-1:0][PosW-1:0] tone_i,
+
+    output logic [$clog2(NumCand)-1:0] cand_o,
+    input  logic                       cand_valid_i,
+    input  logic [       FftLog2N-1:0] cand_bin_i,
+
+    output logic                   issue_o,
+    output logic signed [PosW-1:0] pos_o,
+    output logic                   first_o,
+    output logic                   last_o,
+    output logic                   side_o,
+    output logic                   order_o,
+    output logic        [     4:0] slot_o,
+    output logic                   end_o
+);
+
+  `include "tg_assert.svh"
+
+  localparam int unsigned CandW = $clog2(NumCand);
+  localparam int unsigned ToneIdxW = $clog2(NumTone);
+  localparam int unsigned UsableBins = 1792;
+
+  function automatic logic [PosW-1:0] abs_pos(logic signed [PosW-1:0] value);
+    return value[PosW-1] ? PosW'(-value) : PosW'(value);
+  endfunction
+
+  logic        [   CandW-1:0] cand_q;
+  logic        [   ChanW-1:0] chan_q;
+  logic                       side_q;
+  logic        [         1:0] step_q;
+  logic        [ToneIdxW-1:0] tone_q;
+  logic                       order_q;
+  logic                       end_q;
+
+  // ===========================================================================
+  // Position: three bins around each partner or test position
+  // ===========================================================================
+
+  logic signed [    PosW-1:0] centre;
+  logic signed [    PosW-1:0] span;
+  logic signed [    PosW-1:0] base;
+  logic                       enable;
+
+  assign span   = order_q ? PosW'(tone_i[tone_q] << 1) : PosW'(tone_i[tone_q]);
+  assign centre = side_q ? PosW'(candidate_i - span) : PosW'(candidate_i + span);
+
+  always_comb begin
+    if (partner_i) begin
+      enable = cand_valid_i && partner_valid_i[chan_q];
+      base = side_q ? PosW'(PosW'(signed'(cand_bin_i)) + partner_pos_i[chan_q]) :
+          PosW'(PosW'(signed'(cand_bin_i)) - partner_pos_i[chan_q]);
+    end else begin
+      // second-order positions are read only where they lie in the band
+      enable = tone_valid_i[tone_q] && pm_mode_i &&
+          (!order_q || (abs_pos(centre) < PosW'(UsableBins)));
+      base = centre;
+    end
+  end
+
+  assign pos_o   = PosW'(base + PosW'(step_q) - PosW'(1));
+  assign issue_o = (partner_i || pattern_i) && !end_q && enable;
+  assign first_o = step_q == 2'd0;
+  assign last_o  = step_q == 2'd2;
+  assign side_o  = side_q;
+  assign order_o = order_q;
+  assign slot_o  = partner_i ? 5'({cand_q, chan_q}) : 5'({tone_q, order_q, side_q} + 1'b1);
+  assign end_o   = end_q;
+  assign cand_o  = cand_q;
+
+  // ===========================================================================
+  // Walk: step -1, 0, +1, then side, then channel or tone, then candidate
+  // ===========================================================================
+
+  logic [   CandW-1:0] cand_d;
+  logic [   ChanW-1:0] chan_d;
+  logic                side_d;
+  logic [         1:0] step_d;
+  logic [ToneIdxW-1:0] tone_d;
+  logic                order_d;
+  logic                end_d;
+  logic                group_end;
+  logic                next_side;
+
+  always_comb begin
+    cand_d = cand_q;
+    chan_d = chan_q;
+    side_d = side_q;
+    step_d = step_q;
+    tone_d = tone_q;
+    order_d = order_q;
+    end_d = end_q;
+    next_side = (!enable || last_o) && !side_q && (enable || (pattern_i && order_q));
+    group_end = (!enable || last_o) && !next_side;
+    if (enable && !last_o) begin
+      step_d = step_q + 1'b1;
+    end else begin
+      step_d = '0;
+      side_d = next_side;
+    end
+    if (group_end) begin
+      if (partner_i) begin
+        chan_d = chan_q + 1'b1;
+        if (chan_q == ChanW'(NumChan - 1)) begin
+          cand_d = cand_q + 1'b1;
+          end_d  = (cand_q == CandW'(NumCand - 1));
+        end
+      end else begin
+        order_d = !order_q;
+        if (order_q || !tone_valid_i[tone_q] || !pm_mode_i) begin
+          order_d = 1'b0;
+          tone_d  = tone_q + 1'b1;
+          end_d   = (tone_q == ToneIdxW'(NumTone - 1));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q  <= '0;
+      chan_q  <= '0;
+      side_q  <= 1'b0;
+      step_q  <= '0;
+      tone_q  <= '0;
+      order_q <= 1'b0;
+      end_q   <= 1'b0;
+    end else if (partner_start_i) begin
+      cand_q <= '0;
+      chan_q <= '0;
+      side_q <= 1'b0;
+      step_q <= '0;
+      end_q  <= 1'b0;
+    end else if (pattern_start_i) begin
+      tone_q  <= '0;
+      order_q <= 1'b0;
+      side_q  <= 1'b0;
+      step_q  <= '0;
+      end_q   <= !(|tone_valid_i) || !pm_mode_i;
+    end else if ((partner_i || pattern_i) && !end_q) begin
+      cand_q  <= cand_d;
+      chan_q  <= chan_d;
+      side_q  <= side_d;
+      step_q  <= step_d;
+      tone_q  <= tone_d;
+      order_q <= order_d;
+      end_q   <= end_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TG_ASSERT(StepRange_A, step_q != 2'd3)
+  `TG_ASSERT_IMPL(OneWalk_A, partner_i, !pattern_i)
+
+endmodule
