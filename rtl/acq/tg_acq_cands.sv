@@ -139,6 +139,7 @@ module tg_acq_cands
   logic [NumCand-1:0]           qualifies;
   logic [NumCand-1:0]           other_carrier;
   logic [NumCand-1:0][PosW-1:0] distance;
+  logic                         choose_found;
   logic [  CandW-1:0]           choose_index;
 
   always_comb begin
@@ -148,15 +149,17 @@ module tg_acq_cands
                    && ({power_q[i], 2'b00} >= {2'b00, power_q[0]});
       distance[i] = abs_pos(PosW'(PosW'(signed'(bin_q[i])) - nominal_i));
     end
-    found_o      = 1'b0;
+    choose_found = 1'b0;
     choose_index = '0;
     for (int i = 0; i < NumCand; i++) begin
-      if (qualifies[i] && (!found_o || (distance[i] < distance[choose_index]))) begin
-        found_o      = 1'b1;
+      if (qualifies[i] && (!choose_found || (distance[i] < distance[choose_index]))) begin
+        choose_found = 1'b1;
         choose_index = CandW'(i);
       end
     end
   end
+
+  assign found_o = choose_found;
 
   assign bin_o   = bin_q[choose_index];
   assign power_o = power_q[choose_index];

@@ -72,6 +72,7 @@ module tg_acq_template
   logic        [ FftLog2N-1:0] centre_bin;
   logic signed [     PosW-1:0] centre_off;
   logic                        passing;
+  logic                        eval_q;
 
   assign passing = pass1_i || pass2_i;
   assign issue_o = passing && (step_q <= TstepW'(FftN - 2) + TstepW'(width_q));
@@ -96,9 +97,9 @@ module tg_acq_template
       width_log_q <= '0;
       step_q      <= '0;
       phase_q     <= 1'b0;
-      eval_o      <= 1'b0;
+      eval_q      <= 1'b0;
     end else begin
-      eval_o <= ret_valid_i && !ret_fresh_i && ret_judge_i && passing;
+      eval_q <= ret_valid_i && !ret_fresh_i && ret_judge_i && passing;
       if (start_i) begin
         width_q     <= width_i;
         width_log_q <= width_log_i;
@@ -143,17 +144,18 @@ module tg_acq_template
     if (clear_i) begin
       best_q     <= '0;
       best_bin_q <= '0;
-    end else if (eval_o && pass1_i && allowed_q && (sum_q > best_q)) begin
+    end else if (eval_q && pass1_i && allowed_q && (sum_q > best_q)) begin
       best_q     <= sum_q;
       best_bin_q <= bin_q;
     end
     if (second_start_i) begin
       second_q <= '0;
-    end else if (eval_o && pass2_i && allowed_q && (sum_q > second_q)) begin
+    end else if (eval_q && pass2_i && allowed_q && (sum_q > second_q)) begin
       second_q <= sum_q;
     end
   end
 
+  assign eval_o     = eval_q;
   assign found_o    = best_q != '0;
   assign best_bin_o = best_bin_q;
   assign best_o     = PgmW'(best_q >> width_log_q);
