@@ -91,7 +91,10 @@ offset of an NCO word v from the centre is off(v) = (v - centre + 2^21) >>> 22
 centre + o·2^22 appears at offset o, because tg_chan mixes the NCO frequency
 down to zero. A tone's offset is F_i = (w_i + 2^16) >> 17 bins. Positions
 are held as 14-bit signed values (limited to -8192 and 8191) and taken
-modulo 4096 when read.
+modulo 4096 when read. A line to be erased (3.3.7, 3.3.10) is skipped when
+its position lies outside -2047 to 2047. The branch filter removes such a
+line before it can alias, and taken modulo 4096 its position would fall on
+an unrelated bin (a claim 2 MHz away, limited to -8192, would erase bin 0).
 
 The usable band is abs(o) <= 1792 bins (319.1 kHz), inside the branch passband
 of +-320 kHz. The guard band is the part of it with 1536 < abs(o) <= 1792. Bins

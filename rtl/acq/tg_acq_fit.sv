@@ -96,9 +96,11 @@ module tg_acq_fit
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      entry_q[chan_i] <= {entry_q[chan_i][Depth-2:0], entry_new};
+  for (genvar c = 0; c < NumChan; c++) begin : gen_window
+    always_ff @(posedge clk_i) begin
+      if (push_i && (chan_i == ChanW'(c))) begin
+        entry_q[c] <= {entry_q[c][Depth-2:0], entry_new};
+      end
     end
   end
 
