@@ -136,6 +136,14 @@ FLL running for 11.2 ms, about 0.6 of the envelope time constant of the wide FLL
 that of the narrow FLL (50 ms). They are short because the pull-in time at high C/N0 grows by their
 sum.
 
+In PM, when another enabled channel's nominal word lies within 64 bins (64 2^22 NCO LSB, 11.4 kHz) of
+the channel's own, FLL_NARROW takes the place of FLL_WIDE. Entry from SEARCH then starts at FLL_NARROW,
+the phase sub-mode returns to FLL_NARROW (with its stage time started again), and FLL_NARROW does not
+return to FLL_WIDE. The wide FLL averages blocks of 8 ticks, which pass a carrier 3 kHz away almost
+unattenuated, so with two spacecraft of equal power it settles between them. The narrow FLL averages 32
+ticks, whose response has its first null at 2.85 kHz. At 50 dB-Hz a detection leaves an error of tens
+of hertz, well inside the narrow FLL's range of +-1.42 kHz.
+
 The return to FLL_WIDE covers the cases in which a stage ends with a large error. The freq_lock metric
 repeats every 2.85 kHz of error (3.4.8), and the narrow FLL has a stable point at every multiple of that
 spacing. A narrow FLL that has settled there keeps freq_lock, but the phase loop never locks, so

@@ -60,6 +60,35 @@ module tg_sup
   logic [NumChan-1:0][        15:0][15:0] ev_arg;
   logic [NumChan-1:0][        15:0]       ev_ack;
 
+  // another enabled channel's nominal within 64 bins (11.4 kHz), the block
+  // rate of the wide FLL
+  localparam logic [NcoFreqW-1:0] NearWord = NcoFreqW'(64) << 22;
+
+  logic [NumChan-1:0] partner_near_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_near
+    logic near;
+
+    always_comb begin
+      near = 1'b0;
+      for (int j = 0; j < NumChan; j++) begin
+        logic signed [NcoFreqW-1:0] gap;
+        gap = cfg_i[j].nominal - cfg_i[c].nominal;
+        if (j != c && cfg_i[j].enable && (gap < signed'(NearWord)) && (gap > -signed'(NearWord))) begin
+          near = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        partner_near_q[c] <= 1'b0;
+      end else begin
+        partner_near_q[c] <= near;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
     tg_sup_band u_band (
         .clk_i         (clk_i),
@@ -86,6 +115,7 @@ module tg_sup
         .demod_i        (demod_i[c]),
         .band_step_i    (band_step[c]),
         .band_centre_i  (band_centre[c]),
+        .partner_near_i (partner_near_q[c]),
         .false_lock_i   (false_lock[c]),
         .fit_code_i     (fit_code),
         .fit_step_i     (fit_step),

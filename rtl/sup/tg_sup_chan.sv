@@ -25,6 +25,7 @@ module tg_sup_chan
 
     input logic                       band_step_i,
     input logic signed [NcoFreqW-1:0] band_centre_i,
+    input logic                       partner_near_i,
 
     input logic                    false_lock_i,
     input logic        [      7:0] fit_code_i,
@@ -326,6 +327,18 @@ module tg_sup_chan
 
   assign phase_dev_abs = loop_i.phase_dev[15] ? 16'(-loop_i.phase_dev) : loop_i.phase_dev;
 
+  // The wide FLL's 8-tick blocks pass a carrier a few kHz away almost
+  // unattenuated, so with another channel's nominal that close the loop would
+  // settle between the two carriers. FLL_NARROW stands in for FLL_WIDE there,
+  // because its 32-tick blocks suppress a carrier near the block rate.
+  logic near_pm;
+  pull_e first_pull;
+  loop_mode_e first_mode;
+
+  assign near_pm    = partner_near_i && !psk;
+  assign first_pull = near_pm ? PullNarrow : PullWide;
+  assign first_mode = near_pm ? LoopFllNarrow : LoopFllWide;
+
   // TRACK is entered and held on the same indicator
   logic locked;
 
@@ -410,10 +423,10 @@ module tg_sup_chan
         end
         if (ext_done) begin
           state_d    = SupPullIn;
-          pull_d     = PullWide;
+          pull_d     = first_pull;
           good_d     = '0;
           miss_d     = '0;
-          cmd_d.mode = LoopFllWide;
+          cmd_d.mode = first_mode;
           cmd_d.load = 1'b1;
           cmd_d.freq = ext_freq_q + FreqW'(ext_prod);
           cmd_d.rate = ext_rate_q;
@@ -442,7 +455,7 @@ module tg_sup_chan
             end
             PullNarrow: begin
               good_d = fll_hold ? count_up(good_q) : '0;
-              if (!fll_hold && reached(miss_q, lc)) begin
+              if (!fll_hold && reached(miss_q, lc) && !near_pm) begin
                 miss_d     = '0;
                 pull_d     = PullWide;
                 cmd_d.mode = LoopFllWide;
@@ -463,8 +476,8 @@ module tg_sup_chan
               end else if ((!fll_hold && reached(miss_q, lc)) || stage_q >= phase_limit_q) begin
                 good_d     = '0;
                 miss_d     = '0;
-                pull_d     = PullWide;
-                cmd_d.mode = LoopFllWide;
+                pull_d     = first_pull;
+                cmd_d.mode = first_mode;
               end
             end
           endcase
