@@ -46,13 +46,14 @@ module tg_acq_lines
   localparam int unsigned ToneIdxW = $clog2(NumTone);
   localparam int unsigned SigLimit = 2048;
   localparam int unsigned WideW = PosW + 2;
-  localparam int unsigned SpanBins = 2047;
+  localparam logic signed [WideW-1:0] SpanHigh = WideW'(2047);
+  localparam logic signed [WideW-1:0] SpanLow = -WideW'(2047);
 
   // Positions are summed with two guard bits and a line outside the transform
   // span is dropped, because taken modulo 4096 it would land on an unrelated
   // bin (a far claim limited to -8192 would otherwise erase bin 0).
   function automatic logic in_span(logic signed [WideW-1:0] pos);
-    return (pos >= -WideW'(SpanBins)) && (pos <= WideW'(SpanBins));
+    return (pos >= SpanLow) && (pos <= SpanHigh);
   endfunction
 
   function automatic logic signed [WideW-1:0] wide(logic signed [PosW-1:0] pos);
