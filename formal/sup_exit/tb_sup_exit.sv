@@ -20,7 +20,8 @@ module tb_sup_exit
     input logic                 false_lock_i,
     input logic          [ 7:0] fit_code_i,
     input logic          [47:0] fit_step_i,
-    input logic          [15:0] event_ack_i
+    input logic          [15:0] event_ack_i,
+    input logic                 partner_near_i
 );
 
   // lock_count is free at the start and then held, every other input is free
@@ -65,6 +66,7 @@ module tb_sup_exit
       .fit_code_i     (fit_code_i),
       .fit_step_i     (fit_step_i),
       .event_ack_i    (event_ack_i),
+      .partner_near_i (partner_near_i),
       .event_pending_o(),
       .event_arg_o    (),
       .cmd_o          (),

@@ -193,6 +193,8 @@ def process_look(p, c, cfgs, claims, centre, law):
     nom = pw * off(cfg.nominal, centre)
 
     def erase(pos):
+        if abs(pos) > 2047:
+            return
         for k in range(pos - ERASE, pos + ERASE + 1):
             p[k % N] = 0
 
@@ -222,11 +224,14 @@ def process_look(p, c, cfgs, claims, centre, law):
     maxima.sort(key=lambda o: (-at(o), o % N))
     top = maxima[:4]
     spacings = []
+    partner_tones = []
     for j in range(dsp.NUM_CHAN):
         if j != c and cfgs[j].enable:
             s = pw * (off(cfgs[j].nominal, centre) - off(cfg.nominal, centre))
             if 1 <= abs(s) <= 2047:
                 spacings.append(s)
+                if cfgs[j].mod == MOD_PM and pw == 1:
+                    partner_tones += [(s, f_bins) for _, f_bins, _ in cfgs[j].tones]
 
     def other_carrier(x):
         return any(4 * near(x - s) >= at(x) and not 4 * near(x + s) >= at(x) for s in spacings)
@@ -296,9 +301,13 @@ def process_look(p, c, cfgs, claims, centre, law):
                 best = n_vec
         x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
 
-    # recentre
-    if GUARD < abs(x) <= USABLE or any(abs(o) > USABLE for o in first_order + [x_c]):
+    # recentre, on the carrier when only the carrier lies beyond the guard edge
+    if GUARD < abs(x) <= USABLE or any(abs(o) > USABLE for o in first_order):
         return "recentre", x, x_c, delta, False
+    if abs(x_c) > GUARD:
+        return "recentre", x_c, x_c, delta, False
+    if x_c != x:
+        p_peak = near(x_c)
 
     # second peak
     erase(x)
@@ -319,6 +328,9 @@ def process_look(p, c, cfgs, claims, centre, law):
                     for nb in (-2, -1, 1, 2):
                         if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= 2048:
                             erase(x_c + na * fa + nb * fb)
+    for s, f_bins in partner_tones:
+        erase(x_c + s + f_bins)
+        erase(x_c + s - f_bins)
     p_second = max(at(o) for o in searched)
     passed = 256 * p_peak > cfg.ratio_thr * p_second
     return "look", x, x_c, delta, passed
