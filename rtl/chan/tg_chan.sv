@@ -192,7 +192,6 @@ module tg_chan
   // from the sample tags, which are undefined until the lanes have filled.
   logic        [ FrameW-1:0] lane_frame;
   logic                      hold_now;
-  logic        [  ChanW-1:0] hold_chan    [NumLane];
   logic signed [   CicW-1:0] hold_re_q    [NumChan];
   logic signed [   CicW-1:0] hold_im_q    [NumChan];
   logic        [NumChan-1:0] hold_epoch_q;
@@ -210,25 +209,23 @@ module tg_chan
   assign lane_frame = frame_q - FrameW'(LaneLat);
   assign hold_now   = (lane_frame[2:1] == 2'd0);
 
-  for (genvar l = 0; l < NumLane; l++) begin : g_hold_chan
-    assign hold_chan[l] = ChanW'(2 * l) + ChanW'(lane_frame[0]);
-  end
+  for (genvar c = 0; c < NumChan; c++) begin : g_hold
+    logic hold_we;
 
-  always_ff @(posedge clk_i) begin
-    if (hold_now) begin
-      for (int l = 0; l < NumLane; l++) begin
-        hold_re_q[hold_chan[l]] <= lane_out_re[l];
-        hold_im_q[hold_chan[l]] <= lane_out_im[l];
+    assign hold_we = hold_now && (lane_frame[0] == 1'(c % 2));
+
+    always_ff @(posedge clk_i) begin
+      if (hold_we) begin
+        hold_re_q[c] <= lane_out_re[c/2];
+        hold_im_q[c] <= lane_out_im[c/2];
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_epoch_q <= '0;
-    end else if (hold_now) begin
-      for (int l = 0; l < NumLane; l++) begin
-        hold_epoch_q[hold_chan[l]] <= lane_out_tag[l][0];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_epoch_q[c] <= 1'b0;
+      end else if (hold_we) begin
+        hold_epoch_q[c] <= lane_out_tag[c/2][0];
       end
     end
   end
@@ -238,6 +235,43 @@ module tg_chan
   assign comb_valid = !comb_frame[0];
   assign comb_chan  = comb_frame[2:1];
   assign comb_tag   = {!comb_frame[3], hold_epoch_q[comb_chan]};
+
+  // The hold register of the comb's channel is picked by a one-hot select
+  // taken from the frame counter one cycle ahead, one copy per part. Its
+  // reset value is the pick of the first cycle out of reset.
+  localparam logic [FrameW-1:0] FirstComb = FrameReset - FrameW'(LaneLat + 1);
+  localparam logic [NumChan-1:0] FirstPick = NumChan'(1) << FirstComb[2:1];
+
+  logic signed [CicW-1:0] comb_in[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_comb_pick
+    logic [  ChanW-1:0] next_chan;
+    logic [NumChan-1:0] pick_q;
+
+    assign next_chan = ChanW'((frame_q - FrameW'(LaneLat)) >> 1);
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pick_q <= FirstPick;
+      end else begin
+        for (int c = 0; c < NumChan; c++) begin
+          pick_q[c] <= (next_chan == ChanW'(c));
+        end
+      end
+    end
+
+    always_comb begin
+      comb_in[p] = '0;
+      for (int c = 0; c < NumChan; c++) begin
+        if (p == 0) begin
+          comb_in[p] = comb_in[p] | (hold_re_q[c] & {CicW{pick_q[c]}});
+        end else begin
+          comb_in[p] = comb_in[p] | (hold_im_q[c] & {CicW{pick_q[c]}});
+        end
+      end
+    end
+  end
 
   tg_chan_comb #(
       .Order(4),
@@ -251,8 +285,8 @@ module tg_chan
       .in_valid_i (comb_valid),
       .in_chan_i  (comb_chan),
       .in_tag_i   (comb_tag),
-      .in_re_i    (hold_re_q[comb_chan]),
-      .in_im_i    (hold_im_q[comb_chan]),
+      .in_re_i    (comb_in[0]),
+      .in_im_i    (comb_in[1]),
       .out_valid_o(fir_in_valid),
       .out_chan_o (fir_in_chan),
       .out_tag_o  (fir_in_tag),
@@ -337,6 +371,7 @@ module tg_chan
     `TG_ASSERT_IMPL(a_lane_sub_slot, lane_sub[l], lane_frame[0])
     `TG_ASSERT_IMPL(a_lane_epoch_slot, lane_out_tag[l][0], lane_frame[3:1] == 3'd0)
   end
+  `TG_ASSERT_IMPL(a_comb_pick, comb_valid, g_comb_pick[0].pick_q[comb_chan])
   `TG_ASSERT_IMPL(a_cs_slot, cs_o.valid,
                   (frame_q[1:0] == 2'd0) && (cs_o.chan == frame_q[3:2] + 2'd1))
 

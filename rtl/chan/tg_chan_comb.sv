@@ -33,30 +33,40 @@ module tg_chan_comb
   // Comb stages
   // ===========================================================================
 
-  // Stage k subtracts the previous input of the same channel. Combs wrap
-  // modulo 2^InW like the integrators, which keeps the result exact.
-  logic signed [  InW-1:0] delay_re_q    [Order] [NumChan];
-  logic signed [  InW-1:0] delay_im_q    [Order] [NumChan];
-  logic signed [  InW-1:0] stage_re_q    [Order];
-  logic signed [  InW-1:0] stage_im_q    [Order];
+  // The channels arrive in a fixed round robin, one input every other
+  // cycle, so each stage keeps its previous inputs in a line that shifts
+  // every cycle and is two registers per channel long. Its last register
+  // then holds the previous input of the arriving channel. The line has no
+  // enable, because an enable toggling every cycle would drive every
+  // register of every stage. Combs wrap modulo 2^InW like the integrators,
+  // which keeps the result exact.
+  localparam int unsigned NumPart = 2;  // re, im
+  localparam int unsigned Spacing = 2;  // cycles from one input to the next
+  localparam int unsigned LineLen = Spacing * NumChan;
+
+  logic signed [  InW-1:0] stage_q       [Order] [NumPart];
   logic        [ChanW-1:0] stage_chan_q  [Order];
   logic        [ TagW-1:0] stage_tag_q   [Order];
   logic        [Order-1:0] stage_valid_q;
+  logic signed [  InW-1:0] comb_in       [Order] [NumPart];
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      stage_re_q[0]            <= in_re_i - delay_re_q[0][in_chan_i];
-      stage_im_q[0]            <= in_im_i - delay_im_q[0][in_chan_i];
-      delay_re_q[0][in_chan_i] <= in_re_i;
-      delay_im_q[0][in_chan_i] <= in_im_i;
+  for (genvar k = 0; k < Order; k++) begin : g_stage
+    if (k == 0) begin : g_first
+      assign comb_in[k][0] = in_re_i;
+      assign comb_in[k][1] = in_im_i;
+    end else begin : g_next
+      assign comb_in[k] = stage_q[k-1];
     end
 
-    for (int k = 1; k < Order; k++) begin
-      if (stage_valid_q[k-1]) begin
-        stage_re_q[k]                    <= stage_re_q[k-1] - delay_re_q[k][stage_chan_q[k-1]];
-        stage_im_q[k]                    <= stage_im_q[k-1] - delay_im_q[k][stage_chan_q[k-1]];
-        delay_re_q[k][stage_chan_q[k-1]] <= stage_re_q[k-1];
-        delay_im_q[k][stage_chan_q[k-1]] <= stage_im_q[k-1];
+    for (genvar p = 0; p < NumPart; p++) begin : g_part
+      logic signed [InW-1:0] delay_q[LineLen];
+
+      always_ff @(posedge clk_i) begin
+        delay_q[0]    <= comb_in[k][p];
+        stage_q[k][p] <= comb_in[k][p] - delay_q[LineLen-1];
+        for (int i = 1; i < LineLen; i++) begin
+          delay_q[i] <= delay_q[i-1];
+        end
       end
     end
   end
@@ -89,8 +99,8 @@ module tg_chan_comb
   logic        [ TagW-1:0] out_tag_q;
   logic                    out_valid_q;
 
-  assign round_re = stage_re_q[Order-1] + InW'(1 << (Shift - 1));
-  assign round_im = stage_im_q[Order-1] + InW'(1 << (Shift - 1));
+  assign round_re = stage_q[Order-1][0] + InW'(1 << (Shift - 1));
+  assign round_im = stage_q[Order-1][1] + InW'(1 << (Shift - 1));
 
   always_ff @(posedge clk_i) begin
     out_re_q <= OutW'(round_re >>> Shift);
@@ -119,7 +129,27 @@ module tg_chan_comb
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+
+  logic             seen_q;
+  logic [ChanW-1:0] last_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q      <= 1'b0;
+      last_chan_q <= '0;
+    end else if (in_valid_i) begin
+      seen_q      <= 1'b1;
+      last_chan_q <= in_chan_i;
+    end
+  end
+
+`endif
+
   `TG_ASSERT_KNOWN(a_valid_known, out_valid_o)
   `TG_ASSERT_IMPL(a_chan_known, in_valid_i, !$isunknown(in_chan_i))
+  `TG_ASSERT_NEXT(a_spacing, in_valid_i, !in_valid_i)
+  `TG_ASSERT_NEXT(a_no_gap, !in_valid_i, in_valid_i)
+  `TG_ASSERT_IMPL(a_round_robin, in_valid_i && seen_q, in_chan_i == last_chan_q + 1'b1)
 
 endmodule
