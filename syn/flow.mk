@@ -12,10 +12,12 @@ PDK_ROOT       ?= /opt/pdk
 UNIT           ?= tg_front
 UNIT_NAME      := $(patsubst tg_%,%,$(UNIT))
 
-# lists other than rtl/<unit>/<unit>.f
+# lists other than rtl/<unit>/<unit>.f (tg_demod takes the log2 of tg_front,
+# and the modules it does not use are dropped at elaboration)
 tg_top_FLIST         := rtl/tg_top.f
 tg_core_FLIST        := rtl/tg_backend.f
 tg_chan_branch_FLIST := rtl/common/common.f rtl/chan/branch.f
+tg_demod_FLIST       := rtl/common/common.f rtl/front/front.f rtl/demod/demod.f
 
 UNIT_FLIST     ?= $(or $($(UNIT)_FLIST),rtl/common/common.f rtl/$(UNIT_NAME)/$(UNIT_NAME).f)
 FLOW_DIR       ?= $(CURDIR)/build/flow/$(UNIT)
