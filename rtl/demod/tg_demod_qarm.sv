@@ -214,7 +214,7 @@ module tg_demod_qarm
   logic        [  QPosW-1:0]                        c1_pos_q;
   logic        [  QPosW-1:0]                        c1_log2_q;
   logic signed [  CorrW-1:0]                        c1_old_q;
-  logic signed [  CorrW-1:0]                        c1_step_q;
+  logic signed [  CorrW-1:0]                        c1_prod_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,12 +229,36 @@ module tg_demod_qarm
     c1_pos_q  <= corr_pos_q;
     c1_log2_q <= corr_log2_q;
     c1_old_q  <= $signed(corr_q[corr_chan_q][corr_pos_q]);
-    c1_step_q <= CorrW'(corr_prod) - $signed(corr_q[corr_chan_q][corr_pos_q]);
+    c1_prod_q <= CorrW'(corr_prod);
+  end
+
+  // the sum is selected in one stage and updated in the next
+  logic                    u1_valid_q;
+  logic        [ChanW-1:0] u1_chan_q;
+  logic        [QPosW-1:0] u1_pos_q;
+  logic        [QPosW-1:0] u1_log2_q;
+  logic signed [CorrW-1:0] u1_old_q;
+  logic signed [CorrW-1:0] u1_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      u1_valid_q <= 1'b0;
+    end else begin
+      u1_valid_q <= c1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    u1_chan_q <= c1_chan_q;
+    u1_pos_q  <= c1_pos_q;
+    u1_log2_q <= c1_log2_q;
+    u1_old_q  <= c1_old_q;
+    u1_step_q <= c1_prod_q - c1_old_q;
   end
 
   logic signed [CorrW-1:0] corr_next;
 
-  assign corr_next = c1_old_q + (c1_step_q >>> CorrShift);
+  assign corr_next = u1_old_q + (u1_step_q >>> CorrShift);
 
   for (genvar c = 0; c < NumChan; c++) begin : g_corr
     for (genvar p = 0; p < NumPos; p++) begin : g_pos
@@ -243,7 +267,7 @@ module tg_demod_qarm
           corr_q[c][p] <= '0;
         end else if (!run[c] || !keep[c]) begin
           corr_q[c][p] <= '0;
-        end else if (c1_valid_q && (c1_chan_q == ChanW'(c)) && (c1_pos_q == QPosW'(p))) begin
+        end else if (u1_valid_q && (u1_chan_q == ChanW'(c)) && (u1_pos_q == QPosW'(p))) begin
           corr_q[c][p] <= corr_next;
         end
       end
@@ -265,6 +289,7 @@ module tg_demod_qarm
 
   // the tree reads the sums one cycle after the write
   logic                 c2_valid_q;
+  logic                 l1_valid_q;
   logic  [   ChanW-1:0] c2_chan_q;
   logic  [   QPosW-1:0] c2_log2_q;
   logic                 m1_valid_q;
@@ -275,16 +300,18 @@ module tg_demod_qarm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c2_valid_q <= 1'b0;
+      l1_valid_q <= 1'b0;
       m1_valid_q <= 1'b0;
     end else begin
-      c2_valid_q <= c1_valid_q;
-      m1_valid_q <= c2_valid_q;
+      c2_valid_q <= u1_valid_q;
+      l1_valid_q <= c2_valid_q;
+      m1_valid_q <= l1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    c2_chan_q <= c1_chan_q;
-    c2_log2_q <= c1_log2_q;
+    c2_chan_q <= u1_chan_q;
+    c2_log2_q <= u1_log2_q;
   end
 
   // positions beyond the ratio never win
@@ -295,10 +322,19 @@ module tg_demod_qarm
     assign leaf[p]       = '{value: leaf_value[p], pos: QPosW'(p)};
   end
 
+  // the leaves are registered before the first comparison
+  logic  [ ChanW-1:0] l1_chan_q;
+  cand_t [NumPos-1:0] leaf_q;
+
   always_ff @(posedge clk_i) begin
-    m1_chan_q <= c2_chan_q;
+    l1_chan_q <= c2_chan_q;
+    leaf_q    <= leaf;
+  end
+
+  always_ff @(posedge clk_i) begin
+    m1_chan_q <= l1_chan_q;
     for (int p = 0; p < NumPos / 2; p++) begin
-      m1_q[p] <= smaller(leaf[2*p], leaf[2*p+1]);
+      m1_q[p] <= smaller(leaf_q[2*p], leaf_q[2*p+1]);
     end
   end
 
