@@ -67,16 +67,27 @@ module tg_out_event
     end
   end
 
+  // The queue shifts toward entry 0 on a pop, so the head is always entry 0
+  // and no read pointer selects among the entries.
+  logic [PtrW-1:0] kept;
+
+  assign kept = (wr_ptr_q - rd_ptr_q) - PtrW'(pop_i);
+
   always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NumEvSrc; s++) begin
-      if (push[s]) begin
-        queue_q[AddrW'(wr_ptr_q+offset[s])] <= '{
-            source: SrcW'(s),
-            chan: event_i[s].chan,
-            code: event_i[s].code,
-            arg: event_i[s].arg,
-            stamp: time_i
-        };
+    for (int k = 0; k < EventDepth; k++) begin
+      if (pop_i && k < EventDepth - 1) begin
+        queue_q[k] <= queue_q[k+1];
+      end
+      for (int s = 0; s < NumEvSrc; s++) begin
+        if (push[s] && (kept + offset[s] == PtrW'(k))) begin
+          queue_q[k] <= '{
+              source: SrcW'(s),
+              chan: event_i[s].chan,
+              code: event_i[s].code,
+              arg: event_i[s].arg,
+              stamp: time_i
+          };
+        end
       end
     end
   end
@@ -99,7 +110,7 @@ module tg_out_event
   // Record words
   // ===========================================================================
 
-  assign head    = queue_q[rd_ptr_q[AddrW-1:0]];
+  assign head    = queue_q[0];
   assign valid_o = wr_ptr_q != rd_ptr_q;
   assign len_o   = LenW'(EventRecLen);
 
@@ -120,6 +131,7 @@ module tg_out_event
   // ===========================================================================
 
   `TG_ASSERT_IMPL(a_pop_valid, pop_i, valid_o)
+  `TG_ASSERT(a_push_fits, pushed <= free)
   `TG_ASSERT(a_queue_bound, (wr_ptr_q - rd_ptr_q) <= PtrW'(EventDepth))
   `TG_COVER(c_event_drop, drop_o != '0)
 

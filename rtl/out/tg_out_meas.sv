@@ -90,7 +90,19 @@ module tg_out_meas
   // Output
   // ===========================================================================
 
-  assign head_len = mem_q[rd_ptr_q[AddrW-1:0]][23:16];
+  // The head length is registered from the next read pointer. A record is
+  // complete only after its header word is stored, so the register always
+  // holds the head record's length while valid_o is high.
+  logic [PtrW-1:0] rd_ptr_next;
+  logic [LenW-1:0] head_len_q;
+
+  assign rd_ptr_next = pop_i ? rd_ptr_q + PtrW'(head_len_q) - PtrW'(1) : rd_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    head_len_q <= mem_q[rd_ptr_next[AddrW-1:0]][23:16];
+  end
+
+  assign head_len = head_len_q;
   assign valid_o  = records_q != '0;
   assign len_o    = head_len;
   assign word_o   = mem_q[AddrW'(rd_ptr_q + PtrW'(index_i))];
@@ -100,9 +112,7 @@ module tg_out_meas
       rd_ptr_q  <= '0;
       records_q <= '0;
     end else begin
-      if (pop_i) begin
-        rd_ptr_q <= rd_ptr_q + PtrW'(head_len) - PtrW'(1);
-      end
+      rd_ptr_q  <= rd_ptr_next;
       records_q <= records_q + CntW'(complete) - CntW'(pop_i);
     end
   end

@@ -91,10 +91,29 @@ module tg_out_sym
     end
   end
 
+  // The completing packer is read through a one-hot decode, so the wide
+  // select is driven by logic rather than straight from the input register.
+  logic [NumPacker-1:0]            packer_hot;
+  logic [    TimeW-1:0]            stamp_sel;
+  logic [RecCountW-1:0]            rec_count_sel;
+  logic [SymPerRec-2:0][SoftW-1:0] data_sel;
+
+  always_comb begin
+    stamp_sel     = '0;
+    rec_count_sel = '0;
+    data_sel      = '0;
+    for (int p = 0; p < NumPacker; p++) begin
+      packer_hot[p] = packer == PackerW'(p);
+      stamp_sel     = stamp_sel | ({TimeW{packer_hot[p]}} & stamp_q[p]);
+      rec_count_sel = rec_count_sel | ({RecCountW{packer_hot[p]}} & rec_count_q[p]);
+      data_sel      = data_sel | ({(SymPerRec - 1) * SoftW{packer_hot[p]}} & data_q[p]);
+    end
+  end
+
   assign record.packer = packer;
-  assign record.stamp  = (count_q[packer] == '0) ? time_i : stamp_q[packer];
-  assign record.count  = rec_count_q[packer];
-  assign record.data   = {soft_i.value, data_q[packer]};
+  assign record.stamp  = (count_q[packer] == '0) ? time_i : stamp_sel;
+  assign record.count  = rec_count_sel;
+  assign record.data   = {soft_i.value, data_sel};
 
   // ===========================================================================
   // Record queue
