@@ -151,8 +151,9 @@ rows never exceed the depth, no read of an empty FIFO, a reservation fits the fr
 buffers (measurement staging, symbol queue, event queue, row buffer and output buffer within their
 depths), on the stream (TVALID, TDATA and TLAST held while TVALID is high and TREADY low, TVALID
 known, TVALID low in reset), on order (every record leaves with a sequence number above the one
-before, modulo 2^32) and on the inputs (measurement header length from 2 to 32, the last word at
-the header's length).
+before, modulo 2^32, and the number written with each admitted record equals the previous record's
+number plus one plus the drops that the overflow counter counted between their admissions) and on
+the inputs (measurement header length from 2 to 32, the last word at the header's length).
 
 3.10.9 Verification Notes
 -------------------------

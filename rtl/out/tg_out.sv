@@ -145,6 +145,50 @@ module tg_out
   assign status_o.next_seq   = sequence_next;
   assign status_o.fifo_words = level;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Each admitted record carries the previous record's number plus one plus
+  // the drops counted between their admissions, taken from the written word.
+  logic [LenW-1:0] check_pos_q;
+  logic            check_seen_q;
+  logic [SeqW-1:0] check_seq_q;
+  logic [    31:0] check_base_q;
+  logic [    31:0] check_admit_q;
+  logic            seq_beat;
+  logic [SeqW-1:0] seq_expected;
+
+  assign seq_beat = wvalid && wready && (check_pos_q == LenW'(1));
+  assign seq_expected = check_seen_q ?
+      check_seq_q + SeqW'(1) + SeqW'(check_admit_q - check_base_q) : SeqW'(check_admit_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_pos_q   <= '0;
+      check_seen_q  <= 1'b0;
+      check_seq_q   <= '0;
+      check_base_q  <= '0;
+      check_admit_q <= '0;
+    end else begin
+      if (wvalid && wready) begin
+        check_pos_q <= wlast ? '0 : check_pos_q + LenW'(1);
+      end
+      if (reserve) begin
+        check_admit_q <= overflow_count;
+      end
+      if (seq_beat) begin
+        check_seen_q <= 1'b1;
+        check_seq_q  <= SeqW'(wdata);
+        check_base_q <= check_admit_q;
+      end
+    end
+  end
+
+  `TG_ASSERT_IMPL(a_sequence_gaps_counted, seq_beat, SeqW'(wdata) == seq_expected)
+`endif
+
   `TG_ASSERT_KNOWN(a_overflow_known, overflow_o)
   `TG_ASSERT_IMPL(a_tvalid_low_in_reset, !rst_ni, !axis_tvalid_o, clk_i, 1'b1)
 
