@@ -32,11 +32,11 @@ flist_args = $(if $(filter rtl/tg_top.f rtl/tg_backend.f,$(1)),,+incdir+rtl/comm
 
 VL_BENCH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   +incdir+rtl/common +incdir+dv/common --x-assign unique --x-initial unique \
-                  -j $(VL_JOBS)
+                  --coverage-line --coverage-user --output-split-cfuncs 2000 -j $(VL_JOBS)
 
-.PHONY: all ci lint elab test run-test formal mutants clean
+.PHONY: all ci lint elab test run-test coverage formal mutants clean
 all: ci
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 # ============================================================================
 # Lint
@@ -69,7 +69,7 @@ elab:
 
 .SECONDEXPANSION:
 
-$(BUILD)/bench/%/stamp: $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
+$(BUILD)/bench/%/stamp: Makefile $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@if $(VERILATOR) $(VL_BENCH_FLAGS) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
@@ -91,6 +91,13 @@ run-test:
 	@rm -rf $(BUILD)/tests/$(T)
 	@$(MAKE) --no-print-directory $(BUILD)/tests/$(T)/status
 	@$(PYTHON) dv/scripts/summary.py $(T)
+
+# ============================================================================
+# Coverage of the last make test
+# ============================================================================
+
+coverage:
+	@$(PYTHON) dv/scripts/coverage.py --tests $(TESTS)
 
 # ============================================================================
 # Formal

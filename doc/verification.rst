@@ -728,3 +728,35 @@ are left to the use-case runs. A missing or restored PPS needs a full second
 on a known cycle from the pins and is not tested here. A commit of a disabled
 channel is pending only in cycle A + 1, which no APB read can see, so only its
 effect from cycle A + 3 is checked.
+
+7 Coverage
+==========
+
+Every bench is built by Verilator with line, branch and user coverage, so each
+test of ``make test`` leaves ``coverage.dat`` in its folder. ``make coverage``
+merges the files of the last ``make test`` with ``verilator_coverage``, keeps
+the files under ``rtl/`` with ``lcov``, and prints the line and branch figures
+and every cover point (the ``TG_COVER`` properties) that no test reached. The
+per-file figures are written to ``build/coverage/report.txt``.
+
+The target is 90 % of lines and 90 % of branches, with every cover point hit.
+``make coverage`` fails below either figure, when a cover point is not hit, or
+when a registered test left no coverage data, unless ``coverage`` is listed in
+``dv/known_failures.txt``. The mutant runs do not add to the figures.
+
+The following table lists the files left out of the figures, with the reason
+given in ``dv/coverage_exclude.txt``.
+
+=========================== ==================================================
+File                        Reason
+=========================== ==================================================
+tg_acq_bessel.sv            generated constant table, one case item per entry
+tg_acq_twiddle.sv           generated constant table, one case item per entry
+tg_chan_coef_pkg.sv         generated coefficient package, no statements
+tg_cloop_gain_rom.sv        generated constant table, one case item per entry
+tg_cloop_recip_rom.sv       generated constant table, one case item per entry
+tg_cloop_shift_rom.sv       generated constant table, one case item per entry
+tg_cloop_snr_rom.sv         generated constant table, one case item per entry
+tg_sincos_table.sv          generated constant table, one case item per entry
+tg_sup_bessel_rom.sv        generated constant table, one case item per entry
+=========================== ==================================================

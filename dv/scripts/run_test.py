@@ -54,6 +54,7 @@ def main():
             reason = "pre step failed"
         else:
             sim = (f"{opts.bench_dir}/Vtb +verilator+rand+reset+2 "
+                   f"+verilator+coverage+file+{test_dir.resolve()}/coverage.dat "
                    f"+test_dir={test_dir.resolve()} {opts.args}")
             code = run(sim, log, env, timeout)
             log.flush()
