@@ -445,6 +445,12 @@ top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 60 dB-Hz, a 1 
 top-delay     make       four carriers at 60.3, 66.7, 73.3 and 79.7 MHz, +-245 kHz
               target     alternating, input levels -36 and +36 dB, both Doppler signs; every
                          point within 2 ns, and half the spread within 2 ns
+top_subc      make test  channel 0 in PM with a 1.0 rad BPSK sine subcarrier at 128 kHz and
+                         8 ksym/s, 60 dB-Hz, 37 kHz of Doppler at 2 kHz/s, committed to the
+                         subcarrier mode after the common PM commit, 150 ms; the soft-symbol
+                         records of 4.3
+top-bpsk      make       channel 0 in BPSK at 64 ksym/s, 60 dB-Hz, -52 kHz at -3 kHz/s, line
+              target     search, 250 ms; the soft-symbol records of 4.3
 top-uc5       make       four PM carriers at 50 dB-Hz, channels 0 and 1 3 kHz apart, the
               target     second run (top-uc5-imbalance) with channel 1 3 dB stronger; each
                          channel locked on its own carrier within 2 s, then bandwidth,
@@ -481,6 +487,22 @@ DDS word in TRACK                       the DDS model's frequency (400 MHz refer
                                         the true IF within 0.3 B_L + 2 Hz
 record count                            one record per epoch between the first and the last
 ======================================= ========================================================
+
+4.3 Soft-Symbol Records
+-----------------------
+
+The telemetry runs check the soft-symbol records of channel 0, together with
+the record format and the sequence numbers of 4.2. Every record is of the I
+branch, and its count starts at 0 and rises by one while OUT_OVERFLOW is 0.
+Its timestamp, mapped to the bench cycle through the sample counter, must lie
+between 30 symbols (less 256 cycles) and 33 symbols and the sink's longest
+hold of 20,000 cycles (plus 256 cycles) before the cycle in which the record
+left the sink. A record holds 32 symbols, and before timing lock it can hold
+one more or less. In the second half of the run, timestamps of consecutive
+records must be 32 symbols apart within 0.2 %, and the values are aligned with
+the plant's data by a search over lag (64 symbols either side of the estimate
+from the timestamp) and sign, as in 2.4. Their error rate must be no worse
+than theory at 1 dB less Es/N0 plus four standard deviations.
 
 5 Back-end bench
 ================
@@ -612,19 +634,33 @@ of the run, the NCO phase on the 1/P grid within 0.1 rad (the rotation is held
 at zero), the loop frequency within 0.3 B_L + 2 Hz, the residual frequency of
 the search after the load within Rs/4, and the soft symbols aligned to the
 plant's I and Q data with an error rate no worse than theory at 1 dB less
-Es/N0 plus four standard deviations. The following table lists the tests and
-targets.
+Es/N0 plus four standard deviations.
+
+The line and template runs end early. The bench ends a run at the next
+25 ms report once every enabled channel has held TRACK in COSTAS for the hold
+time (70 ms in the line cases, which covers 20 ms of settling and 40 ms of
+symbols, and 0.8 s in the template cases), or once the lock limit has passed
+with a channel outside TRACK, and writes the end to ``sc_stop.txt``. The line
+cases in make test must also enter TRACK within 400 ms. Their longest run is
+470 ms.
+
+Every back-end run also checks the soft-symbol sources on ``soft_o``. PM
+without a subcarrier and a disabled channel give no value, BPSK and the
+subcarrier give no Q value, and no Q value comes before the channel's first I
+value. A mode change is allowed 256 cycles for the values in flight. The
+following table lists the tests and targets.
 
 ===================== =====================================================================
 Name                  Stimulus and checks
 ===================== =====================================================================
 backend_bpsk_line     make test: BPSK at 256 ksym/s, 60 dB-Hz, line search, four channels
-                      from +-250 kHz at 10 kHz/s, 400 ms
+                      from +-250 kHz at 10 kHz/s, TRACK within 400 ms and held 70 ms
 backend_qpsk_line     make test: as backend_bpsk_line in QPSK at 70 dB-Hz
 backend_uqpsk_line    make test: as backend_bpsk_line in UQPSK, Q 10 dB below I, Q rate
                       ratio 2
-trials-sc-line45      the line cases at 45 dB-Hz
-trials-sc-template    BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search
+trials-sc-line45      the line cases at 45 dB-Hz, 1 s
+trials-sc-template    BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
+                      3 s
 trials-sc-ratio       UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
 trials-sc-ber         BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB, BER with Clopper-Pearson
                       intervals and the loss at 1e-3 against theory within 0.5 dB
@@ -638,6 +674,55 @@ trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event
                       excursion under 1/16 cycle
 ===================== =====================================================================
 
+5.6 Measurement-Record Cases
+----------------------------
+
+Two cases in ``dv/backend/tests_meas.mk`` check the measurement records of
+every channel against the plant and the bench's NCO model. Their checks are
+``tgmodel.sc check`` with the case name.
+
+The tone case places five PM tones on every channel (100 kHz at 0.5 rad, and
+20, 4, 44 and 280 kHz at 0.3 rad) at 60 dB-Hz within 1 kHz of the nominal
+carrier, with the 300 Hz loop and 200 epochs per second. Each tone threshold
+is half the tone's expected amplitude. Channels 0 to 2 resolve the chain 4, 20
+and 100 kHz (ratios 5 and 5). Channel 3 resolves 4 kHz, the 44 kHz less 4 kHz
+difference and 280 kHz (ratios 10 and 7) from step 1, with a ratio of 0 on its
+first active step. Every channel also has steps that are inactive because one
+of their two enables is clear, one of them naming tone 6 or 7. Channel 1 lacks its 20 kHz tone. Channel 2 has its 4 kHz tone
+0.02 cycles off, so the second step is 0.1 cycles out, and tone 4 disabled.
+The run ends once all channels have held TRACK with phase lock for 40 ms, and
+at 260 ms at the latest.
+
+The events case runs four PM channels with the PPS enabled but never valid,
+200 epochs per second and 27 ms. The PPS rises at cycles 100,000, 300,000 and
+about 1,500,000, so the first edge is the reference and the next two are
+early. The phase snapshot of the third epoch is withheld from the core, so
+every channel's record of that epoch waits for the time-out. The following
+table lists the checks.
+
+=================== ============================================================================
+Test                Checks
+=================== ============================================================================
+backend_meas_tones  record format, one record per channel and epoch, loop frequency and Doppler
+                    count in TRACK (4.2), and in the records settled 5 / B_L after phase lock
+                    the phase of every tone in the plant within 6 sigma + 0.01 cycles of the
+                    truth at E - 52, its amplitude within 10 % of 2 A J1(m) times the J0 of
+                    the other tones, the amplitude of an absent tone below its threshold, the
+                    present bits, the ambiguity flag against the chain of the specification
+                    run on the truth phases, range 0 when ambiguous, and the range within
+                    6 sigma + 0.01 cycles of the last step
+backend_meas_events epoch times exactly on the free-running schedule from T0 = 0, FREE_RUN on
+                    every record, PPS offset 2^32 - 1 before the first edge, NO_PHASE and
+                    phase 0 on the withheld epoch with every record started 16,384 cycles or
+                    more after it, records of each epoch in ascending channel order, the
+                    other phases equal to the NCO model, two EvPpsEarly events of channel 0
+                    with arguments 1 and 2 within 19 cycles of their rises, and at the end
+                    pps_early 2, pps_missing 0, pps_valid 0 and the sample count
+=================== ============================================================================
+
+A restart of the schedule by a valid edge, the missing decision and the
+restored event need two edges a PPS period apart, which is 1 s of simulation
+(about an hour of run time on this bench), and are not run.
 
 6 Register and Output Tests
 ===========================

@@ -11,6 +11,10 @@ localparam real ScHighRate = 256.0e3;
 localparam real ScLowRate = 1.0e3;
 localparam int unsigned ScStatusEvery = 4096;  // cycles per status row
 localparam int unsigned ScStatusFields = 5;  // per channel
+localparam real ScLockWithin = 0.4;  // line search, s
+localparam real ScLineHold = 0.07;  // settling and 40 ms of symbols, s
+localparam real ScTemplateHold = 0.8;
+localparam longint ScSoftGrace = 256;  // cycles after a mode change
 
 typedef struct packed {
   logic [ChanW-1:0] chan;
@@ -18,11 +22,20 @@ typedef struct packed {
   mod_e             modulation;
 } sc_switch_t;
 
-bit         sc_active = 1'b0;
-int         sc_soft_fd;
-int         sc_status_fd;
-int         sc_case_fd;
-sc_switch_t sc_switches      [$];
+bit               sc_active = 1'b0;
+int               sc_soft_fd;
+int               sc_status_fd;
+int               sc_case_fd;
+sc_switch_t       sc_switches          [      $];
+real              sc_stop_hold_s = 0.0;
+longint           sc_cap_cycles = -1;
+longint           sc_good_from         [NumChan];
+logic       [3:0] sc_soft_mode         [NumChan];
+longint           sc_mode_changed      [NumChan];
+longint           sc_soft_count        [NumChan] [2];
+
+// the measurement-record cases share the case file and the stop rule
+`include "tb_backend_meas.svh"
 
 // ===========================================================================
 // Case helpers
@@ -91,7 +104,8 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     // the symbol path is specified from Es/N0 5 dB (59 dB-Hz), so these runs
     // sit at 60 and 70 dB-Hz. +cn0_db sets a weaker case.
     "bpsk_line", "uqpsk_line": begin
-      run_ms = 400.0;
+      run_ms         = 1.0e3 * (ScLockWithin + ScLineHold);
+      sc_stop_hold_s = ScLineHold;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 60.0);
@@ -99,7 +113,8 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     end
 
     "qpsk_line": begin
-      run_ms = 400.0;
+      run_ms         = 1.0e3 * (ScLockWithin + ScLineHold);
+      sc_stop_hold_s = ScLineHold;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModQpsk, ScHighRate, 70.0);
@@ -108,7 +123,8 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     // template search at 1 ksym/s and 35 dB-Hz
     "bpsk_template", "qpsk_template", "uqpsk_template": begin
-      run_ms = 3000.0;
+      run_ms         = 3000.0;
+      sc_stop_hold_s = ScTemplateHold;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng,
@@ -194,10 +210,22 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     end
 
     default: begin
+      if (configure_meas(name, rng, run_ms)) begin
+        $fclose(sc_case_fd);
+        return 1'b1;
+      end
       $fclose(sc_case_fd);
       return 1'b0;
     end
   endcase
+
+  // A run that may end early states its lock limit, unless +run_ms sets the length.
+  if (sc_stop_hold_s > 0.0) begin
+    $fdisplay(sc_case_fd, "stop_hold %.17g", sc_stop_hold_s);
+    if (name inside {"bpsk_line", "qpsk_line", "uqpsk_line"} && !$test$plusargs("run_ms")) begin
+      $fdisplay(sc_case_fd, "lock_within %.17g", ScLockWithin);
+    end
+  end
 
   for (int c = 0; c < NumChan; c++) begin
     $fdisplay(sc_case_fd, "chan %0d bw %0d step %.17g %.17g inject %.17g %.17g", c, cfg[c].loop.bw,
@@ -253,6 +281,99 @@ always @(posedge clk) begin
       $fclose(sc_soft_fd);
       $fclose(sc_status_fd);
       sc_active = 1'b0;
+    end
+  end
+end
+
+// ===========================================================================
+// Early end of a run
+// ===========================================================================
+
+// The run ends at the next report wake-up of the main loop, which falls when
+// now reaches ReportCycles - 1 modulo ReportCycles, once every enabled
+// channel has held TRACK in COSTAS (PLL with phase lock in PM) for the hold
+// time, or once the lock limit has passed with a channel outside it.
+always @(posedge clk) begin
+  longint latest;
+  bit     all_good;
+  int     fd;
+  if (!rst_n) begin
+    for (int k = 0; k < NumChan; k++) sc_good_from[k] = 0;
+  end else if (sc_stop_hold_s > 0.0 && now >= 0) begin
+    if (sc_cap_cycles < 0) sc_cap_cycles = run_cycles;
+    latest   = 0;
+    all_good = 1'b1;
+    for (int k = 0; k < NumChan; k++) begin
+      if (cfg[k].enable) begin
+        if (chan_status[k].state != SupTrack || (cfg[k].modulation == ModPm ?
+            chan_status[k].loop.mode != LoopPll || !chan_status[k].loop.phase_lock :
+            chan_status[k].loop.mode != LoopCostas)) begin
+          sc_good_from[k] = now + 1;
+          all_good        = 1'b0;
+        end
+        if (sc_good_from[k] > latest) latest = sc_good_from[k];
+      end
+    end
+
+    if (now % ReportCycles == ReportCycles - 3 && now + 2 < run_cycles &&
+        ((all_good && now - latest >= longint'(sc_stop_hold_s * Fs)) ||
+         (!all_good && now >= sc_cap_cycles - longint'(sc_stop_hold_s * Fs)))) begin
+      run_cycles = now + 2;
+      fd         = $fopen({dir, "/sc_stop.txt"}, "w");
+      $fdisplay(fd, "stop %0d %0d", run_cycles, all_good);
+      $fclose(fd);
+      tb_info($sformatf("run ends at cycle %0d, every channel in TRACK: %0d", run_cycles, all_good
+              ));
+    end
+  end
+end
+
+// ===========================================================================
+// Soft-symbol sources
+// ===========================================================================
+
+// PM without a subcarrier and disabled channels produce no soft value, BPSK
+// and the subcarrier produce no Q value, and a Q value never comes before the
+// channel's first I value. A mode change is given a grace period for the
+// values still in flight.
+always @(posedge clk) begin
+  logic [3:0] mode;
+  int         c;
+  bit         allowed;
+  if (!rst_n) begin
+    for (int k = 0; k < NumChan; k++) begin
+      sc_soft_mode[k]     = {cfg[k].enable, cfg[k].modulation, cfg[k].demod.subcarrier};
+      sc_mode_changed[k]  = -ScSoftGrace - 1;
+      sc_soft_count[k][0] = 0;
+      sc_soft_count[k][1] = 0;
+    end
+  end else begin
+    for (int k = 0; k < NumChan; k++) begin
+      mode = {cfg[k].enable, cfg[k].modulation, cfg[k].demod.subcarrier};
+      if (mode != sc_soft_mode[k]) begin
+        sc_soft_mode[k]    = mode;
+        sc_mode_changed[k] = now;
+      end
+    end
+
+    if (soft_sym.valid) begin
+      c       = int'(soft_sym.chan);
+      allowed = cfg[c].enable && (cfg[c].modulation != ModPm || cfg[c].demod.subcarrier);
+      if (soft_sym.q_branch) begin
+        allowed = allowed && cfg[c].modulation inside {ModQpsk, ModUqpsk} &&
+            sc_soft_count[c][0] > 0;
+      end
+      if (now - sc_mode_changed[c] >= ScSoftGrace) begin
+        tb_check(allowed, $sformatf(
+                 "chan %0d: soft value of branch %0d in mode %0d, subcarrier %0d, enable %0d",
+                 c,
+                 soft_sym.q_branch,
+                 cfg[c].modulation,
+                 cfg[c].demod.subcarrier,
+                 cfg[c].enable
+                 ));
+      end
+      sc_soft_count[c][soft_sym.q_branch]++;
     end
   end
 end

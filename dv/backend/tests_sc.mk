@@ -10,22 +10,25 @@ sc_post = $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case $(1); status=$$?
 # Line search at 256 ksym/s, one frame per look, in make test
 # ============================================================================
 
+# Each run ends once all four channels have held TRACK for 70 ms, or at 400 ms
+# with a channel outside it, so the longest run is 470 ms.
+
 TESTS += backend_bpsk_line backend_qpsk_line backend_uqpsk_line
 
 backend_bpsk_line_BENCH    := backend
 backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
 backend_bpsk_line_POST     := $(call sc_post,bpsk_line)
-backend_bpsk_line_TIMEOUT  := 1500
+backend_bpsk_line_TIMEOUT  := 2400
 
 backend_qpsk_line_BENCH    := backend
 backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
 backend_qpsk_line_POST     := $(call sc_post,qpsk_line)
-backend_qpsk_line_TIMEOUT  := 1500
+backend_qpsk_line_TIMEOUT  := 2400
 
 backend_uqpsk_line_BENCH   := backend
 backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
 backend_uqpsk_line_POST    := $(call sc_post,uqpsk_line)
-backend_uqpsk_line_TIMEOUT := 1500
+backend_uqpsk_line_TIMEOUT := 2400
 
 # ============================================================================
 # Long runs, outside make test
@@ -45,7 +48,7 @@ trials-sc-line45: $(BUILD)/bench/backend/stamp
 	    --plusargs "+cn0_db=45 +run_ms=1000" --target trials-sc-line45 || status=1; \
 	done; exit $$status
 
-# template search at 1 ksym/s and 35 dB-Hz, each modulation
+# template search at 1 ksym/s and 35 dB-Hz, each modulation, ended 0.8 s after TRACK
 trials-sc-template: $(BUILD)/bench/backend/stamp
 	@status=0; for mod in bpsk qpsk uqpsk; do \
 	  $(SC_TRIAL) --case $${mod}_template --runs $(SC_RUNS) --out $(BUILD)/trials/sc_template \

@@ -444,6 +444,7 @@ module tb_top;
         run_ms = 2000.0;
         setup_four(rng);
       end
+      `include "tb_top_sc.svh"
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
         run_ms     = 1.0;

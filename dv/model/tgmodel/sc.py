@@ -9,12 +9,15 @@ from pathlib import Path
 
 import numpy as np
 from scipy.signal import correlate
-from scipy.special import erfc, erfcinv
+from scipy.special import erfc, erfcinv, jv
 from scipy.stats import beta
 
+from tgmodel import records as rec
+from tgmodel import tones
 from tgmodel.dsp import FS, Checker
 from tgmodel.loops import BANDWIDTHS, load_bench, load_track, run_one, unwrapped_error
-from tgmodel.plant import MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant, load_symbols
+from tgmodel.plant import (MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant,
+                           load_symbols, load_truth)
 
 NUM_CHAN = 4
 CHAN_DELAY = 52
@@ -96,6 +99,16 @@ def load_case(directory):
         else:
             info[fields[0]] = float(fields[1])
     return info
+
+
+def run_seconds(directory):
+    """Length of the run, from the early end when the bench took one."""
+    info = load_bench(directory)
+    end = info["run_cycles"]
+    stop = Path(directory, "sc_stop.txt")
+    if stop.exists():
+        end = min(end, int(stop.read_text().split()[1]))
+    return end / FS
 
 
 def load_status(directory):
@@ -324,7 +337,9 @@ def check_residual(directory, c, checker, label):
 def evaluate_lock(directory, checker, with_soft=True):
     """Line and template cases: lock, phase, frequency, residual, symbols."""
     info = load_bench(directory)
-    run_s = info["run_cycles"] / FS
+    case = load_case(directory)
+    run_s = run_seconds(directory)
+    lock_within = case.get("lock_within")
     residuals = []
     misses = []
     for c in range(NUM_CHAN):
@@ -337,6 +352,8 @@ def evaluate_lock(directory, checker, with_soft=True):
         if residual is not None:
             residuals.append(residual)
         entry = check_lock(directory, c, checker, label, run_s)
+        if entry is not None and lock_within is not None:
+            checker.below(f"{label}: TRACK entry in COSTAS, s", entry, lock_within)
         if entry is not None and with_soft:
             check_soft(directory, c, params, entry + settle_time(params), checker, label)
         if checker.failed > before:
@@ -346,7 +363,7 @@ def evaluate_lock(directory, checker, with_soft=True):
 
 def evaluate_ber(directory, checker):
     info = load_bench(directory)
-    run_s = info["run_cycles"] / FS
+    run_s = run_seconds(directory)
     points = []
     for c in range(NUM_CHAN):
         params = load_plant(directory, f"ch{c}")
@@ -466,7 +483,7 @@ def evaluate_step(directory, checker):
     """UQPSK phase steps: every channel ends on the 0 or 180 degree point."""
     info = load_bench(directory)
     case = load_case(directory)
-    run_s = info["run_cycles"] / FS
+    run_s = run_seconds(directory)
     outcomes = {}
     for c in range(NUM_CHAN):
         track = load_track(directory, c)
@@ -494,7 +511,7 @@ def evaluate_hold(directory, checker, hold_s=10.0):
     """QPSK held in track, lock indicator locked and unlocked against the
     mean of cos 4 phi from the truth."""
     info = load_bench(directory)
-    run_s = info["run_cycles"] / FS
+    run_s = run_seconds(directory)
     status = load_status(directory)
     figures = {}
     for c in range(NUM_CHAN):
@@ -539,7 +556,7 @@ def evaluate_commit(directory, checker):
     """BPSK to QPSK and back in track: no lock loss, slip or phase step."""
     info = load_bench(directory)
     case = load_case(directory)
-    run_s = info["run_cycles"] / FS
+    run_s = run_seconds(directory)
     events = load_events(directory)
     for c in range(NUM_CHAN):
         label = f"seed {int(info['seed'])} chan {c}"
@@ -574,12 +591,410 @@ def evaluate_commit(directory, checker):
                      run_s > max(times) + 0.1)
 
 
+# =============================================================================
+# Measurement records and PPS
+# =============================================================================
+
+MEAS_TIMEOUT = 16384       # cycles from the epoch to a record sent without its inputs
+PPS_SYNC = (2, 3)          # pps_i rise to edge detection, cycles
+PPS_EVENT_SLACK = 16       # detection to the event on event_o, cycles
+EV_PPS_EARLY = 7
+EV_SRC_MEAS = 2
+MEAS_AMPLITUDE_TOLERANCE = 0.1
+
+
+def load_meas_case(directory):
+    info = {"chain_en": {}, "tone_en": {}, "consist": {}, "step": {}, "amp_thr": {},
+            "pps_rise": []}
+    for line in Path(directory, "meas_case.txt").read_text().splitlines():
+        fields = line.split()
+        key, values = fields[0], [int(v) for v in fields[1:]] if fields[0] != "case" else []
+        if key == "case":
+            info["case"] = fields[1]
+        elif key in ("chain_en", "tone_en", "consist"):
+            info[key][values[0]] = values[1]
+        elif key == "step":
+            c, k, enable, tone_a, tone_b, diff, ratio = values
+            info["step"][(c, k)] = {"enable": enable, "tone_a": tone_a, "tone_b": tone_b,
+                                    "diff": diff, "ratio": ratio}
+        elif key == "amp_thr":
+            info["amp_thr"][(values[0], values[1])] = values[2]
+        elif key == "pps_rise":
+            info["pps_rise"].append(values[0])
+        else:
+            info[key] = values[0]
+    return info
+
+
+def channel_meas(records, chan):
+    """Measurement records of one channel with tone amplitudes and record cycles."""
+    found = []
+    for r in records:
+        head = rec.header(r["words"][0])
+        if head["rtype"] != rec.REC_MEAS or head["chan"] != chan:
+            continue
+        words = rec.full_words(r, False)
+        fields = rec.decode_meas(words)
+        fields["tone_amplitude"] = [words[18] & 0xFFFF, words[18] >> 16, words[19] & 0xFFFF,
+                                    words[19] >> 16, words[20] & 0xFFFF]
+        fields["start"] = r["start"]
+        fields["cycle"] = r["cycle"]
+        found.append(fields)
+    return found
+
+
+def read_records(directory):
+    """Bench record words with the cycle of each record's first word."""
+    records = []
+    words, start = [], None
+    for line in Path(directory, "records.txt").read_text().splitlines():
+        cycle, chan, last, data = line.split()
+        if not words:
+            start = int(cycle)
+        words.append(int(data, 16))
+        if int(last):
+            records.append({"cycle": int(cycle), "start": start, "chan": int(chan),
+                            "words": words})
+            words = []
+    return records, len(words)
+
+
+def tone_amplitude(params, tone):
+    """Amplitude of a tone's fundamental on the PM quadrature output."""
+    value = 2 * params["amplitude"] * jv(1, params["tone"][tone]["index"])
+    for other, entry in enumerate(params["tone"]):
+        if other != tone:
+            value *= jv(0, entry["index"])
+    return value
+
+
+def chain_model(case, c, psi):
+    """Ambiguity chain of the specification on range phases psi[k] (cycles,
+    arrays over epochs). Returns (ambiguous, range in cycles of the last step)
+    per epoch, with presence left to the caller."""
+    steps = [case["step"][(c, k)] for k in range(5)]
+    active = [k for k in range(5) if (case["chain_en"][c] >> k) & 1 and steps[k]["enable"]]
+    threshold = case["consist"][c] / 65536.0
+    epochs = len(psi[0])
+    if not active:
+        return np.ones(epochs, bool), np.zeros(epochs), active
+    ambiguous = np.zeros(epochs, bool)
+    resolved = None
+    for number, k in enumerate(active):
+        step = steps[k]
+        phase = psi[step["tone_a"]] - (psi[step["tone_b"]] if step["diff"] else 0.0)
+        phase = np.mod(phase, 1.0)
+        if number == 0:
+            resolved = phase
+            continue
+        if step["ratio"] == 0:
+            ambiguous[:] = True
+        coarse = step["ratio"] * resolved
+        residual = tones.wrap(coarse - phase)
+        ambiguous |= np.abs(residual) > threshold
+        resolved = np.mod(coarse - residual, 2.0 ** 16)
+    return ambiguous, resolved, active
+
+
+def evaluate_meas_tones(directory, checker):
+    """Five tones on every channel: phase, amplitude and presence of each tone
+    against the plant, and the ambiguity chain against the chain model."""
+    records, leftover = read_records(directory)
+    checker.equal("words after the last record", leftover, 0)
+    rec.check_format(records, False, checker, "meas_tones")
+    epochs = rec.read_epochs(Path(directory, "epochs.txt"))
+    case = load_meas_case(directory)
+    step_cycles = FS / 200.0
+    rec.check_epochs(records, epochs, range(NUM_CHAN), step_cycles, checker, "meas_tones", False)
+    epoch_s = step_cycles / FS
+    misses = []
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        truth = load_truth(directory, f"ch{c}")
+        label = f"meas_tones chan {c}"
+        rec.check_fields(records, directory, f"ch{c}", c, 0, checker, label, False, epoch_s)
+        meas = channel_meas(records, c)
+        locked = [f for f in meas if f["state"] == SUP_TRACK and f["phase_lock"]]
+        if not locked:
+            checker.true(f"{label}: records in TRACK with phase lock", False)
+            misses.append(label)
+            continue
+        bandwidth = BANDWIDTHS[locked[-1]["bw"]]
+        settle = locked[0]["epoch_time"] + 5.0 / bandwidth * FS
+        locked = [f for f in locked if f["epoch_time"] >= settle]
+        if not checker.above(f"{label}: settled records in TRACK", len(locked), 2):
+            misses.append(label)
+            continue
+        index = np.array([f["epoch_time"] for f in locked], dtype=np.int64) - CHAN_DELAY
+        before = checker.failed
+
+        # every tone, enabled or not, present in the plant or not
+        psi = []
+        for k in range(5):
+            entry = params["tone"][k]
+            expected_phase = tones.tone_phase(truth, k, index)
+            seen_phase = np.array([f["tone_phase"][k] / 2.0 ** 32 for f in locked])
+            seen_amp = np.array([f["tone_amplitude"][k] for f in locked], dtype=float)
+            present = np.array([(f["tone_present"] >> k) & 1 for f in locked])
+            enabled = (case["tone_en"][c] >> k) & 1
+            amplitude = tone_amplitude(params, k)
+            in_plant = entry["index"] > 0
+            expect_present = int(enabled and in_plant
+                                 and amplitude >= case["amp_thr"][(c, k)])
+            checker.equal(f"{label}: tone {k} records with the present bit wrong",
+                          int(np.sum(present != expect_present)), 0)
+            if in_plant:
+                bound = 6 * tones.tone_phase_sigma(params, k, epoch_s) + 0.01
+                error = tones.wrap(seen_phase - expected_phase)
+                checker.below(f"{label}: tone {k} ({entry['freq'] / 1e3:g} kHz) phase error, "
+                              f"cycles", float(np.max(np.abs(error))), bound)
+                checker.within(f"{label}: tone {k} amplitude against "
+                               f"{amplitude:.1f}, relative", float(np.mean(seen_amp)) / amplitude,
+                               1.0, MEAS_AMPLITUDE_TOLERANCE)
+            else:
+                checker.below(f"{label}: tone {k} absent, largest amplitude against the "
+                              f"threshold {case['amp_thr'][(c, k)]}", float(np.max(seen_amp)),
+                              case["amp_thr"][(c, k)])
+            psi.append(np.mod(-expected_phase, 1.0))
+
+        # ambiguity chain, presence from the plant
+        ambiguous, expected_range, active = chain_model(case, c, psi)
+        for k in active:
+            step = case["step"][(c, k)]
+            used = [step["tone_a"]] + ([step["tone_b"]] if step["diff"] else [])
+            for tone in used:
+                if tone > 4 or not ((case["tone_en"][c] >> tone) & 1
+                                    and params["tone"][tone]["index"] > 0):
+                    ambiguous[:] = True
+        flagged = np.array([bool(f["flags"] & rec.FLAG_AMBIGUOUS) for f in locked])
+        ranges = np.array([f["range"] for f in locked], dtype=np.int64)
+        checker.equal(f"{label}: records whose ambiguity flag differs from the chain model "
+                      f"(model: {int(np.sum(ambiguous))} of {len(locked)} ambiguous)",
+                      int(np.sum(flagged != ambiguous)), 0)
+        checker.equal(f"{label}: ambiguous records with a range", int(np.sum(ranges[flagged] != 0)),
+                      0)
+        good = ~flagged & ~ambiguous
+        if np.any(good):
+            last = case["step"][(c, active[-1])]
+            tone = last["tone_a"]
+            sigma = tones.tone_phase_sigma(params, tone, epoch_s)
+            if last["diff"]:
+                sigma = np.hypot(sigma, tones.tone_phase_sigma(params, last["tone_b"], epoch_s))
+            error = np.mod(ranges[good] / 2.0 ** 32 - expected_range[good] + 2.0 ** 15,
+                           2.0 ** 16) - 2.0 ** 15
+            print(f"    {label}: range {ranges[good][-1] / 2.0 ** 32:.5f} cycles against "
+                  f"{expected_range[good][-1]:.5f} from the plant, steps {active}")
+            checker.below(f"{label}: range error against the chain model, cycles of the last "
+                          f"step", float(np.max(np.abs(error))), 6 * sigma + 0.01)
+        if checker.failed > before:
+            misses.append(label)
+    return {"misses": misses}
+
+
+def evaluate_meas_events(directory, checker):
+    """Free-running epochs with early PPS edges and one withheld phase snapshot."""
+    records, leftover = read_records(directory)
+    checker.equal("words after the last record", leftover, 0)
+    rec.check_format(records, False, checker, "meas_events")
+    case = load_meas_case(directory)
+    info = load_bench(directory)
+    run_cycles = int(info["run_cycles"])
+    step = case["epoch_step"]
+
+    # epochs of the free-running schedule from T0 = 0, never restarted by an early edge
+    known = {row[0]: row[1:] for row in rec.read_epochs(Path(directory, "epochs.txt"))}
+    count = 0
+    while 32 * 65536 + count * step < run_cycles * 65536:
+        count += 1
+    expected = [16 * -(-(32 * 65536 + j * step) // (16 * 65536)) for j in range(count)]
+    expected = [e for e in expected if e < run_cycles]
+    checker.equal("epoch times against the free-running schedule, mismatches",
+                  sum(1 for a, b in zip(sorted(known), expected) if a != b)
+                  + abs(len(known) - len(expected)), 0)
+    held_time = expected[case["held_epoch"]]
+
+    meas = {c: channel_meas(records, c) for c in range(NUM_CHAN)}
+    for c in range(NUM_CHAN):
+        label = f"meas_events chan {c}"
+        times = [f["epoch_time"] for f in meas[c]]
+        # the last epoch may end the run before its records
+        missing = [e for e in expected[:-1] if e not in times]
+        checker.equal(f"{label}: epochs without a record", len(missing), 0)
+        checker.equal(f"{label}: records without the FREE_RUN flag",
+                      sum(1 for f in meas[c] if not f["flags"] & rec.FLAG_FREE_RUN), 0)
+        first_edge = case["pps_rise"][0]
+        before = [f for f in meas[c] if f["epoch_time"] < first_edge]
+        checker.equal(f"{label}: records before any PPS edge whose PPS offset is not "
+                      f"2^32 - 1", sum(1 for f in before if f["pps_offset"] != 0xFFFFFFFF), 0)
+        for f in meas[c]:
+            if f["epoch_time"] == held_time:
+                checker.true(f"{label}: withheld snapshot flagged NO_PHASE with phase 0",
+                             bool(f["flags"] & rec.FLAG_NO_PHASE) and f["carrier_phase"] == 0,
+                             f"flags {f['flags']:#x}, phase {f['carrier_phase']}")
+                checker.above(f"{label}: withheld-snapshot record start after the epoch, "
+                              f"cycles", f["start"] - held_time, MEAS_TIMEOUT - 1)
+            elif f["epoch_time"] in known:
+                checker.true(f"{label}: record at {f['epoch_time']} with the NCO model's phase",
+                             not f["flags"] & rec.FLAG_NO_PHASE
+                             and f["carrier_phase"] == known[f["epoch_time"]][c],
+                             f"flags {f['flags']:#x}")
+
+    # channels waiting together leave in ascending channel order, one after another
+    held = sorted((f["start"], f["chan"]) for c in range(NUM_CHAN) for f in meas[c]
+                  if f["epoch_time"] == held_time)
+    checker.equal("channel order of the records of the withheld epoch",
+                  [chan for _, chan in held], list(range(NUM_CHAN)))
+    for epoch in expected[:-1]:
+        order = [chan for _, chan in sorted((f["start"], f["chan"]) for c in range(NUM_CHAN)
+                                            for f in meas[c] if f["epoch_time"] == epoch)]
+        checker.equal(f"channel order of the records of epoch {epoch}", order,
+                      list(range(NUM_CHAN)))
+
+    # the first edge is the reference, the next two are early
+    events = load_events(directory)
+    mine = events[events[:, 1] == EV_SRC_MEAS]
+    checker.equal("measurement events", len(mine), len(case["pps_rise"]) - 1)
+    for number, rise in enumerate(case["pps_rise"][1:]):
+        if number >= len(mine):
+            break
+        cycle, _, chan, code, arg = (int(v) for v in mine[number])
+        checker.equal(f"PPS event {number}: code", code, EV_PPS_EARLY)
+        checker.equal(f"PPS event {number}: channel", chan, 0)
+        checker.equal(f"PPS event {number}: argument, early count", arg, number + 1)
+        checker.true(f"PPS event {number}: cycle after the rise at {rise}",
+                     rise + PPS_SYNC[0] <= cycle <= rise + PPS_SYNC[1] + PPS_EVENT_SLACK,
+                     f"cycle {cycle}")
+    status = {}
+    for line in Path(directory, "meas_status.txt").read_text().splitlines():
+        fields = line.split()
+        status[fields[0]] = [int(v) for v in fields[1:]]
+    checker.equal("pps_early at the end", status["pps_early"][0], len(case["pps_rise"]) - 1)
+    checker.equal("pps_missing at the end", status["pps_missing"][0], 0)
+    checker.equal("pps_valid at the end", status["pps_valid"][0], 0)
+    checker.equal("sample_count against the bench cycle", status["sample_count"][0],
+                  status["sample_count"][1])
+    return {}
+
+
+# =============================================================================
+# Top-level telemetry runs
+# =============================================================================
+
+SYMBOLS_PER_RECORD = 32
+TOP_LONG_STALL = 20000     # cycles of the sink's longest hold
+TOP_SLACK = 256            # output latency and the cycle mapping, cycles
+
+
+def top_soft_records(records, chan):
+    """Soft-symbol records of one channel: header fields, timestamp, values."""
+    found = []
+    for r in records:
+        words = r["words"]
+        head = rec.header(words[0])
+        if head["rtype"] != rec.REC_SYMBOL or head["chan"] != chan:
+            continue
+        values = []
+        for word in words[4:12]:
+            for shift in (0, 8, 16, 24):
+                byte = (word >> shift) & 0xFF
+                values.append(byte - 256 if byte >= 128 else byte)
+        found.append({"branch": head["info"] & 1, "count": head["info"] >> 1,
+                      "timestamp": words[2] | (words[3] << 32), "cycle": r["cycle"],
+                      "values": np.array(values)})
+    return found
+
+
+def evaluate_top(directory, checker):
+    """Soft-symbol records of channel 0 at the output: header, count and
+    timestamp from tg_out, and the values against the plant's data."""
+    records, leftover = rec.read_word_file(Path(directory, "axis.txt"))
+    counters = rec.read_values(Path(directory, "top_counters.txt"))
+    info = {}
+    for line in Path(directory, "top_sc.txt").read_text().splitlines():
+        key, value = line.split()
+        info[key] = value
+    case = info["case"]
+    checker.equal("top: records received", len(records), counters["records"])
+    rec.check_format(records, True, checker, "top")
+    rec.check_sequence(records, counters["overflow"], checker, "top")
+    rate = float(info["sym_rate"])
+    period = FS / rate
+    params = load_plant(directory, "top")
+
+    soft = top_soft_records(records, 0)
+    if not checker.above("top: soft-symbol records of channel 0", len(soft), 3):
+        return {}
+    checker.equal("top: soft-symbol records of a branch other than I",
+                  sum(1 for r in soft if r["branch"] != 0), 0)
+    checker.equal("top: soft-symbol records of channels other than 0",
+                  sum(1 for r in records if rec.header(r["words"][0])["rtype"] == rec.REC_SYMBOL
+                      and rec.header(r["words"][0])["chan"] != 0), 0)
+    counts = np.array([r["count"] for r in soft])
+    checker.equal("top: first soft-symbol record count", int(counts[0]), 0)
+    if counters["overflow"] == 0:
+        checker.equal("top: soft-symbol record counts not one above the one before",
+                      int(np.sum(np.diff(counts) != 1)), 0)
+
+    # The timestamp is the sample count of the record's first symbol, so the
+    # record leaves 31 symbols after it at the least and, with the sink's
+    # longest hold, 32 symbols and that hold after it at the most. Before
+    # timing lock a record can take a symbol more or less.
+    count_at = counters["count_lo"] - counters["count_bench_cycle"]
+    leave = np.array([r["cycle"] for r in soft], dtype=np.int64) + count_at
+    stamps = np.array([r["timestamp"] for r in soft], dtype=np.int64)
+    age = (leave - stamps) % (1 << 32)
+    low = 30 * period - TOP_SLACK
+    high = 33 * period + TOP_LONG_STALL + TOP_SLACK
+    print(f"    top: record age at the output {np.min(age)} to {np.max(age)} cycles, "
+          f"bounds {low:.0f} to {high:.0f}")
+    checker.equal("top: soft-symbol records whose age at the output lies outside 30 symbols "
+                  "to 33 symbols and the longest hold",
+                  int(np.sum((age < low) | (age > high))), 0)
+    late = slice(len(soft) // 2, None)
+    spacing = np.diff(stamps[late]) / np.maximum(np.diff(counts[late]), 1)
+    checker.below("top: timestamp spacing against 32 symbols in the second half, relative",
+                  float(np.max(np.abs(spacing / (SYMBOLS_PER_RECORD * period) - 1))), 2e-3)
+
+    # values of the second half against the plant's data, aligned by lag and sign
+    if case == "subc":
+        starts, data, _ = load_boundaries(directory, "top", "sc")
+        share = 2 * jv(1, params["sc_index"]) ** 2
+        es_n0 = share * 10 ** (params["cn0_db"] / 10) / params["sc_sym_rate"]
+    else:
+        starts, data = load_symbols(directory, "top")
+        es_n0 = 10 ** (params["cn0_db"] / 10) / params["sym_rate"]
+    plant_offset = rec.plant_offset(counters)
+    first = soft[len(soft) // 2]
+    values = np.concatenate([r["values"] for r in soft[len(soft) // 2:]])
+    decisions = np.where(values > 0, 1, -1)
+    guess = int(np.searchsorted(starts, first["timestamp"] + plant_offset)) - 1
+    best = None
+    for lag in range(max(0, guess - 64), min(len(data) - len(values), guess + 64) + 1):
+        score = int(np.dot(data[lag:lag + len(values)], decisions))
+        if best is None or abs(score) > abs(best[1]):
+            best = (lag, score)
+    if not checker.true("top: plant symbols cover the soft symbols", best is not None):
+        return {}
+    lag, score = best
+    sign = 1 if score > 0 else -1
+    errors = int(np.sum(sign * data[lag:lag + len(values)] * values <= 0))
+    count = len(values)
+    allowed = float(arm_error_rate(es_n0 * 10 ** (-SOFT_LOSS_DB / 10)))
+    allowed += 4 * np.sqrt(allowed * (1 - allowed) / count)
+    print(f"    top: {count} soft symbols against the plant's data from symbol {lag}, sign "
+          f"{sign:+d}, {errors} errors, theory {float(arm_error_rate(es_n0)):.3g} at Es/N0 "
+          f"{10 * np.log10(es_n0):.1f} dB")
+    checker.below("top: soft-symbol error rate (1 dB and 4 sigma)", errors / count, allowed)
+    return {}
+
+
 EVALUATORS = {
     "bpsk_line": evaluate_lock, "qpsk_line": evaluate_lock, "uqpsk_line": evaluate_lock,
     "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
     "uqpsk_template": evaluate_lock, "uqpsk_ratio": evaluate_lock, "bpsk_ber": evaluate_ber, "bpsk_fll": evaluate_fll,
     "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step, "qpsk_hold": evaluate_hold,
-    "sc_commit": evaluate_commit,
+    "sc_commit": evaluate_commit, "meas_tones": evaluate_meas_tones,
+    "meas_events": evaluate_meas_events,
 }
 
 # =============================================================================
@@ -629,6 +1044,8 @@ def main(argv=None):
     check = sub.add_parser("check", help="evaluate one suppressed-carrier back-end run")
     check.add_argument("--dir", required=True)
     check.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    top = sub.add_parser("top", help="evaluate one top-level telemetry run")
+    top.add_argument("--dir", required=True)
     run = sub.add_parser("trials", help="run and evaluate seeded suppressed-carrier runs")
     run.add_argument("--case", required=True, choices=sorted(EVALUATORS))
     run.add_argument("--runs", type=int, default=1)
@@ -640,6 +1057,10 @@ def main(argv=None):
     run.add_argument("--target", default="trials")
     opts = parser.parse_args(argv)
 
+    if opts.command == "top":
+        checker = Checker("top telemetry")
+        evaluate_top(opts.dir, checker)
+        return checker.finish()
     if opts.command == "check":
         checker = Checker(f"backend {opts.case}")
         outcome = EVALUATORS[opts.case](opts.dir, checker)

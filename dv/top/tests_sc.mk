@@ -1,0 +1,20 @@
+# -----------------------------------------------------------------------------
+# tests_sc.mk : telemetry runs of the top level
+# -----------------------------------------------------------------------------
+
+top_VFLAGS += +incdir+dv/top
+
+# PM with a BPSK subcarrier at 128 kHz and 8 ksym/s from the ADC port, 150 ms
+TESTS += top_subc
+top_subc_BENCH   := top
+top_subc_ARGS    := +seed=4 +case=subc
+top_subc_POST    := $(PYTHON) -m tgmodel.sc top --dir $$TEST_DIR
+top_subc_TIMEOUT := 1500
+
+# BPSK at 64 ksym/s from the ADC port, line search, 250 ms, outside make test
+.PHONY: top-bpsk
+top-bpsk: $(BUILD)/bench/top/stamp
+	@rm -rf $(BUILD)/tests/top_bpsk && mkdir -p $(BUILD)/tests/top_bpsk
+	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_bpsk \
+	  +seed=5 +case=bpsk | tee $(BUILD)/tests/top_bpsk/log
+	$(PYTHON) -m tgmodel.sc top --dir $(BUILD)/tests/top_bpsk
