@@ -658,6 +658,11 @@ backend_bpsk_line     make test: BPSK at 256 ksym/s, 60 dB-Hz, line search, four
 backend_qpsk_line     make test: as backend_bpsk_line in QPSK at 70 dB-Hz
 backend_uqpsk_line    make test: as backend_bpsk_line in UQPSK, Q 10 dB below I, Q rate
                       ratio 2
+backend_uqpsk_arm     make test: UQPSK, Q 10 dB below I at Q rate ratios 1, 2, 4 and 8,
+                      256 ksym/s, 60 dB-Hz, 20 ms, so no channel leaves SEARCH and the Q
+                      offset stays 0. From 2 ms on, the Q count is the I count over 2^n
+                      within 2, every Q value comes 1 to 16 cycles after an I value of its
+                      channel, and 2^n I values lie between consecutive Q values
 trials-sc-line45      the line cases at 45 dB-Hz, 1 s
 trials-sc-template    BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
                       3 s
@@ -682,16 +687,18 @@ every channel against the plant and the bench's NCO model. Their checks are
 ``tgmodel.sc check`` with the case name.
 
 The tone case places five PM tones on every channel (100 kHz at 0.5 rad, and
-20, 4, 44 and 280 kHz at 0.3 rad) at 60 dB-Hz within 1 kHz of the nominal
+20, 4, 44 and 280 kHz at 0.3 rad) at 70 dB-Hz, 5 to 20 kHz from the nominal
 carrier, with the 300 Hz loop and 200 epochs per second. Each tone threshold
 is half the tone's expected amplitude. Channels 0 to 2 resolve the chain 4, 20
 and 100 kHz (ratios 5 and 5). Channel 3 resolves 4 kHz, the 44 kHz less 4 kHz
 difference and 280 kHz (ratios 10 and 7) from step 1, with a ratio of 0 on its
 first active step. Every channel also has steps that are inactive because one
-of their two enables is clear, one of them naming tone 6 or 7. Channel 1 lacks its 20 kHz tone. Channel 2 has its 4 kHz tone
-0.02 cycles off, so the second step is 0.1 cycles out, and tone 4 disabled.
-The run ends once all channels have held TRACK with phase lock for 40 ms, and
-at 260 ms at the latest.
+of their two enables is clear, one of them naming tone 6 or 7. The initial
+tone phases keep every step consistent and the range phases away from their
+wrap. Channel 1 lacks its 20 kHz tone. Channel 2 has its 4 kHz tone 0.03
+cycles off, so the second step is 0.15 cycles out, and tone 4 disabled. The
+run ends once all channels have held TRACK with phase lock for 40 ms, and at
+260 ms at the latest.
 
 The events case runs four PM channels with the PPS enabled but never valid,
 200 epochs per second and 27 ms. The PPS rises at cycles 100,000, 300,000 and
@@ -707,10 +714,13 @@ backend_meas_tones  record format, one record per channel and epoch, loop freque
                     count in TRACK (4.2), and in the records settled 5 / B_L after phase lock
                     the phase of every tone in the plant within 6 sigma + 0.01 cycles of the
                     truth at E - 52, its amplitude within 10 % of 2 A J1(m) times the J0 of
-                    the other tones, the amplitude of an absent tone below its threshold, the
-                    present bits, the ambiguity flag against the chain of the specification
-                    run on the truth phases, range 0 when ambiguous, and the range within
-                    6 sigma + 0.01 cycles of the last step
+                    the other tones, the amplitude of an absent tone below its threshold and
+                    the present bits. The chain of the specification, run in integers on the
+                    tone phases and present bits of each record, must give exactly its
+                    ambiguity flag and range. Run on the truth phases it must be ambiguous on
+                    channels 1 and 2 only, and each resolved range must lie within
+                    6 sigma + 0.01 cycles of the last step of the truth, modulo the product
+                    of the ratios
 backend_meas_events epoch times exactly on the free-running schedule from T0 = 0, FREE_RUN on
                     every record, PPS offset 2^32 - 1 before the first edge, NO_PHASE and
                     phase 0 on the withheld epoch with every record started 16,384 cycles or

@@ -55,8 +55,9 @@ function automatic bit configure_meas(string name, tb_random rng, inout real run
     // Five tones on every channel, each chain step ending on an integer
     // ratio: 4 kHz, 20 kHz and 100 kHz on channels 0 to 2, and 4 kHz, the
     // 44 kHz less 4 kHz difference and 280 kHz on channel 3. Channel 1 lacks
-    // its 20 kHz tone, channel 2 has its 4 kHz tone 0.02 cycles off, so 0.1
-    // cycles off at the second step, and tone 4 disabled.
+    // its 20 kHz tone, channel 2 has its 4 kHz tone 0.03 cycles off, so 0.15
+    // cycles out at the second step, and tone 4 disabled. The carriers lie 5
+    // to 20 kHz from their nominals.
     "meas_tones": begin
       run_ms               = 220.0;
       case_k_log2          = 0;
@@ -66,16 +67,21 @@ function automatic bit configure_meas(string name, tb_random rng, inout real run
       meas_case_fd         = $fopen({dir, "/meas_case.txt"}, "w");
       $fdisplay(meas_case_fd, "case %s", name);
       for (int c = 0; c < NumChan; c++) begin
-        signal[c].offset = (2.0 * rng.uniform() - 1.0) * 1.0e3;
+        signal[c].offset = (rng.uniform() < 0.5 ? -1.0 : 1.0) * (5.0e3 + 15.0e3 * rng.uniform());
         signal[c].rate   = 0.0;
         signal[c].phase0 = rng.uniform();
-        signal[c].cn0_db = 60.0;
+        signal[c].cn0_db = 70.0;
         cfg[c].loop.bw   = Bw300;
         add_tone(c, 0, 100.0e3, 0.5);
         add_tone(c, 1, 20.0e3, 0.3);
         add_tone(c, 2, 4.0e3, 0.3);
         add_tone(c, 3, 44.0e3, 0.3);
         add_tone(c, 4, 280.0e3, 0.3);
+
+        // Initial phases that keep every step consistent and every range
+        // phase away from the wrap, where noise would move the range by
+        // the product of the ratios.
+        signal[c].tone_phase0 = '{0.25, 0.85, 0.37, 0.07, 0.9};
         for (int k = 0; k < NumTone; k++) expected[k] = pm_tone_amplitude(c, k);
         for (int k = 0; k < NumTone; k++) begin
           cfg[c].tone.amp_thr[k] = 16'(longint'($floor(0.5 * expected[k])));
@@ -99,7 +105,7 @@ function automatic bit configure_meas(string name, tb_random rng, inout real run
         end
         if (c == 1) signal[c].tone_index[1] = 0.0;
         if (c == 2) begin
-          signal[c].tone_phase0[2] = 0.02;
+          signal[c].tone_phase0[2] = 0.4;
           cfg[c].tone.enable[4]    = 1'b0;
         end
         meas_note_chain(c);

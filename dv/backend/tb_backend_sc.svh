@@ -145,6 +145,17 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       end
     end
 
+    // UQPSK Q arm before any lock: Q rate ratios 1, 2, 4 and 8, 20 ms
+    "uqpsk_arm": begin
+      run_ms = 20.0;
+      for (int c = 0; c < NumChan; c++) begin
+        draw_doppler(rng, signal[c], run_ms * 1.0e-3);
+        sc_channel(c, rng, ModUqpsk, ScHighRate, 60.0);
+        signal[c].q_rate_log2    = c;
+        cfg[c].demod.q_rate_log2 = 3'(c);
+      end
+    end
+
     // Eb/N0 of 6.3 to 7.8 dB around the 6.79 dB of BER 1e-3
     "bpsk_ber": begin
       run_ms = 800.0;

@@ -30,6 +30,13 @@ backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
 backend_uqpsk_line_POST    := $(call sc_post,uqpsk_line)
 backend_uqpsk_line_TIMEOUT := 2400
 
+# UQPSK Q arm at Q rate ratios 1, 2, 4 and 8 before any lock, 20 ms
+TESTS += backend_uqpsk_arm
+backend_uqpsk_arm_BENCH   := backend
+backend_uqpsk_arm_ARGS    := +seed=1 +case=uqpsk_arm +k_log2=0
+backend_uqpsk_arm_POST    := $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case uqpsk_arm
+backend_uqpsk_arm_TIMEOUT := 900
+
 # ============================================================================
 # Long runs, outside make test
 # ============================================================================

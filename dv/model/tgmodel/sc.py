@@ -591,6 +591,42 @@ def evaluate_commit(directory, checker):
                      run_s > max(times) + 0.1)
 
 
+def evaluate_arm(directory, checker, settle_s=0.002):
+    """UQPSK Q arm outside TRACK, where the offset stays 0: each Q value
+    follows the I value of its last I symbol, and 2^n I values lie between
+    consecutive Q values."""
+    soft = load_soft(directory)
+    for c in range(NUM_CHAN):
+        params = load_plant(directory, f"ch{c}")
+        n = min(params["q_rate_log2"], 3)
+        label = f"uqpsk_arm chan {c} ratio {2 ** n}"
+        i_cycles, _ = soft[(c, 0)]
+        q_cycles, _ = soft[(c, 1)]
+        i_cycles = i_cycles[i_cycles >= settle_s * FS]
+        q_cycles = q_cycles[q_cycles >= settle_s * FS]
+        if not checker.above(f"{label}: I values", len(i_cycles), 1000):
+            continue
+        checker.within(f"{label}: Q values against I values over 2^n", len(q_cycles),
+                       len(i_cycles) / 2 ** n, 2)
+        if len(q_cycles) < 2:
+            checker.true(f"{label}: two Q values", False)
+            continue
+        # I values before each Q value, and the gap from the last of them
+        before = np.searchsorted(i_cycles, q_cycles, side="left")
+        gap = q_cycles[before > 0] - i_cycles[before[before > 0] - 1]
+        checker.below(f"{label}: largest gap from the last I value to its Q value, cycles",
+                      int(np.max(gap)), 16)
+        checker.above(f"{label}: smallest gap from the last I value to its Q value, cycles",
+                      int(np.min(gap)), 1)
+        between = np.diff(before)
+        checker.equal(f"{label}: Q symbols that do not hold 2^n I symbols",
+                      int(np.sum(between != 2 ** n)), 0)
+        status = load_status(directory)[c]
+        checker.true(f"{label}: channel outside TRACK for the run",
+                     not np.any(status["state"] == SUP_TRACK))
+    return {}
+
+
 # =============================================================================
 # Measurement records and PPS
 # =============================================================================
@@ -668,32 +704,50 @@ def tone_amplitude(params, tone):
     return value
 
 
-def chain_model(case, c, psi):
-    """Ambiguity chain of the specification on range phases psi[k] (cycles,
-    arrays over epochs). Returns (ambiguous, range in cycles of the last step)
-    per epoch, with presence left to the caller."""
-    steps = [case["step"][(c, k)] for k in range(5)]
-    active = [k for k in range(5) if (case["chain_en"][c] >> k) & 1 and steps[k]["enable"]]
-    threshold = case["consist"][c] / 65536.0
-    epochs = len(psi[0])
+def active_steps(case, c):
+    return [k for k in range(5)
+            if (case["chain_en"][c] >> k) & 1 and case["step"][(c, k)]["enable"]]
+
+
+def chain_model(case, c, psi, present):
+    """Ambiguity chain of the specification in its integer form: psi holds
+    the range phases of the five tones (Q0.32), present the present bits.
+    Returns (ambiguous, range Q16.32, steps)."""
+    mask = (1 << 48) - 1
+    active = active_steps(case, c)
     if not active:
-        return np.ones(epochs, bool), np.zeros(epochs), active
-    ambiguous = np.zeros(epochs, bool)
-    resolved = None
+        return True, 0, active
+    ambiguous = False
+    resolved = 0
     for number, k in enumerate(active):
-        step = steps[k]
-        phase = psi[step["tone_a"]] - (psi[step["tone_b"]] if step["diff"] else 0.0)
-        phase = np.mod(phase, 1.0)
+        step = case["step"][(c, k)]
+        used = [step["tone_a"]] + ([step["tone_b"]] if step["diff"] else [])
+        if any(tone > 4 or not (present >> tone) & 1 for tone in used):
+            ambiguous = True
+            continue
+        phase = psi[step["tone_a"]]
+        if step["diff"]:
+            phase = (phase - psi[step["tone_b"]]) % (1 << 32)
         if number == 0:
             resolved = phase
             continue
         if step["ratio"] == 0:
-            ambiguous[:] = True
-        coarse = step["ratio"] * resolved
-        residual = tones.wrap(coarse - phase)
-        ambiguous |= np.abs(residual) > threshold
-        resolved = np.mod(coarse - residual, 2.0 ** 16)
-    return ambiguous, resolved, active
+            ambiguous = True
+        coarse = (step["ratio"] * resolved) & mask
+        residual = ((coarse - phase) & mask) & 0xFFFFFFFF
+        residual = residual - (1 << 32) if residual >> 31 else residual
+        if abs(residual) > case["consist"][c] << 16:
+            ambiguous = True
+        resolved = (coarse - residual) & mask
+    return ambiguous, (0 if ambiguous else resolved), active
+
+
+def chain_span(case, c, active):
+    """Cycles of the last step that the chain resolves, the product of the ratios."""
+    span = 1
+    for k in active[1:]:
+        span *= max(1, case["step"][(c, k)]["ratio"])
+    return span
 
 
 def evaluate_meas_tones(directory, checker):
@@ -729,7 +783,8 @@ def evaluate_meas_tones(directory, checker):
         before = checker.failed
 
         # every tone, enabled or not, present in the plant or not
-        psi = []
+        psi_truth = []
+        expected_present = 0
         for k in range(5):
             entry = params["tone"][k]
             expected_phase = tones.tone_phase(truth, k, index)
@@ -741,6 +796,7 @@ def evaluate_meas_tones(directory, checker):
             in_plant = entry["index"] > 0
             expect_present = int(enabled and in_plant
                                  and amplitude >= case["amp_thr"][(c, k)])
+            expected_present |= expect_present << k
             checker.equal(f"{label}: tone {k} records with the present bit wrong",
                           int(np.sum(present != expect_present)), 0)
             if in_plant:
@@ -755,37 +811,48 @@ def evaluate_meas_tones(directory, checker):
                 checker.below(f"{label}: tone {k} absent, largest amplitude against the "
                               f"threshold {case['amp_thr'][(c, k)]}", float(np.max(seen_amp)),
                               case["amp_thr"][(c, k)])
-            psi.append(np.mod(-expected_phase, 1.0))
+            psi_truth.append(np.mod(-expected_phase, 1.0))
 
-        # ambiguity chain, presence from the plant
-        ambiguous, expected_range, active = chain_model(case, c, psi)
-        for k in active:
-            step = case["step"][(c, k)]
-            used = [step["tone_a"]] + ([step["tone_b"]] if step["diff"] else [])
-            for tone in used:
-                if tone > 4 or not ((case["tone_en"][c] >> tone) & 1
-                                    and params["tone"][tone]["index"] > 0):
-                    ambiguous[:] = True
-        flagged = np.array([bool(f["flags"] & rec.FLAG_AMBIGUOUS) for f in locked])
-        ranges = np.array([f["range"] for f in locked], dtype=np.int64)
-        checker.equal(f"{label}: records whose ambiguity flag differs from the chain model "
-                      f"(model: {int(np.sum(ambiguous))} of {len(locked)} ambiguous)",
-                      int(np.sum(flagged != ambiguous)), 0)
-        checker.equal(f"{label}: ambiguous records with a range", int(np.sum(ranges[flagged] != 0)),
-                      0)
-        good = ~flagged & ~ambiguous
-        if np.any(good):
-            last = case["step"][(c, active[-1])]
-            tone = last["tone_a"]
-            sigma = tones.tone_phase_sigma(params, tone, epoch_s)
+        # The chain is run on the phases and present bits of each record, so
+        # the flag and the range must match exactly. The truth phases give
+        # the outcome the stimulus is built for and the range's physical value.
+        flag_wrong = 0
+        range_wrong = 0
+        truth_flags = []
+        errors = []
+        for number, fields in enumerate(locked):
+            psi = [(-fields["tone_phase"][k]) % (1 << 32) for k in range(5)]
+            ambiguous, expected_range, active = chain_model(case, c, psi, fields["tone_present"])
+            flagged = bool(fields["flags"] & rec.FLAG_AMBIGUOUS)
+            flag_wrong += int(flagged != ambiguous)
+            range_wrong += int(fields["range"] != expected_range)
+            truth_psi = [int(round(psi_k[number] * 2.0 ** 32)) % (1 << 32) for psi_k in psi_truth]
+            truth_ambiguous, truth_range, _ = chain_model(case, c, truth_psi, expected_present)
+            truth_flags.append(truth_ambiguous)
+            if not flagged and not truth_ambiguous:
+                span = chain_span(case, c, active)
+                difference = np.mod((fields["range"] - truth_range) / 2.0 ** 32 + 2.0 ** 15,
+                                    2.0 ** 16) - 2.0 ** 15
+                errors.append(float(tones.wrap(difference / span)) * span)
+        checker.equal(f"{label}: records whose ambiguity flag differs from the chain on their "
+                      f"own phases", flag_wrong, 0)
+        checker.equal(f"{label}: records whose range differs from the chain on their own "
+                      f"phases", range_wrong, 0)
+        intended = c in (1, 2)
+        checker.equal(f"{label}: records whose chain on the truth phases is "
+                      f"{'not ' if intended else ''}ambiguous",
+                      sum(1 for f in truth_flags if f != intended), 0)
+        if not intended:
+            last = case["step"][(c, active_steps(case, c)[-1])]
+            sigma = tones.tone_phase_sigma(params, last["tone_a"], epoch_s)
             if last["diff"]:
                 sigma = np.hypot(sigma, tones.tone_phase_sigma(params, last["tone_b"], epoch_s))
-            error = np.mod(ranges[good] / 2.0 ** 32 - expected_range[good] + 2.0 ** 15,
-                           2.0 ** 16) - 2.0 ** 15
-            print(f"    {label}: range {ranges[good][-1] / 2.0 ** 32:.5f} cycles against "
-                  f"{expected_range[good][-1]:.5f} from the plant, steps {active}")
-            checker.below(f"{label}: range error against the chain model, cycles of the last "
-                          f"step", float(np.max(np.abs(error))), 6 * sigma + 0.01)
+            checker.above(f"{label}: resolved records", len(errors), 0)
+            if errors:
+                print(f"    {label}: {len(errors)} resolved records, range error up to "
+                      f"{np.max(np.abs(errors)):.5f} cycles of the last step")
+                checker.below(f"{label}: range error against the truth, cycles of the last "
+                              f"step", float(np.max(np.abs(errors))), 6 * sigma + 0.01)
         if checker.failed > before:
             misses.append(label)
     return {"misses": misses}
@@ -993,7 +1060,7 @@ EVALUATORS = {
     "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
     "uqpsk_template": evaluate_lock, "uqpsk_ratio": evaluate_lock, "bpsk_ber": evaluate_ber, "bpsk_fll": evaluate_fll,
     "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step, "qpsk_hold": evaluate_hold,
-    "sc_commit": evaluate_commit, "meas_tones": evaluate_meas_tones,
+    "sc_commit": evaluate_commit, "uqpsk_arm": evaluate_arm, "meas_tones": evaluate_meas_tones,
     "meas_events": evaluate_meas_events,
 }
 
