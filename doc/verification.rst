@@ -450,7 +450,33 @@ top-uc5       make       four PM carriers at 50 dB-Hz, channels 0 and 1 3 kHz ap
                          channel locked on its own carrier within 2 s, then bandwidth,
                          tone-set and PM-option commits with no state, slip, false-lock or
                          lock-loss event
+top_commit    make test  channel 0 at 50 dB-Hz, -60 kHz and 10 kHz/s with a second tone,
+                         100 Hz loop; once locked, commits from PM to BPSK and back and a
+                         tone-set commit 10 ms apart (4.3)
+top-commits   make       as top_commit from the 300 Hz loop, first narrowed to 10 Hz, then
+              target     the two mode commits and the tone-set commit 30 ms apart, widened
+                         to 300 Hz, then a 40 dB fade of 70 ms with a commit to BPSK and
+                         one back to PM in COAST (4.3)
+top_stall     make test  channel 0 tracking at 60 dB-Hz and channels 1 to 3 searching empty
+                         bands with SEARCH time-outs of 2, 2 and 3 ticks; the sink held for
+                         5 ms and later for 15 ms (4.4)
+top_index14   make test  channel 0 at 50 dB-Hz, 100 Hz loop, once locked the tone index
+                         raised from 1.0 to 1.4 rad and the new index committed 1 ms later,
+                         45 ms held (4.5)
+top-corners   make       as top_index14 held for 70 ms, then the whole input stepped 30 dB
+              target     down and 30 ms later back up, then ten clipping bursts of 200
+                         samples at +26 dB one millisecond apart (4.5)
+top_range     make test  three tones at 100.0125 kHz, 1/5 and 1/25 of it, that are the
+                         uplink tones delayed by 10,000.37 ADC samples, uplink reference
+                         programmed, chain from the lowest tone in two steps of 5, 120 ms
+                         held after lock (4.6); top-range holds 300 ms
 ============= ========== ==================================================================
+
+Every top-level run enables the overflow interrupt alone. Two concurrent
+assertions watch the sequence word of each record at the port: it never steps
+back, and it skips numbers only while irq_o is high. The skipped numbers are
+summed, and after the drain their sum plus the numbers taken after the last
+record received must equal OUT_OVERFLOW.
 
 4.2 Record Checks
 -----------------
@@ -481,6 +507,90 @@ DDS word in TRACK                       the DDS model's frequency (400 MHz refer
                                         the true IF within 0.3 B_L + 2 Hz
 record count                            one record per epoch between the first and the last
 ======================================= ========================================================
+
+4.3 Commit Checks
+-----------------
+
+The commit cases run at 50 dB-Hz with epochs every 10 ms, a narrowing dwell of
+1823 ticks (20 ms) and a sideband test of 60 blocks (21 ms). The BPSK
+configuration has a symbol rate of 20 ksym/s, so every symbol holds whole cycles
+of both tones and the Costas error sees the residual carrier alone. The bench
+reads STATE two ticks after each commit and expects TRACK with the loop mode of
+the new modulation (PLL or COSTAS), and in COAST expects COAST with HOLD. The
+checks of ``tgmodel.topcases commits`` are given in the following table. A
+pair is two records of consecutive epochs, both in TRACK with phase lock and
+outside the fade, and sigma is the linear-theory phase error of the wider of
+the two loops.
+
+======================================= ========================================================
+Check                                   Bound
+======================================= ========================================================
+events from lock to the fade            no state, slip, false-lock, lock-loss or detection event
+commit events                           one per modulation commit, old and new modulation in
+                                        the argument
+Doppler count of every pair             true carrier cycles within 8 sigma + 0.01 cycles
+phase of every pair against the loop    the mean of the two records' frequencies times the epoch
+frequency                               within 8 sigma + 0.01 cycles + (0.3 B_L + 2 Hz) times
+                                        the epoch
+pair around each commit in TRACK        locked on both records, Doppler count as above
+pair around each commit in COAST        both records in HOLD, phase advance equal to the mean
+                                        frequency times the epoch within 0.01 cycles
+after the fade                          no SEARCH entry, detection or false lock, TRACK regained
+                                        within 150 ms of the fade's end
+records                                 the 10 Hz loop, COSTAS and tone 1 present where committed
+======================================= ========================================================
+
+4.4 Stall Checks
+----------------
+
+The stall case measures the record rate from the stamps of the records
+produced during the 5 ms stall, as rows of 64 bits per second. It must reach
+80 % of the largest aggregate rate of the interface document (390,400 rows per
+second), so that the stall is a real test of the FIFO. OUT_OVERFLOW must read 0
+at the end of that stall and no sequence gap may appear before the long stall.
+The 15 ms stall must drop records and raise the overflow interrupt, and the
+sequence checks of 4.2 and the stream assertions then hold with those drops.
+The check of one record per channel and epoch is left out, because drops
+remove measurement records.
+
+4.5 Corner Checks
+-----------------
+
+The corner case counts overrange samples and clip bursts in the bench with the
+burst rule of the tg_front specification and compares them with CLIP_SAMPLES
+and CLIP_BURSTS after the bursts, exactly. The other checks are given in the
+following table. The tone-phase bound uses the sigma of the 1.0 rad index,
+which is larger than that at 1.4 rad, and leaves out the epoch that holds a
+step.
+
+======================================= ========================================================
+Check                                   Bound
+======================================= ========================================================
+false-lock events after lock            none, and COUNTS reads 0 after the index change
+events up to the clipping bursts        no state, slip, lock-loss or detection event
+events after lock                       no SEARCH entry and no detection, so lock is kept or
+                                        regained from memory, and the last record is locked
+tone phase in TRACK at 1.4 rad and after IF tone phase within 6 sigma + 0.01 cycles
+each AGC step
+AGC word 30 ms after the step down      30 dB above the word before it within 1 dB (51.2 LSB
+                                        per dB of the VGA model)
+AGC word 30 ms after the step back up   the word before the step down within 1 dB
+AGC word during the bursts              at least 16 LSB below the word before them
+======================================= ========================================================
+
+4.6 Range Check
+---------------
+
+The range case programs REF_TIME as the sample count read at the start and
+REF_PHASE of each tone as its transmitted phase at that sample, with REF_FREQ
+the tone frequency in Q0.48. The plant's tone frequencies are those words
+exactly. For settled records in TRACK (from 5 / B_L after lock) every tone must
+be present, the ambiguity flag clear, and the range within 6 sigma + 0.01
+cycles of tone 0 of f_0 (tau + 52) / fs, with tau the two-way delay and sigma
+that of tone 0 over one epoch. The spread over successive epochs must stay
+within twice that bound. The epochs fall 100 times a second, and the tone
+frequencies are chosen so that an epoch does not hold a whole number of tone
+cycles, so the uplink reference moves between epochs.
 
 5 Back-end bench
 ================

@@ -117,7 +117,8 @@ package tb_bus_pkg;
   // ===========================================================================
 
   // TREADY follows a seeded pattern: random single-cycle stalls at a set
-  // probability, and long stalls of a set length at a set interval.
+  // probability, and long stalls of a set length at a set interval. It stays
+  // low while hold is set.
   class tb_axis_sink;
     virtual tb_axis_if            vif;
     tb_random                     rng;
@@ -128,6 +129,7 @@ package tb_bus_pkg;
     longint                       beats;
     longint                       cycle;
     bit                           in_reset;
+    bit                           hold;
     protected int unsigned        long_left;
     protected logic        [31:0] held_data;
     protected logic               held_last;
@@ -140,6 +142,7 @@ package tb_bus_pkg;
       stall_probability   = 0.0;
       long_stall_cycles   = 0;
       long_stall_interval = 0;
+      hold                = 1'b0;
       vif.tready          = 1'b0;
     endfunction
 
@@ -150,7 +153,9 @@ package tb_bus_pkg;
         cycle++;
 
         // TREADY for the coming edge
-        if (long_left > 0) begin
+        if (hold) begin
+          vif.tready = 1'b0;
+        end else if (long_left > 0) begin
           long_left--;
           vif.tready = 1'b0;
         end else if (long_stall_interval > 0 && (cycle % long_stall_interval) == 0) begin

@@ -115,8 +115,8 @@ module tb_top;
 
   tb_signal_cfg            signal;
   tb_plant                 plant;
-  tb_signal_cfg            signals    [MaxPlant];
-  tb_plant                 plants     [MaxPlant];
+  tb_signal_cfg            signals                  [MaxPlant];
+  tb_plant                 plants                   [MaxPlant];
   int unsigned             num_plants;
   tb_vga_pair              vga;
   tb_adc                   adc;
@@ -132,13 +132,20 @@ module tb_top;
   real                     gain;
   tb_dds                   dds;
   tb_scoreboard            board;
-  tb_record                earlier    [       $];
+  tb_record                earlier                  [       $];
   int                      dds_fd;
   int                      commit_fd;
+  real                     input_gain = 1.0;
+  longint                  clip_samples_seen = 0;
+  longint                  clip_bursts_seen = 0;
+  int unsigned             clean_run = 16;
+  bit                      clipping_expected = 1'b0;
+  bit                      drops_expected = 1'b0;
 
   // The ADC word for edge n is driven half a cycle before it, and the plant
   // is sampled at the VGA gain of the DAC word in force. Every spacecraft of
-  // the beam adds its own signal, and only the first one adds noise.
+  // the beam adds its own signal, and only the first one adds noise. The
+  // input gain scales the whole input for the AGC step and clipping cases.
   always @(negedge clk) begin
     logic [AdcW-1:0] code;
     logic            over;
@@ -151,9 +158,16 @@ module tb_top;
       end
       sample = 0.0;
       for (int k = 0; k < num_plants; k++) sample += plants[k].if_sample();
-      adc.convert(gain * sample, code, over);
+      adc.convert(gain * input_gain * sample, code, over);
       adc_data = rst_n ? code : '0;
       adc_or   = rst_n ? over : 1'b0;
+      if (rst_n && over) begin
+        clip_samples_seen++;
+        if (clean_run >= 16) clip_bursts_seen++;
+        clean_run = 0;
+      end else if (rst_n && clean_run < 16) begin
+        clean_run++;
+      end
       for (int k = 0; k < num_plants; k++) begin
         if (plants[k].n % 16 == 0) plants[k].write_truth();
         plants[k].advance(1);
@@ -291,6 +305,7 @@ module tb_top;
     master.write(RegMeasCtrl, 32'h0000_0A00);
     master.write(RegDdsScale, 32'(longint'($floor(TwoP32 * Fs / DdsRef + 0.5))));
     master.write(RegOutCtrl, 32'h0000_0007);
+    master.write(RegIrqEnable, IrqOverflowBit);
   endtask
 
   // Reset in mid-traffic, then an access in the first cycle after it and the
@@ -314,6 +329,8 @@ module tb_top;
     configure_channel(0, Bw100);
     tb_info($sformatf("reset in traffic after %0d records", earlier.size()));
   endtask
+
+  `include "tb_top_live.svh"
 
   // ===========================================================================
   // Run
@@ -416,6 +433,7 @@ module tb_top;
     dac_fd     = $fopen({dir, "/dac.txt"}, "w");
     dds_fd     = $fopen({dir, "/dds.txt"}, "w");
     commit_fd  = $fopen({dir, "/commits.txt"}, "w");
+    marks_fd   = $fopen({dir, "/marks.txt"}, "w");
     dds        = new(DdsRef);
     board      = new();
     num_plants = 1;
@@ -443,6 +461,9 @@ module tb_top;
       "four": begin
         run_ms = 2000.0;
         setup_four(rng);
+      end
+      "commits", "stall", "corners", "range": begin
+        setup_live(rng, run_ms);
       end
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
@@ -528,6 +549,23 @@ module tb_top;
           run_cycles = cycle;
         end
       end
+      "commits": begin
+        run_commits(start_cycle, locked_at);
+        run_cycles = cycle;
+      end
+      "stall": begin
+        drops_expected = 1'b1;
+        run_stall(start_cycle);
+        run_cycles = cycle;
+      end
+      "corners": begin
+        run_corners(start_cycle, locked_at);
+        run_cycles = cycle;
+      end
+      "range": begin
+        run_range(count_lo, count_index, start_cycle, locked_at);
+        run_cycles = cycle;
+      end
       default: begin
         configure_channel(0, Bw100);
         start_cycle = cycle;
@@ -589,9 +627,11 @@ module tb_top;
     for (int k = 0; k < num_plants; k++) plants[k].close_files();
     $fclose(dac_fd);
     $fclose(commit_fd);
+    $fclose(marks_fd);
 
-    // one record per channel and epoch between its first and its last
-    for (int c = 0; c < num_plants; c++) begin
+    // one record per channel and epoch between its first and its last, where
+    // no record is dropped
+    for (int c = 0; c < (drops_expected ? 0 : num_plants); c++) begin
       int     meas_records;
       longint first_epoch;
       longint last_epoch;
@@ -616,10 +656,11 @@ module tb_top;
     board.expect_value("next sequence number", real'(sink.parser.done.size() + overflow), 0.0);
     board.observe("next sequence number", real'(sequence_next));
     board.final_check();
+    check_skipped(overflow, sequence_next);
     $fclose(dds_fd);
     tb_check(dds.updates > 0, "no DDS word update");
     tb_check(sink.parser.done.size() > 0, "no record at the output");
-    tb_check(adc.overrange_count == overrange_before, $sformatf(
+    tb_check(clipping_expected || adc.overrange_count == overrange_before, $sformatf(
              "%0d ADC overrange samples in a run without clipping",
              adc.overrange_count - overrange_before
              ));

@@ -8,7 +8,7 @@ top_FLIST  := rtl/tg_top.f
 top_SRCS   := dv/common/tb_pkg.sv dv/common/tb_apb_if.sv dv/common/tb_axis_if.sv \
               dv/common/tb_bus_pkg.sv dv/common/tb_watchdog.sv dv/plant/tb_plant_pkg.sv \
               dv/plant/tb_pps.sv dv/top/tb_top.sv
-top_VFLAGS := -CFLAGS -O2
+top_VFLAGS := -CFLAGS -O2 +incdir+dv/top
 
 # APB, one PM channel through the VGA and ADC models, stalling sink, 120 ms
 TESTS += top_smoke
@@ -75,3 +75,49 @@ top-uc5-imbalance: $(BUILD)/bench/top/stamp
 	  +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc5_imbalance +seed=22 $(UC5_ARGS) +imbalance_db=3 \
 	  | tee $(BUILD)/tests/top_uc5_imbalance/log
 	$(PYTHON) -m tgmodel.records four --dir $(BUILD)/tests/top_uc5_imbalance --lock-within 2.0
+
+# ============================================================================
+# Live commits, output stalls and corner cases
+# ============================================================================
+
+TOPCASES := $(PYTHON) -m tgmodel.topcases
+
+# mode commits PM to BPSK and back and a tone-set commit in TRACK
+TESTS += top_commit
+top_commit_BENCH   := top
+top_commit_ARGS    := +seed=32 +case=commits +quick=1
+top_commit_POST    := $(TOPCASES) commits --dir $$TEST_DIR
+top_commit_TIMEOUT := 1500
+
+# sink stalls of 5 ms and 15 ms at about 95 % of the largest record rate
+TESTS += top_stall
+top_stall_BENCH   := top
+top_stall_ARGS    := +seed=31 +case=stall
+top_stall_POST    := $(TOPCASES) stall --dir $$TEST_DIR
+top_stall_TIMEOUT := 900
+
+# tone index raised to 1.4 rad while locked (use case 2 trial)
+TESTS += top_index14
+top_index14_BENCH   := top
+top_index14_ARGS    := +seed=33 +case=corners +quick=1
+top_index14_POST    := $(TOPCASES) corners --dir $$TEST_DIR
+top_index14_TIMEOUT := 1500
+
+# range from three tones with the uplink reference
+TESTS += top_range
+top_range_BENCH   := top
+top_range_ARGS    := +seed=34 +case=range +hold_ms=120
+top_range_POST    := $(TOPCASES) range --dir $$TEST_DIR
+top_range_TIMEOUT := 1500
+
+# full runs outside make test: narrowing 300 Hz to 10 Hz, mode commits in
+# TRACK and in COAST; index change, 30 dB AGC steps and clipping bursts;
+# a longer range run
+TOP_LIVE_RUNS := commits corners range
+
+.PHONY: $(addprefix top-,$(TOP_LIVE_RUNS))
+$(addprefix top-,$(TOP_LIVE_RUNS)): top-%: $(BUILD)/bench/top/stamp
+	@rm -rf $(BUILD)/tests/top_$* && mkdir -p $(BUILD)/tests/top_$*
+	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_$* \
+	  +seed=41 +case=$* +hold_ms=300 | tee $(BUILD)/tests/top_$*/log
+	$(TOPCASES) $* --dir $(BUILD)/tests/top_$*
