@@ -276,17 +276,23 @@ module tb_top;
   // Polls the channel states until every channel of mask is in TRACK with
   // phase lock, and gives the bench cycle of the poll that saw it.
   task automatic wait_locked(logic [NumChan-1:0] mask, longint limit, output longint locked_at);
-    logic [31:0] state;
-    bit          all;
+    logic        [31:0] state;
+    bit                 all;
+    int unsigned        polls;
+    string              states;
     locked_at = -1;
+    polls     = 0;
     while (cycle < limit) begin
-      all = 1'b1;
+      all    = 1'b1;
+      states = "";
       for (int c = 0; c < NumChan; c++) begin
         if (mask[c]) begin
           master.read(set_addr(StatusBase, c, StaState), state);
           all &= state[2:0] == 3'd3 && state[13];
+          states = {states, $sformatf(" %0d:%0d/%0d", c, state[2:0], state[6:4])};
         end
       end
+      if (polls++ % 50 == 0) tb_info($sformatf("channel state/loop mode:%s", states));
       if (all) begin
         locked_at = cycle;
         return;
