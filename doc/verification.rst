@@ -512,7 +512,10 @@ record count                            one record per epoch between the first a
 -----------------
 
 The commit cases run at 50 dB-Hz with epochs every 10 ms, a narrowing dwell of
-1823 ticks (20 ms) and a sideband test of 60 blocks (21 ms). The BPSK
+1823 ticks (20 ms) and a sideband test of 60 blocks (21 ms). The loop holds
+each bandwidth for at least four time constants before the next narrowing
+step, so the narrowing from 300 Hz to 10 Hz takes at least 312 ms and the bench
+waits up to 400 ms for it. The BPSK
 configuration has a symbol rate of 20 ksym/s, so every symbol holds whole cycles
 of both tones and the Costas error sees the residual carrier alone. The bench
 reads STATE two ticks after each commit and expects TRACK with the loop mode of

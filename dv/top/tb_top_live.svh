@@ -197,11 +197,12 @@ task automatic run_commits(output longint start_cycle, output longint locked_at)
   if (locked_at < 0) return;
   wait_ms(hold_ms);
 
-  // narrowing in steps, each held for the dwell
+  // Narrowing in steps, each held for the dwell but never for less than four
+  // time constants of the loop it leaves, so 300 Hz to 10 Hz takes 312 ms.
   if (!quick) begin
     commit_live(0, live_mode_word(ModPm, Bw10, 5'b00001), "bandwidth 300 Hz to 10 Hz");
-    wait_bandwidth(0, Bw10, cycle + longint'(0.15 * Fs), seen_at);
-    tb_check(seen_at >= 0, "commits: 10 Hz loop not applied within 150 ms");
+    wait_bandwidth(0, Bw10, cycle + longint'(0.4 * Fs), seen_at);
+    tb_check(seen_at >= 0, "commits: 10 Hz loop not applied within 400 ms");
     if (seen_at >= 0) mark("narrowed");
     expect_state(0, SupTrack, LoopPll, 1'b1, "after narrowing");
     wait_ms(hold_ms);
