@@ -455,8 +455,8 @@ top_commit    make test  channel 0 at 50 dB-Hz, -60 kHz and 10 kHz/s with a seco
                          tone-set commit 10 ms apart (4.3)
 top-commits   make       as top_commit from the 300 Hz loop, first narrowed to 10 Hz, then
               target     the two mode commits and the tone-set commit 30 ms apart, widened
-                         to 300 Hz, then a 40 dB fade of 70 ms with a commit to BPSK and
-                         one back to PM in COAST (4.3)
+                         to 300 Hz, then a 40 dB fade of 100 ms with a commit to BPSK and
+                         one back to PM in COAST, each 12 ms after the last (4.3)
 top_stall     make test  channel 0 tracking at 60 dB-Hz and channels 1 to 3 searching empty
                          bands with SEARCH time-outs of 2, 2 and 3 ticks; the sink held for
                          5 ms and later for 15 ms (4.4)
@@ -515,7 +515,8 @@ The commit cases run at 50 dB-Hz with epochs every 10 ms, a narrowing dwell of
 1823 ticks (20 ms) and a sideband test of 60 blocks (21 ms). The loop holds
 each bandwidth for at least four time constants before the next narrowing
 step, so the narrowing from 300 Hz to 10 Hz takes at least 312 ms and the bench
-waits up to 400 ms for it. The BPSK
+waits up to 400 ms for it. The first epoch at the programmed step follows the
+first one at the reset step of 100 ms, so the first commit waits until 120 ms. The BPSK
 configuration has a symbol rate of 20 ksym/s, so every symbol holds whole cycles
 of both tones and the Costas error sees the residual carrier alone. The bench
 reads STATE two ticks after each commit and expects TRACK with the loop mode of
@@ -538,6 +539,7 @@ frequency                               within 8 sigma + 0.01 cycles + (0.3 B_L 
 pair around each commit in TRACK        locked on both records, Doppler count as above
 pair around each commit in COAST        both records in HOLD, phase advance equal to the mean
                                         frequency times the epoch within 0.01 cycles
+every pair in COAST with HOLD           as above, at least two pairs
 after the fade                          no SEARCH entry, detection or false lock, TRACK regained
                                         within 150 ms of the fade's end
 records                                 the 10 Hz loop, COSTAS and tone 1 present where committed

@@ -197,6 +197,10 @@ task automatic run_commits(output longint start_cycle, output longint locked_at)
   if (locked_at < 0) return;
   wait_ms(hold_ms);
 
+  // The first epoch falls at the reset step of 100 ms, so the first commit
+  // waits for two records at the programmed step.
+  while (cycle < longint'(0.12 * Fs)) @(negedge clk);
+
   // Narrowing in steps, each held for the dwell but never for less than four
   // time constants of the loop it leaves, so 300 Hz to 10 Hz takes 312 ms.
   if (!quick) begin
@@ -231,23 +235,25 @@ task automatic run_commits(output longint start_cycle, output longint locked_at)
   wait_ms(20.0);
 
   // A fade takes the channel to COAST, where two modulation commits must
-  // change neither state nor loop mode. The second one restores PM before
-  // the carrier returns, so the return test compares like amplitudes.
+  // change neither state nor loop mode. Each waits 12 ms, so that a pair of
+  // records in COAST surrounds it. The second one restores PM before the
+  // carrier returns, so the return test compares like amplitudes.
   fade_start = real'(cycle) / Fs + 1.0e-3;
   signals[0].fade_start.push_back(fade_start);
-  signals[0].fade_end.push_back(fade_start + 0.07);
+  signals[0].fade_end.push_back(fade_start + 0.1);
   signals[0].fade_depth_db.push_back(FadeDepthDb);
   mark("fade_start");
   wait_state(0, SupCoast, 1'b0, cycle + longint'(0.06 * Fs), seen_at);
   tb_check(seen_at >= 0, "commits: no COAST within 60 ms of a 40 dB fade");
   if (seen_at < 0) return;
   mark("coast");
+  wait_ms(12.0);
   commit_live(0, live_mode_word(ModBpsk, Bw300, 5'b00011), "modulation PM to BPSK in COAST");
   expect_state(0, SupCoast, LoopHold, 1'b0, "after PM to BPSK in COAST");
-  wait_ms(3.0);
+  wait_ms(12.0);
   commit_live(0, live_mode_word(ModPm, Bw300, 5'b00011), "modulation BPSK to PM in COAST");
   expect_state(0, SupCoast, LoopHold, 1'b0, "after BPSK to PM in COAST");
-  wait_state(0, SupTrack, 1'b1, longint'((fade_start + 0.07 + 0.15) * Fs), seen_at);
+  wait_state(0, SupTrack, 1'b1, longint'((fade_start + 0.1 + 0.15) * Fs), seen_at);
   tb_check(seen_at >= 0, "commits: TRACK not regained within 150 ms of the fade's end");
   if (seen_at >= 0) mark("regained");
   wait_ms(hold_ms);

@@ -198,6 +198,24 @@ def check_commit_spans(run, checker, chan, commits, stem):
                       abs(error), bound)
 
 
+def check_hold_pairs(run, checker, chan):
+    """In COAST the loop runs in HOLD on its frequency integrator alone, so the
+    integrated phase of consecutive epochs follows the recorded frequency."""
+    pairs = [(a, b) for a, b in adjacent_pairs(run.channel(chan), run.step)
+             if a["state"] == SUP_COAST and b["state"] == SUP_COAST
+             and a["mode"] == LOOP_HOLD and b["mode"] == LOOP_HOLD]
+    worst = 0.0
+    for a, b in pairs:
+        seconds = (b["epoch_time"] - a["epoch_time"]) / FS
+        integral = 0.5 * (loop_hertz(a) + loop_hertz(b)) * seconds
+        worst = max(worst, abs(counted_cycles(a, b) - integral))
+    print(f"    {len(pairs)} pairs in COAST, worst phase against the HOLD frequency "
+          f"{worst:.5f} cycles")
+    checker.below(f"{run.label}: integrated phase against the HOLD frequency in COAST, cycles",
+                  worst, 0.01)
+    return pairs
+
+
 def tone_phase_errors(run, chan, stem, tone, meas):
     """Tone phase errors (cycles) of records against the truth."""
     truth = load_truth(run.dir, stem)
@@ -258,6 +276,9 @@ def commits_case(directory, checker):
     exclude = [(fade, regained if regained is not None else float("inf"))] if fade else []
     check_phase_steps(run, checker, 0, "top", exclude)
     check_commit_spans(run, checker, 0, commits, "top")
+    if fade is not None:
+        checker.above("commits: consecutive records in COAST", len(check_hold_pairs(run, checker, 0)),
+                      2)
 
     # each commit took effect in the records
     narrowed = [f for f in meas if f["bw"] == 0]
