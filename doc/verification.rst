@@ -466,10 +466,11 @@ top_index14   make test  channel 0 at 50 dB-Hz, 100 Hz loop, once locked the ton
 top-corners   make       as top_index14 held for 70 ms, then the whole input stepped 30 dB
               target     down and 30 ms later back up, then ten clipping bursts of 200
                          samples at +26 dB one millisecond apart (4.5)
-top_range     make test  three tones at 100.0125 kHz, 1/5 and 1/25 of it, that are the
-                         uplink tones delayed by 10,000.37 ADC samples, uplink reference
-                         programmed, chain from the lowest tone in two steps of 5, 120 ms
-                         held after lock (4.6); top-range holds 300 ms
+top_range     make test  at 66 dB-Hz, three tones at 100.0125 kHz (1.0 rad), 1/5 and 1/25
+                         of it (0.4 rad each) that are the uplink tones delayed by
+                         10,000.37 ADC samples, uplink reference programmed, chain from
+                         the lowest tone in two steps of 5, 120 ms held after lock (4.6);
+                         top-range holds 300 ms
 ============= ========== ==================================================================
 
 Every top-level run enables the overflow interrupt alone. Two concurrent
@@ -593,7 +594,10 @@ exactly. For settled records in TRACK (from 5 / B_L after lock) every tone must
 be present, the ambiguity flag clear, and the range within 6 sigma + 0.01
 cycles of tone 0 of f_0 (tau + 52) / fs, with tau the two-way delay and sigma
 that of tone 0 over one epoch. The spread over successive epochs must stay
-within twice that bound. The epochs fall 100 times a second, and the tone
+within twice that bound. At 50 dB-Hz the phase noise of the 4 kHz tone, times
+the chain ratio of 5, reaches the default consistency threshold of 1/16 cycle
+in about half the epochs, so the case runs at 66 dB-Hz, where that threshold
+lies 4.6 sigma out. The epochs fall 100 times a second, and the tone
 frequencies are chosen so that an epoch does not hold a whole number of tone
 cycles, so the uplink reference moves between epochs.
 

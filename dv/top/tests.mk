@@ -106,7 +106,7 @@ top_index14_TIMEOUT := 1500
 # range from three tones with the uplink reference
 TESTS += top_range
 top_range_BENCH   := top
-top_range_ARGS    := +seed=34 +case=range +hold_ms=120
+top_range_ARGS    := +seed=34 +case=range +hold_ms=120 +cn0_db=66
 top_range_POST    := $(TOPCASES) range --dir $$TEST_DIR
 top_range_TIMEOUT := 1500
 
@@ -119,5 +119,5 @@ TOP_LIVE_RUNS := commits corners range
 $(addprefix top-,$(TOP_LIVE_RUNS)): top-%: $(BUILD)/bench/top/stamp
 	@rm -rf $(BUILD)/tests/top_$* && mkdir -p $(BUILD)/tests/top_$*
 	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_$* \
-	  +seed=41 +case=$* +hold_ms=300 | tee $(BUILD)/tests/top_$*/log
+	  +seed=41 +case=$* +hold_ms=300 $(if $(filter range,$*),+cn0_db=66) | tee $(BUILD)/tests/top_$*/log
 	$(TOPCASES) $* --dir $(BUILD)/tests/top_$*
