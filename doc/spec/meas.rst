@@ -227,29 +227,65 @@ minimum epoch step, so the records of one epoch never overlap the next epoch.
 
 The DDS word tunes the coherent reference for the channel selected by
 ``cfg_i.dds_chan``. It is computed from the loop's frequency integrator and
-rate, not from the NCO word, whose proportional term jitters. It is
-recomputed whenever ``loop_i[dds_chan].t_tick`` changes (every loop tick of
-that channel) and once after a change of ``dds_chan``. The word appears on
+rate, not from the NCO word, whose proportional term jitters. A smoother
+follows the frequency integrator of every channel, and the word of the
+selected channel is recomputed after each smoother update of that channel
+(every loop tick) and once after a change of ``dds_chan``. The word appears on
 ``dds_word_o`` with ``dds_valid_o`` high for one cycle and holds until the next
-update. The first update after a tick leaves D_dds = 10 cycles after the cycle
-in which the new ``t_tick`` is seen on ``loop_i``.
+update.
 
-With F = ``loop_i.freq``, R = ``loop_i.rate`` and t_v the value of ``time_o``
-in the cycle in which ``dds_valid_o`` is high, the word is computed in integer
-arithmetic as follows (``>>`` is an arithmetic shift, so it rounds down).
+Each channel's smoother is updated once per loop tick. The update reads
+``loop_i[c]`` 64 cycles after the cycle in which a new ``t_tick`` is seen,
+because the loop writes ``t_tick`` first and its frequency and rate within the
+following 64 cycles. With F = ``loop_i[c].freq`` and R = ``loop_i[c].rate``
+(whole frequency units per tick) the smoothed frequency S of the channel is
+updated as follows, in integer arithmetic (``>>`` is an arithmetic shift, so
+it rounds down).
+
+====== ============================================ =========================================
+Step   Value                                        Meaning
+====== ============================================ =========================================
+1      p = sat48(S + R)                             prediction from the loop rate
+2      e = F - p                                    residual, 49 bits
+3      S = F if abs(e) >= 2^28, else p + (e >> 5)   smoothed frequency, Q40.8 NCO units
+====== ============================================ =========================================
+
+R and ``t_tick`` are stored with S. The prediction follows a constant rate
+without lag, so only the loop's deviations from a ramp are filtered, by a
+first-order low pass of time constant 32 ticks (0.35 ms). A jump above about
+44 Hz (2^28 units), such as a load or a step of the loop, is taken at once.
+The smoother is there because the loop-branch CIC of tg_chan passes the
+sidebands of a 100 kHz tone at -42 dB, aliased to 8.85 kHz, and the frequency
+integrator of the 2 kHz loop follows that ripple by about 1 LSB rms of the
+DDS word. The low pass reduces the ripple by a factor of 19.
+
+With S, R and t_tick of the selected channel and t_v the value of ``time_o``
+in the cycle in which ``dds_valid_o`` is high, the word is computed as
+follows.
 
 ====== ========================================== ===========================================
 Step   Value                                      Meaning
 ====== ========================================== ===========================================
-1      d = min(t_v - t_tick, 65535)               cycles since the tick
-2      f = sat48(F + ((((R * d) >> 9) + 1) >> 1)) frequency at t_v, Q40.8 NCO units
+1      d = clip(t_v - t_tick - 576)               cycles since the middle of the NCO word
+2      f = sat48(S + ((((R * d) >> 9) + 1) >> 1)) frequency at t_v, Q40.8 NCO units
 3      g = 3 * 2^39 - (f >> 8)                    true IF in NCO units, 3 fs/4 - f
 4      W = sat32((g * dds_scale + 2^40) >> 41)    DDS word
 ====== ========================================== ===========================================
 
-Step 2 rounds R * d / 1024 to nearest, halves upward. sat48 clips to the signed 48-bit range, and
-sat32 clips to 0 .. 2^32 - 1. One NCO unit is fs / 2^41 Hz, so the true IF is
-f_IF = g * fs / 2^41.
+t_v - t_tick is taken modulo 2^32 as a signed value, and clip limits d to
+-65536 .. 65535. The loop frequency of a tick is the NCO word that tg_chan
+applies from 64 cycles after the tick for one tick of 1024 cycles. A loop
+that tracks a frequency ramp without phase error sets that word to the
+carrier frequency in the middle of its span, 64 + 512 = 576 cycles after the
+tick, so d counts from there and f is the carrier frequency being removed by
+the mixer in cycle t_v. Step 2 rounds R * d / 1024 to nearest, halves upward.
+sat48 clips to the signed 48-bit range, and sat32 clips to 0 .. 2^32 - 1. One
+NCO unit is fs / 2^41 Hz, so the true IF is f_IF = g * fs / 2^41.
+
+The word of a tick leaves D_dds = 78 cycles after the cycle in which the new
+``t_tick`` of the selected channel is seen on ``loop_i``, and the word after a
+change of ``dds_chan`` leaves 10 cycles after the change, from the stored
+values of the newly selected channel.
 
 ``cfg_i.dds_scale`` is unsigned Q0.32 and holds the ratio of fs to the DDS
 reference clock f_ref:
@@ -268,6 +304,6 @@ so the word is within one LSB of the loop's carrier estimate.
 -----------
 
 A reset clears the sample counter, the PPS state and counters, the epoch
-schedule, the pending records and the DDS word. ``epoch_req_o``,
-``rec_o.valid``, ``event_o.valid`` and ``dds_valid_o`` are low during reset and
-in the first cycle after it. Records and epochs in progress are lost.
+schedule, the pending records, the DDS smoothers and the DDS word.
+``epoch_req_o``, ``rec_o.valid``, ``event_o.valid`` and ``dds_valid_o`` are low
+during reset and in the first cycle after it. Records and epochs in progress are lost.

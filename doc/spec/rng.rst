@@ -6,17 +6,23 @@ channel on the PM quadrature stream ``pm_i`` and resolves the range ambiguity
 down a programmed chain. Two correlator lanes serve the four channels in their
 slots. Lane 0 mixes a sample with tones 0 to 3 on the four cycles of its slot,
 one tone per cycle, and lane 1 mixes it with tone 4. Each lane holds the tone
-NCOs and epoch accumulators of its tones for every channel. At the epoch flag
-the closed sums go to one polar unit (pipelined CORDIC and amplitude divider),
-which takes one sum per cycle. Lane 0 has priority, and the tone 4 sums wait in
-a queue of four entries for the cycles in which lane 0 closes nothing. The
-results are written into per-channel registers, from which the chain and the
-result read them. The chain runs as a pipeline. Every stage runs in every
-mode, so the latency is one fixed cycle count.
+NCOs and epoch accumulators of its tones for every channel, each written
+through its own channel and tone enable.
+
+At a channel's epoch flag the five closed sums are copied into a bank of
+closed sums, and the channel joins a queue in front of one polar unit. The
+polar unit takes one sum every 20 cycles through an iterative CORDIC (one
+rotation per cycle) and a serial amplitude divider (one quotient bit per
+cycle), so a channel's five tones take 100 cycles. When the last amplitude of
+a channel is known, the channel enters the ambiguity chain, which runs its
+five steps one after the other on one multiplier in 41 cycles. Each
+channel's result then waits until a fixed count of cycles after its flagged
+sample, so the latency is the same for every channel, every tone and every
+mode, whatever the queue held.
 
 The unit relies on the channel stream carrying at most one sample every 4
-cycles and on every channel flagging once per epoch, so that at most four
-flags, one per channel, are in flight at a time.
+cycles and on the flags of one channel being at least 512 cycles apart, so
+that at most four channels, one flag each, are in flight at a time.
 
 3.7.1 Ports
 -----------
@@ -124,8 +130,7 @@ psi_k = f_k * (tau + D), where f_k is the uplink tone frequency in cycles per
 ADC sample and D is the receiver group delay of section 3.7.7. The range phase
 is therefore the same at every epoch and for every epoch rate. The reference
 values are computed once per epoch, when ``epoch_time_i`` changes, and are
-ready 26 cycles later, before any flagged sample of that epoch can reach the
-point where they are used. Each value is written into the range phase register
+ready 26 cycles later, long before the first CORDIC angle of that epoch. Each value is written into the range phase register
 of its tone, from which the tone phase theta_k is subtracted when it is known.
 ``epoch_time_i`` must therefore change once in every epoch, before the flagged
 samples of that epoch arrive, which the epoch scheduler of tg_meas does.
@@ -165,10 +170,11 @@ frequency. The product of the ratios must stay below 2^16 so that R does not
 wrap.
 
 The chain copies ``chain_en``, ``chain`` and ``consist_thr`` of the channel
-when the channel's result enters it, 17 cycles before ``result_o.valid``, and
-every step reads the copy, so a commit that lands while the result is in the
-chain applies from the next epoch. Tone presence is checked in the last of
-these cycles.
+when the channel enters it, and every step reads the copy, so a commit that
+lands while the channel is in the chain applies from the next epoch. The
+channel enters 136 cycles after its flagged sample on ``pm_i`` when the
+queue is empty and at most 436 cycles after it with three channels ahead. Tone
+presence is checked after the last step.
 
 3.7.7 Latency and Group Delay
 -----------------------------
@@ -180,14 +186,17 @@ sample (section 3.2.5, 43 cycles with the default front latency).
 ===================================================== ==================
 Path                                                  Cycles
 ===================================================== ==================
-flagged sample on ``pm_i`` to ``result_o.valid``      69
-flagged sample on ``cs_i`` of tg_demod to result      77
-epoch E to ``result_o.valid`` of channel c            L_CS + 77 + 4c
+flagged sample on ``pm_i`` to ``result_o.valid``      512
+flagged sample on ``cs_i`` of tg_demod to result      520
+epoch E to ``result_o.valid`` of channel c            L_CS + 520 + 4c
 ===================================================== ==================
 
-A tone 4 sum can wait up to 16 cycles for the polar unit when all four
-channels flag in consecutive slots. The chain is placed so that this wait does
-not enter the latency, which is the same for every channel and every tone.
+The latency is set by the worst case of three channels ahead in the queue,
+which delays a channel by up to 300 cycles. Its chain result is then ready at
+most 478 cycles after its flag (466 cycles when the four channels flag in
+consecutive slots). Every result is held until 512 cycles after its flagged
+sample, and an assertion checks this count against a separate time stamp
+taken at the flag.
 
 The reported phase refers to the flagged sample itself, so the pipeline
 latency does not enter it. tg_demod and tg_rng delay the flag and the samples
@@ -222,8 +231,8 @@ range           R, or 0 when ambiguous
 3.7.9 Reset
 -----------
 
-A reset clears the tone NCOs, accumulators, sample counts and aided
-frequencies. Each aided frequency stays 0 until its first computation after
+A reset clears the tone NCOs, accumulators, sample counts, aided
+frequencies, the channel queue and the release counters. Each aided frequency stays 0 until its first computation after
 reset, at most 24 cycles after reset is released. ``result_o.valid`` is low
 during reset. The first sum after reset runs from the first sample after reset
 to the first flag.

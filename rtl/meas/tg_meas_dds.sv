@@ -24,6 +24,12 @@ module tg_meas_dds
   // ===========================================================================
 
   localparam int unsigned DdsLat = 10;
+  localparam int unsigned SettleWait = 64;
+  localparam int unsigned WaitW = $clog2(SettleWait + 1);
+  localparam int unsigned TickLowW = 16;
+  localparam int unsigned SmoothLog2 = 5;
+  localparam int unsigned SnapLog2 = 28;
+  localparam int unsigned TickOffset = 576;
   localparam int unsigned AgeW = 16;
   localparam int unsigned RateMulW = RateW + AgeW + 1;
   localparam int unsigned HalfW = RateMulW - 9;
@@ -34,32 +40,215 @@ module tg_meas_dds
   localparam int unsigned WordShift = NcoW + 1;
 
   localparam logic signed [IfW-1:0] ThreeQuarterFs = IfW'(3) <<< (NcoW - 1);
+  localparam logic signed [31:0] AgeMax = 32'sd65535;
+  localparam logic signed [31:0] AgeMin = -32'sd65536;
 
   // ===========================================================================
-  // Tick detection and capture
+  // Tick detection
   // ===========================================================================
 
-  loop_status_t             sel;
-  logic                     unused_sel;
-  logic         [TimeW-1:0] tick_prev_q;
-  logic                     trigger;
-  logic         [     31:0] age_full;
-  logic         [ AgeW-1:0] age;
+  // The loop writes t_tick first and the frequency and rate up to 64 cycles
+  // later, so the channel is read only after that wait.
+  logic [NumChan-1:0]               tick_seen;
+  logic [NumChan-1:0][TickLowW-1:0] tick_low_q;
+  logic [  ChanW-1:0]               seen_chan;
+  logic                             wait_valid_q;
+  logic [  ChanW-1:0]               wait_chan_q;
+  logic [  WaitW-1:0]               wait_count_q;
+  logic                             wait_done;
 
-  assign sel = loop_i[dds_chan_i];
-  assign trigger = (sel.t_tick != tick_prev_q);
-  assign age_full = time_i + 32'(DdsLat) - sel.t_tick[31:0];
+  for (genvar c = 0; c < NumChan; c++) begin : g_tick
+    assign tick_seen[c] = loop_i[c].t_tick[TickLowW-1:0] != tick_low_q[c];
 
-  // lock and amplitude fields are read by the records only
-  assign unused_sel = ^{sel.mode, sel.bw, sel.freq_lock, sel.phase_lock, sel.lock_metric,
-                        sel.phase_var, sel.phase_dev, sel.amplitude};
-  assign age = (|age_full[31:AgeW]) ? '1 : age_full[AgeW-1:0];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tick_low_q[c] <= '0;
+      end else begin
+        tick_low_q[c] <= loop_i[c].t_tick[TickLowW-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    seen_chan = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (tick_seen[c]) begin
+        seen_chan = ChanW'(c);
+      end
+    end
+  end
+
+  assign wait_done = wait_valid_q && (wait_count_q == WaitW'(SettleWait));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_prev_q <= '0;
+      wait_valid_q <= 1'b0;
+      wait_chan_q  <= '0;
+      wait_count_q <= '0;
+    end else if (|tick_seen) begin
+      wait_valid_q <= 1'b1;
+      wait_chan_q  <= seen_chan;
+      wait_count_q <= WaitW'(1);
+    end else if (wait_done) begin
+      wait_valid_q <= 1'b0;
+    end else if (wait_valid_q) begin
+      wait_count_q <= wait_count_q + WaitW'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Frequency smoother
+  // ===========================================================================
+
+  // The loop-branch CIC passes a strong tone's sidebands as an alias near
+  // 9 kHz, which the frequency integrator of a wide loop follows. The
+  // smoother predicts each tick with the loop rate, so a ramp passes without
+  // lag, and a jump above about 44 Hz is taken at once.
+  logic        [NumChan-1:0][FreqW-1:0] smooth_q;
+  logic        [NumChan-1:0][RateW-1:0] smooth_rate_q;
+  logic        [NumChan-1:0][     31:0] smooth_tick_q;
+  logic                                 read_valid_q;
+  logic        [  ChanW-1:0]            read_chan_q;
+  logic signed [  FreqW-1:0]            read_freq_q;
+  logic signed [  RateW-1:0]            read_rate_q;
+  logic        [       31:0]            read_tick_q;
+  logic signed [  FreqW-1:0]            read_old_q;
+  logic signed [    FreqW:0]            predict_sum;
+  logic                                 predict_valid_q;
+  logic        [  ChanW-1:0]            predict_chan_q;
+  logic signed [  FreqW-1:0]            predict_freq_q;
+  logic        [  RateW-1:0]            predict_rate_q;
+  logic        [       31:0]            predict_tick_q;
+  logic signed [  FreqW-1:0]            predict_q;
+  logic                                 resid_valid_q;
+  logic        [  ChanW-1:0]            resid_chan_q;
+  logic signed [  FreqW-1:0]            resid_freq_q;
+  logic        [  RateW-1:0]            resid_rate_q;
+  logic        [       31:0]            resid_tick_q;
+  logic signed [  FreqW-1:0]            resid_predict_q;
+  logic signed [    FreqW:0]            resid_q;
+  logic                                 snap;
+  logic signed [  FreqW-1:0]            smooth_next;
+  logic                                 written_q;
+  logic        [  ChanW-1:0]            written_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q    <= 1'b0;
+      read_chan_q     <= '0;
+      predict_valid_q <= 1'b0;
+      predict_chan_q  <= '0;
+      resid_valid_q   <= 1'b0;
+      resid_chan_q    <= '0;
+      written_q       <= 1'b0;
+      written_chan_q  <= '0;
     end else begin
-      tick_prev_q <= sel.t_tick;
+      read_valid_q    <= wait_done;
+      read_chan_q     <= wait_chan_q;
+      predict_valid_q <= read_valid_q;
+      predict_chan_q  <= read_chan_q;
+      resid_valid_q   <= predict_valid_q;
+      resid_chan_q    <= predict_chan_q;
+      written_q       <= resid_valid_q;
+      written_chan_q  <= resid_chan_q;
+    end
+  end
+
+  // operand select
+  always_ff @(posedge clk_i) begin
+    read_freq_q <= loop_i[wait_chan_q].freq;
+    read_rate_q <= loop_i[wait_chan_q].rate;
+    read_tick_q <= loop_i[wait_chan_q].t_tick[31:0];
+    read_old_q  <= smooth_q[wait_chan_q];
+  end
+
+  // prediction from the loop rate
+  assign predict_sum = (FreqW + 1)'(read_old_q) + (FreqW + 1)'(read_rate_q);
+
+  always_ff @(posedge clk_i) begin
+    if (predict_sum[FreqW] != predict_sum[FreqW-1]) begin
+      predict_q <= predict_sum[FreqW] ? {1'b1, {(FreqW - 1) {1'b0}}} : {1'b0, {(FreqW - 1) {1'b1}}};
+    end else begin
+      predict_q <= predict_sum[FreqW-1:0];
+    end
+    predict_freq_q <= read_freq_q;
+    predict_rate_q <= read_rate_q;
+    predict_tick_q <= read_tick_q;
+  end
+
+  // residual against the prediction
+  always_ff @(posedge clk_i) begin
+    resid_q         <= (FreqW + 1)'(predict_freq_q) - (FreqW + 1)'(predict_q);
+    resid_freq_q    <= predict_freq_q;
+    resid_predict_q <= predict_q;
+    resid_rate_q    <= predict_rate_q;
+    resid_tick_q    <= predict_tick_q;
+  end
+
+  // The update lies between the prediction and the loop frequency, so it
+  // cannot leave the 48-bit range.
+  assign snap = (resid_q[FreqW:SnapLog2] != '0) && (resid_q[FreqW:SnapLog2] != '1);
+  assign smooth_next = snap ? resid_freq_q : resid_predict_q + FreqW'(resid_q >>> SmoothLog2);
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_smooth
+    logic we;
+
+    assign we = resid_valid_q && (resid_chan_q == ChanW'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        smooth_q[c]      <= '0;
+        smooth_rate_q[c] <= '0;
+        smooth_tick_q[c] <= '0;
+      end else if (we) begin
+        smooth_q[c]      <= smooth_next;
+        smooth_rate_q[c] <= resid_rate_q;
+        smooth_tick_q[c] <= resid_tick_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Update trigger
+  // ===========================================================================
+
+  logic [ChanW-1:0] dds_chan_q;
+  logic             trigger;
+  logic [     31:0] age_full;
+  logic [     31:0] age_clip;
+  logic             unused_loop;
+
+  // lock, mode and amplitude fields are read by the records only
+  always_comb begin
+    unused_loop = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      unused_loop ^= ^{loop_i[c].mode, loop_i[c].bw, loop_i[c].freq_lock, loop_i[c].phase_lock,
+                       loop_i[c].lock_metric, loop_i[c].phase_var, loop_i[c].phase_dev,
+                       loop_i[c].amplitude, loop_i[c].t_tick[TimeW-1:32]};
+    end
+  end
+
+  assign trigger  = (written_q && (written_chan_q == dds_chan_i)) || (dds_chan_i != dds_chan_q);
+
+  // The loop frequency is the NCO word held from 64 cycles after the tick
+  // for one tick, so it is the carrier at the middle of that span.
+  assign age_full = time_i + 32'(DdsLat) - 32'(TickOffset) - smooth_tick_q[dds_chan_i];
+
+  always_comb begin
+    if ($signed(age_full) > AgeMax) begin
+      age_clip = AgeMax;
+    end else if ($signed(age_full) < AgeMin) begin
+      age_clip = AgeMin;
+    end else begin
+      age_clip = age_full;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dds_chan_q <= '0;
+    end else begin
+      dds_chan_q <= dds_chan_i;
     end
   end
 
@@ -78,6 +267,9 @@ module tg_meas_dds
   logic signed [     FreqW:0] freq_sum;
   logic signed [   FreqW-1:0] freq_now_q;
   logic signed [     IfW-1:0] if_q;
+  logic                       unused_age;
+
+  assign unused_age = ^age_clip[31:AgeW+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,9 +281,9 @@ module tg_meas_dds
 
   always_ff @(posedge clk_i) begin
     if (trigger) begin
-      freq_q[1] <= sel.freq;
-      rate_q    <= sel.rate;
-      age_q     <= {1'b0, age};
+      freq_q[1] <= smooth_q[dds_chan_i];
+      rate_q    <= smooth_rate_q[dds_chan_i];
+      age_q     <= age_clip[AgeW:0];
     end
     freq_q[2] <= freq_q[1];
     freq_q[3] <= freq_q[2];
@@ -160,6 +352,8 @@ module tg_meas_dds
   assign valid_o = valid_q[DdsLat];
 
   `TG_ASSERT_INIT(a_scale_width, WordMulW - WordShift > 32)
+  `TG_ASSERT_ONEHOT0(a_one_tick_at_a_time, tick_seen)
+  `TG_ASSERT_IMPL(a_ticks_apart, |tick_seen, !wait_valid_q)
   `TG_ASSERT_IMPL(a_if_positive, valid_q[6], !if_q[IfW-1])
   `TG_ASSERT_KNOWN(a_valid_known, valid_o)
 

@@ -1,4 +1,5 @@
 rtl/rng/tg_rng_div.sv
+rtl/rng/tg_rng_cordic.sv
 rtl/rng/tg_rng_corr.sv
 rtl/rng/tg_rng_polar.sv
 rtl/rng/tg_rng_aid.sv

@@ -27,9 +27,9 @@ module tg_rng
   localparam int unsigned AmpW = 16;
   localparam int unsigned NumLane = 2;
   localparam int unsigned MainTones = NumTone - 1;
-  localparam int unsigned QueueDepth = NumChan;
-  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned PolarGap = 20;
+  localparam int unsigned Latency = 512;
+  localparam int unsigned AgeW = 10;
 
   localparam logic [TonePhaseW-1:0] QuarterLag = TonePhaseW'(3) << (TonePhaseW - 2);
 
@@ -138,82 +138,11 @@ module tg_rng
   end
 
   // ===========================================================================
-  // Polar conversion schedule
-  // ===========================================================================
-
-  // Lane 0 owns the polar unit on the cycles it closes a sum. The tone 4 sums
-  // wait in a queue and take the free cycles. A burst of one flag per channel
-  // in consecutive slots delays the first tone 4 sum by 16 cycles, which the
-  // chain absorbs because it reads tone presence only at its last stage.
-  logic [ QueueDepth-1:0][ChanW-1:0] queue_chan_q;
-  logic [ QueueDepth-1:0][ AccW-1:0] queue_re_q;
-  logic [ QueueDepth-1:0][ AccW-1:0] queue_im_q;
-  logic [  QueuePtrW-1:0]            queue_wr_q;
-  logic [  QueuePtrW-1:0]            queue_rd_q;
-  logic [QueueCountW-1:0]            queue_count_q;
-  logic                              queue_push;
-  logic                              queue_pop;
-  logic                              unused_queue_tone;
-
-  // every sum in the queue is tone 4
-  assign unused_queue_tone = ^close_tone[1];
-
-  assign queue_push = close_valid[1];
-  assign queue_pop = !close_valid[0] && (queue_count_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_wr_q <= queue_wr_q + QueuePtrW'(1);
-      end
-      if (queue_pop) begin
-        queue_rd_q <= queue_rd_q + QueuePtrW'(1);
-      end
-      if (queue_push && !queue_pop) begin
-        queue_count_q <= queue_count_q + QueueCountW'(1);
-      end else if (queue_pop && !queue_push) begin
-        queue_count_q <= queue_count_q - QueueCountW'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_chan_q[queue_wr_q] <= close_chan[1];
-      queue_re_q[queue_wr_q]   <= close_re[1];
-      queue_im_q[queue_wr_q]   <= close_im[1];
-    end
-  end
-
-  logic             polar_in_valid;
-  logic [ChanW-1:0] polar_in_chan;
-  logic [ToneW-1:0] polar_in_tone;
-  logic [ AccW-1:0] polar_in_re;
-  logic [ AccW-1:0] polar_in_im;
-
-  always_comb begin
-    polar_in_valid = close_valid[0] || queue_pop;
-    if (close_valid[0]) begin
-      polar_in_chan = close_chan[0];
-      polar_in_tone = close_tone[0];
-      polar_in_re   = close_re[0];
-      polar_in_im   = close_im[0];
-    end else begin
-      polar_in_chan = queue_chan_q[queue_rd_q];
-      polar_in_tone = ToneW'(MainTones);
-      polar_in_re   = queue_re_q[queue_rd_q];
-      polar_in_im   = queue_im_q[queue_rd_q];
-    end
-  end
-
-  // ===========================================================================
   // Polar unit
   // ===========================================================================
 
+  // Lane 0 closes tone 3 last, so the channel then has all its sums.
+  logic                  chan_closed;
   logic                  angle_valid;
   logic [     ChanW-1:0] angle_chan;
   logic [     ToneW-1:0] angle_tone;
@@ -223,17 +152,23 @@ module tg_rng
   logic [     ToneW-1:0] polar_tone;
   logic [      AmpW-1:0] polar_amp;
 
+  assign chan_closed = close_valid[0] && close_tone[0] == ToneW'(MainTones - 1);
+
   tg_rng_polar #(
-      .AccW(AccW),
-      .LenW(LenW)
+      .AccW (AccW),
+      .LenW (LenW),
+      .NumIn(NumLane),
+      .OpGap(PolarGap)
   ) u_polar (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .valid_i      (polar_in_valid),
-      .chan_i       (polar_in_chan),
-      .tone_i       (polar_in_tone),
-      .re_i         (polar_in_re),
-      .im_i         (polar_in_im),
+      .close_valid_i(close_valid),
+      .close_chan_i (close_chan),
+      .close_tone_i (close_tone),
+      .close_re_i   (close_re),
+      .close_im_i   (close_im),
+      .ready_i      (chan_closed),
+      .ready_chan_i (close_chan[0]),
       .len_i        (len_q),
       .angle_valid_o(angle_valid),
       .angle_chan_o (angle_chan),
@@ -260,18 +195,22 @@ module tg_rng
   logic [     ChanW-1:0]                              theta_chan_q;
   logic [     ToneW-1:0]                              theta_tone_q;
   logic [TonePhaseW-1:0]                              theta_q;
-  logic                                               pres_valid_q;
-  logic [     ChanW-1:0]                              pres_chan_q;
+  logic                                               tones_done_q;
+  logic [     ChanW-1:0]                              tones_chan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       theta_valid_q <= 1'b0;
       theta_chan_q  <= '0;
       theta_tone_q  <= '0;
+      tones_done_q  <= 1'b0;
+      tones_chan_q  <= '0;
     end else begin
       theta_valid_q <= angle_valid;
       theta_chan_q  <= angle_chan;
       theta_tone_q  <= angle_tone;
+      tones_done_q  <= polar_valid && (polar_tone == ToneW'(NumTone - 1));
+      tones_chan_q  <= polar_chan;
     end
   end
 
@@ -279,34 +218,51 @@ module tg_rng
     theta_q <= hold_phase_q[angle_chan][angle_tone] + angle;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_present_q <= '0;
-      hold_phase_q   <= '0;
-      hold_psi_q     <= '0;
-      hold_amp_q     <= '0;
-      pres_valid_q   <= 1'b0;
-      pres_chan_q    <= '0;
-    end else begin
-      for (int l = 0; l < NumLane; l++) begin
-        if (epoch_valid[l]) begin
-          hold_phase_q[epoch_chan[l]][epoch_tone[l]] <= epoch_nco[l] + QuarterLag;
+  for (genvar c = 0; c < NumChan; c++) begin : g_hold_chan
+    for (genvar k = 0; k < NumTone; k++) begin : g_hold_tone
+      logic [NumLane-1:0] open_we;
+      logic [TonePhaseW-1:0] open_nco;
+      logic ref_we;
+      logic theta_we;
+      logic amp_we;
+
+      always_comb begin
+        open_nco = epoch_nco[0];
+        for (int l = 0; l < NumLane; l++) begin
+          open_we[l] = epoch_valid[l] && epoch_chan[l] == ChanW'(c) && epoch_tone[l] == ToneW'(k);
+          if (open_we[l]) begin
+            open_nco = epoch_nco[l];
+          end
         end
       end
-      if (ref_valid) begin
-        hold_psi_q[ref_chan][ref_tone] <= ref_phase;
+
+      assign ref_we   = ref_valid && ref_chan == ChanW'(c) && ref_tone == ToneW'(k);
+      assign theta_we = theta_valid_q && theta_chan_q == ChanW'(c) && theta_tone_q == ToneW'(k);
+      assign amp_we   = polar_valid && polar_chan == ChanW'(c) && polar_tone == ToneW'(k);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hold_phase_q[c][k]   <= '0;
+          hold_psi_q[c][k]     <= '0;
+          hold_amp_q[c][k]     <= '0;
+          hold_present_q[c][k] <= 1'b0;
+        end else begin
+          if (theta_we) begin
+            hold_phase_q[c][k] <= theta_q;
+          end else if (|open_we) begin
+            hold_phase_q[c][k] <= open_nco + QuarterLag;
+          end
+          if (theta_we) begin
+            hold_psi_q[c][k] <= hold_psi_q[c][k] - theta_q;
+          end else if (ref_we) begin
+            hold_psi_q[c][k] <= ref_phase;
+          end
+          if (amp_we) begin
+            hold_amp_q[c][k] <= polar_amp;
+            hold_present_q[c][k] <= cfg_i[c].tone.enable[k] && (polar_amp >= cfg_i[c].tone.amp_thr[k]);
+          end
+        end
       end
-      if (theta_valid_q) begin
-        hold_phase_q[theta_chan_q][theta_tone_q] <= theta_q;
-        hold_psi_q[theta_chan_q][theta_tone_q] <= hold_psi_q[theta_chan_q][theta_tone_q] - theta_q;
-      end
-      if (polar_valid) begin
-        hold_amp_q[polar_chan][polar_tone] <= polar_amp;
-        hold_present_q[polar_chan][polar_tone] <= cfg_i[polar_chan].tone.enable[polar_tone]
-            && (polar_amp >= cfg_i[polar_chan].tone.amp_thr[polar_tone]);
-      end
-      pres_valid_q <= polar_valid && (polar_tone == ToneW'(2));
-      pres_chan_q  <= polar_chan;
     end
   end
 
@@ -315,6 +271,7 @@ module tg_rng
   // ===========================================================================
 
   tone_cfg_t [NumChan-1:0] tone_cfg;
+  logic                    chain_busy;
   logic                    chain_valid;
   logic      [  ChanW-1:0] chain_chan;
   logic                    chain_ambiguous;
@@ -327,16 +284,75 @@ module tg_rng
   tg_rng_chain u_chain (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (pres_valid_q),
-      .chan_i     (pres_chan_q),
+      .valid_i    (tones_done_q),
+      .chan_i     (tones_chan_q),
       .psi_i      (hold_psi_q),
       .present_i  (hold_present_q),
       .cfg_i      (tone_cfg),
+      .busy_o     (chain_busy),
       .valid_o    (chain_valid),
       .chan_o     (chain_chan),
       .ambiguous_o(chain_ambiguous),
       .range_o    (chain_range)
   );
+
+  // ===========================================================================
+  // Release at the fixed latency
+  // ===========================================================================
+
+  // Each channel's result waits until Latency cycles after its flagged
+  // sample, so the queue in front of the polar unit never shows in the timing.
+  logic [NumChan-1:0]             flag;
+  logic [NumChan-1:0]             armed_q;
+  logic [NumChan-1:0][  AgeW-1:0] age_q;
+  logic [NumChan-1:0]             due;
+  logic [NumChan-1:0]             done_q;
+  logic [NumChan-1:0]             done_ambiguous_q;
+  logic [NumChan-1:0][RangeW-1:0] done_range_q;
+  logic [  ChanW-1:0]             due_chan;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_release
+    logic chain_we;
+
+    assign flag[c]  = pm_i.valid && pm_i.epoch && pm_i.chan == ChanW'(c);
+    assign due[c]   = armed_q[c] && age_q[c] == AgeW'(Latency - 1);
+    assign chain_we = chain_valid && chain_chan == ChanW'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        armed_q[c]          <= 1'b0;
+        age_q[c]            <= '0;
+        done_q[c]           <= 1'b0;
+        done_ambiguous_q[c] <= 1'b0;
+        done_range_q[c]     <= '0;
+      end else begin
+        if (flag[c]) begin
+          armed_q[c] <= 1'b1;
+          age_q[c]   <= AgeW'(1);
+        end else if (due[c]) begin
+          armed_q[c] <= 1'b0;
+        end else if (armed_q[c]) begin
+          age_q[c] <= age_q[c] + AgeW'(1);
+        end
+        if (chain_we) begin
+          done_q[c]           <= 1'b1;
+          done_ambiguous_q[c] <= chain_ambiguous;
+          done_range_q[c]     <= chain_range;
+        end else if (due[c]) begin
+          done_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    due_chan = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (due[c]) begin
+        due_chan = ChanW'(c);
+      end
+    end
+  end
 
   // ===========================================================================
   // Result
@@ -348,24 +364,71 @@ module tg_rng
     if (!rst_ni) begin
       result_q <= '0;
     end else begin
-      result_q.valid     <= chain_valid;
-      result_q.chan      <= chain_chan;
-      result_q.present   <= hold_present_q[chain_chan];
-      result_q.phase     <= hold_phase_q[chain_chan];
-      result_q.amplitude <= hold_amp_q[chain_chan];
-      result_q.ambiguous <= chain_ambiguous;
-      result_q.range     <= chain_range;
+      result_q.valid <= |due;
+      if (|due) begin
+        result_q.chan      <= due_chan;
+        result_q.present   <= hold_present_q[due_chan];
+        result_q.phase     <= hold_phase_q[due_chan];
+        result_q.amplitude <= hold_amp_q[due_chan];
+        result_q.ambiguous <= done_ambiguous_q[due_chan];
+        result_q.range     <= done_range_q[due_chan];
+      end
     end
   end
 
   assign result_o = result_q;
 
   `TG_ASSERT_INIT(a_lane_fits_slot, MainTones <= CyclesPerSlot)
-  `TG_ASSERT_IMPL(a_queue_room, queue_push, queue_count_q != QueueCountW'(QueueDepth))
+  `TG_ASSERT_INIT(a_age_fits, Latency < (1 << AgeW))
+  `TG_ASSERT_ONEHOT0(a_one_due, due)
   `TG_ASSERT_IMPL(a_lanes_aligned, close_valid[1], close_valid[0])
   `TG_ASSERT_IMPL(a_ref_ready, theta_valid_q, !ref_busy)
+  `TG_ASSERT_IMPL(a_chain_free, tones_done_q, !chain_busy)
   `TG_ASSERT_IMPL(a_no_range_when_ambiguous, result_o.valid && result_o.ambiguous,
                   result_o.range == '0)
   `TG_ASSERT_KNOWN(a_result_valid_known, result_o.valid)
+
+  // ===========================================================================
+  // Latency check
+  // ===========================================================================
+
+  // A free-running stamp, kept apart from the release counters, tags each
+  // flagged sample, and its result must leave exactly Latency cycles later.
+  logic [   AgeW-1:0]           stamp_q;
+  logic [NumChan-1:0][AgeW-1:0] flag_stamp_q;
+  logic [NumChan-1:0]           pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + AgeW'(1);
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_latency_check
+    logic out;
+    logic on_time;
+
+    assign out     = result_o.valid && result_o.chan == ChanW'(c);
+    assign on_time = pending_q[c] && (stamp_q - flag_stamp_q[c] == AgeW'(Latency));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flag_stamp_q[c] <= '0;
+        pending_q[c]    <= 1'b0;
+      end else if (flag[c]) begin
+        flag_stamp_q[c] <= stamp_q;
+        pending_q[c]    <= 1'b1;
+      end else if (out) begin
+        pending_q[c] <= 1'b0;
+      end
+    end
+
+    `TG_ASSERT_IMPL(a_epoch_apart, flag[c], !armed_q[c])
+    `TG_ASSERT_IMPL(a_result_ready, due[c], done_q[c])
+    `TG_ASSERT_IMPL(a_phase_latency, out, on_time)
+    `TG_ASSERT_IMPL(a_phase_on_time, on_time, out)
+  end
 
 endmodule

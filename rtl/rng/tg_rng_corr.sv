@@ -140,12 +140,24 @@ module tg_rng_corr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nco_q <= '0;
       tag_q <= '0;
     end else begin
       tag_q <= {tag_q[TagLat-1:1], current};
-      if (current.valid) begin
-        nco_q[current.chan][current.slot] <= nco + freq;
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_nco_chan
+    for (genvar s = 0; s < LaneTones; s++) begin : g_nco_tone
+      logic we;
+
+      assign we = current.valid && current.chan == ChanW'(c) && current.slot == SlotW'(s);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          nco_q[c][s] <= '0;
+        end else if (we) begin
+          nco_q[c][s] <= nco + freq;
+        end
       end
     end
   end
@@ -250,6 +262,8 @@ module tg_rng_corr
   logic signed [   AccW-1:0]                          close_im_q;
   logic        [  ChanW-1:0]                          term_chan;
   logic        [  SlotW-1:0]                          term_slot;
+  logic        [   AccW-1:0]                          sum_re;
+  logic        [   AccW-1:0]                          sum_im;
 
   assign term_chan         = term_tag_q.chan;
   assign term_slot         = term_tag_q.slot;
@@ -259,8 +273,6 @@ module tg_rng_corr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_re_q      <= '0;
-      acc_im_q      <= '0;
       close_valid_q <= 1'b0;
       close_chan_q  <= '0;
       close_slot_q  <= '0;
@@ -269,12 +281,27 @@ module tg_rng_corr
       if (term_tag_q.valid) begin
         close_chan_q <= term_chan;
         close_slot_q <= term_slot;
-        if (term_tag_q.epoch) begin
-          acc_re_q[term_chan][term_slot] <= AccW'(term_re_q);
-          acc_im_q[term_chan][term_slot] <= AccW'(term_im_q);
-        end else begin
-          acc_re_q[term_chan][term_slot] <= acc_re + AccW'(term_re_q);
-          acc_im_q[term_chan][term_slot] <= acc_im + AccW'(term_im_q);
+      end
+    end
+  end
+
+  // the flagged sample starts the next sum
+  assign sum_re = term_tag_q.epoch ? AccW'(term_re_q) : acc_re + AccW'(term_re_q);
+  assign sum_im = term_tag_q.epoch ? AccW'(term_im_q) : acc_im + AccW'(term_im_q);
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_acc_chan
+    for (genvar s = 0; s < LaneTones; s++) begin : g_acc_tone
+      logic we;
+
+      assign we = term_tag_q.valid && term_chan == ChanW'(c) && term_slot == SlotW'(s);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          acc_re_q[c][s] <= '0;
+          acc_im_q[c][s] <= '0;
+        end else if (we) begin
+          acc_re_q[c][s] <= sum_re;
+          acc_im_q[c][s] <= sum_im;
         end
       end
     end

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tg_rng_div.sv : pipelined divider for tone amplitude
+// tg_rng_div.sv : serial divider for tone amplitude
 // -----------------------------------------------------------------------------
 
 module tg_rng_div #(
@@ -10,11 +10,12 @@ module tg_rng_div #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic            valid_i,
+    input logic            start_i,
     input logic [NumW-1:0] num_i,
     input logic [DenW-1:0] den_i,
 
-    output logic             valid_o,
+    output logic             busy_o,
+    output logic             done_o,
     output logic [QuotW-1:0] quot_o
 );
 
@@ -25,58 +26,59 @@ module tg_rng_div #(
   // ===========================================================================
 
   localparam int unsigned RemW = DenW + QuotW;
+  localparam int unsigned CountW = $clog2(QuotW + 1);
 
   // ===========================================================================
-  // Range check
+  // Control
   // ===========================================================================
 
-  logic [QuotW:0]            valid_q;
-  logic [QuotW:0][ RemW-1:0] rem_q;
-  logic [QuotW:0][ DenW-1:0] den_q;
-  logic [QuotW:0][QuotW-1:0] quot_q;
-  logic [QuotW:0]            over_q;
-  logic [QuotW:0]            zero_q;
-  logic                      over;
+  logic              busy_q;
+  logic [CountW-1:0] count_q;
+  logic              last;
 
-  // quotient of QuotW bits exists only when num < den * 2^QuotW
-  assign over = (NumW'(den_i) << QuotW) <= num_i;
+  assign last = busy_q && (count_q == CountW'(QuotW));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[QuotW-1:0], valid_i};
+      busy_q  <= 1'b0;
+      count_q <= '0;
+    end else if (start_i) begin
+      busy_q  <= 1'b1;
+      count_q <= '0;
+    end else if (last) begin
+      busy_q <= 1'b0;
+    end else if (busy_q) begin
+      count_q <= count_q + CountW'(1);
     end
   end
 
+  // ===========================================================================
+  // Restoring steps, one quotient bit a cycle
+  // ===========================================================================
+
+  // quotient of QuotW bits exists only when num < den * 2^QuotW
+  logic             over;
+  logic [ RemW-1:0] rem_q;
+  logic [ RemW-1:0] trial_q;
+  logic [QuotW-1:0] quot_q;
+  logic             over_q;
+  logic             zero_q;
+  logic             fits;
+
+  assign over = (NumW'(den_i) << QuotW) <= num_i;
+  assign fits = trial_q <= rem_q;
+
   always_ff @(posedge clk_i) begin
-    rem_q[0]  <= over ? '0 : RemW'(num_i);
-    den_q[0]  <= den_i;
-    quot_q[0] <= '0;
-    over_q[0] <= over;
-    zero_q[0] <= (den_i == '0);
-  end
-
-  // ===========================================================================
-  // Restoring stages, one quotient bit each
-  // ===========================================================================
-
-  for (genvar s = 1; s <= QuotW; s++) begin : g_stage
-    localparam int unsigned Bit = QuotW - s;
-
-    logic [RemW-1:0] trial;
-    logic            fits;
-
-    assign trial = RemW'(den_q[s-1]) << Bit;
-    assign fits  = trial <= rem_q[s-1];
-
-    always_ff @(posedge clk_i) begin
-      rem_q[s]       <= fits ? rem_q[s-1] - trial : rem_q[s-1];
-      den_q[s]       <= den_q[s-1];
-      quot_q[s]      <= quot_q[s-1];
-      quot_q[s][Bit] <= fits;
-      over_q[s]      <= over_q[s-1];
-      zero_q[s]      <= zero_q[s-1];
+    if (start_i) begin
+      rem_q   <= over ? '0 : RemW'(num_i);
+      trial_q <= RemW'(den_i) << (QuotW - 1);
+      quot_q  <= '0;
+      over_q  <= over;
+      zero_q  <= (den_i == '0);
+    end else if (busy_q && !last) begin
+      rem_q   <= fits ? rem_q - trial_q : rem_q;
+      trial_q <= trial_q >> 1;
+      quot_q  <= {quot_q[QuotW-2:0], fits};
     end
   end
 
@@ -84,12 +86,11 @@ module tg_rng_div #(
   // Output
   // ===========================================================================
 
-  logic unused_last;
+  assign busy_o = busy_q;
+  assign done_o = last;
+  assign quot_o = zero_q ? '0 : (over_q ? '1 : quot_q);
 
-  assign unused_last = ^{rem_q[QuotW], den_q[QuotW]};
-  assign valid_o     = valid_q[QuotW];
-  assign quot_o      = zero_q[QuotW] ? '0 : (over_q[QuotW] ? '1 : quot_q[QuotW]);
-
-  `TG_ASSERT_KNOWN(a_valid_known, valid_o)
+  `TG_ASSERT_IMPL(a_start_when_free, start_i, !busy_q || last)
+  `TG_ASSERT_IMPL(a_quot_known, done_o, !$isunknown(quot_o))
 
 endmodule

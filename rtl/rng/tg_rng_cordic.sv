@@ -1,0 +1,259 @@
+// -----------------------------------------------------------------------------
+// tg_rng_cordic.sv : iterative CORDIC, angle and magnitude
+// -----------------------------------------------------------------------------
+
+module tg_rng_cordic
+  import tg_pkg::*;
+#(
+    parameter int InW = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                  start_i,
+    input logic signed [InW-1:0] x_i,
+    input logic signed [InW-1:0] y_i,
+
+    output logic                busy_o,
+    output logic                done_o,
+    output logic        [InW:0] mag_o,
+    output logic signed [ 31:0] angle_o
+);
+
+  `include "tg_assert.svh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int Iter = CordicIter;
+  localparam int GuardW = 3;
+  localparam int DataW = InW + 1 + GuardW;
+  localparam int AngleW = 32;
+  localparam int MagOpW = InW + 2;
+  localparam int MagLoW = 17;
+  localparam int MagHiW = MagOpW - MagLoW;
+  localparam int MagConstW = 18;
+  localparam int MagSumW = MagHiW + MagConstW + 1;
+  localparam int MagIter = Iter - 2;
+  localparam int CountW = 5;
+
+  // step counts after the start
+  localparam logic [CountW-1:0] MagTake = CountW'(MagIter);
+  localparam logic [CountW-1:0] MagHiFeed = MagTake + CountW'(1);
+  localparam logic [CountW-1:0] MagLoFeed = MagTake + CountW'(2);
+  localparam logic [CountW-1:0] MagHiOut = MagHiFeed + CountW'(2);
+  localparam logic [CountW-1:0] MagLoOut = MagLoFeed + CountW'(2);
+  localparam logic [CountW-1:0] AngleTake = CountW'(Iter);
+  localparam logic [CountW-1:0] LastCount = MagLoOut + CountW'(1);
+
+  localparam logic [Iter:0][AngleW-1:0] Atan = {
+    32'd5215,
+    32'd10430,
+    32'd20861,
+    32'd41722,
+    32'd83443,
+    32'd166886,
+    32'd333772,
+    32'd667544,
+    32'd1335087,
+    32'd2670163,
+    32'd5340245,
+    32'd10679838,
+    32'd21354465,
+    32'd42667331,
+    32'd85004756,
+    32'd167458907,
+    32'd316933406
+  };
+
+  localparam logic signed [MagConstW-1:0] MagConst = 18'sd112563;
+
+  localparam logic [AngleW-1:0] Quarter = AngleW'(1) << (AngleW - 2);
+  localparam logic [AngleW-1:0] Half = AngleW'(1) << (AngleW - 1);
+
+  // ===========================================================================
+  // Step counter
+  // ===========================================================================
+
+  logic              busy_q;
+  logic [CountW-1:0] count_q;
+  logic              last;
+
+  assign last = busy_q && (count_q == LastCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      count_q <= '0;
+    end else if (start_i) begin
+      busy_q  <= 1'b1;
+      count_q <= '0;
+    end else if (last) begin
+      busy_q <= 1'b0;
+    end else if (busy_q) begin
+      count_q <= count_q + CountW'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Rotation
+  // ===========================================================================
+
+  logic        [   InW-1:0] abs_x;
+  logic        [   InW-1:0] abs_y;
+  logic                     swap;
+  logic signed [ DataW-1:0] x_q;
+  logic signed [ DataW-1:0] y_q;
+  logic        [AngleW-1:0] z_q;
+  logic        [       2:0] octant_q;
+  logic                     up;
+  logic signed [ DataW-1:0] x_shift;
+  logic signed [ DataW-1:0] y_shift;
+  logic        [AngleW-1:0] atan;
+  logic                     rotate;
+
+  assign abs_x   = x_i[InW-1] ? ~x_i : x_i;
+  assign abs_y   = y_i[InW-1] ? ~y_i : y_i;
+  assign swap    = abs_y > abs_x;
+
+  assign up      = !y_q[DataW-1];
+  assign x_shift = x_q >>> (count_q + CountW'(1));
+  assign y_shift = y_q >>> (count_q + CountW'(1));
+  assign atan    = Atan[count_q[$clog2(Iter)-1:0]];
+  assign rotate  = busy_q && (count_q < CountW'(Iter));
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      x_q      <= {1'b0, swap ? abs_y : abs_x, GuardW'(0)};
+      y_q      <= {1'b0, swap ? abs_x : abs_y, GuardW'(0)};
+      z_q      <= '0;
+      octant_q <= {x_i[InW-1], y_i[InW-1], swap};
+    end else if (rotate) begin
+      x_q <= up ? x_q + y_shift : x_q - y_shift;
+      y_q <= up ? y_q - x_shift : y_q + x_shift;
+      z_q <= up ? z_q + atan : z_q - atan;
+    end
+  end
+
+  // ===========================================================================
+  // Magnitude
+  // ===========================================================================
+
+  // The gain correction takes the high and the low half of x through one
+  // multiplier on consecutive cycles.
+  logic        [        MagOpW-1:0] mag_op_q;
+  logic        [          MagLoW:0] mag_feed;
+  logic signed [MagLoW+MagConstW:0] mag_prod;
+  logic signed [MagHiW+MagConstW:0] mag_hi_q;
+  logic        [MagLoW+MagConstW:0] mag_lo_bits;
+  logic        [       MagSumW-1:0] mag_sum;
+  logic        [             InW:0] mag_q;
+  logic                             unused_mag;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q == MagTake) begin
+      mag_op_q <= x_q[GuardW-2+:MagOpW];
+    end
+  end
+
+  assign mag_feed = (count_q == MagHiFeed) ? (MagLoW + 1)'(mag_op_q[MagLoW+:MagHiW])
+                                           : {1'b0, mag_op_q[MagLoW-1:0]};
+
+  tg_mul #(
+      .AW    (MagLoW + 1),
+      .BW    (MagConstW),
+      .Stages(2)
+  ) u_mag_mul (
+      .clk_i(clk_i),
+      .a_i  ($signed(mag_feed)),
+      .b_i  (MagConst),
+      .p_o  (mag_prod)
+  );
+
+  assign mag_lo_bits = mag_prod;
+  assign mag_sum     = MagSumW'(mag_hi_q) + MagSumW'(mag_lo_bits[MagLoW+:MagConstW+1]);
+  assign unused_mag  = ^{mag_lo_bits[MagLoW-1:0], mag_sum[1:0], mag_sum[MagSumW-1]};
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q == MagHiOut) begin
+      mag_hi_q <= (MagHiW + MagConstW + 1)'(mag_prod);
+    end
+    if (busy_q && count_q == MagLoOut) begin
+      mag_q <= mag_sum[2+:InW+1];
+    end
+  end
+
+  // ===========================================================================
+  // Angle
+  // ===========================================================================
+
+  // The last step turns z by atan(2^-(Iter+1)) toward the sign of y without
+  // rotating x and y, and then unfolds the octant, so the output stage is one
+  // adder after a table of constants.
+  function automatic logic [AngleW-1:0] unfold_offset(input logic [3:0] key);
+    logic neg_x;
+    logic neg_y;
+    logic swapped;
+    logic last_up;
+    logic [AngleW-1:0] base;
+    logic [AngleW-1:0] offset;
+    {neg_x, neg_y, swapped, last_up} = key;
+    base = swapped ? Quarter : '0;
+    if (neg_x) begin
+      base = Half - base;
+    end
+    if (neg_y) begin
+      base = -base;
+    end
+    if ((neg_x ^ neg_y ^ swapped) == last_up) begin
+      offset = base - Atan[Iter];
+    end else begin
+      offset = base + Atan[Iter];
+    end
+    if (neg_x ^ neg_y ^ swapped) begin
+      offset = offset + AngleW'(1);
+    end
+    return offset;
+  endfunction
+
+  localparam int NumKey = 16;
+
+  function automatic logic [NumKey-1:0][AngleW-1:0] unfold_table();
+    for (int k = 0; k < NumKey; k++) begin
+      unfold_table[k] = unfold_offset(4'(k));
+    end
+  endfunction
+
+  localparam logic [NumKey-1:0][AngleW-1:0] Unfold = unfold_table();
+
+  logic [       3:0] key;
+  logic              flip;
+  logic [AngleW-1:0] angle_q;
+
+  assign key  = {octant_q, !y_q[DataW-1]};
+  assign flip = ^octant_q;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q == AngleTake) begin
+      angle_q <= Unfold[key] + (flip ? ~z_q : z_q);
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign busy_o  = busy_q;
+  assign done_o  = last;
+  assign mag_o   = mag_q;
+  assign angle_o = angle_q;
+
+  `TG_ASSERT_INIT(a_input_width, InW >= 16 && InW <= 32)
+  `TG_ASSERT_INIT(a_steps_fit, LastCount > AngleTake)
+  `TG_ASSERT_IMPL(a_start_when_free, start_i, !busy_q || last)
+  `TG_ASSERT_IMPL(a_x_positive, busy_q && count_q == AngleTake, !x_q[DataW-1])
+  `TG_ASSERT_IMPL(a_result_known, done_o, !$isunknown({angle_o, mag_o}))
+  `TG_ASSERT_IMPL(a_mag_range, done_o, mag_o <= {1'b1, InW'(0)})
+
+endmodule
