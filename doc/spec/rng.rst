@@ -66,8 +66,9 @@ fs / 2^49 Hz and one tone frequency unit is fs / 2^36 Hz, hence the shift of
 45 = 32 + 13. The minus sign undoes the spectral inversion of the bandpass
 sampling: a carrier Doppler of +x Hz at IF lowers the loop frequency by x Hz,
 and the tone frequency rises by aid_k * x Hz. The 20 aided frequencies are
-recomputed in turn, each at least every 20 cycles, from the current loop
-status.
+recomputed in turn from the current loop status on one 18 x 18 multiplier,
+which forms the product from 15-bit digits in nine cycles, so each frequency
+is refreshed every 180 cycles.
 
 3.7.3 Correlation
 -----------------
@@ -129,11 +130,16 @@ For a spacecraft at fixed two-way delay tau (ADC samples),
 psi_k = f_k * (tau + D), where f_k is the uplink tone frequency in cycles per
 ADC sample and D is the receiver group delay of section 3.7.7. The range phase
 is therefore the same at every epoch and for every epoch rate. The reference
-values are computed once per epoch, when ``epoch_time_i`` changes, and are
-ready 26 cycles later, long before the first CORDIC angle of that epoch. Each value is written into the range phase register
-of its tone, from which the tone phase theta_k is subtracted when it is known.
-``epoch_time_i`` must therefore change once in every epoch, before the flagged
-samples of that epoch arrive, which the epoch scheduler of tg_meas does.
+values are computed once per epoch, when ``epoch_time_i`` changes, tone by
+tone over the four channels on one multiplier, six cycles each. The value of
+tone k of channel c is ready 11 + 6 (4k + c) cycles after the change, the last
+one after 125 cycles. Each value is written into the range phase register of
+its tone, from which the tone phase theta_k is subtracted when it is known.
+That happens at least 90 + 20k cycles after the change, because the flagged
+samples reach ``pm_i`` at least 51 cycles after the epoch, and an assertion
+checks that the reference was written first. ``epoch_time_i`` must change
+once in every epoch, before the flagged samples of that epoch arrive, which
+the epoch scheduler of tg_meas does.
 
 3.7.6 Ambiguity Resolution
 --------------------------
@@ -232,7 +238,7 @@ range           R, or 0 when ambiguous
 -----------
 
 A reset clears the tone NCOs, accumulators, sample counts, aided
-frequencies, the channel queue and the release counters. Each aided frequency stays 0 until its first computation after
-reset, at most 24 cycles after reset is released. ``result_o.valid`` is low
-during reset. The first sum after reset runs from the first sample after reset
-to the first flag.
+frequencies, the channel queue and the release counters. Each aided frequency
+stays 0 until its first computation after reset, at most 192 cycles after
+reset is released. ``result_o.valid`` is low during reset. The first sum
+after reset runs from the first sample after reset to the first flag.

@@ -74,7 +74,7 @@ module tg_rng
   logic [     ChanW-1:0]                             ref_chan;
   logic [     ToneW-1:0]                             ref_tone;
   logic [TonePhaseW-1:0]                             ref_phase;
-  logic                                              ref_busy;
+  logic                                              ref_start;
 
   tg_rng_aid u_aid (
       .clk_i (clk_i),
@@ -89,11 +89,11 @@ module tg_rng
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
       .epoch_time_i(epoch_time_i),
+      .start_o     (ref_start),
       .valid_o     (ref_valid),
       .chan_o      (ref_chan),
       .tone_o      (ref_tone),
-      .ref_o       (ref_phase),
-      .busy_o      (ref_busy)
+      .ref_o       (ref_phase)
   );
 
   // ===========================================================================
@@ -191,6 +191,7 @@ module tg_rng
   logic [   NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] hold_phase_q;
   logic [   NumChan-1:0][NumTone-1:0][TonePhaseW-1:0] hold_psi_q;
   logic [   NumChan-1:0][NumTone-1:0][      AmpW-1:0] hold_amp_q;
+  logic [   NumChan-1:0][NumTone-1:0]                 ref_ready_q;
   logic                                               theta_valid_q;
   logic [     ChanW-1:0]                              theta_chan_q;
   logic [     ToneW-1:0]                              theta_tone_q;
@@ -246,7 +247,13 @@ module tg_rng
           hold_psi_q[c][k]     <= '0;
           hold_amp_q[c][k]     <= '0;
           hold_present_q[c][k] <= 1'b0;
+          ref_ready_q[c][k]    <= 1'b0;
         end else begin
+          if (ref_start) begin
+            ref_ready_q[c][k] <= 1'b0;
+          end else if (ref_we) begin
+            ref_ready_q[c][k] <= 1'b1;
+          end
           if (theta_we) begin
             hold_phase_q[c][k] <= theta_q;
           end else if (|open_we) begin
@@ -263,6 +270,8 @@ module tg_rng
           end
         end
       end
+
+      `TG_ASSERT_IMPL(a_ref_ready, theta_we, ref_ready_q[c][k])
     end
   end
 
@@ -382,7 +391,6 @@ module tg_rng
   `TG_ASSERT_INIT(a_age_fits, Latency < (1 << AgeW))
   `TG_ASSERT_ONEHOT0(a_one_due, due)
   `TG_ASSERT_IMPL(a_lanes_aligned, close_valid[1], close_valid[0])
-  `TG_ASSERT_IMPL(a_ref_ready, theta_valid_q, !ref_busy)
   `TG_ASSERT_IMPL(a_chain_free, tones_done_q, !chain_busy)
   `TG_ASSERT_IMPL(a_no_range_when_ambiguous, result_o.valid && result_o.ambiguous,
                   result_o.range == '0)

@@ -21,27 +21,65 @@ module tg_rng_aid
   // ===========================================================================
 
   localparam int unsigned OffsetW = 44;
-  localparam int unsigned AidW = 33;
-  localparam int unsigned MulLat = 3;
-  localparam int unsigned ProdW = OffsetW + AidW;
-  localparam int unsigned Shift = 45;
+  localparam int unsigned AidW = 32;
+  localparam int unsigned DigitW = 15;
+  localparam int unsigned NumDigit = 3;
+  localparam int unsigned NumPart = NumDigit * NumDigit;
+  localparam int unsigned PartW = $clog2(NumPart);
+  localparam int unsigned OperW = 18;
+  localparam int unsigned MulLat = 2;
+  localparam int unsigned AccW = 48;
+
+  // The product is formed from 15-bit digits, lowest weight first, and the
+  // sum is shifted down by one digit whenever the weight rises, so the three
+  // shifts give the floor of the product over 2^45 exactly.
+  typedef struct packed {
+    logic [1:0] offset;
+    logic [1:0] aid;
+  } digit_t;
+
+  localparam digit_t [NumPart-1:0] Order = '{
+      '{offset: 2'd2, aid: 2'd2},
+      '{offset: 2'd2, aid: 2'd1},
+      '{offset: 2'd1, aid: 2'd2},
+      '{offset: 2'd2, aid: 2'd0},
+      '{offset: 2'd1, aid: 2'd1},
+      '{offset: 2'd0, aid: 2'd2},
+      '{offset: 2'd1, aid: 2'd0},
+      '{offset: 2'd0, aid: 2'd1},
+      '{offset: 2'd0, aid: 2'd0}
+  };
+
+  function automatic logic [2:0] weight(digit_t d);
+    return 3'(d.offset) + 3'(d.aid);
+  endfunction
 
   // ===========================================================================
-  // Round-robin over channel and tone
+  // Round-robin over channel and tone, one pair every NumPart cycles
   // ===========================================================================
 
   logic [ChanW-1:0] chan_q;
   logic [ToneW-1:0] tone_q;
+  logic [PartW-1:0] part_q;
+  logic             pair_end;
+
+  assign pair_end = (part_q == PartW'(NumPart - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chan_q <= '0;
       tone_q <= '0;
-    end else if (tone_q == ToneW'(NumTone - 1)) begin
-      tone_q <= '0;
-      chan_q <= chan_q + ChanW'(1);
+      part_q <= '0;
+    end else if (pair_end) begin
+      part_q <= '0;
+      if (tone_q == ToneW'(NumTone - 1)) begin
+        tone_q <= '0;
+        chan_q <= chan_q + ChanW'(1);
+      end else begin
+        tone_q <= tone_q + ToneW'(1);
+      end
     end else begin
-      tone_q <= tone_q + ToneW'(1);
+      part_q <= part_q + PartW'(1);
     end
   end
 
@@ -49,14 +87,13 @@ module tg_rng_aid
   // Carrier offset
   // ===========================================================================
 
-  logic signed [  FreqW-1:0]            nominal_freq;
-  logic signed [    FreqW:0]            offset_full;
-  logic signed [OffsetW-1:0]            offset_q;
-  logic        [       31:0]            aid_q;
-  logic        [   MulLat:0][ChanW-1:0] chan_pipe_q;
-  logic        [   MulLat:0][ToneW-1:0] tone_pipe_q;
-  logic        [   MulLat:0]            fill_q;
-  logic                                 overflow;
+  logic signed [  FreqW-1:0] nominal_freq;
+  logic signed [    FreqW:0] offset_full;
+  logic                      overflow;
+  logic signed [OffsetW-1:0] offset_q;
+  logic        [   AidW-1:0] aid_q;
+  logic        [  ChanW-1:0] pair_chan_q;
+  logic        [  ToneW-1:0] pair_tone_q;
 
   // The concatenation is unsigned, so it goes through a signed net to be
   // sign-extended. A negative nominal word would otherwise saturate the offset.
@@ -64,24 +101,119 @@ module tg_rng_aid
   assign offset_full = (FreqW + 1)'(loop_i[chan_q].freq) - (FreqW + 1)'(nominal_freq);
   assign overflow = (offset_full[FreqW:OffsetW-1] != '0) && (offset_full[FreqW:OffsetW-1] != '1);
 
+  // operands of the next pair, taken in the last cycle of the current one
   always_ff @(posedge clk_i) begin
-    if (overflow) begin
-      offset_q <= offset_full[FreqW] ? {1'b1, {(OffsetW - 1) {1'b0}}} : {1'b0, {(OffsetW - 1) {1'b1}}};
-    end else begin
-      offset_q <= offset_full[OffsetW-1:0];
+    if (pair_end) begin
+      if (overflow) begin
+        offset_q <= offset_full[FreqW] ? {1'b1, {(OffsetW - 1) {1'b0}}}
+                                       : {1'b0, {(OffsetW - 1) {1'b1}}};
+      end else begin
+        offset_q <= offset_full[OffsetW-1:0];
+      end
+      aid_q       <= cfg_i[chan_q].tone.aid[tone_q];
+      pair_chan_q <= chan_q;
+      pair_tone_q <= tone_q;
     end
-    aid_q <= cfg_i[chan_q].tone.aid[tone_q];
   end
+
+  // ===========================================================================
+  // Digit products
+  // ===========================================================================
+
+  logic signed [  OperW-1:0] offset_digit;
+  logic        [  OperW-1:0] aid_digit;
+  logic signed [2*OperW-1:0] prod;
+  digit_t                    digit;
+
+  assign digit = Order[part_q];
+
+  always_comb begin
+    unique case (digit.offset)
+      2'd0: offset_digit = OperW'(offset_q[DigitW-1:0]);
+      2'd1: offset_digit = OperW'(offset_q[2*DigitW-1:DigitW]);
+      default: offset_digit = OperW'($signed(offset_q[OffsetW-1:2*DigitW]));
+    endcase
+    unique case (digit.aid)
+      2'd0: aid_digit = OperW'(aid_q[DigitW-1:0]);
+      2'd1: aid_digit = OperW'(aid_q[2*DigitW-1:DigitW]);
+      default: aid_digit = OperW'(aid_q[AidW-1:2*DigitW]);
+    endcase
+  end
+
+  tg_mul #(
+      .AW    (OperW),
+      .BW    (OperW),
+      .Stages(MulLat)
+  ) u_mul (
+      .clk_i(clk_i),
+      .a_i  (offset_digit),
+      .b_i  ($signed(aid_digit)),
+      .p_o  (prod)
+  );
+
+  // ===========================================================================
+  // Digit sum
+  // ===========================================================================
+
+  logic        [ MulLat:1][PartW-1:0] part_pipe_q;
+  logic        [ MulLat:1][ChanW-1:0] chan_pipe_q;
+  logic        [ MulLat:1][ToneW-1:0] tone_pipe_q;
+  logic        [ MulLat:1]            fill_q;
+  logic        [PartW-1:0]            sum_part;
+  logic        [      2:0]            sum_weight;
+  logic        [      2:0]            prev_weight;
+  logic signed [ AccW-1:0]            term;
+  logic signed [ AccW-1:0]            acc_q;
+  logic                               first_q;
+  logic                               done_q;
+  logic        [ChanW-1:0]            done_chan_q;
+  logic        [ToneW-1:0]            done_tone_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      part_pipe_q <= '0;
       chan_pipe_q <= '0;
       tone_pipe_q <= '0;
       fill_q      <= '0;
     end else begin
-      chan_pipe_q <= {chan_pipe_q[MulLat-1:0], chan_q};
-      tone_pipe_q <= {tone_pipe_q[MulLat-1:0], tone_q};
-      fill_q      <= {fill_q[MulLat-1:0], 1'b1};
+      part_pipe_q <= {part_pipe_q[MulLat-1:1], part_q};
+      chan_pipe_q <= {chan_pipe_q[MulLat-1:1], pair_chan_q};
+      tone_pipe_q <= {tone_pipe_q[MulLat-1:1], pair_tone_q};
+      fill_q      <= {fill_q[MulLat-1:1], 1'b1};
+    end
+  end
+
+  assign sum_part    = part_pipe_q[MulLat];
+  assign sum_weight  = weight(Order[sum_part]);
+  assign prev_weight = (sum_part == '0) ? 3'd0 : weight(Order[sum_part-PartW'(1)]);
+
+  // the top weight lies above 2^45, so it is added one digit up unshifted
+  assign term = (sum_weight == 3'd4) ? (AccW'(prod) <<< DigitW) : AccW'(prod);
+
+  always_ff @(posedge clk_i) begin
+    if (sum_part == '0) begin
+      acc_q <= term;
+    end else if (sum_weight != prev_weight && sum_weight != 3'd4) begin
+      acc_q <= (acc_q >>> DigitW) + term;
+    end else begin
+      acc_q <= acc_q + term;
+    end
+  end
+
+  // The first pair after reset has no operands yet, so its sum is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q     <= 1'b1;
+      done_q      <= 1'b0;
+      done_chan_q <= '0;
+      done_tone_q <= '0;
+    end else begin
+      done_q <= fill_q[MulLat] && (sum_part == PartW'(NumPart - 1)) && !first_q;
+      if (fill_q[MulLat] && sum_part == PartW'(NumPart - 1)) begin
+        first_q <= 1'b0;
+      end
+      done_chan_q <= chan_pipe_q[MulLat];
+      done_tone_q <= tone_pipe_q[MulLat];
     end
   end
 
@@ -89,38 +221,22 @@ module tg_rng_aid
   // Aided frequency
   // ===========================================================================
 
-  logic signed [    ProdW-1:0] prod;
-  logic        [ToneFreqW-1:0] aid_term;
-  logic        [    ChanW-1:0] write_chan;
-  logic        [    ToneW-1:0] write_tone;
-  logic                        unused_prod;
-
-  tg_mul #(
-      .AW    (OffsetW),
-      .BW    (AidW),
-      .Stages(MulLat)
-  ) u_mul (
-      .clk_i(clk_i),
-      .a_i  (offset_q),
-      .b_i  ({1'b0, aid_q}),
-      .p_o  (prod)
-  );
-
   // baseband frequency falls as the IF rises, hence the minus sign
-  assign aid_term    = -prod[Shift+:ToneFreqW];
-  assign unused_prod = ^prod[Shift-1:0];
-  assign write_chan  = chan_pipe_q[MulLat];
-  assign write_tone  = tone_pipe_q[MulLat];
-
-  // The multiplier pipeline is not reset, so nothing is written before its
-  // first product after reset arrives.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freq_o <= '0;
-    end else if (fill_q[MulLat]) begin
-      freq_o[write_tone][write_chan] <= cfg_i[write_chan].tone.freq[write_tone] + aid_term;
+  for (genvar k = 0; k < NumTone; k++) begin : g_freq_tone
+    for (genvar c = 0; c < NumChan; c++) begin : g_freq_chan
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          freq_o[k][c] <= '0;
+        end else if (done_q && done_chan_q == ChanW'(c) && done_tone_q == ToneW'(k)) begin
+          freq_o[k][c] <= cfg_i[c].tone.freq[k] - acc_q[ToneFreqW-1:0];
+        end
+      end
     end
   end
+
+  logic unused_acc;
+
+  assign unused_acc = ^acc_q[AccW-1:ToneFreqW];
 
   `TG_ASSERT(a_tone_in_range, tone_q < ToneW'(NumTone))
   `TG_ASSERT_KNOWN(a_freq_known, freq_o)
