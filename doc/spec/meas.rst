@@ -237,31 +237,35 @@ update.
 Each channel's smoother is updated once per loop tick. The update reads
 ``loop_i[c]`` 64 cycles after the cycle in which a new ``t_tick`` is seen,
 because the loop writes ``t_tick`` first and its frequency and rate within the
-following 64 cycles. With F = ``loop_i[c].freq`` and R = ``loop_i[c].rate``
-(whole frequency units per tick) the smoothed frequency S of the channel is
+following 64 cycles. The smoother holds a frequency S (Q40.8 NCO units, like
+the loop's frequency integrator) and a rate Q (frequency units per tick, 16
+fraction bits). With F = ``loop_i[c].freq`` and R = ``loop_i[c].rate`` it is
 updated as follows, in integer arithmetic (``>>`` is an arithmetic shift, so
 it rounds down).
 
-====== ============================================ =========================================
-Step   Value                                        Meaning
-====== ============================================ =========================================
-1      p = sat48(S + R)                             prediction from the loop rate
-2      e = F - p                                    residual, 49 bits
-3      S = F if abs(e) >= 2^28, else p + (e >> 5)   smoothed frequency, Q40.8 NCO units
-====== ============================================ =========================================
+====== ============================================== ===========================================
+Step   Value                                          Meaning
+====== ============================================== ===========================================
+1      p = sat48(S + (Q >> 16))                       prediction
+2      e = F - p                                      residual, 49 bits
+3      S = p + (e >> 6), Q = sat48(Q + e * 4)         update, alpha = 2^-6 and beta = 2^-14
+3'     S = F, Q = R * 2^16                            instead of 3 when abs(e) >= 2^28
+====== ============================================== ===========================================
 
-R and ``t_tick`` are stored with S. The prediction follows a constant rate
-without lag, so only the loop's deviations from a ramp are filtered, by a
-first-order low pass of time constant 32 ticks (0.35 ms). A jump above about
+``t_tick`` is stored with S and Q. The smoother is a second-order tracker, so
+a constant rate passes without lag, and it filters the loop's deviations from
+a ramp with a time constant of about 64 ticks (0.7 ms). A jump above about
 44 Hz (2^28 units), such as a load or a step of the loop, is taken at once.
 The smoother is there because the loop-branch CIC of tg_chan passes the
-sidebands of a 100 kHz tone at -42 dB, aliased to 8.85 kHz, and the frequency
-integrator of the 2 kHz loop follows that ripple by about 1 LSB rms of the
-DDS word. The low pass reduces the ripple by a factor of 19.
+sidebands of a 100 kHz tone at -42 dB, aliased to 8.85 kHz. The frequency
+integrator of the 2 kHz loop follows that ripple by about 2 LSB rms of the
+DDS word, and its rate integrator too, so the smoother keeps its own rate and
+does not predict with the loop's. By the linear model of the loop it leaves
+about 0.05 LSB rms of the ripple.
 
-With S, R and t_tick of the selected channel and t_v the value of ``time_o``
-in the cycle in which ``dds_valid_o`` is high, the word is computed as
-follows.
+With S, R = Q >> 16 and t_tick of the selected channel and t_v the value of
+``time_o`` in the cycle in which ``dds_valid_o`` is high, the word is computed
+as follows.
 
 ====== ========================================== ===========================================
 Step   Value                                      Meaning

@@ -27,7 +27,10 @@ module tg_meas_dds
   localparam int unsigned SettleWait = 64;
   localparam int unsigned WaitW = $clog2(SettleWait + 1);
   localparam int unsigned TickLowW = 16;
-  localparam int unsigned SmoothLog2 = 5;
+  localparam int unsigned AlphaLog2 = 6;
+  localparam int unsigned BetaLog2 = 14;
+  localparam int unsigned SlopeFracW = 16;
+  localparam int unsigned SlopeW = RateW + SlopeFracW;
   localparam int unsigned SnapLog2 = 28;
   localparam int unsigned TickOffset = 576;
   localparam int unsigned AgeW = 16;
@@ -101,36 +104,41 @@ module tg_meas_dds
   // ===========================================================================
 
   // The loop-branch CIC passes a strong tone's sidebands as an alias near
-  // 9 kHz, which the frequency integrator of a wide loop follows. The
-  // smoother predicts each tick with the loop rate, so a ramp passes without
-  // lag, and a jump above about 44 Hz is taken at once.
-  logic        [NumChan-1:0][FreqW-1:0] smooth_q;
-  logic        [NumChan-1:0][RateW-1:0] smooth_rate_q;
-  logic        [NumChan-1:0][     31:0] smooth_tick_q;
-  logic                                 read_valid_q;
-  logic        [  ChanW-1:0]            read_chan_q;
-  logic signed [  FreqW-1:0]            read_freq_q;
-  logic signed [  RateW-1:0]            read_rate_q;
-  logic        [       31:0]            read_tick_q;
-  logic signed [  FreqW-1:0]            read_old_q;
-  logic signed [    FreqW:0]            predict_sum;
-  logic                                 predict_valid_q;
-  logic        [  ChanW-1:0]            predict_chan_q;
-  logic signed [  FreqW-1:0]            predict_freq_q;
-  logic        [  RateW-1:0]            predict_rate_q;
-  logic        [       31:0]            predict_tick_q;
-  logic signed [  FreqW-1:0]            predict_q;
-  logic                                 resid_valid_q;
-  logic        [  ChanW-1:0]            resid_chan_q;
-  logic signed [  FreqW-1:0]            resid_freq_q;
-  logic        [  RateW-1:0]            resid_rate_q;
-  logic        [       31:0]            resid_tick_q;
-  logic signed [  FreqW-1:0]            resid_predict_q;
-  logic signed [    FreqW:0]            resid_q;
-  logic                                 snap;
-  logic signed [  FreqW-1:0]            smooth_next;
-  logic                                 written_q;
-  logic        [  ChanW-1:0]            written_chan_q;
+  // 9 kHz, which the frequency and rate integrators of a wide loop follow.
+  // Each channel keeps its own frequency and rate estimates, which follow a
+  // ramp without lag and take a jump above about 44 Hz at once.
+  logic        [NumChan-1:0][ FreqW-1:0] smooth_q;
+  logic        [NumChan-1:0][SlopeW-1:0] slope_q;
+  logic        [NumChan-1:0][      31:0] smooth_tick_q;
+  logic                                  read_valid_q;
+  logic        [  ChanW-1:0]             read_chan_q;
+  logic signed [  FreqW-1:0]             read_freq_q;
+  logic signed [  RateW-1:0]             read_rate_q;
+  logic        [       31:0]             read_tick_q;
+  logic signed [  FreqW-1:0]             read_old_q;
+  logic signed [ SlopeW-1:0]             read_slope_q;
+  logic signed [    FreqW:0]             predict_sum;
+  logic                                  predict_valid_q;
+  logic        [  ChanW-1:0]             predict_chan_q;
+  logic signed [  FreqW-1:0]             predict_freq_q;
+  logic signed [  RateW-1:0]             predict_rate_q;
+  logic        [       31:0]             predict_tick_q;
+  logic signed [ SlopeW-1:0]             predict_slope_q;
+  logic signed [  FreqW-1:0]             predict_q;
+  logic                                  resid_valid_q;
+  logic        [  ChanW-1:0]             resid_chan_q;
+  logic signed [  FreqW-1:0]             resid_freq_q;
+  logic signed [  RateW-1:0]             resid_rate_q;
+  logic        [       31:0]             resid_tick_q;
+  logic signed [  FreqW-1:0]             resid_predict_q;
+  logic signed [ SlopeW-1:0]             resid_slope_q;
+  logic signed [    FreqW:0]             resid_q;
+  logic                                  snap;
+  logic signed [  FreqW-1:0]             smooth_next;
+  logic signed [   SlopeW:0]             slope_sum;
+  logic signed [ SlopeW-1:0]             slope_next;
+  logic                                  written_q;
+  logic        [  ChanW-1:0]             written_chan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,14 +164,15 @@ module tg_meas_dds
 
   // operand select
   always_ff @(posedge clk_i) begin
-    read_freq_q <= loop_i[wait_chan_q].freq;
-    read_rate_q <= loop_i[wait_chan_q].rate;
-    read_tick_q <= loop_i[wait_chan_q].t_tick[31:0];
-    read_old_q  <= smooth_q[wait_chan_q];
+    read_freq_q  <= loop_i[wait_chan_q].freq;
+    read_rate_q  <= loop_i[wait_chan_q].rate;
+    read_tick_q  <= loop_i[wait_chan_q].t_tick[31:0];
+    read_old_q   <= smooth_q[wait_chan_q];
+    read_slope_q <= slope_q[wait_chan_q];
   end
 
-  // prediction from the loop rate
-  assign predict_sum = (FreqW + 1)'(read_old_q) + (FreqW + 1)'(read_rate_q);
+  // prediction from the smoothed rate in whole units
+  assign predict_sum = (FreqW + 1)'(read_old_q) + (FreqW + 1)'(read_slope_q >>> SlopeFracW);
 
   always_ff @(posedge clk_i) begin
     if (predict_sum[FreqW] != predict_sum[FreqW-1]) begin
@@ -171,9 +180,10 @@ module tg_meas_dds
     end else begin
       predict_q <= predict_sum[FreqW-1:0];
     end
-    predict_freq_q <= read_freq_q;
-    predict_rate_q <= read_rate_q;
-    predict_tick_q <= read_tick_q;
+    predict_freq_q  <= read_freq_q;
+    predict_rate_q  <= read_rate_q;
+    predict_tick_q  <= read_tick_q;
+    predict_slope_q <= read_slope_q;
   end
 
   // residual against the prediction
@@ -183,12 +193,25 @@ module tg_meas_dds
     resid_predict_q <= predict_q;
     resid_rate_q    <= predict_rate_q;
     resid_tick_q    <= predict_tick_q;
+    resid_slope_q   <= predict_slope_q;
   end
 
-  // The update lies between the prediction and the loop frequency, so it
-  // cannot leave the 48-bit range.
+  // The frequency update lies between the prediction and the loop frequency,
+  // so it cannot leave the 48-bit range. The rate update is clipped.
   assign snap = (resid_q[FreqW:SnapLog2] != '0) && (resid_q[FreqW:SnapLog2] != '1);
-  assign smooth_next = snap ? resid_freq_q : resid_predict_q + FreqW'(resid_q >>> SmoothLog2);
+  assign smooth_next = snap ? resid_freq_q : resid_predict_q + FreqW'(resid_q >>> AlphaLog2);
+  assign slope_sum = (SlopeW + 1)'(resid_slope_q)
+                   + (SlopeW + 1)'((SlopeW + 1)'(resid_q) <<< (SlopeFracW - BetaLog2));
+
+  always_comb begin
+    if (snap) begin
+      slope_next = SlopeW'(resid_rate_q) <<< SlopeFracW;
+    end else if (slope_sum[SlopeW] != slope_sum[SlopeW-1]) begin
+      slope_next = slope_sum[SlopeW] ? {1'b1, {(SlopeW - 1) {1'b0}}} : {1'b0, {(SlopeW - 1) {1'b1}}};
+    end else begin
+      slope_next = slope_sum[SlopeW-1:0];
+    end
+  end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_smooth
     logic we;
@@ -198,11 +221,11 @@ module tg_meas_dds
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         smooth_q[c]      <= '0;
-        smooth_rate_q[c] <= '0;
+        slope_q[c]       <= '0;
         smooth_tick_q[c] <= '0;
       end else if (we) begin
         smooth_q[c]      <= smooth_next;
-        smooth_rate_q[c] <= resid_rate_q;
+        slope_q[c]       <= slope_next;
         smooth_tick_q[c] <= resid_tick_q;
       end
     end
@@ -282,7 +305,7 @@ module tg_meas_dds
   always_ff @(posedge clk_i) begin
     if (trigger) begin
       freq_q[1] <= smooth_q[dds_chan_i];
-      rate_q    <= smooth_rate_q[dds_chan_i];
+      rate_q    <= RateW'($signed(slope_q[dds_chan_i]) >>> SlopeFracW);
       age_q     <= age_clip[AgeW:0];
     end
     freq_q[2] <= freq_q[1];
