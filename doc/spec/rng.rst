@@ -132,8 +132,8 @@ ADC sample and D is the receiver group delay of section 3.7.7. The range phase
 is therefore the same at every epoch and for every epoch rate. The reference
 values are computed once per epoch, when ``epoch_time_i`` changes, tone by
 tone over the four channels on one multiplier, six cycles each. The value of
-tone k of channel c is ready 11 + 6 (4k + c) cycles after the change, the last
-one after 125 cycles. Each value is written into the range phase register of
+tone k of channel c is ready 12 + 6 (4k + c) cycles after the change, the last
+one after 126 cycles. Each value is written into the range phase register of
 its tone, from which the tone phase theta_k is subtracted when it is known.
 That happens at least 90 + 20k cycles after the change, because the flagged
 samples reach ``pm_i`` at least 51 cycles after the epoch, and an assertion

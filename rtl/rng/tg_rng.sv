@@ -137,6 +137,31 @@ module tg_rng
     );
   end
 
+  // The NCO phase of a flagged sample is registered before it is written to
+  // the phase register, which the CORDIC angle reaches only much later.
+  logic [NumLane-1:0]                 open_valid_q;
+  logic [NumLane-1:0][     ChanW-1:0] open_chan_q;
+  logic [NumLane-1:0][     ToneW-1:0] open_tone_q;
+  logic [NumLane-1:0][TonePhaseW-1:0] open_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= '0;
+      open_chan_q  <= '0;
+      open_tone_q  <= '0;
+    end else begin
+      open_valid_q <= epoch_valid;
+      open_chan_q  <= epoch_chan;
+      open_tone_q  <= epoch_tone;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumLane; l++) begin
+      open_phase_q[l] <= epoch_nco[l] + QuarterLag;
+    end
+  end
+
   // ===========================================================================
   // Polar unit
   // ===========================================================================
@@ -215,8 +240,13 @@ module tg_rng
     end
   end
 
+  // The channel and tone of a CORDIC result are known from its start, so the
+  // phase register is read ahead of the angle.
+  logic [TonePhaseW-1:0] phase_pick_q;
+
   always_ff @(posedge clk_i) begin
-    theta_q <= hold_phase_q[angle_chan][angle_tone] + angle;
+    phase_pick_q <= hold_phase_q[angle_chan][angle_tone];
+    theta_q      <= phase_pick_q + angle;
   end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_hold_chan
@@ -228,11 +258,11 @@ module tg_rng
       logic amp_we;
 
       always_comb begin
-        open_nco = epoch_nco[0];
+        open_nco = open_phase_q[0];
         for (int l = 0; l < NumLane; l++) begin
-          open_we[l] = epoch_valid[l] && epoch_chan[l] == ChanW'(c) && epoch_tone[l] == ToneW'(k);
+          open_we[l] = open_valid_q[l] && open_chan_q[l] == ChanW'(c) && open_tone_q[l] == ToneW'(k);
           if (open_we[l]) begin
-            open_nco = epoch_nco[l];
+            open_nco = open_phase_q[l];
           end
         end
       end
@@ -257,7 +287,7 @@ module tg_rng
           if (theta_we) begin
             hold_phase_q[c][k] <= theta_q;
           end else if (|open_we) begin
-            hold_phase_q[c][k] <= open_nco + QuarterLag;
+            hold_phase_q[c][k] <= open_nco;
           end
           if (theta_we) begin
             hold_psi_q[c][k] <= hold_psi_q[c][k] - theta_q;

@@ -88,6 +88,9 @@ module tg_rng_aid
   // ===========================================================================
 
   logic signed [  FreqW-1:0] nominal_freq;
+  logic signed [  FreqW-1:0] loop_freq_q;
+  logic signed [  FreqW-1:0] nominal_freq_q;
+  logic        [   AidW-1:0] aid_next_q;
   logic signed [    FreqW:0] offset_full;
   logic                      overflow;
   logic signed [OffsetW-1:0] offset_q;
@@ -98,7 +101,15 @@ module tg_rng_aid
   // The concatenation is unsigned, so it goes through a signed net to be
   // sign-extended. A negative nominal word would otherwise saturate the offset.
   assign nominal_freq = {cfg_i[chan_q].nominal, FreqFracW'(0)};
-  assign offset_full = (FreqW + 1)'(loop_i[chan_q].freq) - (FreqW + 1)'(nominal_freq);
+
+  // operand select, a cycle ahead of the offset
+  always_ff @(posedge clk_i) begin
+    loop_freq_q    <= loop_i[chan_q].freq;
+    nominal_freq_q <= nominal_freq;
+    aid_next_q     <= cfg_i[chan_q].tone.aid[tone_q];
+  end
+
+  assign offset_full = (FreqW + 1)'(loop_freq_q) - (FreqW + 1)'(nominal_freq_q);
   assign overflow = (offset_full[FreqW:OffsetW-1] != '0) && (offset_full[FreqW:OffsetW-1] != '1);
 
   // operands of the next pair, taken in the last cycle of the current one
@@ -110,7 +121,7 @@ module tg_rng_aid
       end else begin
         offset_q <= offset_full[OffsetW-1:0];
       end
-      aid_q       <= cfg_i[chan_q].tone.aid[tone_q];
+      aid_q       <= aid_next_q;
       pair_chan_q <= chan_q;
       pair_tone_q <= tone_q;
     end
@@ -221,14 +232,25 @@ module tg_rng_aid
   // Aided frequency
   // ===========================================================================
 
-  // baseband frequency falls as the IF rises, hence the minus sign
+  // The tone frequency of the pair is picked while its last digit is summed,
+  // and one subtractor serves every register. Baseband frequency falls as
+  // the IF rises, hence the minus sign.
+  logic [ToneFreqW-1:0] tone_freq_q;
+  logic [ToneFreqW-1:0] freq_next;
+
+  always_ff @(posedge clk_i) begin
+    tone_freq_q <= cfg_i[chan_pipe_q[MulLat]].tone.freq[tone_pipe_q[MulLat]];
+  end
+
+  assign freq_next = tone_freq_q - acc_q[ToneFreqW-1:0];
+
   for (genvar k = 0; k < NumTone; k++) begin : g_freq_tone
     for (genvar c = 0; c < NumChan; c++) begin : g_freq_chan
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           freq_o[k][c] <= '0;
         end else if (done_q && done_chan_q == ChanW'(c) && done_tone_q == ToneW'(k)) begin
-          freq_o[k][c] <= cfg_i[c].tone.freq[k] - acc_q[ToneFreqW-1:0];
+          freq_o[k][c] <= freq_next;
         end
       end
     end

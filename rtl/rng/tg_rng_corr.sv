@@ -251,49 +251,45 @@ module tg_rng_corr
   // Epoch accumulation
   // ===========================================================================
 
+  // The accumulator is read in one cycle and written back in the next. The
+  // same sum comes round again only with the channel's next sample, 16 cycles
+  // later.
   logic        [NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_re_q;
   logic        [NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_im_q;
-  logic        [   AccW-1:0]                          acc_re;
-  logic        [   AccW-1:0]                          acc_im;
-  logic                                               close_valid_q;
-  logic        [  ChanW-1:0]                          close_chan_q;
-  logic        [  SlotW-1:0]                          close_slot_q;
-  logic signed [   AccW-1:0]                          close_re_q;
-  logic signed [   AccW-1:0]                          close_im_q;
-  logic        [  ChanW-1:0]                          term_chan;
-  logic        [  SlotW-1:0]                          term_slot;
+  tag_t                                               read_tag_q;
+  logic signed [  TermW-1:0]                          read_term_re_q;
+  logic signed [  TermW-1:0]                          read_term_im_q;
+  logic        [   AccW-1:0]                          read_acc_re_q;
+  logic        [   AccW-1:0]                          read_acc_im_q;
   logic        [   AccW-1:0]                          sum_re;
   logic        [   AccW-1:0]                          sum_im;
 
-  assign term_chan         = term_tag_q.chan;
-  assign term_slot         = term_tag_q.slot;
-  assign acc_re            = acc_re_q[term_chan][term_slot];
-  assign acc_im            = acc_im_q[term_chan][term_slot];
-  assign unused_term_value = ^term_tag_q.value;
+  assign unused_term_value = ^{term_tag_q.value, read_tag_q.value};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_valid_q <= 1'b0;
-      close_chan_q  <= '0;
-      close_slot_q  <= '0;
+      read_tag_q <= '0;
     end else begin
-      close_valid_q <= term_tag_q.valid && term_tag_q.epoch;
-      if (term_tag_q.valid) begin
-        close_chan_q <= term_chan;
-        close_slot_q <= term_slot;
-      end
+      read_tag_q <= term_tag_q;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    read_term_re_q <= term_re_q;
+    read_term_im_q <= term_im_q;
+    read_acc_re_q  <= acc_re_q[term_tag_q.chan][term_tag_q.slot];
+    read_acc_im_q  <= acc_im_q[term_tag_q.chan][term_tag_q.slot];
+  end
+
   // the flagged sample starts the next sum
-  assign sum_re = term_tag_q.epoch ? AccW'(term_re_q) : acc_re + AccW'(term_re_q);
-  assign sum_im = term_tag_q.epoch ? AccW'(term_im_q) : acc_im + AccW'(term_im_q);
+  assign sum_re = read_tag_q.epoch ? AccW'(read_term_re_q) : read_acc_re_q + AccW'(read_term_re_q);
+  assign sum_im = read_tag_q.epoch ? AccW'(read_term_im_q) : read_acc_im_q + AccW'(read_term_im_q);
 
   for (genvar c = 0; c < NumChan; c++) begin : g_acc_chan
     for (genvar s = 0; s < LaneTones; s++) begin : g_acc_tone
       logic we;
 
-      assign we = term_tag_q.valid && term_chan == ChanW'(c) && term_slot == SlotW'(s);
+      assign we = read_tag_q.valid && read_tag_q.chan == ChanW'(c) && read_tag_q.slot == SlotW'(s);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -307,16 +303,11 @@ module tg_rng_corr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    close_re_q <= acc_re;
-    close_im_q <= acc_im;
-  end
-
-  assign close_valid_o = close_valid_q;
-  assign close_chan_o  = close_chan_q;
-  assign close_tone_o  = ToneW'(FirstTone) + ToneW'(close_slot_q);
-  assign close_re_o    = close_re_q;
-  assign close_im_o    = close_im_q;
+  assign close_valid_o = read_tag_q.valid && read_tag_q.epoch;
+  assign close_chan_o  = read_tag_q.chan;
+  assign close_tone_o  = ToneW'(FirstTone) + ToneW'(read_tag_q.slot);
+  assign close_re_o    = read_acc_re_q;
+  assign close_im_o    = read_acc_im_q;
 
   `TG_ASSERT_KNOWN(a_close_known, close_valid_o)
   `TG_ASSERT_IMPL(a_epoch_with_valid, pm_i.epoch, pm_i.valid)

@@ -292,6 +292,7 @@ module tg_rng_polar
   logic [ChanW-1:0] div_chan_q;
   logic [ToneW-1:0] div_tone_q;
   logic             unused_div_busy;
+  logic [ LenW-1:0] den_q;
 
   tg_rng_div #(
       .NumW (NumW),
@@ -302,13 +303,18 @@ module tg_rng_polar
       .rst_ni (rst_ni),
       .start_i(cordic_done),
       .num_i  ({out_mag, 1'b0}),
-      .den_i  (len_i[cordic_chan_q]),
+      .den_i  (den_q),
       .busy_o (div_busy),
       .done_o (div_done),
       .quot_o (amp_o)
   );
 
   assign unused_div_busy = div_busy;
+
+  // the channel of a CORDIC result is known from its start
+  always_ff @(posedge clk_i) begin
+    den_q <= len_i[cordic_chan_q];
+  end
 
   always_ff @(posedge clk_i) begin
     if (cordic_done) begin

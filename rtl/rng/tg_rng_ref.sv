@@ -51,6 +51,7 @@ module tg_rng_ref
 
   // Tone 0 of every channel comes first, because the polar unit finishes the
   // tones of a channel in index order.
+  logic [TimeW-1:0] epoch_time_q;
   logic [TimeW-1:0] epoch_prev_q;
   logic             start;
   logic             run_q;
@@ -62,7 +63,7 @@ module tg_rng_ref
   logic [ChanW-1:0] next_chan;
   logic [ToneW-1:0] next_tone;
 
-  assign start     = (epoch_time_i != epoch_prev_q);
+  assign start     = (epoch_time_q != epoch_prev_q);
   assign pair_end  = run_q && (part_q == PartW'(NumPart - 1));
   assign last_pair = (chan_q == ChanW'(NumChan - 1)) && (tone_q == ToneW'(NumTone - 1));
   assign next_chan = chan_q + ChanW'(1);
@@ -70,13 +71,15 @@ module tg_rng_ref
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      epoch_time_q <= '0;
       epoch_prev_q <= '0;
       run_q        <= 1'b0;
       chan_q       <= '0;
       tone_q       <= '0;
       part_q       <= '0;
     end else begin
-      epoch_prev_q <= epoch_time_i;
+      epoch_time_q <= epoch_time_i;
+      epoch_prev_q <= epoch_time_q;
       if (start) begin
         run_q  <= 1'b1;
         chan_q <= '0;
@@ -111,7 +114,7 @@ module tg_rng_ref
 
   always_ff @(posedge clk_i) begin
     if (start || pair_end) begin
-      elapsed_q   <= epoch_time_i[RefFreqW-1:0] - cfg_i[load_chan].tone.ref_time[RefFreqW-1:0];
+      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - cfg_i[load_chan].tone.ref_time[RefFreqW-1:0];
       freq_q      <= cfg_i[load_chan].tone.ref_freq[load_tone];
       pair_chan_q <= load_chan;
       pair_tone_q <= load_tone;
@@ -213,8 +216,12 @@ module tg_rng_ref
     end
   end
 
+  // the phase of the pair is picked while its last digit is summed
+  logic [TonePhaseW-1:0] ref_phase_q;
+
   always_ff @(posedge clk_i) begin
-    ref_o <= cfg_i[sum_chan_q].tone.ref_phase[sum_tone_q] + acc_q[RefFreqW-1-:TonePhaseW];
+    ref_phase_q <= cfg_i[chan_pipe_q[MulLat]].tone.ref_phase[tone_pipe_q[MulLat]];
+    ref_o       <= ref_phase_q + acc_q[RefFreqW-1-:TonePhaseW];
   end
 
   assign start_o = start;
