@@ -15,7 +15,7 @@ polar unit takes one sum every 20 cycles through an iterative CORDIC (one
 rotation per cycle) and a serial amplitude divider (one quotient bit per
 cycle), so a channel's five tones take 100 cycles. When the last amplitude of
 a channel is known, the channel enters the ambiguity chain, which runs its
-five steps one after the other on one multiplier in 41 cycles. Each
+five steps one after the other on one multiplier in 42 cycles. Each
 channel's result then waits until a fixed count of cycles after its flagged
 sample, so the latency is the same for every channel, every tone and every
 mode, whatever the queue held.
