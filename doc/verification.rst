@@ -545,7 +545,8 @@ quick       make test: 50 dB-Hz, 1.0 rad tone, Doppler offset uniform in +-200 k
             requirements
 uc1         38 dB-Hz total, 1.0 rad tone at 100 kHz, Doppler offset uniform in
             +-250 kHz, 10 kHz/s with the sign that keeps the carrier within +-250 kHz for
-            the run, 100 Hz loop, 450 ms. Lock time at most 400 ms.
+            the run, 100 Hz loop, 450 ms. Lock time at most 400 ms. The trials enable one
+            channel, so that the shared FFT serves a single search as in operation
 rms         one bandwidth on all four channels, 1.0 rad tone, Doppler offset uniform in
             +-100 kHz and no rate, C/N0 of 38 dB-Hz for 10, 30 and 100 Hz and 43, 48 and
             51 dB-Hz for 300, 1000 and 2000 Hz (loop SNR about 15 dB or more). The phase
@@ -553,7 +554,7 @@ rms         one bandwidth on all four channels, 1.0 rad tone, Doppler offset uni
             within 15 % of sqrt(B_L / (C/N0)) with C the residual carrier power
 hold35      10 Hz loop, acquired at 41 dB-Hz, a 6 dB fade from 1.0 s to the end
             (35 dB-Hz), 2.5 s. From 1.05 s the unwrapped phase error stays within half a
-            cycle and the supervisor stays in TRACK
+            cycle, the supervisor stays in TRACK and no slip event is raised
 gain        100 Hz loop at 35, 38, 60 and 60 dB-Hz, a 0.25 rad phase sinusoid at 14 Hz,
             4.5 s. The error response at 14 Hz over the last 80 % of the run gives a gain
             factor through the loop model, which must be within 10 % of 1
@@ -564,7 +565,10 @@ bandwidth of the case and four frames per look (K = 4) in the acquisition. The
 quick case uses one frame per look. ``+chans=N`` enables only the first N
 channels, ``+k_log2``, ``+cn0_db``, ``+offset_hz``, ``+rate_hz``, ``+bw`` and
 ``+run_ms`` override the case, and ``TRIALS_ARGS`` passes them to a trials
-target.
+target. ``+stop_ms=T`` ends a run early once every enabled channel has held
+TRACK with phase lock for T ms, counted from the end of its forced lock, slip
+or fade where the case has one. A run that never gets there ends at its
+length, so the figures are taken from the same files either way.
 
 The measurement records of every case are also checked against the bench's
 NCO model and the truth: header and length, one record per channel and epoch,
@@ -581,7 +585,9 @@ Target               Runs
 ==================== ===========================================================================
 backend_quick        make test: one quick run of four channels, seed 1
 backend-uc1          one uc1 run of four channels, seed 1
-trials-uc1 N=100     25 uc1 runs; prints the lock count against 95 of 100 and every miss
+trials-uc1 N=100     100 uc1 runs of one channel (``+chans=1``), each ended 100 ms after
+                     TRACK with phase lock is held; prints the lock count against 95 of 100
+                     and every miss
 trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s
 trials-hold35        one hold35 run of four channels
 trials-gain          one gain run of four channels
@@ -596,11 +602,11 @@ backend-edge         carriers in the guard band and at +-250 kHz with 100 and 20
                      recentre and lock on the carrier
 backend-sweep        an uplink sweep that reverses during acquisition
 backend-index14      modulation index raised to 1.4 rad while locked, no state change
-trials-fade N=40     50 ms fade with the rate continuing in the 100 Hz, 300 Hz and 1 kHz
-                     loops, TRACK regained within 100 ms with no SEARCH and no detection
 trials-narrow N=40   narrowing commits from 300 Hz and 100 Hz to 10 Hz at 38 dB-Hz and
                      10 kHz/s, TRACK throughout, no slip, phase excursion under 0.5 cycle
 ==================== ===========================================================================
+
+The targets of use case 2, fades and slips are listed in 5.6.
 
 5.5 Suppressed-Carrier Cases
 ----------------------------
@@ -637,6 +643,114 @@ trials-sc-hold        QPSK at 35 dB-Hz and 1 ksym/s held in TRACK for 13.5 s, lo
 trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event and a phase
                       excursion under 1/16 cycle
 ===================== =====================================================================
+
+5.6 Bad Lock, Fades and Slips
+-----------------------------
+
+These cases run on the same bench and are evaluated by ``tgmodel.usecases``.
+Their trials targets run through ``tgmodel.badlock``, which prints one line per
+trial, the totals against the acceptance figures and every miss with its seed
+and channel. Tone A is at 100 kHz and tone B at 30 kHz. Channels with one tone
+run at 45 dB-Hz of total C/N0. Channels with both tones at 1.8 rad peak
+(1.8 rad rms) run at 55 dB-Hz, which leaves 36.3 dB-Hz in the carrier and
+45.6 dB-Hz in each cross-product.
+
+The position of the NCO is read from the track log. The loop frequency less the
+true carrier frequency is compared with the offsets of the carrier and of every
+hypothesis of the sideband test (3.5.6 of the specification), and the nearest
+one within 1.5 kHz names the line. Offsets are taken in the NCO's frequency
+sense, so a lock on the line at o_h = sum n_k f_k has the NCO o_h above the
+carrier.
+
+5.6.1 Forcing a False Lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bench cannot load the loop's integrators, because tg_sup alone commands
+tg_cloop. A false lock is therefore forced from the plant. Within one plant
+step of 16 ADC samples the carrier jumps by the offset that places the chosen
+line on the NCO's frequency, including the tone-aiding term, and a phase step
+at the end of that step gives the line the phase of the carrier that the NCO
+held. The loop then holds the line as if it had pulled in on it, without a
+phase transient, and the Doppler rate continues through the jump. The force is
+made a set time after the channel first enters TRACK or PULL_IN, and the bench
+writes its time, state, offset and expected hypothesis code to
+``pm_case.txt``. The evaluation first checks that the NCO sat on the forced line
+2 to 10 ms after the force.
+
+5.6.2 Cases
+~~~~~~~~~~~
+
+The following table lists the cases.
+
+=============== ===========================================================================
+Case            Conditions and criterion
+=============== ===========================================================================
+uc2             Use case 2 acquisition. Channels 0 and 1 carry one tone of 0.8 to 1.4 rad
+                (0.8 + 0.1 ((4 s + c) mod 7) rad for seed s and channel c), channels 2 and
+                3 both tones. The carrier lies k + j/8 bins (178.0 Hz) from the nominal,
+                k uniform in -500 to 499 and j = (4 s + c) mod 8, with no rate. 100 Hz
+                loop, K = 2, up to 600 ms, ended 60 ms after every channel holds TRACK.
+                A trial is a sideband false lock when a TRACK period of 2 ms or more sits
+                on a line other than the carrier, and it also fails when no carrier lock
+                is held at the end
+falselock       Channels 0 and 2 carry one tone of 0.8 to 1.4 rad (uniform) and are forced
+                onto a random first sideband, channels 1 and 3 carry both tones and are
+                forced onto a random cross-product +-f_A +-f_B. Channels 0 and 1 are forced
+                30 ms after their first TRACK entry, 2 and 3 4 ms after their first
+                PULL_IN entry. Doppler offset uniform in +-60 kHz at 10 kHz/s moving
+                inwards, 100 Hz loop, K = 2, register reset values (a sideband test of
+                100 ms), up to 1.5 s, ended 60 ms after every channel holds TRACK after
+                its flag. Each force must raise EvFalseLock with the hypothesis code of
+                the forced line and count it, and a carrier lock must hold from within 1 s
+                of the force to the end, with the last TRACK period on the carrier
+falselock_short make test (backend_falselock): as falselock at 60 dB-Hz with K = 1 and a
+                sideband test window of 2304 ticks (25 ms). Channel 0 is forced onto the
+                upper sideband at 1.0 rad, 1 onto the lower sideband at 1.4 rad and 2 onto
+                +f_A +f_B, each 10 ms after TRACK, and 3 onto +f_A -f_B 4 ms after its
+                PULL_IN entry. Up to 450 ms
+slip            make test (backend_slip): 1 kHz loop at 60 dB-Hz, one 1.0 rad tone,
+                Doppler offset uniform in +-60 kHz at 10 kHz/s moving inwards, K = 1.
+                20 ms after the first TRACK entry the baseband phase advances by exactly
+                one cycle over a triangular frequency pulse of 2 ms up and 2 ms down
+                (250 Hz peak), positive on channels 0 and 1 and negative on 2 and 3. Ended
+                60 ms after the pulse once TRACK holds
+fade            10 Hz, 100 Hz, 300 Hz and 1 kHz loops at 45, 45, 45 and 48 dB-Hz, Doppler
+                offset uniform in +-100 kHz at 10 kHz/s moving inwards, K = 2. A 60 dB
+                fade of 50 ms starts 60 ms after the channel's configured bandwidth is
+                first applied in TRACK, with the rate continuing. The 10 Hz channel has a
+                narrowing dwell of zero, so it steps at the least dwells of the tg_cloop
+                section and reaches 10 Hz 312 ms after its PLL entry. The channel must be
+                locked in TRACK before the fade, must not return to SEARCH or see a
+                detection, and must hold phase lock and TRACK from within 100 ms of the
+                end of the fade. Up to 1 s, ended 150 ms after the fade once TRACK holds
+=============== ===========================================================================
+
+The expected slip count comes from the linear loop of the tg_cloop section
+(gains of 3.4.5, smoother and leak of 3.4.6) driven by the plant's phase
+pulse. For the 1 kHz loop it gives a phase deviation peak of +0.655 cycle, an
+undershoot of -0.302 cycle and a peak phase error of 0.91 rad, so the detector
+of 3.5.7 counts exactly one slip in the direction of the jump. The evaluation
+recomputes the count and requires it in the EvSlip events, their direction
+bits and the slip counter, with no slip event in TRACK before the pulse, TRACK
+throughout and a carrier lock to the end.
+
+5.6.3 Targets
+~~~~~~~~~~~~~
+
+The following table lists the targets. N counts channel trials, four per run,
+and ``FIRST_SEED`` sets the first seed (1000 by default).
+
+==================== ===========================================================================
+Target               Runs
+==================== ===========================================================================
+backend_falselock    make test: one falselock_short run, seed 1
+backend_slip         make test: one slip run, seed 1
+trials-uc2 N=200     uc2 runs; prints the false-lock count per tone set against 1 % of 200
+trials-falselock     falselock runs (N = 100 by default); prints the share flagged and cleared
+                     within 1 s against 98 %
+trials-fade N=100    fade runs; prints the count regained from memory against 95 of 100
+trials-slip N=8      slip runs
+==================== ===========================================================================
 
 
 6 Register and Output Tests

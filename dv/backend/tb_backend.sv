@@ -28,6 +28,7 @@ module tb_backend;
 
   localparam longint ClockPeriod = 10;
   localparam longint ReportCycles = 2_333_333;
+  localparam longint StopCycles = 466_667;  // early-end poll, 5 ms
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -213,11 +214,13 @@ module tb_backend;
   // suppressed-carrier cases, then further PM cases
   `include "tb_backend_sc.svh"
   `include "tb_backend_pm.svh"
+  `include "tb_backend_bad.svh"
 
   task automatic configure(string name);
     tb_random rng;
     int       bw_arg;
     real      run_ms;
+    bit       known;
     rng                    = new(seed);
 
     meas_cfg               = '0;
@@ -229,6 +232,7 @@ module tb_backend;
     agc_word               = 12'd2048;
     case_k_log2            = WeakKLog2;
     pm_defaults();
+    bad_defaults();
 
     for (int c = 0; c < NumChan; c++) begin
       signal[c]            = new();
@@ -304,7 +308,9 @@ module tb_backend;
       end
 
       default: begin
-        if (!configure_sc(name, rng, run_ms) && !configure_pm(name, rng, run_ms)) begin
+        known = configure_sc(name, rng, run_ms) || configure_pm(name, rng, run_ms) ||
+            configure_bad(name, rng, run_ms);
+        if (!known) begin
           tb_error($sformatf("unknown case %s", name));
           run_ms = 1.0;
         end
@@ -384,6 +390,7 @@ module tb_backend;
       tb_error($sformatf("chan %0d plant at %0d, expected %0d", c, plant[c].n, signal_index));
     end
     nco_phase = nco_model[c].phase_at(signal_index);
+    bad_apply(c);
     plant[c].bb_sample(nco_phase, re, im);
 
     if (cs_count[c] % LogEvery == 0) begin
@@ -519,8 +526,9 @@ module tb_backend;
     tb_info($sformatf("case %s seed %0d, %0d cycles", case_name, seed, run_cycles));
 
     // wait in long steps, because waking on every edge costs run time
-    while (now < run_cycles) begin
-      #(ClockPeriod * (run_cycles - now < ReportCycles ? run_cycles - now : ReportCycles));
+    while (now < run_cycles && !bad_stop) begin
+      #(ClockPeriod * (run_cycles - now < StopCycles ? run_cycles - now : StopCycles));
+      if (now % ReportCycles >= StopCycles && now < run_cycles && !bad_stop) continue;
       tb_info($sformatf(
               "%0d ms: states %0d %0d %0d %0d, looks %0d %0d %0d %0d, epochs %0d",
               now / 93333,
@@ -544,6 +552,7 @@ module tb_backend;
     $fclose(record_fd);
     $fclose(event_fd);
     $fclose(epoch_fd);
+    bad_close();
     pm_close();
 
     // the wideband section's work was done, and the core answered it

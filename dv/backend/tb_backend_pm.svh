@@ -86,7 +86,6 @@ endfunction
 
 // Returns 1 when the case is known here and sets it up.
 function automatic bit configure_pm(string name, tb_random rng, inout real run_ms);
-  real fade_s;
   real reverse_s;
 
   case (name)
@@ -141,24 +140,6 @@ function automatic bit configure_pm(string name, tb_random rng, inout real run_m
           cfg[c].tone.amp_thr[k] = 16'(longint'($floor(0.5 * pm_tone_amplitude(c, k))));
         end
         if (c == 1) signal[c].tones = 1;
-      end
-    end
-
-    // 50 ms fade with the rate continuing, 100 Hz, 300 Hz, 1 kHz and 100 Hz loops
-    // at 45, 45, 48 and 45 dB-Hz
-    "fade": begin
-      fade_s      = tb_real_arg("fade_s", 0.35);
-      run_ms      = (fade_s + 0.2) * 1000.0;
-      case_k_log2 = 1;
-      for (int c = 0; c < NumChan; c++) begin
-        pm_doppler(rng, c, 100.0e3, 10.0e3);
-        cfg[c].loop.bw   = c == 1 ? Bw300 : c == 2 ? Bw1000 : Bw100;
-        signal[c].cn0_db = c == 2 ? 48.0 : 45.0;
-        signal[c].fade_start.push_back(fade_s);
-        signal[c].fade_end.push_back(fade_s + 0.05);
-        signal[c].fade_depth_db.push_back(60.0);
-        add_tone(c, 0, 100.0e3, 1.0);
-        pm_note($sformatf("fade %0d %.17g %.17g", c, fade_s, fade_s + 0.05));
       end
     end
 

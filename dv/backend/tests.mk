@@ -15,7 +15,7 @@ backend_quick_BENCH   := backend
 backend_quick_ARGS    := +seed=1 +case=quick
 backend_quick_POST    := $(PYTHON) -m tgmodel.records backend --dir $$TEST_DIR && \
                          $(PYTHON) -m tgmodel.loops check --case quick --dir $$TEST_DIR
-backend_quick_TIMEOUT := 900
+backend_quick_TIMEOUT := 1800
 
 # ============================================================================
 # Trials, outside make test
@@ -35,9 +35,10 @@ RMS_RUN_MS    := 6000 3000 1500 1000 800 800
 backend-uc1: $(BUILD)/bench/backend/stamp
 	$(TRIALS_RUN) --case uc1 --n 4 --first-seed 1 --out $(BUILD)/trials/uc1_seed1 --target backend-uc1
 
+# one searching channel per run, ended once it has held TRACK for 100 ms
 trials-uc1: $(BUILD)/bench/backend/stamp
 	$(TRIALS_RUN) --case uc1 --n $(or $(N),100) --out $(BUILD)/trials/uc1 --target trials-uc1 \
-	  --plusargs "$(TRIALS_ARGS)"
+	  --first-seed $(or $(FIRST_SEED),1000) --plusargs "+chans=1 +stop_ms=100 $(TRIALS_ARGS)"
 
 trials-rms: $(BUILD)/bench/backend/stamp
 	@status=0; for code in 0 1 2 3 4 5; do \
@@ -58,19 +59,55 @@ trials-gain: $(BUILD)/bench/backend/stamp
 
 PM_CASES := dds tonedev ambig edge sweep index14
 
-.PHONY: $(addprefix backend-,$(PM_CASES)) trials-fade trials-narrow
+.PHONY: $(addprefix backend-,$(PM_CASES)) trials-narrow
 
 # one run of four channels, seed 1
 $(addprefix backend-,$(PM_CASES)): backend-%: $(BUILD)/bench/backend/stamp
 	$(TRIALS_RUN) --case $* --n 4 --first-seed 1 --out $(BUILD)/trials/$* --target backend-$* \
 	  --plusargs "$(TRIALS_ARGS)"
 
-# 50 ms fade in the 100 Hz, 300 Hz, 1 kHz and 100 Hz loops of each run
-trials-fade: $(BUILD)/bench/backend/stamp
-	$(TRIALS_RUN) --case fade --n $(or $(N),100) --out $(BUILD)/trials/fade --target trials-fade \
-	  --plusargs "$(TRIALS_ARGS)"
-
 # commits to 10 Hz from 300 Hz (channels 0 and 1) and 100 Hz (channels 2 and 3)
 trials-narrow: $(BUILD)/bench/backend/stamp
 	$(TRIALS_RUN) --case narrow --n $(or $(N),40) --out $(BUILD)/trials/narrow \
 	  --target trials-narrow --plusargs "$(TRIALS_ARGS)"
+
+# ============================================================================
+# Bad lock, fades and slips
+# ============================================================================
+
+BAD_RUN := $(PYTHON) -m tgmodel.badlock trials --bench $(BACKEND_BIN) --jobs $(TRIALS_JOBS) \
+           --first-seed $(or $(FIRST_SEED),1000)
+
+.PHONY: trials-uc2 trials-falselock trials-fade trials-slip
+
+# use case 2 acquisition, one tone of 0.8 to 1.4 rad or two tones of 1.8 rad
+trials-uc2: $(BUILD)/bench/backend/stamp
+	$(BAD_RUN) --case uc2 --n $(or $(N),200) --out $(BUILD)/trials/uc2 --target trials-uc2 \
+	  --plusargs "$(TRIALS_ARGS)"
+
+# lock forced onto a first sideband or a cross-product in TRACK or PULL_IN
+trials-falselock: $(BUILD)/bench/backend/stamp
+	$(BAD_RUN) --case falselock --n $(or $(N),100) --out $(BUILD)/trials/falselock \
+	  --target trials-falselock --plusargs "$(TRIALS_ARGS)"
+
+# 50 ms fade in the 10 Hz, 100 Hz, 300 Hz and 1 kHz loops of each run
+trials-fade: $(BUILD)/bench/backend/stamp
+	$(BAD_RUN) --case fade --n $(or $(N),100) --out $(BUILD)/trials/fade --target trials-fade \
+	  --plusargs "$(TRIALS_ARGS)"
+
+# one cycle of phase while locked, both directions
+trials-slip: $(BUILD)/bench/backend/stamp
+	$(BAD_RUN) --case slip --n $(or $(N),8) --out $(BUILD)/trials/slip --target trials-slip \
+	  --plusargs "$(TRIALS_ARGS)"
+
+# make test: forced false locks on four lines at 60 dB-Hz, and a slip each way
+TESTS += backend_falselock backend_slip
+backend_falselock_BENCH   := backend
+backend_falselock_ARGS    := +seed=1 +case=falselock_short
+backend_falselock_POST    := $(PYTHON) -m tgmodel.loops check --case falselock_short --dir $$TEST_DIR
+backend_falselock_TIMEOUT := 2400
+
+backend_slip_BENCH   := backend
+backend_slip_ARGS    := +seed=1 +case=slip
+backend_slip_POST    := $(PYTHON) -m tgmodel.loops check --case slip --dir $$TEST_DIR
+backend_slip_TIMEOUT := 1800

@@ -311,7 +311,13 @@ def evaluate_fade(directory, checker, limit_s=0.1):
     events = load_events(directory)
     info = load_bench(directory)
     misses = []
-    for entry in notes["fade"]:
+    faded = {int(entry[0]) for entry in notes.get("fade", [])}
+    for c in sorted(set(range(NUM_CHAN)) - faded):
+        checker.true(f"fade chan {c}: fade started", False, "configured bandwidth never "
+                     "applied in TRACK")
+        misses.append(f"seed {int(info['seed'])} chan {c}: no fade, configured bandwidth "
+                      "never applied in TRACK")
+    for entry in notes.get("fade", []):
         c, start, end = int(entry[0]), float(entry[1]), float(entry[2])
         params = load_plant(directory, f"ch{c}")
         track = load_track(directory, c)
@@ -468,6 +474,310 @@ def evaluate_index14(directory, checker):
     return misses
 
 
+# =============================================================================
+# Lines of a PM signal and the loop's position among them
+# =============================================================================
+
+LINE_TOLERANCE_HZ = 1500.0  # within half the spacing of the closest lines used
+
+
+def plant_tones(params):
+    return [(t["freq"], t["index"]) for t in params["tone"]]
+
+
+def line_offsets(params):
+    """NCO offset from the carrier of the carrier and of every hypothesis of
+    the sideband test: first sidebands and two-tone cross-products."""
+    freqs = [f for f, _ in plant_tones(params)]
+    lines = {0: 0.0}
+    for k, f in enumerate(freqs):
+        lines[1 + 2 * k] = f
+        lines[2 + 2 * k] = -f
+    pair = 0
+    for j in range(len(freqs)):
+        for k in range(j + 1, 5):
+            if k < len(freqs):
+                for s, (a, b) in enumerate(((1, 1), (1, -1), (-1, 1), (-1, -1))):
+                    lines[16 + 4 * pair + s] = a * freqs[j] + b * freqs[k]
+            pair += 1
+    return lines
+
+
+def classify(offset_hz, lines):
+    """Hypothesis code of the line nearest an NCO offset, or None."""
+    code = min(lines, key=lambda h: abs(lines[h] - offset_hz))
+    return code if abs(lines[code] - offset_hz) <= LINE_TOLERANCE_HZ else None
+
+
+def track_periods(track, min_s=2e-3):
+    """TRACK periods as (start, stop, median NCO offset from the carrier)."""
+    t = seconds(track)
+    inside = track["state"] == SUP_TRACK
+    edges = np.flatnonzero(np.diff(np.concatenate(([0], inside.astype(int), [0]))))
+    periods = []
+    for a, b in zip(edges[0::2], edges[1::2]):
+        if t[b - 1] - t[a] >= min_s:
+            offset = float(np.median(track["loop_hz"][a:b] - track["true_hz"][a:b]))
+            periods.append((float(t[a]), float(t[b - 1]), offset))
+    return periods
+
+
+def describe_periods(periods, lines):
+    parts = []
+    for start, stop, offset in periods:
+        code = classify(offset, lines)
+        where = "carrier" if code == 0 else f"line {code}" if code is not None \
+            else f"{offset / 1e3:+.2f} kHz"
+        parts.append(f"TRACK {start * 1e3:.0f}-{stop * 1e3:.0f} ms on {where}")
+    return ", ".join(parts) if parts else "no TRACK"
+
+
+# =============================================================================
+# Use case 2: false lock at acquisition
+# =============================================================================
+
+
+def uc2_outcomes(directory):
+    notes = load_case(directory)
+    events = load_events(directory)
+    info = load_bench(directory)
+    outcomes = []
+    for entry in notes.get("uc2", []):
+        c, position = int(entry[0]), float(entry[1])
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        lines = line_offsets(params)
+        periods = track_periods(track)
+        codes = [classify(offset, lines) for _, _, offset in periods]
+        flags = events_of(events, c, SRC_SUP, EV_FALSE_LOCK)
+        found = lock_time(track)
+        tones = plant_tones(params)
+        outcomes.append({
+            "name": (f"seed {int(info['seed'])} chan {c}, " +
+                     " + ".join(f"{f / 1e3:g} kHz at {m:g} rad" for f, m in tones) +
+                     f", {params['cn0_db']:g} dB-Hz, carrier at {position:+.3f} bins"),
+            "false": any(code != 0 for code in codes),
+            "tracked": bool(periods),
+            "locked_end": found is not None,
+            "flags": [int(a) for a in flags[:, 4]],
+            "text": describe_periods(periods, lines) +
+                    (f", carrier lock from {found * 1e3:.0f} ms" if found is not None
+                     else ", no carrier lock at the end") +
+                    (f", false-lock flags {list(int(a) for a in flags[:, 4])}" if len(flags)
+                     else ""),
+        })
+    return outcomes
+
+
+def evaluate_uc2(directory, checker):
+    misses = []
+    for o in uc2_outcomes(directory):
+        print(f"trials-uc2: {o['name']}: {o['text']}")
+        good = (checker.true(f"{o['name']}: no TRACK on a line other than the carrier",
+                             not o["false"], o["text"])
+                & checker.true(f"{o['name']}: carrier lock held at the end of the run",
+                               o["locked_end"], o["text"]))
+        if not good:
+            misses.append(f"{o['name']}: {o['text']}")
+    return misses
+
+
+# =============================================================================
+# Forced false lock
+# =============================================================================
+
+
+def falselock_outcomes(directory, limit_s=1.0):
+    notes = load_case(directory)
+    events = load_events(directory)
+    info = load_bench(directory)
+    counters = {int(e[0]): [int(v) for v in e[1:]] for e in notes.get("counters", [])}
+    outcomes = []
+    for entry in notes.get("force", []):
+        c, start, cycle, state = int(entry[0]), float(entry[1]), int(entry[2]), int(entry[3])
+        offset, code = float(entry[4]), int(entry[5])
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        lines = line_offsets(params)
+        after = window(track, start)
+        t = seconds(after)
+        early = (t >= start + 2e-3) & (t < start + 10e-3)
+        seen = float(np.median(after["loop_hz"][early] - after["true_hz"][early])) \
+            if np.any(early) else np.nan
+        flags = events_of(events, c, SRC_SUP, EV_FALSE_LOCK, cycle)
+        losses = events_of(events, c, SRC_SUP, EV_LOCK_LOSS, cycle)
+        flag_s = (flags[0, 0] - cycle) / FS + start if len(flags) else None
+        found = lock_time(after)
+        periods = track_periods(after)
+        last = classify(periods[-1][2], lines) if periods else None
+        cleared = (flag_s is not None and found is not None and found - start <= limit_s
+                   and last == 0)
+        tones = plant_tones(params)
+        text = (f"forced in {'TRACK' if state == SUP_TRACK else 'PULL_IN'} onto line {code} "
+                f"({offset / 1e3:+g} kHz), NCO at {seen / 1e3:+.2f} kHz after the force, " +
+                (f"flagged {(flag_s - start) * 1e3:.0f} ms later with code {int(flags[0, 4])}"
+                 if flag_s is not None else "never flagged") +
+                f", {len(flags)} flags, {len(losses)} lock losses, " +
+                describe_periods(periods, lines) +
+                (f", carrier lock {(found - start) * 1e3:.0f} ms after the force"
+                 if found is not None else ", no carrier lock at the end"))
+        outcomes.append({
+            "name": (f"seed {int(info['seed'])} chan {c}, " +
+                     " + ".join(f"{f / 1e3:g} kHz at {m:.2f} rad" for f, m in tones) +
+                     f", {params['cn0_db']:g} dB-Hz"),
+            "code": code, "offset": offset, "seen": seen, "state": state,
+            "on_line": bool(np.isfinite(seen) and abs(seen - offset) <= LINE_TOLERANCE_HZ),
+            "flagged": flag_s is not None,
+            "first_code": int(flags[0, 4]) if len(flags) else None,
+            "cleared": cleared, "counters": counters.get(c), "text": text})
+    return outcomes
+
+
+def evaluate_falselock(directory, checker):
+    misses = []
+    outcomes = falselock_outcomes(directory)
+    checker.above("forced channels", len(outcomes), 1)
+    for o in outcomes:
+        print(f"falselock: {o['name']}: {o['text']}")
+        checker.true(f"{o['name']}: NCO on the forced line after the force", o["on_line"],
+                     f"{o['seen']:.0f} Hz against {o['offset']:.0f} Hz")
+        good = (checker.true(f"{o['name']}: false lock flagged", o["flagged"], o["text"])
+                & checker.equal(f"{o['name']}: hypothesis code of the first flag",
+                                o["first_code"], o["code"])
+                & checker.true(f"{o['name']}: carrier lock held within 1 s of the force",
+                               o["cleared"], o["text"]))
+        if o["counters"] is not None:
+            good &= checker.above(f"{o['name']}: false-lock counter", o["counters"][1], 1)
+        if not good:
+            misses.append(f"{o['name']}: {o['text']}")
+    return misses
+
+
+# =============================================================================
+# Cycle slips
+# =============================================================================
+
+# PLL gains K1, K2, K3 (3.4.5), smoother shift and phase deviation leak (3.4.6)
+SPEC_PLL = [(3.8179, 5.0241e-4, 3.3057e-8, 14, 15), (11.443, 4.5132e-3, 8.9003e-7, 13, 14),
+            (38.017, 4.9817e-2, 3.2639e-5, 11, 12), (112.99, 0.44004, 8.5686e-4, 10, 10),
+            (364.79, 4.5867, 2.8835e-2, 8, 9), (698.46, 16.815, 0.20241, 7, 8)]
+
+
+def phase_dev_response(code, half_s, sign=1.0, span_s=0.15):
+    """Phase deviation (cycles) of the linear loop of the tg_cloop section for
+    one cycle of input phase over a triangular frequency pulse, with the
+    smoother and leak of its phase deviation, and the peak phase error (rad)."""
+    k1, k2, k3, shift, leak = SPEC_PLL[code]
+    n = int(span_s / TICK)
+    t = np.arange(n) * TICK
+    start = 0.01
+    u = np.clip((t - start) / half_s, 0.0, 2.0)
+    phase = sign * np.where(u < 1.0, u * u / 2.0, 1.0 - (2.0 - u) ** 2 / 2.0)
+    first = int(np.floor(LOOP_DELAY)) + 1
+    part = first - LOOP_DELAY
+    words = np.zeros(n)
+    dev = np.zeros(n)
+    worst = 0.0
+    seen = freq = rate = smooth = smooth_rate = psi = 0.0
+    for k in range(n):
+        step = 0.0
+        if k >= first:
+            step += part * words[k - first]
+        if k >= first + 1:
+            step += (1.0 - part) * words[k - first - 1]
+        seen += TICK * step
+        error = 2 * np.pi * (phase[k] - seen)
+        worst = max(worst, abs(error))
+        old_rate = rate
+        rate += k3 * error
+        freq += old_rate + k2 * error
+        words[k] = freq + k1 * error
+        predicted = smooth + smooth_rate
+        smooth = predicted + (freq - predicted) * 2.0 ** -shift
+        smooth_rate += (freq - predicted) * 2.0 ** -(2 * shift + 2)
+        psi += (words[k] - smooth) * TICK
+        psi -= psi * 2.0 ** -leak
+        dev[k] = psi
+    return dev, worst
+
+
+def expected_slips(code, half_s, sign):
+    """Slip count of the detector of the sideband-test section (3.5.7) on the
+    linear loop's phase deviation: counted at half a cycle, rearmed below a
+    quarter."""
+    dev, worst = phase_dev_response(code, half_s, sign)
+    count, armed, direction = 0, True, []
+    for value in dev:
+        if armed and abs(value) >= 0.5:
+            count += 1
+            direction.append(value > 0)
+            armed = False
+        elif not armed and abs(value) < 0.25:
+            armed = True
+    return count, direction, float(np.max(dev)), float(np.min(dev)), worst
+
+
+def evaluate_slip(directory, checker):
+    notes = load_case(directory)
+    events = load_events(directory)
+    info = load_bench(directory)
+    counters = {int(e[0]): [int(v) for v in e[1:]] for e in notes.get("counters", [])}
+    misses = []
+    checker.above("slip pulses applied", len(notes.get("slip", [])), 1)
+    for entry in notes.get("slip", []):
+        c, start, half = int(entry[0]), float(entry[1]), float(entry[2])
+        sign, cycle, before = int(entry[3]), int(entry[4]), int(entry[5])
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        code = info["chan"][c]["bw"]
+        name = f"slip {sign:+d} cycle, {label(directory, c, params)}"
+        count, direction, high, low, worst = expected_slips(code, half, float(sign))
+        slips = events_of(events, c, SRC_SUP, EV_SLIP)
+        after = slips[slips[:, 0] >= cycle]
+        earlier = slips[slips[:, 0] < cycle]
+        first_track = np.flatnonzero(track["state"] == SUP_TRACK)
+        t = seconds(track)
+        tail = window(track, start)
+        in_track = float(np.mean(tail["state"] == SUP_TRACK))
+        found = lock_time(tail)
+        total = counters[c][0] - before if c in counters else None
+        text = (f"model: {count} slip, phase deviation {low:+.3f} to {high:+.3f} cycles, "
+                f"peak error {worst:.2f} rad; seen {len(after)} slip events "
+                f"{[int(a) & 1 for a in after[:, 4]]}, counter +{total}, "
+                f"{len(earlier)} before, TRACK {in_track:.3f} after")
+        print(f"backend slip: {name}: {text}")
+        good = (checker.equal(f"{name}: model slip count", count, 1)
+                & checker.equal(f"{name}: slip events after the pulse", len(after), count)
+                & checker.equal(f"{name}: slip direction bits",
+                                [int(a) & 1 for a in after[:, 4]], [int(d) for d in direction])
+                & checker.equal(f"{name}: slip events in TRACK before the pulse",
+                                len(earlier[earlier[:, 0] >= t[first_track[0]] * FS])
+                                if len(first_track) else 0, 0)
+                & checker.equal(f"{name}: fraction of time in TRACK after the pulse",
+                                in_track, 1.0)
+                & checker.true(f"{name}: carrier lock held to the end", found is not None))
+        if total is not None:
+            good &= checker.equal(f"{name}: slip counter increase", total, count)
+        if not good:
+            misses.append(f"{name}: {text}")
+    return misses
+
+
+def evaluate_hold35(directory, checker):
+    """Lock held at 35 dB-Hz, and no slip event while it is held."""
+    from tgmodel.loops import evaluate_hold
+    failed = evaluate_hold(directory, checker)
+    events = load_events(directory)
+    for c in range(NUM_CHAN):
+        slips = events_of(events, c, SRC_SUP, EV_SLIP, int(1.05 * FS))
+        if not checker.equal(f"hold35 chan {c} slip events from 1.05 s", len(slips), 0) \
+                and c not in failed:
+            failed.append(c)
+    return failed
+
+
 EVALUATORS = {"dds": evaluate_dds, "tonedev": evaluate_tonedev, "ambig": evaluate_ambig,
               "fade": evaluate_fade, "narrow": evaluate_narrow, "edge": evaluate_edge,
-              "sweep": evaluate_sweep, "index14": evaluate_index14}
+              "sweep": evaluate_sweep, "index14": evaluate_index14, "uc2": evaluate_uc2,
+              "falselock": evaluate_falselock, "falselock_short": evaluate_falselock,
+              "slip": evaluate_slip, "hold35": evaluate_hold35}
