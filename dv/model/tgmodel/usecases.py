@@ -605,6 +605,7 @@ def falselock_outcomes(directory, limit_s=1.0):
         seen = float(np.median(after["loop_hz"][early] - after["true_hz"][early])) \
             if np.any(early) else np.nan
         flags = events_of(events, c, SRC_SUP, EV_FALSE_LOCK, cycle)
+        early_flags = len(events_of(events, c, SRC_SUP, EV_FALSE_LOCK)) - len(flags)
         losses = events_of(events, c, SRC_SUP, EV_LOCK_LOSS, cycle)
         flag_s = (flags[0, 0] - cycle) / FS + start if len(flags) else None
         found = lock_time(after)
@@ -629,12 +630,17 @@ def falselock_outcomes(directory, limit_s=1.0):
             "on_line": bool(np.isfinite(seen) and abs(seen - offset) <= LINE_TOLERANCE_HZ),
             "flagged": flag_s is not None,
             "first_code": int(flags[0, 4]) if len(flags) else None,
-            "cleared": cleared, "counters": counters.get(c), "text": text})
+            "cleared": cleared, "counters": counters.get(c), "text": text,
+            "flags": len(flags), "early_flags": early_flags})
     return outcomes
 
 
 def evaluate_falselock(directory, checker):
+    """Forced false locks. The short case at 60 dB-Hz must clear with one step,
+    while the trials allow the further step the specification describes for
+    similar cross-product patterns."""
     misses = []
+    single = load_bench(directory)["case"] == "falselock_short"
     outcomes = falselock_outcomes(directory)
     checker.above("forced channels", len(outcomes), 1)
     for o in outcomes:
@@ -646,6 +652,10 @@ def evaluate_falselock(directory, checker):
                                 o["first_code"], o["code"])
                 & checker.true(f"{o['name']}: carrier lock held within 1 s of the force",
                                o["cleared"], o["text"]))
+        good &= checker.equal(f"{o['name']}: false-lock flags before the force",
+                              o["early_flags"], 0)
+        if single:
+            good &= checker.equal(f"{o['name']}: false-lock flags after the force", o["flags"], 1)
         if o["counters"] is not None:
             good &= checker.above(f"{o['name']}: false-lock counter", o["counters"][1], 1)
         if not good:
