@@ -20,9 +20,8 @@ def summary(opts, outcomes, misses, channels):
         false = [o for o in outcomes if o["false"]]
         flagged = [o for o in false if o["flags"]]
         locked = sum(o["locked_end"] for o in outcomes)
-        for kind, pick in (("one tone", lambda o: "+" not in o["name"]),
-                           ("two tones", lambda o: "+" in o["name"])):
-            part = [o for o in outcomes if pick(o)]
+        for kind, count in (("one tone", 1), ("two tones", 2)):
+            part = [o for o in outcomes if o["tones"] == count]
             print(f"{opts.target}: {kind}: sideband false lock in "
                   f"{sum(o['false'] for o in part)} of {len(part)} trials")
         print(f"{opts.target}: sideband false lock in {len(false)} of {total} trials "

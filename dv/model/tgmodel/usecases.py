@@ -556,6 +556,7 @@ def uc2_outcomes(directory):
             "name": (f"seed {int(info['seed'])} chan {c}, " +
                      " + ".join(f"{f / 1e3:g} kHz at {m:g} rad" for f, m in tones) +
                      f", {params['cn0_db']:g} dB-Hz, carrier at {position:+.3f} bins"),
+            "tones": len(tones),
             "false": any(code != 0 for code in codes),
             "tracked": bool(periods),
             "locked_end": found is not None,
