@@ -22,7 +22,7 @@ backend_quick_TIMEOUT := 1800
 # ============================================================================
 
 BACKEND_BIN   := $(BUILD)/bench/backend/Vtb
-TRIALS_JOBS   ?= 3
+TRIALS_JOBS   ?= 2
 TRIALS_ARGS   ?=
 TRIALS_RUN    := $(PYTHON) -m tgmodel.loops trials --bench $(BACKEND_BIN) --jobs $(TRIALS_JOBS)
 
