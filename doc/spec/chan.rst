@@ -345,8 +345,123 @@ channel-stream sample is defined from ADC index 128 on, an acquisition
 sample from ADC index 6144 on and a loop sample from ADC index 4096 on,
 counting bb_i samples before ADC index 0 as zero.
 
-3.2.9 Verification Notes
-------------------------
+3.2.9 Structure
+---------------
+
+tg_chan and tg_chan_branch hold no RAM. Every per-channel value is held
+in registers that are written through the write enable of their channel or
+shift in a fixed channel order, never through a channel index. Every
+time-shared step selects the operands of one channel with a one-hot select
+before it computes once. The per-channel storage is given in the following
+table, in bits for all four channels.
+
+=======================  ===================================  =====
+Storage                  Contents per channel                 Bits
+=======================  ===================================  =====
+NCO                      P_c, F_c and N_c                     448
+CIC integrators (lanes)  four stages, re and im, 26 bits      832
+Integrator hold          one sample and its epoch flag        212
+CIC combs                four stages of two, re and im        1,664
+FIR line                 11 samples and one pending, 17 bits  1,632
+Half-band 1 line         7 samples, 16 bits                   896
+Half-band 2 line         13 samples, 16 bits                  1,664
+Half-band 3 line         49 samples, 16 bits                  6,272
+Loop branch CIC          two integrators, two combs, 28 bits  896
+=======================  ===================================  =====
+
+A half-band line holds the 2K newest even samples, the K newest odd samples
+and the pending odd sample. The filter lines shift once per output of their
+channel and are read at fixed taps. A circular buffer would write one entry
+per sample instead, but in registers it needs a read multiplexer over every
+entry of every channel, about three times the size of the fixed-tap select
+for the third half-band.
+
+The FIR and the half-band stages are one time-shared engine
+(tg_chan_dec2). A start loads a one-hot slot register, one bit per channel
+and term cycle, which moves one place per cycle and selects the two samples
+of each term. The engine has one copy of the slot register for each
+multiplier input, so a select bit drives the 16 or 17 bits of one operand
+of one part. Synthesis must keep these copies (keep attribute), because it
+would otherwise merge them into one register with several hundred loads.
+The coefficient register is copied in the same way for the re and im
+multipliers. The pipeline is given in the following table for a start in
+cycle 0 and C term cycles. Each cycle is one in which the stage's register
+holds a result.
+
+====================  =============  ==========================================
+Stage                 Cycle          Operation
+====================  =============  ==========================================
+Slot                  1 to C         one-hot slot of the channel and term
+Select                2 to C + 1     two samples and the coefficient held
+Pre-add               3 to C + 2     sample pair added into the multiplier
+Half products         4 to C + 3     pre-add times the low and the high
+                                     coefficient bits
+Product               5 to C + 4     half products added
+Accumulate            6 to C + 5     one running sum per multiplier, the
+                                     first starting from the rounding constant
+Output                C + 6          running sums added, saturated, valid
+====================  =============  ==========================================
+
+Every product of the block is formed in the same way (tg_chan_mul2),
+because an 18 x 18 or 16 x 16 product of tg_mul does not fit one cycle at
+the slow corner. The multiplicand is multiplied by the low half of the
+other operand (unsigned) and by its high half (signed) in two tg_mul, and
+the two half products are added in the following stage.
+
+A mixer lane forms the complex product with three real products,
+p0 = C (a + b), p1 = a (S + C) and p2 = b (C - S), so that
+a C + b S = p0 - p2 and b C - a S = p0 - p1 exactly. The pre-adds sit in
+front of the multipliers' operand registers, and the sums, each with the
+rounding constant, form one adder in the stage that followed the products
+before they were split. The power law has one multiplier for x^2 and one
+for x^4. A channel-stream sample arrives every fourth cycle, so each
+multiplier forms the cross product in one cycle and the product
+(re + im)(re - im) in the next. The half products are added in the
+rounding stage.
+
+The engine is used four times as given in the following table.
+
+==============  ===========  =====  ========  ====================
+Filter          Multipliers  Terms  C         Start to output
+==============  ===========  =====  ========  ====================
+FIR             2 per part   6      3         9 cycles
+Half-band 1     1 per part   3      3         9 cycles
+Half-band 2     1 per part   5      5         11 cycles
+Half-band 3     1 per part   17     17        23 cycles
+==============  ===========  =====  ========  ====================
+
+The two channels of a lane alternate every cycle, so every integrator
+stage of the lane keeps its two sums in a loop of two registers and adds to
+the older one, with no channel select. The combs of the wideband section see
+the four channels in a fixed round robin, one input every other cycle, so
+every comb stage keeps its previous inputs in a line of eight registers that
+shifts every cycle. The last register of the line holds the previous input
+of the arriving channel. The line has no write enable, because an enable
+that toggles every cycle would have to drive every register of every stage.
+The hold register of the channel entering the combs is picked by a one-hot
+select loaded one cycle ahead from the frame counter. The integrators and
+combs of the loop branch pick the register of their channel one cycle
+before the step, which is safe because a channel's register is written at
+most once in 16 cycles. The step then adds once and writes the result back
+through the channel's enable, and it also registers the result for the next
+step.
+
+The latency from bb_i to cs_o for channel 0 is 28 cycles, made up as given
+in the following table. The FIR starts channel 0 in the cycle in which that
+channel's even sample reaches it.
+
+=========================================  ======
+Path                                       Cycles
+=========================================  ======
+bb_i to the integrator output of the lane  13
+Integrator hold                            1
+CIC combs and gain removal                 5
+FIR, even sample to cs_o                   9
+Total, L_CS - L_F                          28
+=========================================  ======
+
+3.2.10 Verification Notes
+-------------------------
 
 The branch section is bit-exact against the equations above, given its cs_i. The wideband
 section is bit-exact when the model uses the same sine and cosine values as
@@ -357,6 +472,9 @@ tg_sincos is within 1 LSB of those values.
 The following invariants are checked by assertions in the RTL: bb_i.valid
 only in sample cycles, epochs on a multiple of 16, the lane outputs and
 epoch flags in the slots given by the frame counter, the NCO cycle counter
-consistent with the phase at every step, each filter line used once per
-output and never read while it is updated, and cs_i in its slot in the
-branch section.
+consistent with the phase at every step, the phase advancing by exactly the
+word held in the step cycle and holding between steps, each filter line used
+once per output and never read while it is updated, one slot at a time in
+every filter, the channels of the combs in round robin, every pair of half
+products equal to the full product, and cs_i in its slot in the branch
+section.

@@ -139,64 +139,61 @@ module tg_chan_lane
   // Complex mixer
   // ===========================================================================
 
-  logic signed [  BbW-1:0] mix_re;
-  logic signed [  BbW-1:0] mix_im;
-  logic signed [ProdW-1:0] prod_rc;
-  logic signed [ProdW-1:0] prod_is;
-  logic signed [ProdW-1:0] prod_ic;
-  logic signed [ProdW-1:0] prod_rs;
+  // The complex product takes three real products, p0 = C (a + b),
+  // p1 = a (S + C) and p2 = b (C - S), so that re = p0 - p2 and
+  // im = p0 - p1 exactly. The pre-adds sit in front of the multipliers'
+  // operand registers. Each product comes as two half products, which are
+  // added in the next stage, because a full product does not fit one cycle
+  // at the slow corner.
+  localparam int unsigned NumProd = 3;
+  localparam int unsigned OpW = BbW + 1;
+  localparam int unsigned TrigW = SinCosW + 1;
+  localparam int unsigned GaussW = OpW + TrigW;
+  localparam int unsigned LoW = TrigW / 2;
+  localparam int unsigned HiW = TrigW - LoW;
 
-  assign mix_re = align_re_q[AlignLat-1];
-  assign mix_im = align_im_q[AlignLat-1];
+  logic signed [BbW-1:0] mix_re;
+  logic signed [BbW-1:0] mix_im;
+  logic signed [OpW-1:0] mul_a[NumProd];
+  logic signed [TrigW-1:0] mul_b[NumProd];
+  logic signed [GaussW-1:0] prod_q[NumProd];
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_rc (
-      .clk_i(clk_i),
-      .a_i  (mix_re),
-      .b_i  (cos_val),
-      .p_o  (prod_rc)
-  );
+  assign mix_re   = align_re_q[AlignLat-1];
+  assign mix_im   = align_im_q[AlignLat-1];
+  assign mul_a[0] = OpW'(mix_re) + OpW'(mix_im);
+  assign mul_b[0] = TrigW'(cos_val);
+  assign mul_a[1] = OpW'(mix_re);
+  assign mul_b[1] = TrigW'(sin_val) + TrigW'(cos_val);
+  assign mul_a[2] = OpW'(mix_im);
+  assign mul_b[2] = TrigW'(cos_val) - TrigW'(sin_val);
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_is (
-      .clk_i(clk_i),
-      .a_i  (mix_im),
-      .b_i  (sin_val),
-      .p_o  (prod_is)
-  );
+  for (genvar k = 0; k < NumProd; k++) begin : g_prod
+    logic signed [  OpW+LoW:0] prod_lo;
+    logic signed [OpW+HiW-1:0] prod_hi;
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_ic (
-      .clk_i(clk_i),
-      .a_i  (mix_im),
-      .b_i  (cos_val),
-      .p_o  (prod_ic)
-  );
+    tg_chan_mul2 #(
+        .AW(OpW),
+        .BW(TrigW)
+    ) u_mul (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   (mul_a[k]),
+        .b_i   (mul_b[k]),
+        .lo_o  (prod_lo),
+        .hi_o  (prod_hi)
+    );
 
-  tg_mul #(
-      .AW    (BbW),
-      .BW    (SinCosW),
-      .Stages(MulStages)
-  ) u_mul_rs (
-      .clk_i(clk_i),
-      .a_i  (mix_re),
-      .b_i  (sin_val),
-      .p_o  (prod_rs)
-  );
+    always_ff @(posedge clk_i) begin
+      prod_q[k] <= (GaussW'(prod_hi) <<< LoW) + GaussW'(prod_lo);
+    end
+  end
+
+  // The sum and the rounding constant form one adder, in the stage that
+  // held the sum alone before the products were split.
+  localparam logic signed [SumW-1:0] Half = SumW'(1 << (MixShift - 1));
 
   logic        [MulStages-1:0] mul_sub_q;
   logic        [     TagW-1:0] mul_tag_q     [MulStages];
-  logic signed [     SumW-1:0] sum_re_q;
-  logic signed [     SumW-1:0] sum_im_q;
   logic                        sum_sub_q;
   logic        [     TagW-1:0] sum_tag_q;
   logic signed [     SumW-1:0] round_re;
@@ -205,11 +202,6 @@ module tg_chan_lane
   logic signed [     MixW-1:0] mix_out_im_q;
   logic                        mix_out_sub_q;
   logic        [     TagW-1:0] mix_out_tag_q;
-
-  always_ff @(posedge clk_i) begin
-    sum_re_q <= SumW'(prod_rc) + SumW'(prod_is);
-    sum_im_q <= SumW'(prod_ic) - SumW'(prod_rs);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,8 +225,8 @@ module tg_chan_lane
   end
 
   // round half up to 18 bits
-  assign round_re = sum_re_q + SumW'(1 << (MixShift - 1));
-  assign round_im = sum_im_q + SumW'(1 << (MixShift - 1));
+  assign round_re = SumW'(prod_q[0]) - SumW'(prod_q[2]) + Half;
+  assign round_im = SumW'(prod_q[0]) - SumW'(prod_q[1]) + Half;
 
   always_ff @(posedge clk_i) begin
     mix_out_re_q <= MixW'(round_re >>> MixShift);
@@ -245,22 +237,33 @@ module tg_chan_lane
   // CIC integrators
   // ===========================================================================
 
-  // Each stage holds one register per channel of the lane. The channel
-  // alternates every cycle, so stage k works on the channel that stage k-1
-  // finished in the previous cycle. Integrators wrap modulo 2^CicW by design.
+  // The two channels of the lane alternate every cycle, so each stage keeps
+  // its two sums in a loop of two registers. The newest sum is in slot 0 and
+  // the other channel's sum, the one added to now, in slot 1. Stage k adds
+  // the sum that stage k-1 made in the previous cycle. Integrators wrap
+  // modulo 2^CicW by design.
   logic signed [    CicW-1:0] integ_re_q  [CicOrder] [2];
   logic signed [    CicW-1:0] integ_im_q  [CicOrder] [2];
   logic        [CicOrder-1:0] integ_sub_q;
   logic        [    TagW-1:0] integ_tag_q [CicOrder];
 
-  always_ff @(posedge clk_i) begin
-    integ_re_q[0][mix_out_sub_q] <= integ_re_q[0][mix_out_sub_q] + CicW'(mix_out_re_q);
-    integ_im_q[0][mix_out_sub_q] <= integ_im_q[0][mix_out_sub_q] + CicW'(mix_out_im_q);
-    for (int k = 1; k < CicOrder; k++) begin
-      integ_re_q[k][integ_sub_q[k-1]] <= integ_re_q[k][integ_sub_q[k-1]]
-                                         + integ_re_q[k-1][integ_sub_q[k-1]];
-      integ_im_q[k][integ_sub_q[k-1]] <= integ_im_q[k][integ_sub_q[k-1]]
-                                         + integ_im_q[k-1][integ_sub_q[k-1]];
+  for (genvar k = 0; k < CicOrder; k++) begin : g_integ
+    logic signed [CicW-1:0] add_re;
+    logic signed [CicW-1:0] add_im;
+
+    if (k == 0) begin : g_first
+      assign add_re = CicW'(mix_out_re_q);
+      assign add_im = CicW'(mix_out_im_q);
+    end else begin : g_next
+      assign add_re = integ_re_q[k-1][0];
+      assign add_im = integ_im_q[k-1][0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      integ_re_q[k][0] <= integ_re_q[k][1] + add_re;
+      integ_im_q[k][0] <= integ_im_q[k][1] + add_im;
+      integ_re_q[k][1] <= integ_re_q[k][0];
+      integ_im_q[k][1] <= integ_im_q[k][0];
     end
   end
 
@@ -279,8 +282,8 @@ module tg_chan_lane
 
   assign out_sub_o = integ_sub_q[CicOrder-1];
   assign out_tag_o = integ_tag_q[CicOrder-1];
-  assign out_re_o  = integ_re_q[CicOrder-1][integ_sub_q[CicOrder-1]];
-  assign out_im_o  = integ_im_q[CicOrder-1][integ_sub_q[CicOrder-1]];
+  assign out_re_o  = integ_re_q[CicOrder-1][0];
+  assign out_im_o  = integ_im_q[CicOrder-1][0];
 
   // ===========================================================================
   // Assertions
