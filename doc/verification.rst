@@ -747,7 +747,7 @@ trials-narrow N=40   narrowing commits from 300 Hz and 100 Hz to 10 Hz at 38 dB-
                      10 kHz/s, TRACK throughout, no slip, phase excursion under 0.5 cycle
 ==================== ===========================================================================
 
-The targets of use case 2, fades and slips are listed in 5.6.
+The targets of use case 2, fades and slips are listed in 5.7.
 
 5.5 Suppressed-Carrier Cases
 ----------------------------
@@ -877,7 +877,7 @@ one within 1.5 kHz names the line. Offsets are taken in the NCO's frequency
 sense, so a lock on the line at o_h = sum n_k f_k has the NCO o_h above the
 carrier.
 
-5.6.1 Forcing a False Lock
+5.7.1 Forcing a False Lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The bench cannot load the loop's integrators, because tg_sup alone commands
@@ -892,7 +892,7 @@ writes its time, state, offset and expected hypothesis code to
 ``pm_case.txt``. The evaluation first checks that the NCO sat on the forced line
 2 to 10 ms after the force.
 
-5.6.2 Cases
+5.7.2 Cases
 ~~~~~~~~~~~
 
 The following table lists the cases.
@@ -949,7 +949,7 @@ recomputes the count and requires it in the EvSlip events, their direction
 bits and the slip counter, with no slip event in TRACK before the pulse, TRACK
 throughout and a carrier lock to the end.
 
-5.6.3 Targets
+5.7.3 Targets
 ~~~~~~~~~~~~~
 
 The following table lists the targets. N counts channel trials, four per run,

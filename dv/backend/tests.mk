@@ -7,7 +7,7 @@ backend_TOP    := tb_backend
 backend_FLIST  := rtl/tg_backend.f
 backend_SRCS   := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/plant/tb_plant_pkg.sv \
                   dv/backend/tb_backend.sv
-backend_VFLAGS := +incdir+dv/backend -CFLAGS -O2
+backend_VFLAGS := +incdir+dv/backend -MAKEFLAGS OPT_FAST=-O2
 
 # four channels at 50 dB-Hz from up to 200 kHz, 200 ms
 TESTS += backend_quick

@@ -7,7 +7,7 @@ regs_TOP    := tb_regs
 regs_FLIST  := rtl/tg_top.f
 regs_SRCS   := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/regs/tb_regs_pkg.sv \
                dv/regs/tb_regs.sv
-regs_VFLAGS := +incdir+dv/regs -CFLAGS -O2
+regs_VFLAGS := +incdir+dv/regs -MAKEFLAGS OPT_FAST=-O2
 
 # reset values, access types, strobes, read-back, W1C of set interrupt bits and
 # the upper-word holding register with a running channel

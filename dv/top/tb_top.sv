@@ -469,7 +469,7 @@ module tb_top;
         setup_four(rng);
       end
       `include "tb_top_sc.svh"
-      "commits", "stall", "corners", "range": begin
+"commits", "stall", "corners", "range": begin
         setup_live(rng, run_ms);
       end
       default: begin

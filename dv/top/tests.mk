@@ -8,7 +8,7 @@ top_FLIST  := rtl/tg_top.f
 top_SRCS   := dv/common/tb_pkg.sv dv/common/tb_apb_if.sv dv/common/tb_axis_if.sv \
               dv/common/tb_bus_pkg.sv dv/common/tb_watchdog.sv dv/plant/tb_plant_pkg.sv \
               dv/plant/tb_pps.sv dv/top/tb_top.sv
-top_VFLAGS := -CFLAGS -O2 +incdir+dv/top
+top_VFLAGS := -MAKEFLAGS OPT_FAST=-O2 +incdir+dv/top
 
 # APB, one PM channel through the VGA and ADC models, stalling sink, 120 ms
 TESTS += top_smoke

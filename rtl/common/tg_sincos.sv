@@ -56,11 +56,19 @@ module tg_sincos
   logic [TableW-1:0] cos_tab;
 
   // The table is sampled at step centres, so cos at entry i is sin at entry
-  // 255 - i, which is the inverted address.
+  // 255 - i, which is the inverted address. In odd quadrants the two ports
+  // swap addresses, so that the slope operands of stage 3 come straight from
+  // the table registers and no quadrant select precedes the multipliers.
+  logic [IndexW-1:0] first_addr;
+  logic [IndexW-1:0] second_addr;
+
+  assign first_addr  = quadrant[0] ? ~index : index;
+  assign second_addr = quadrant[0] ? index : ~index;
+
   tg_sincos_table u_table (
       .clk_i     (clk_i),
-      .sin_addr_i(index),
-      .cos_addr_i(~index),
+      .sin_addr_i(first_addr),
+      .cos_addr_i(second_addr),
       .sin_data_o(sin_tab),
       .cos_data_o(cos_tab)
   );
@@ -86,41 +94,19 @@ module tg_sincos
   // Stage 3: first-order correction products
   // ===========================================================================
 
-  logic signed [SinCosW-1:0] sin_pos;
-  logic signed [SinCosW-1:0] cos_pos;
+  logic signed [SinCosW-1:0] first_pos;
+  logic signed [SinCosW-1:0] second_pos;
   logic signed [SinCosW-1:0] sin_base_d;
   logic signed [SinCosW-1:0] cos_base_d;
-  logic signed [SinCosW-1:0] sin_slope_operand;
-  logic signed [SinCosW-1:0] cos_slope_operand;
 
-  assign sin_pos = $signed({1'b0, sin_tab});
-  assign cos_pos = $signed({1'b0, cos_tab});
+  // first_pos holds sin_q and second_pos cos_q up to sign, where (sin_q,
+  // cos_q) is (s, c), (c, -s), (-s, -c) or (-c, s) in quadrant q, and
+  // sin = sin_q + cos_q * angle, cos = cos_q - sin_q * angle
+  assign first_pos  = $signed({1'b0, sin_tab});
+  assign second_pos = $signed({1'b0, cos_tab});
 
-  // quadrant q: sin = sin_q + cos_q * angle and cos = cos_q - sin_q * angle,
-  // where (sin_q, cos_q) is (s, c), (c, -s), (-s, -c) or (-c, s)
-  always_comb begin
-    unique case (quadrant2_q)
-      2'd0: begin
-        sin_base_d = sin_pos;
-        cos_base_d = cos_pos;
-      end
-      2'd1: begin
-        sin_base_d = cos_pos;
-        cos_base_d = -sin_pos;
-      end
-      2'd2: begin
-        sin_base_d = -sin_pos;
-        cos_base_d = -cos_pos;
-      end
-      default: begin
-        sin_base_d = -cos_pos;
-        cos_base_d = sin_pos;
-      end
-    endcase
-  end
-
-  assign sin_slope_operand = quadrant2_q[0] ? sin_pos : cos_pos;
-  assign cos_slope_operand = quadrant2_q[0] ? cos_pos : sin_pos;
+  assign sin_base_d = quadrant2_q[1] ? -first_pos : first_pos;
+  assign cos_base_d = (quadrant2_q == 2'd1 || quadrant2_q == 2'd2) ? -second_pos : second_pos;
 
   logic signed [SinCosW-1:0] sin_base_q;
   logic signed [SinCosW-1:0] cos_base_q;
@@ -132,8 +118,8 @@ module tg_sincos
   always_ff @(posedge clk_i) begin
     sin_base_q <= sin_base_d;
     cos_base_q <= cos_base_d;
-    sin_prod_q <= sin_slope_operand * slope_q;
-    cos_prod_q <= cos_slope_operand * slope_q;
+    sin_prod_q <= second_pos * slope_q;
+    cos_prod_q <= first_pos * slope_q;
     sin_sub_q  <= quadrant2_q inside {2'd1, 2'd2};
     cos_sub_q  <= quadrant2_q inside {2'd0, 2'd1};
   end

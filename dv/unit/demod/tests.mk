@@ -7,7 +7,7 @@ demod_TOP    := tb_demod
 demod_FLIST  := rtl/tg_backend.f
 demod_SRCS   := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/plant/tb_plant_pkg.sv \
                 dv/unit/demod/tb_demod.sv
-demod_VFLAGS := -CFLAGS -O2
+demod_VFLAGS := -MAKEFLAGS OPT_FAST=-O2
 
 DEMOD_CASES := bpsk_1k bpsk_16k bpsk_256k qpsk uqpsk snr subc
 
