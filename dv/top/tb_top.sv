@@ -135,6 +135,7 @@ module tb_top;
   tb_record                earlier                  [       $];
   int                      dds_fd;
   int                      commit_fd;
+  longint                  start_cycle;
   real                     input_gain = 1.0;
   longint                  clip_samples_seen = 0;
   longint                  clip_bursts_seen = 0;
@@ -337,6 +338,7 @@ module tb_top;
   endtask
 
   `include "tb_top_live.svh"
+  `include "tb_top_sc.svh"
 
   // ===========================================================================
   // Run
@@ -423,7 +425,6 @@ module tb_top;
     logic     [       31:0] sequence_next;
     longint                 count_cycle;
     longint                 count_index;
-    longint                 start_cycle;
     longint                 locked_at;
     tb_random               rng;
     logic     [NumChan-1:0] enabled;
@@ -468,8 +469,10 @@ module tb_top;
         run_ms = 2000.0;
         setup_four(rng);
       end
-      `include "tb_top_sc.svh"
-"commits", "stall", "corners", "range": begin
+      "subc", "bpsk": begin
+        setup_telemetry(rng, run_ms);
+      end
+      "commits", "stall", "corners", "range": begin
         setup_live(rng, run_ms);
       end
       default: begin

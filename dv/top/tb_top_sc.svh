@@ -2,21 +2,21 @@
 // tb_top_sc.svh : telemetry cases of the top-level run
 // -----------------------------------------------------------------------------
 
-// These are items of the case list that sets up a run. The common sequence
-// commits channel 0 in PM, and the forked block then commits the telemetry
-// mode once that sequence has set start_cycle and left the bus.
+// The common sequence commits channel 0 in PM, and the forked block then
+// commits the telemetry mode once that sequence has set start_cycle and left
+// the bus.
 
 // PM with a BPSK sine subcarrier, and BPSK at the line-search crossover
-"subc", "bpsk": begin
-  logic        [31:0] mode;
-  logic        [31:0] sym_word;
-  logic        [31:0] subc_word;
-  int                 fd;
-  bit                 subc;
+task automatic setup_telemetry(tb_random rng, output real run_ms);
+  logic [31:0] mode;
+  logic [31:0] sym_word;
+  logic [31:0] subc_word;
+  int          fd;
+  bit          subc;
   subc = case_name == "subc";
   run_ms = subc ? 150.0 : 250.0;
-  signals[0] = spacecraft(70.0e6, (subc ? 37.0e3 : -52.0e3), (subc ? 2.0e3 : -3.0e3), 60.0,
-                          rng.uniform());
+  signals[0] =
+      spacecraft(70.0e6, (subc ? 37.0e3 : -52.0e3), (subc ? 2.0e3 : -3.0e3), 60.0, rng.uniform());
   signals[0].sym_aid = 1.0 / CarrierRf;
   signals[0].sym_phase0 = rng.uniform();
   if (subc) begin
@@ -55,4 +55,4 @@
       master.read_check(set_addr(ActiveBase, 0, SetMode), mode);
     end
   join_none
-end
+endtask
