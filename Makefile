@@ -9,6 +9,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 VL_JOBS    ?= 2
+VL_COVERAGE?= --coverage-line --coverage-user
 BUILD      := build
 
 export PYTHONPATH := $(CURDIR)/dv/model
@@ -32,7 +33,7 @@ flist_args = $(if $(filter rtl/tg_top.f rtl/tg_backend.f,$(1)),,+incdir+rtl/comm
 
 VL_BENCH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   +incdir+rtl/common +incdir+dv/common --x-assign unique --x-initial unique \
-                  --coverage-line --coverage-user --output-split-cfuncs 2000 -j $(VL_JOBS)
+                  $(VL_COVERAGE) --output-split-cfuncs 2000 -j $(VL_JOBS)
 
 .PHONY: all ci lint elab test run-test coverage formal mutants clean
 all: ci

@@ -15,7 +15,7 @@ from summary import known_failures
 
 ROOT = Path.cwd()
 WORK = ROOT / "build" / "mutants"
-TIMEOUT = 1500
+TIMEOUT = 3600
 
 
 def run_one(row):
@@ -44,7 +44,8 @@ def run_one(row):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 
-    env = dict(os.environ, JOBS="1", VL_JOBS="1")
+    # mutant benches are built without coverage, which only slows them
+    env = dict(os.environ, JOBS="1", VL_JOBS="1", VL_COVERAGE="")
     try:
         subprocess.run(["make", "--no-print-directory", "run-test", f"T={row['test']}"],
                        cwd=copy, env=env, stdout=subprocess.DEVNULL,

@@ -40,7 +40,11 @@ def main():
 
     test_dir = Path("build/tests") / opts.name
     test_dir.mkdir(parents=True, exist_ok=True)
-    timeout = int(opts.timeout) if opts.timeout.strip() else 900
+    # The wall-clock limit only guards against a hung process, and each
+    # bench's cycle watchdog ends a run that does not finish. It is at least
+    # 40 minutes, because a loaded machine runs the long benches several
+    # times slower than an idle one.
+    timeout = max(int(opts.timeout) if opts.timeout.strip() else 0, 2400)
     env = dict(os.environ, TEST_DIR=str(test_dir.resolve()))
     status = "FAIL"
     reason = ""
