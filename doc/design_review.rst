@@ -44,9 +44,11 @@ README until it has.
        sidebands, detections inside a claimed window discarded, SEARCH
        time-out event.
      - acq_partner (make test): two carriers 16.9 bins apart, equal and
-       3 dB apart, each channel on its own. make top-uc5 at equal power
-       fails: the two channels 3 kHz apart stay in SEARCH. The imbalance
-       run (make top-uc5-imbalance) not yet run.
+       3 dB apart, each channel on its own. make top-uc5 at equal power: all
+       four channels locked 142 ms after the start (run cut at 170 ms). make
+       top-uc5-imbalance fails: the pair stayed in SEARCH to 500 ms, in a run
+       made before the acquisition changes that let the equal-power case
+       lock.
    * - DR3
      - Serious
      - A presence check at one sideband position cannot tell a carrier from a
@@ -58,7 +60,9 @@ README until it has.
        tg_acq and in the tg_sup sideband test. rms index defined as
        sqrt(Σ m_i²/2).
      - acq_pm (make test): carrier picked with one tone at 1.4 rad and two
-       tones at 1.8 rad peak. Use case 2 trials not yet run.
+       tones at 1.8 rad peak. make trials-uc2 N=4: no sideband false lock in
+       4 trials (200 in the acceptance). top_index14 (make test) fails: a
+       carrier lock at 1.4 rad is flagged as a lower-sideband lock.
    * - DR4
      - Serious
      - A carrier at +250 kHz with a check tone above about 70 kHz puts the
@@ -66,9 +70,10 @@ README until it has.
        taken for a sideband and nothing recentres the NCO.
      - A test position outside the branch passband gives no decision and
        reports the candidate for recentring, as a guard-band maximum does.
-     - make backend-edge fails: a carrier at +290 kHz is detected in the
-       guard band without a recentre, and carriers at -290 kHz and at
-       ±250 kHz with 100 and 200 kHz tones are not acquired in 450 ms.
+     - make backend-edge (run to 330 ms): three of four channels lock with
+       one recentre each. The carrier at -250 kHz with 100 and 200 kHz
+       tones alternates recentres between its tone sidebands and is still in
+       PULL_IN at 330 ms.
    * - DR5
      - Serious
      - A modulation commit in TRACK restarted pull-in at FLL_WIDE and lost
@@ -76,7 +81,11 @@ README until it has.
        FLL on noise and lost the frequency memory.
      - A modulation commit changes only the discriminator, PLL to Costas on
        one tick with the integrators kept, and no state change otherwise.
-     - Not yet run. Use case 5 commit test in TRACK and in COAST.
+     - make top-commits: two modulation commits in COAST keep COAST and
+       HOLD with the phase continuous within 0.0006 cycles. A PM to BPSK
+       commit in TRACK switches to COSTAS without a phase step but loses lock
+       5.7 ms later, so this row is open. top_commit (make test) runs the
+       short form.
    * - DR6
      - Serious
      - A bandwidth commit from 300 Hz to 10 Hz at 38 dB-Hz and 10 kHz/s
@@ -94,9 +103,11 @@ README until it has.
        the 2 kHz loop, tens of LSBs of a 32-bit DDS word.
      - DDS word from the frequency integrator plus rate times the time since
        the tick.
-     - make backend-dds misses: 2.0 LSB rms and 3.8 LSB at worst in the
-       2 kHz loop without noise, from the tone aliased into the loop branch.
-       The 10 Hz loop not yet run to its settling time.
+     - make backend-dds (200 ms): within 0.83 LSB at worst (0.21 and
+       0.35 LSB rms) in the 2 kHz loop, static and at 10 kHz/s, after the
+       frequency is read once the loop has written it, smoothed per channel
+       and ramped from the middle of the NCO word. The 10 Hz loop not yet
+       run to its settling time.
    * - DR8
      - Serious
      - An x² line search at R_CH leaves a 35 dB-Hz BPSK carrier about
@@ -136,7 +147,9 @@ README until it has.
      - Uplink reference phase per tone, programmed as frequency and phase at
        an ADC sample index, evaluated at the epoch's sample and subtracted
        before ambiguity resolution.
-     - Not yet run. Top-level ranging test at fixed range with N = 3.
+     - top_range (make test): three tones with the uplink reference at
+       66 dB-Hz, range within 0.002 cycles of the expected value over seven
+       epochs, spread 0.0037 cycles.
    * - DR12
      - Serious
      - tg_demod removes the residual phase before forming the symbol I and Q
@@ -157,9 +170,12 @@ README until it has.
      - In the suppressed-carrier modes symbol timing is acquired first and
        the FLLs run on unrotated symbol-rate I and Q raised to the second or
        fourth power.
-     - backend_bpsk_line (make test) fails: line search and sub-bands
-       detect every channel within 10 Hz, but the half-symbol wide FLL then
-       leaves 0.3 to 2 kHz and two of four channels reach TRACK.
+     - backend_bpsk_line (make test): with both symbol FLLs scaled by the
+       symbol rate after the line search, 4 of 4 channels reach TRACK 28 to
+       41 ms after detection in one run that exceeded its wall-clock limit.
+       backend_uqpsk_line puts 4 of 4 in TRACK with one channel's Q symbols
+       misaligned. backend_qpsk_line fails (search time and a lock-filter
+       assertion).
    * - DR14
      - Serious
      - With two tones at 1.8 rad peak each, the cross-products ±f1±f2 are
@@ -179,8 +195,10 @@ README until it has.
      - Patterns for locks on ±f1±f2 of every enabled tone pair are added to
        the tg_acq and tg_sup tests, and the supervisor steps by the matching
        combined offset.
-     - acq_pm (make test) for the acquisition test. The tg_sup sideband
-       test on cross-product locks not yet run.
+     - acq_pm (make test) for the acquisition test. backend_falselock
+       (make test): locks forced onto a first sideband and onto +-f1+-f2
+       lines in TRACK and PULL_IN, each flagged with its code 15 to 104 ms
+       after the force and back on the carrier.
    * - DR16
      - Moderate
      - In the 1 kHz loop at 40 dB-Hz the raw rate integrator carries about
@@ -188,7 +206,8 @@ README until it has.
        1.9 kHz off after a 50 ms fade, outside the narrow FLL's range.
      - A smoothed frequency and rate are kept and the values from before the
        fade are restored in COAST instead of the raw integrators.
-     - Not yet run. Use case 2 fade trials in the 1 kHz loop.
+     - Not yet run. make trials-fade covers the 10, 100, 300 and 1000 Hz
+       loops and has not been simulated in that form.
    * - DR17
      - Serious
      - An FLL on z = y^P normalized by a slow mean of abs(z)² loses gain as

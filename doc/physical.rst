@@ -151,19 +151,67 @@ antenna repair that followed was routed clean in two more rounds, in about
 of Metal2 and Metal3 and almost none of Metal4 and Metal5, so the violations
 of the early passes came from pin access on Metal2 rather than congestion.
 
-2.2 tg_chan
+2.2 Synthesis of Every Unit
+---------------------------
+
+The following table gives the synthesis figures of every unit, each from
+``make synth UNIT=<unit>`` (``summary.txt`` and ``synth_timing.rpt``) on the
+RTL of this release unless the last column says otherwise. Slack is the worst
+setup slack at the slow corner in ns, with ideal clocks and data pins only.
+
+============ ========= ============ ======== ============================================ ============================================
+Unit         Cells     Area (um²)   Slack    Worst path start                             Worst path end
+============ ========= ============ ======== ============================================ ============================================
+tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
+tg_chan      227,440   2,849,162    -3.152   g_lane[0].u_lane.u_sincos.quadrant2_q[0]     g_lane[0].u_lane.u_sincos.cos_prod_q[33]
+tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
+tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
+tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
+tg_demod     275,805   3,039,973    -8.643   u_sync.u_dump.sym_o[129]                     u_qarm.qsum_q[55]
+tg_rng       160,674   1,849,385    -14.11   pm_q[17]                                     g_lane[1].u_corr.nco_q
+tg_meas      45,856    674,666      -0.895   input port loop_i                            u_rec.loop_q
+tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
+tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
+============ ========= ============ ======== ============================================ ============================================
+
+The tg_chan and tg_demod figures were taken before the change to tg_sincos
+that removed the quadrant select ahead of its products. tg_acq and tg_sup hold
+constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
+array that the flow's memory check counts as memories, so they were
+synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
+
+Most failing paths start at a register that selects a channel or an operand
+for a time-shared datapath and drives one to four hundred loads. Synthesis
+times such a net unbuffered, as a single sg13g2_buf_4, so the figures above
+are pessimistic for those paths, and the flow merges registers that were
+duplicated in the RTL to split the load. About half of every netlist is
+sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
+channel register, which drives 2,337 loads because the discriminator reads
+every channel's state through one wide select, and tg_acq, tg_sup and tg_rng
+show the same pattern with 523, 1,067 and 165 loads. Keeping such state in a
+register file read at one address is the fix. With the ABC area script tg_csr gave
+100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
+script stays.
+
+2.3 tg_chan
 -----------
 
-``make synth UNIT=tg_chan`` gave 273,130 cells and 3,186,195 um² of cell area.
-The worst setup slack is -10.686 ns at the slow corner and +1.853 ns at the
-fast corner, and the worst hold slack before repair is -0.193 ns and
--0.370 ns. The critical path starts at an operand register of the FIR
-multipliers (u_fir.g_mul[1].u_mul_re.b_q) with a fanout of 541, which takes
-8 ns to switch unbuffered. An earlier run, before the start-up changes to
-``rtl/chan``, gave -53.3 ns through the channel-indexed selects that shift
-the third half-band's delay lines. The unit is not ready for layout.
+The tg_chan filters were rebuilt with per-channel write enables, operands
+selected before one computation, products split into two half products and
+select registers copied, with the outputs bit-exact to the earlier RTL and the
+latency unchanged. ``make synth UNIT=tg_chan`` then gave 227,440 cells and
+2,849,162 um² against 273,130 cells and 3,186,195 um² before, and a worst
+setup slack of -3.152 ns against -10.686 ns at the slow corner (+4.698 ns at
+the fast corner). Of 55 failing endpoints, 48 lay inside tg_sincos, behind the
+quadrant select of its slope operands, which has since been removed, and seven
+in half products by at most 0.26 ns. About half of the cells are sg13g2_buf_1.
+The largest parts are the third half-band (7,047 registers, of which 6,272 hold
+its delay line of 49 samples of 32 bits for four channels), the FIR (2,678) and
+the two mixer lanes (2,556). A circular buffer in flip-flops was not used,
+because its read multiplexer over every entry is about three times the
+fixed-tap select.
 
-2.3 Gate-Level Check
+2.4 Gate-Level Check
 --------------------
 
 ``make gls UNIT=tg_front`` runs the netlist with the AGC loop on and the
@@ -177,10 +225,13 @@ power_db for the first eight AGC blocks.
 3 Not Run
 =========
 
-The following were not run: layout of every unit other than tg_front, layout
-of tg_chan (not ready, see 2.2), synthesis of the units of the symbol path,
-KLayout DRC and LVS sign-off of the tg_front GDS, and gate-level simulation of
-the routed netlist. ``syn/pdn_macro.tcl`` has only been through floorplan, on a test block
+The following were not run: layout of every unit other than tg_front and
+tg_csr, synthesis of tg_core and tg_top, KLayout DRC and LVS sign-off of the
+GDS, and gate-level simulation of the routed netlists. A layout of tg_out was
+started on the RTL from before its event-queue change and stopped in
+floorplan, where repair_timing could not close -12.1 ns. Synthesis timing with
+the high-fanout nets buffered, as floorplan does before repair, has not been
+measured for any unit. ``syn/pdn_macro.tcl`` has only been through floorplan, on a test block
 holding one 2048 x 64 macro behind registers, where every VDD and VSS shape was
 connected and the macro's VDD!, VDDARRAY! and VSS! pins were joined. That block
 stopped at clock tree synthesis, because the macro's hold time (0.34 ns at the

@@ -33,8 +33,8 @@ Test command: `make ci`
 | tg_cloop | time-shared loop engine (one channel per 256 cycles), HOLD, wide and narrow FLL, third-order PLL and Costas modes, normalized linear discriminators, six discrete-time gain sets from 10 Hz to 2 kHz, saturating integrators, stepped narrowing, coast memory, lock and phase-variance detectors. In BPSK, QPSK and UQPSK a per-symbol pipeline forms the Costas error in one sign convention, the wide FLL on half-symbol integrals, the narrow FLL on y^P with a weighted phase-difference estimator and the cos Pφ lock indicator, all normalized by the symbol amplitude |
 | tg_sup | per-channel IDLE, SEARCH, PULL_IN, TRACK and COAST, sideband test by power pattern including two-tone cross-products, minimum stage times and returns to the wide FLL, line-search sub-bands for x² and x⁴, the suppressed-carrier pull-in order gated by symbol timing lock, cycle slips of 1/P cycle, events |
 | tg_demod | residual-phase rotation at fixed latency, PM quadrature output, PSK subcarrier loop, time-shared symbol synchronizer (timing NCO, integrate-and-dump with the boundary sample split, complex Gardner detector, second-order loop, timing lock) from 1 to 256 ksym/s, UQPSK Q arm with boundary search by position, 8-bit soft symbols after a digital gain, symbol amplitude and SNR from the M2 and M4 moments |
-| tg_rng | five Doppler-aided tone correlators per channel, CORDIC phase and amplitude, uplink reference phase, ambiguity resolution chain with consistency flag |
-| tg_meas | 64-bit sample counter, PPS check, epoch scheduler, measurement records, DDS word from the frequency integrator and rate |
+| tg_rng | five Doppler-aided tone correlators per channel on two time-shared lanes, one iterative CORDIC and serial divider for phase and amplitude, uplink reference phase, ambiguity resolution chain with consistency flag, results at a fixed 512 cycles from the epoch sample |
+| tg_meas | 64-bit sample counter, PPS check, epoch scheduler, measurement records, DDS word from a per-channel smoothed loop frequency and rate, ramped from the middle of the NCO word |
 | tg_csr | APB4 slave with PSTRB and PSLVERR, shadow and active register sets with commit on the loop tick, W1C interrupts |
 | tg_out | staging per source, soft-symbol packers of 32 symbols with a record count, round-robin arbiter of whole records, sequence numbers, exact overflow count, 2048 x 64 FIFO, AXI4-Stream |
 
@@ -53,17 +53,18 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 | `make test` | every registered test, prints `N passed, N failed` |
 | `make run-test T=name` | one test |
 | `make formal` | SymbiYosys proofs (acquisition queue bound, supervisor TRACK exit) |
+| `make coverage` | line, branch and cover-point coverage of the last `make test`, merged with verilator_coverage and lcov |
 | `make mutants` | the planted-fault table `dv/mutants.tsv`, each fault applied to a copy |
-| `make trials-uc1 N=100`, `trials-rms`, `trials-hold35`, `trials-gain`, `trials-fade`, `trials-narrow` | PM trials on the back-end bench, outside `make test` |
+| `make trials-uc1 N=100`, `trials-rms`, `trials-hold35`, `trials-gain`, `trials-fade`, `trials-narrow`, `trials-uc2`, `trials-falselock`, `trials-slip` | PM trials on the back-end bench, outside `make test` |
 | `make backend-dds`, `backend-tonedev`, `backend-ambig`, `backend-edge`, `backend-sweep`, `backend-index14` | single PM back-end runs, outside `make test` |
 | `make trials-sc-line45`, `trials-sc-template`, `trials-sc-ratio`, `trials-sc-ber`, `trials-sc-fll`, `trials-sc-step`, `trials-sc-hold`, `trials-sc-commit` | suppressed-carrier back-end runs, outside `make test` |
-| `make top-uc1`, `top-delay`, `top-uc5`, `top-uc5-imbalance` | top-level runs from the ADC port, outside `make test` |
-| `make synth UNIT=tg_front`, `make pnr UNIT=tg_front` | OpenROAD flow for one unit |
+| `make top-uc1`, `top-delay`, `top-uc5`, `top-uc5-imbalance`, `top-commits`, `top-corners`, `top-range`, `top-bpsk` | top-level runs from the ADC port, outside `make test` |
+| `make synth UNIT=<unit>`, `make pnr UNIT=<unit>` | OpenROAD flow for one unit |
 | `make gls UNIT=tg_front` | synthesized netlist of tg_front in Icarus Verilog, started from X |
 
-`make ci` runs lint, elab, test, formal and mutants. The tools used are Verilator 5.052,
+`make ci` runs lint, elab, test, coverage, formal and mutants. The tools used are Verilator 5.052 with verilator_coverage, lcov,
 slang, Verible, Yosys with read_slang, SymbiYosys, Python 3.11 with NumPy and
-SciPy. `.ci/run` installs the Python packages. The cases behind every target
+SciPy. `.ci/run` installs lcov and the Python packages. The cases behind every target
 are described in `doc/verification.rst`.
 
 ## Measured results
