@@ -83,9 +83,15 @@ $(BUILD)/tests/%/status: $(BUILD)/bench/$$($$*_BENCH)/stamp FORCE
 
 FORCE:
 
+# tests of the top, register and back-end benches run longest, so they start
+# first and the short unit tests fill the cores around them
+LONG_BENCHES := top regs backend
+ORDERED_TESTS = $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),$(t))) \
+                $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),,$(t)))
+
 test:
 	@rm -rf $(BUILD)/tests
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(BUILD)/tests/,$(addsuffix /status,$(TESTS))) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(BUILD)/tests/,$(addsuffix /status,$(ORDERED_TESTS))) || true
 	@$(PYTHON) dv/scripts/summary.py $(TESTS)
 
 run-test:

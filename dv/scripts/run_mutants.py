@@ -63,6 +63,14 @@ def run_one(row):
     return row, "killed", status
 
 
+def test_time(row):
+    status = ROOT / "build" / "tests" / row["test"] / "status"
+    try:
+        return float(status.read_text().split()[1].rstrip("s"))
+    except (OSError, IndexError, ValueError):
+        return 0.0
+
+
 def main():
     table = Path(sys.argv[1])
     with table.open() as handle:
@@ -74,7 +82,8 @@ def main():
     workers = max(1, os.cpu_count() or 2)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome, detail in pool.map(run_one, rows):
+        # longest tests first, by their time in the last make test
+        for row, outcome, detail in pool.map(run_one, sorted(rows, key=test_time, reverse=True)):
             results.append((row, outcome))
             print(f"{row['id']:5s} {row['unit']:6s} {row['kind']:8s} {outcome:9s} "
                   f"{row['file']}:{row['line']} {row['test']} : {detail}")
