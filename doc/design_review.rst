@@ -198,7 +198,9 @@ README until it has.
      - acq_pm (make test) for the acquisition test. backend_falselock
        (make test): locks forced onto a first sideband and onto +-f1+-f2
        lines in TRACK and PULL_IN, each flagged with its code 15 to 104 ms
-       after the force and back on the carrier.
+       after the force and back on the carrier, on the RTL before the
+       acquisition and loop changes of this release. On the release RTL the
+       run had not ended after 40 minutes, so this row is open.
    * - DR16
      - Moderate
      - In the 1 kHz loop at 40 dB-Hz the raw rate integrator carries about

@@ -211,7 +211,30 @@ the two mixer lanes (2,556). A circular buffer in flip-flops was not used,
 because its read multiplexer over every entry is about three times the
 fixed-tap select.
 
-2.4 Gate-Level Check
+2.4 tg_csr Layout
+-----------------
+
+``make pnr UNIT=tg_csr`` was run on the RTL of this release and had reached
+detailed routing when the release was cut, so the router DRC count, the
+unrouted nets and the slacks from extracted parasitics are not yet known. The
+following table gives the figures of the finished stages, from the flow's
+logs and reports.
+
+=============================== ============== =====================
+Figure                          Value          Stage
+=============================== ============== =====================
+core area                       4.22 mm²       floorplan (35 %)
+cells after clock tree          68,457         clock tree synthesis
+hold buffers inserted           9,817          clock tree synthesis
+cell area                       1,338,762 um²  clock tree synthesis
+worst setup slack               +0.01 ns       global routing
+setup TNS                       0.00 ns        global routing
+=============================== ============== =====================
+
+The flow found 10,573 endpoints below the 0.2 ns hold margin after clock tree
+synthesis. Where they lie has not been analysed.
+
+2.5 Gate-Level Check
 --------------------
 
 ``make gls UNIT=tg_front`` runs the netlist with the AGC loop on and the
