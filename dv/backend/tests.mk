@@ -105,7 +105,7 @@ TESTS += backend_falselock backend_slip
 backend_falselock_BENCH   := backend
 backend_falselock_ARGS    := +seed=1 +case=falselock_short
 backend_falselock_POST    := $(PYTHON) -m tgmodel.loops check --case falselock_short --dir $$TEST_DIR
-backend_falselock_TIMEOUT := 2400
+backend_falselock_TIMEOUT := 1800
 
 backend_slip_BENCH   := backend
 backend_slip_ARGS    := +seed=1 +case=slip

@@ -42,9 +42,9 @@ def main():
     test_dir.mkdir(parents=True, exist_ok=True)
     # The wall-clock limit only guards against a hung process, and each
     # bench's cycle watchdog ends a run that does not finish. It is at least
-    # 40 minutes, because a loaded machine runs the long benches several
+    # 30 minutes, because a loaded machine runs the long benches several
     # times slower than an idle one.
-    timeout = max(int(opts.timeout) if opts.timeout.strip() else 0, 2400)
+    timeout = max(int(opts.timeout) if opts.timeout.strip() else 0, 1800)
     env = dict(os.environ, TEST_DIR=str(test_dir.resolve()))
     status = "FAIL"
     reason = ""
