@@ -42,9 +42,9 @@ def main():
     test_dir.mkdir(parents=True, exist_ok=True)
     # The wall-clock limit only guards against a hung process, and each
     # bench's cycle watchdog ends a run that does not finish. It is at least
-    # 30 minutes, because a loaded machine runs the long benches several
+    # 35 minutes, because a loaded machine runs the long benches several
     # times slower than an idle one.
-    timeout = max(int(opts.timeout) if opts.timeout.strip() else 0, 1800)
+    timeout = max(int(opts.timeout) if opts.timeout.strip() else 0, 2100)
     env = dict(os.environ, TEST_DIR=str(test_dir.resolve()))
     status = "FAIL"
     reason = ""

@@ -270,5 +270,5 @@ reported without failing `make test` or `make mutants`.
   planted-fault runs, and stopped at `make test` on backend_falselock, which
   was listed afterwards. `make coverage` and `make formal` (2 of 2) were run
   on the same results apart from it. backend_bpsk_line and backend_falselock
-  ran into the wall-clock guard, then 40 minutes and now 30, so `make test`
+  ran into the wall-clock guard, then 40 minutes and now 35, so `make test`
   alone is far above the half-hour aim.
