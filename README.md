@@ -143,9 +143,10 @@ reported without failing `make test` or `make mutants`.
   detection with every check passed, in a run that ran past its wall-clock
   limit on a loaded machine. backend_uqpsk_line puts 4 of 4 in TRACK, but the
   Q soft symbols of one channel are misaligned (error rate 0.198, 2,811
-  symbols off the regular latency). backend_qpsk_line fails on search time:
-  five x⁴ sub-bands of four looks do not fit 400 ms while four channels
-  search, and one channel was never detected.
+  symbols off the regular latency). backend_qpsk_line now stops on a
+  lock-filter assertion (below). Before that assertion was added it failed
+  on search time: five x⁴ sub-bands of four looks do not fit 400 ms while
+  four channels search, and one channel was never detected.
 - In the line search a carrier at +183 or +206 kHz in sub-band +1 is reported
   for recentring to about +125 kHz instead of being detected, which costs a
   dwell. The return from COAST at line rates, with the reduced FLL gains, and
