@@ -83,6 +83,73 @@ package tg_pkg;
   localparam int unsigned CordicLat = CordicIter + 2;
 
   // ===========================================================================
+  // CORDIC constants
+  // ===========================================================================
+
+  // atan(2^-i) in cycles Q0.32, i = 1 to CordicIter + 1
+  localparam logic [CordicIter:0][31:0] CordicAtan = {
+    32'd5215,
+    32'd10430,
+    32'd20861,
+    32'd41722,
+    32'd83443,
+    32'd166886,
+    32'd333772,
+    32'd667544,
+    32'd1335087,
+    32'd2670163,
+    32'd5340245,
+    32'd10679838,
+    32'd21354465,
+    32'd42667331,
+    32'd85004756,
+    32'd167458907,
+    32'd316933406
+  };
+
+  // 2^17 over the gain of iterations 1 to 14, 1.16443534
+  localparam logic signed [17:0] CordicMagConst = 18'sd112563;
+
+  // The last step turns z by atan(2^-(CordicIter+1)) toward the sign of y
+  // without rotating x and y, and then unfolds the octant. Where the unfold
+  // negates the angle the sum takes ~z and adds the 1 into the constant, so
+  // the output stage is one adder after a table of constants.
+  function automatic logic [31:0] cordic_unfold_offset(input logic [3:0] key);
+    logic neg_x;
+    logic neg_y;
+    logic swapped;
+    logic last_up;
+    logic [31:0] base;
+    logic [31:0] offset;
+    {neg_x, neg_y, swapped, last_up} = key;
+    base = swapped ? 32'h4000_0000 : '0;
+    if (neg_x) begin
+      base = 32'h8000_0000 - base;
+    end
+    if (neg_y) begin
+      base = -base;
+    end
+    if ((neg_x ^ neg_y ^ swapped) == last_up) begin
+      offset = base - CordicAtan[CordicIter];
+    end else begin
+      offset = base + CordicAtan[CordicIter];
+    end
+    if (neg_x ^ neg_y ^ swapped) begin
+      offset = offset + 32'd1;
+    end
+    return offset;
+  endfunction
+
+  function automatic logic [15:0][31:0] cordic_unfold_table();
+    for (int k = 0; k < 16; k++) begin
+      cordic_unfold_table[k] = cordic_unfold_offset(4'(k));
+    end
+  endfunction
+
+  // angle offset by octant and last step, {neg_x, neg_y, swapped, last_up}
+  localparam logic [15:0][31:0] CordicUnfold = cordic_unfold_table();
+
+  // ===========================================================================
   // Enums
   // ===========================================================================
 

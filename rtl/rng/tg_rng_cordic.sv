@@ -47,30 +47,8 @@ module tg_rng_cordic
   localparam logic [CountW-1:0] AngleTake = CountW'(Iter);
   localparam logic [CountW-1:0] LastCount = MagLoOut + CountW'(1);
 
-  localparam logic [Iter:0][AngleW-1:0] Atan = {
-    32'd5215,
-    32'd10430,
-    32'd20861,
-    32'd41722,
-    32'd83443,
-    32'd166886,
-    32'd333772,
-    32'd667544,
-    32'd1335087,
-    32'd2670163,
-    32'd5340245,
-    32'd10679838,
-    32'd21354465,
-    32'd42667331,
-    32'd85004756,
-    32'd167458907,
-    32'd316933406
-  };
-
-  localparam logic signed [MagConstW-1:0] MagConst = 18'sd112563;
-
-  localparam logic [AngleW-1:0] Quarter = AngleW'(1) << (AngleW - 2);
-  localparam logic [AngleW-1:0] Half = AngleW'(1) << (AngleW - 1);
+  localparam logic [Iter:0][AngleW-1:0] Atan = CordicAtan;
+  localparam logic signed [MagConstW-1:0] MagConst = CordicMagConst;
 
   // ===========================================================================
   // Step counter
@@ -188,44 +166,7 @@ module tg_rng_cordic
   // Angle
   // ===========================================================================
 
-  // The last step turns z by atan(2^-(Iter+1)) toward the sign of y without
-  // rotating x and y, and then unfolds the octant, so the output stage is one
-  // adder after a table of constants.
-  function automatic logic [AngleW-1:0] unfold_offset(input logic [3:0] key);
-    logic neg_x;
-    logic neg_y;
-    logic swapped;
-    logic last_up;
-    logic [AngleW-1:0] base;
-    logic [AngleW-1:0] offset;
-    {neg_x, neg_y, swapped, last_up} = key;
-    base = swapped ? Quarter : '0;
-    if (neg_x) begin
-      base = Half - base;
-    end
-    if (neg_y) begin
-      base = -base;
-    end
-    if ((neg_x ^ neg_y ^ swapped) == last_up) begin
-      offset = base - Atan[Iter];
-    end else begin
-      offset = base + Atan[Iter];
-    end
-    if (neg_x ^ neg_y ^ swapped) begin
-      offset = offset + AngleW'(1);
-    end
-    return offset;
-  endfunction
-
-  localparam int NumKey = 16;
-
-  function automatic logic [NumKey-1:0][AngleW-1:0] unfold_table();
-    for (int k = 0; k < NumKey; k++) begin
-      unfold_table[k] = unfold_offset(4'(k));
-    end
-  endfunction
-
-  localparam logic [NumKey-1:0][AngleW-1:0] Unfold = unfold_table();
+  localparam logic [15:0][AngleW-1:0] Unfold = CordicUnfold;
 
   logic [       3:0] key;
   logic              flip;
