@@ -80,4 +80,30 @@ package tg_cloop_pkg;
     logic signed [ErrW-1:0] value;
   } sym_contrib_t;
 
+  // ===========================================================================
+  // Functions of the symbol pipelines
+  // ===========================================================================
+
+  // saturation to a normalized symbol term
+  function automatic logic signed [UnitW-1:0] sat_unit(input logic signed [63:0] value);
+    if (value > 64'sd131071) begin
+      return UnitW'(131071);
+    end else if (value < -64'sd131072) begin
+      return UnitW'(-131072);
+    end
+    return value[UnitW-1:0];
+  endfunction
+
+  // position of the leading one
+  function automatic logic [3:0] lead16(input logic [15:0] value);
+    logic [3:0] pos;
+    pos = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (value[i]) begin
+        pos = 4'(i);
+      end
+    end
+    return pos;
+  endfunction
+
 endpackage

@@ -58,26 +58,6 @@ module tg_cloop_sym
   // Functions
   // ===========================================================================
 
-  function automatic logic signed [UnitW-1:0] sat_unit(input logic signed [63:0] value);
-    if (value > 64'sd131071) begin
-      return UnitW'(131071);
-    end else if (value < -64'sd131072) begin
-      return UnitW'(-131072);
-    end
-    return value[UnitW-1:0];
-  endfunction
-
-  function automatic logic [3:0] lead16(input logic [15:0] value);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < 16; i++) begin
-      if (value[i]) begin
-        pos = 4'(i);
-      end
-    end
-    return pos;
-  endfunction
-
   // running mean after a restart, then shift
   function automatic logic [3:0] gear(input logic [FillW-1:0] count, input logic [3:0] shift);
     logic [3:0] pos;

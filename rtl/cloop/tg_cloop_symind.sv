@@ -64,15 +64,6 @@ module tg_cloop_symind
   // Functions
   // ===========================================================================
 
-  function automatic logic signed [UnitW-1:0] sat_unit(input logic signed [63:0] value);
-    if (value > 64'sd131071) begin
-      return UnitW'(131071);
-    end else if (value < -64'sd131072) begin
-      return UnitW'(-131072);
-    end
-    return value[UnitW-1:0];
-  endfunction
-
   function automatic logic signed [MetricW-1:0] sat_metric(input logic signed [2*UnitW:0] value);
     if (value > (2 * UnitW + 1)'(32767)) begin
       return MetricW'(32767);
@@ -80,17 +71,6 @@ module tg_cloop_symind
       return MetricW'(-32768);
     end
     return value[MetricW-1:0];
-  endfunction
-
-  function automatic logic [3:0] lead16(input logic [15:0] value);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < 16; i++) begin
-      if (value[i]) begin
-        pos = 4'(i);
-      end
-    end
-    return pos;
   endfunction
 
   function automatic logic [StateW-1:0] abs_state(input logic signed [StateW-1:0] value);
