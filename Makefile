@@ -86,8 +86,8 @@ FORCE:
 # tests of the top, register and back-end benches run longest, so they start
 # first and the short unit tests fill the cores around them
 LONG_BENCHES := top regs backend
-ORDERED_TESTS = $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),$(t))) \
-                $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),,$(t)))
+LONG_TESTS    = $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),$(t)))
+ORDERED_TESTS = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test:
 	@rm -rf $(BUILD)/tests
