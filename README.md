@@ -224,10 +224,10 @@ reported without failing `make test` or `make mutants`.
   its input unshifted, which can overflow the 28-bit state with x⁴ values.
 - tg_acq_search holds 696 lines of logic after the candidate, probe and
   template parts were split off, above the guide of about 600.
-- A few helper functions are written more than once: the octant unfold of
-  the CORDIC in tg_rng_cordic and tg_cordic, the saturation and gear
-  functions in tg_cloop_sym, tg_cloop_symind, tg_sup_fit and the tg_demod
-  modules. They could share one package.
+- A few helper functions are still written more than once: the restart
+  gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
+  different count widths) and width-specific saturation functions in
+  tg_cloop_symerr, tg_sup_fit and the tg_demod modules.
 - Combinational paths from input to output ports remain in tg_sup (cfg_i to
   power_law_o and acq_req_o, loop_i to claim_o) and tg_cloop (cfg_i to
   status_o).
