@@ -121,7 +121,7 @@ are listed under known issues with the target that measures them.
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns) and tg_out (+0.60 ns), missed by the other seven (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 227,440 cells, -3.15 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 96.9 % of lines, 88.7 % of branches, 5 of 7 cover points | `make coverage` |
-| Planted faults | every fault killed | 22 of 30 killed (rows run in this release and, for unchanged rows, in the previous one) | `make mutants`, `make run-test` per fault |
+| Planted faults | every fault killed | 21 of 30 killed | `make mutants`, `make run-test` per fault |
 
 The tone-deviation, ambiguity and fade figures were measured on the RTL before
 tg_rng was time-shared. The new tg_rng was compared bit for bit with the old
@@ -250,10 +250,12 @@ reported without failing `make test` or `make mutants`.
   9,817 hold buffers when this release was cut (doc/physical.rst 2.4).
   KLayout DRC and LVS sign-off and gate-level simulation of the routed
   netlists have not been run.
-- Planted faults M1, M9, M11, M20 to M23 and M32 survive their tests, far
-  more than the two waivers allowed. M1 (samples valid every cycle), M9 (no
-  test reaches x² or x⁴ saturation) and M20 (saturation with > or >=) are
-  believed equivalent, but none is proved with eqy. M21 to M23 need the forced
+- Planted faults M1, M9, M11, M18, M20 to M23 and M32 survive their tests,
+  far more than the two waivers allowed. M1 (samples valid every cycle), M9
+  (no test reaches x² or x⁴ saturation) and M20 (saturation with > or >=)
+  are believed equivalent. M18 leaves the wide-FLL cross product one tick
+  old where the slow power normalizer reads it, and the filter reads the
+  current value, so backend_quick sees no difference, but none is proved with eqy. M21 to M23 need the forced
   false-lock case to end on the release RTL, M32 (the fault of M5 on its new
   line) a test that drives the probe condition, and M11 is not analysed. M5,
   M8 and M27 to M29 left the table with their lines, and M32 to M36 were drawn
