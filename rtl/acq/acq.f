@@ -5,6 +5,7 @@ rtl/acq/tg_acq_bfly.sv
 rtl/acq/tg_acq_fft.sv
 rtl/acq/tg_acq_pm.sv
 rtl/acq/tg_acq_lines.sv
+rtl/acq/tg_acq_erase.sv
 rtl/acq/tg_acq_fraction.sv
 rtl/acq/tg_acq_cands.sv
 rtl/acq/tg_acq_probe.sv

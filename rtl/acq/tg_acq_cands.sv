@@ -33,7 +33,10 @@ module tg_acq_cands
     input  logic signed [    PosW-1:0] nominal_i,
     output logic                       found_o,
     output logic        [FftLog2N-1:0] bin_o,
-    output logic        [    PgmW-1:0] power_o
+    output logic        [    PgmW-1:0] power_o,
+
+    // strongest qualifying maximum
+    output logic [FftLog2N-1:0] strong_bin_o
 );
 
   `include "tg_assert.svh"
@@ -141,6 +144,7 @@ module tg_acq_cands
   logic [NumCand-1:0][PosW-1:0] distance;
   logic                         choose_found;
   logic [  CandW-1:0]           choose_index;
+  logic [  CandW-1:0]           strong_index;
 
   always_comb begin
     for (int i = 0; i < NumCand; i++) begin
@@ -148,6 +152,12 @@ module tg_acq_cands
       qualifies[i] = valid_q[i] && !other_carrier[i]
                    && ({power_q[i], 2'b00} >= {2'b00, power_q[0]});
       distance[i] = abs_pos(PosW'(PosW'(signed'(bin_q[i])) - nominal_i));
+    end
+    strong_index = '0;
+    for (int i = NumCand - 1; i >= 0; i--) begin
+      if (qualifies[i]) begin
+        strong_index = CandW'(i);
+      end
     end
     choose_found = 1'b0;
     choose_index = '0;
@@ -161,8 +171,9 @@ module tg_acq_cands
 
   assign found_o = choose_found;
 
-  assign bin_o   = bin_q[choose_index];
+  assign bin_o = bin_q[choose_index];
   assign power_o = power_q[choose_index];
+  assign strong_bin_o = bin_q[strong_index];
 
   // ===========================================================================
   // Assertions

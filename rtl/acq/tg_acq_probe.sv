@@ -28,14 +28,14 @@ module tg_acq_probe
     input  logic                       cand_valid_i,
     input  logic [       FftLog2N-1:0] cand_bin_i,
 
-    output logic                   issue_o,
-    output logic signed [PosW-1:0] pos_o,
-    output logic                   first_o,
-    output logic                   last_o,
-    output logic                   side_o,
-    output logic                   order_o,
-    output logic        [     4:0] slot_o,
-    output logic                   end_o
+    output logic                issue_o,
+    output logic [FftLog2N-1:0] pos_o,
+    output logic                first_o,
+    output logic                last_o,
+    output logic                side_o,
+    output logic [         4:0] slot_o,
+    output logic                end_o,
+    output logic                outside_o
 );
 
   `include "tg_assert.svh"
@@ -74,22 +74,26 @@ module tg_acq_probe
       base = side_q ? PosW'(PosW'(signed'(cand_bin_i)) + partner_pos_i[chan_q]) :
           PosW'(PosW'(signed'(cand_bin_i)) - partner_pos_i[chan_q]);
     end else begin
-      // second-order positions are read only where they lie in the band
-      enable = tone_valid_i[tone_q] && pm_mode_i &&
-          (!order_q || (abs_pos(centre) < PosW'(UsableBins)));
-      base = centre;
+      // test positions are read only where they and their neighbours lie in the band
+      enable = tone_valid_i[tone_q] && pm_mode_i && (abs_pos(centre) < PosW'(UsableBins));
+      base   = centre;
     end
   end
 
-  assign pos_o   = PosW'(base + PosW'(step_q) - PosW'(1));
+  assign pos_o = FftLog2N'(base + PosW'(step_q) - PosW'(1));
   assign issue_o = (partner_i || pattern_i) && !end_q && enable;
   assign first_o = step_q == 2'd0;
-  assign last_o  = step_q == 2'd2;
-  assign side_o  = side_q;
-  assign order_o = order_q;
-  assign slot_o  = partner_i ? 5'({cand_q, chan_q}) : 5'({tone_q, order_q, side_q} + 1'b1);
-  assign end_o   = end_q;
-  assign cand_o  = cand_q;
+  assign last_o = step_q == 2'd2;
+  assign side_o = side_q;
+  assign slot_o = partner_i ? 5'({cand_q, chan_q}) : 5'({tone_q, order_q, side_q} + 1'b1);
+  assign end_o = end_q;
+
+  // a first-order test position left out at the band edge
+  assign outside_o = pattern_i && !end_q && pm_mode_i && tone_valid_i[tone_q] && !order_q
+                   && (abs_pos(
+      centre
+  ) >= PosW'(UsableBins));
+  assign cand_o = cand_q;
 
   // ===========================================================================
   // Walk: step -1, 0, +1, then side, then channel or tone, then candidate
@@ -113,7 +117,8 @@ module tg_acq_probe
     tone_d = tone_q;
     order_d = order_q;
     end_d = end_q;
-    next_side = (!enable || last_o) && !side_q && (enable || (pattern_i && order_q));
+    next_side = (!enable || last_o) && !side_q
+              && (enable || (pattern_i && pm_mode_i && tone_valid_i[tone_q]));
     group_end = (!enable || last_o) && !next_side;
     if (enable && !last_o) begin
       step_d = step_q + 1'b1;

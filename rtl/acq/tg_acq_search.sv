@@ -61,13 +61,11 @@ module tg_acq_search
 
   localparam int unsigned NumCand = 4;
   localparam int unsigned CandW = $clog2(NumCand);
-  localparam int unsigned EraseHalf = 4;
   localparam int unsigned UsableBins = 1792;
   localparam int unsigned GuardBins = 1536;
   localparam int unsigned StreamLast = FftN + 1;
   localparam int unsigned PgmW = 32;
   localparam int unsigned ReadLat = RamReadLat;
-  localparam int unsigned ToneIdxW = $clog2(NumTone);
 
   typedef enum logic [3:0] {
     SrchIdle,
@@ -128,21 +126,12 @@ module tg_acq_search
   logic                                 pm_mode_q;
 
   logic        [FftLog2N+1:0]           stream_q;
-  logic        [   ChanW-1:0]           line_chan_q;
-  logic        [         3:0]           line_q;
-  logic        [ToneIdxW-1:0]           tone_a_q;
-  logic        [ToneIdxW-1:0]           tone_b_q;
-  logic        [         2:0]           order_a_q;
-  logic        [         1:0]           order_b_q;
-  logic                                 eval_q;
-  logic                                 line_valid_q;
-  logic signed [    PosW-1:0]           line_pos_q;
-  logic        [         3:0]           erase_q;
-  logic                                 erasing_q;
-  logic                                 walk_partner_q;
   logic        [         1:0]           carrier_step_q;
-  logic                                 recentre_carrier_q;
-
+  logic        [    PosW-1:0]           tone_max_q;
+  logic        [    PosW-1:0]           carrier_limit_q;
+  logic                                 outside_q;
+  logic signed [    PosW-1:0]           strong_q;
+  logic signed [    PosW-1:0]           pm_carrier;
 
   logic        [ 4*NumTone:1]           pm_valid_q;
 
@@ -200,67 +189,57 @@ module tg_acq_search
   assign tag_out = tag_q[ReadLat-1];
 
   // ===========================================================================
-  // Line lists for erasure
+  // Line walks and erasure
   // ===========================================================================
 
-  logic                   claim_line_valid;
-  logic signed [PosW-1:0] claim_line_pos;
-  logic                   partner_line_valid;
-  logic signed [PosW-1:0] partner_line_pos;
-  logic                   pattern_line_valid;
-  logic signed [PosW-1:0] pattern_line_pos;
+  logic                erase_done;
+  logic                erase_write;
+  logic [FftLog2N-1:0] erase_bin;
 
-  tg_acq_lines #(
+  tg_acq_erase #(
       .PosW(PosW)
-  ) u_lines (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .chan_i              (chan_q),
-      .pm_mode_i           (pm_mode_q),
-      .line_chan_i         (line_chan_q),
-      .line_i              (line_q),
-      .tone_a_i            (tone_a_q),
-      .tone_b_i            (tone_b_q),
-      .order_a_i           (order_a_q),
-      .order_b_i           (order_b_q),
-      .candidate_i         (candidate_q),
-      .carrier_i           (carrier_q),
-      .claim_valid_i       (claim_valid_i),
-      .claim_i             (claim_i),
-      .claim_tone_valid_i  (claim_tone_valid_i),
-      .claim_tone_i        (claim_tone_i),
-      .partner_valid_i     (partner_valid_i),
-      .partner_i           (partner_i),
-      .tone_valid_i        (tone_valid_i),
-      .tone_i              (tone_i),
-      .bessel_i            (bessel_i),
-      .claim_valid_o       (claim_line_valid),
-      .claim_pos_o         (claim_line_pos),
-      .partner_line_valid_o(partner_line_valid),
-      .partner_line_pos_o  (partner_line_pos),
-      .pattern_valid_o     (pattern_line_valid),
-      .pattern_pos_o       (pattern_line_pos)
+  ) u_erase (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .chan_i            (chan_q),
+      .pm_mode_i         (pm_mode_q),
+      .claims_i          (state_q == SrchClaims),
+      .pattern_i         (state_q == SrchPattern),
+      .done_o            (erase_done),
+      .candidate_i       (candidate_q),
+      .carrier_i         (carrier_q),
+      .claim_valid_i     (claim_valid_i),
+      .claim_i           (claim_i),
+      .claim_tone_valid_i(claim_tone_valid_i),
+      .claim_tone_i      (claim_tone_i),
+      .partner_valid_i   (partner_valid_i),
+      .partner_i         (partner_i),
+      .tone_valid_i      (tone_valid_i),
+      .tone_i            (tone_i),
+      .bessel_i          (bessel_i),
+      .we_o              (erase_write),
+      .addr_o            (erase_bin)
   );
 
   // ===========================================================================
   // Probe positions for partner and pattern reads
   // ===========================================================================
 
-  logic                       stream_issue;
-  logic                       reads_idle;
-  logic                       choose_found;
+  logic                stream_issue;
+  logic                reads_idle;
+  logic                choose_found;
 
-  logic                       probe_issue;
-  logic signed [    PosW-1:0] probe_pos;
-  logic                       probe_first;
-  logic                       probe_last;
-  logic                       probe_side;
-  logic                       probe_order;
-  logic        [         4:0] probe_slot;
-  logic                       probe_end;
-  logic        [   CandW-1:0] probe_cand;
-  logic                       probe_cand_valid;
-  logic        [FftLog2N-1:0] probe_cand_bin;
+  logic                probe_issue;
+  logic [FftLog2N-1:0] probe_pos;
+  logic                probe_first;
+  logic                probe_last;
+  logic                probe_side;
+  logic [         4:0] probe_slot;
+  logic                probe_end;
+  logic                probe_outside;
+  logic [   CandW-1:0] probe_cand;
+  logic                probe_cand_valid;
+  logic [FftLog2N-1:0] probe_cand_bin;
 
   tg_acq_probe #(
       .PosW   (PosW),
@@ -286,9 +265,9 @@ module tg_acq_search
       .first_o        (probe_first),
       .last_o         (probe_last),
       .side_o         (probe_side),
-      .order_o        (probe_order),
       .slot_o         (probe_slot),
-      .end_o          (probe_end)
+      .end_o          (probe_end),
+      .outside_o      (probe_outside)
   );
 
   // ===========================================================================
@@ -297,6 +276,7 @@ module tg_acq_search
 
   logic [FftLog2N-1:0] choose_bin;
   logic [    PgmW-1:0] choose_power;
+  logic [FftLog2N-1:0] strong_bin;
 
   tg_acq_cands #(
       .PosW   (PosW),
@@ -321,7 +301,8 @@ module tg_acq_search
       .nominal_i(nominal_i),
       .found_o(choose_found),
       .bin_o(choose_bin),
-      .power_o(choose_power)
+      .power_o(choose_power),
+      .strong_bin_o(strong_bin)
   );
 
   // ===========================================================================
@@ -332,8 +313,6 @@ module tg_acq_search
   logic                       stream_allowed;
   logic signed [    PosW-1:0] stream_off;
   logic                       carrier_issue;
-  logic                       erase_write;
-  logic        [FftLog2N-1:0] erase_bin;
 
   assign stream_bin = FftLog2N'(stream_q - 1'b1);
   assign stream_off = bin_offset(stream_bin);
@@ -345,8 +324,6 @@ module tg_acq_search
   assign stream_issue   = ((state_q == SrchPass1) || (state_q == SrchPass2))
                         && (stream_q <= (FftLog2N + 2)'(StreamLast));
   assign carrier_issue = (state_q == SrchCarrier) && (carrier_step_q != 2'd3);
-  assign erase_write = erasing_q;
-  assign erase_bin = FftLog2N'(line_pos_q + PosW'(erase_q) - PosW'(EraseHalf));
 
   // ===========================================================================
   // Template search
@@ -450,7 +427,7 @@ module tg_acq_search
     end else if (carrier_issue) begin
       pgm_addr_o = FftLog2N'(carrier_q + PosW'(carrier_step_q) - PosW'(1));
     end else begin
-      pgm_addr_o = FftLog2N'(probe_pos);
+      pgm_addr_o = probe_pos;
     end
   end
 
@@ -461,93 +438,49 @@ module tg_acq_search
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q            <= SrchIdle;
-      chan_q             <= '0;
-      pm_mode_q          <= 1'b0;
-      stream_q           <= '0;
-      line_chan_q        <= '0;
-      line_q             <= '0;
-      tone_a_q           <= '0;
-      tone_b_q           <= '0;
-      order_a_q          <= '0;
-      order_b_q          <= '0;
-      eval_q             <= 1'b0;
-      line_valid_q       <= 1'b0;
-      line_pos_q         <= '0;
-      erase_q            <= '0;
-      erasing_q          <= 1'b0;
-      walk_partner_q     <= 1'b0;
-      carrier_step_q     <= '0;
-      recentre_carrier_q <= 1'b0;
-      pm_valid_q         <= '0;
-      template_q         <= 1'b0;
-      frac_step_q        <= '0;
-      frac_valid_q       <= 1'b0;
-      tag_q              <= '0;
-      found_q            <= 1'b0;
-      recentre_q         <= 1'b0;
-      ratio_ok_q         <= 1'b0;
-      done_q             <= 1'b0;
-      ratio_step_q       <= '0;
-      candidate_q        <= '0;
-      carrier_q          <= '0;
-      peak_q             <= '0;
-      run_max_q          <= '0;
+      state_q        <= SrchIdle;
+      chan_q         <= '0;
+      pm_mode_q      <= 1'b0;
+      stream_q       <= '0;
+      carrier_step_q <= '0;
+      outside_q      <= 1'b0;
+      strong_q       <= '0;
+      pm_valid_q     <= '0;
+      template_q     <= 1'b0;
+      frac_step_q    <= '0;
+      frac_valid_q   <= 1'b0;
+      tag_q          <= '0;
+      found_q        <= 1'b0;
+      recentre_q     <= 1'b0;
+      ratio_ok_q     <= 1'b0;
+      done_q         <= 1'b0;
+      ratio_step_q   <= '0;
+      candidate_q    <= '0;
+      carrier_q      <= '0;
+      peak_q         <= '0;
+      run_max_q      <= '0;
     end else begin
       tag_q  <= {tag_q[ReadLat-2:0], tag_d};
       done_q <= 1'b0;
 
-      // erase engine, nine zero writes per line
-      if (erasing_q) begin
-        erase_q <= erase_q + 1'b1;
-        if (erase_q == 4'(2 * EraseHalf)) begin
-          erasing_q <= 1'b0;
-          erase_q   <= '0;
-        end
-      end
-
       unique case (state_q)
         SrchIdle: begin
           if (start_i) begin
-            state_q            <= SrchClaims;
-            chan_q             <= chan_i;
-            pm_mode_q          <= (cfg_i[chan_i].modulation == ModPm) && (power_shift_i == '0);
-            line_chan_q        <= '0;
-            line_q             <= '0;
-            eval_q             <= 1'b0;
-            found_q            <= 1'b0;
-            recentre_q         <= 1'b0;
-            recentre_carrier_q <= 1'b0;
-            walk_partner_q     <= 1'b0;
-            ratio_ok_q         <= 1'b0;
-            template_q         <= template_i;
-            frac_valid_q       <= 1'b0;
+            state_q      <= SrchClaims;
+            chan_q       <= chan_i;
+            pm_mode_q    <= (cfg_i[chan_i].modulation == ModPm) && (power_shift_i == '0);
+            found_q      <= 1'b0;
+            recentre_q   <= 1'b0;
+            ratio_ok_q   <= 1'b0;
+            template_q   <= template_i;
+            frac_valid_q <= 1'b0;
           end
         end
 
         SrchClaims: begin
-          if (!erasing_q) begin
-            if (!eval_q) begin
-              eval_q       <= 1'b1;
-              line_valid_q <= walk_partner_q ? partner_line_valid : claim_line_valid;
-              line_pos_q   <= walk_partner_q ? partner_line_pos : claim_line_pos;
-            end else begin
-              eval_q    <= 1'b0;
-              erasing_q <= line_valid_q;
-              if (line_q == 4'(2 * NumTone)) begin
-                line_q      <= '0;
-                line_chan_q <= line_chan_q + 1'b1;
-                if (line_chan_q == ChanW'(NumChan - 1) && walk_partner_q) begin
-                  state_q  <= SrchPass2;
-                  stream_q <= '0;
-                end else if (line_chan_q == ChanW'(NumChan - 1)) begin
-                  state_q  <= template_q ? SrchTpass1 : SrchPass1;
-                  stream_q <= '0;
-                end
-              end else begin
-                line_q <= line_q + 1'b1;
-              end
-            end
+          if (erase_done) begin
+            state_q  <= template_q ? SrchTpass1 : SrchPass1;
+            stream_q <= '0;
           end
         end
 
@@ -579,10 +512,11 @@ module tg_acq_search
           candidate_q <= bin_offset(choose_bin);
           carrier_q   <= bin_offset(choose_bin);
           peak_q      <= choose_power;
+          strong_q    <= bin_offset(strong_bin);
+          outside_q   <= 1'b0;
           if (!choose_found) begin
             state_q <= SrchDone;
           end else begin
-            recentre_q  <= abs_pos(bin_offset(choose_bin)) > PosW'(GuardBins);
             state_q     <= SrchFraction;
             frac_step_q <= '0;
           end
@@ -602,28 +536,19 @@ module tg_acq_search
           end
         end
 
-        // a carrier beyond the guard edge is reported for recentring on itself
+        // recentre on the carrier the pattern test places
         SrchPmWait: begin
           if (pm_done_i) begin
-            carrier_q      <= PosW'(candidate_q - pm_offset_i);
+            carrier_q      <= pm_carrier;
             carrier_step_q <= '0;
-            if (!recentre_q && (abs_pos(PosW'(candidate_q - pm_offset_i)) > PosW'(GuardBins))) begin
-              recentre_q         <= 1'b1;
-              recentre_carrier_q <= 1'b1;
-            end
-            if (recentre_q || (abs_pos(PosW'(candidate_q - pm_offset_i)) > PosW'(GuardBins))) begin
-              state_q <= SrchDone;
-            end else if (pm_offset_i != '0) begin
+            if (abs_pos(pm_carrier) > carrier_limit_q) begin
+              recentre_q <= 1'b1;
+              state_q    <= SrchDone;
+            end else if (pm_carrier != candidate_q) begin
               state_q <= SrchCarrier;
             end else begin
               state_q <= SrchPattern;
             end
-            line_q    <= '0;
-            tone_a_q  <= '0;
-            tone_b_q  <= '0;
-            order_a_q <= '0;
-            order_b_q <= '0;
-            eval_q    <= 1'b0;
           end
         end
 
@@ -637,40 +562,9 @@ module tg_acq_search
         end
 
         SrchPattern: begin
-          if (!erasing_q) begin
-            if (!eval_q) begin
-              eval_q       <= 1'b1;
-              line_valid_q <= pattern_line_valid;
-              line_pos_q   <= pattern_line_pos;
-            end else begin
-              eval_q    <= 1'b0;
-              erasing_q <= line_valid_q;
-              if (line_q < 4'd6) begin
-                line_q <= line_q + 1'b1;
-              end else if (order_b_q != 2'd3) begin
-                order_b_q <= order_b_q + 1'b1;
-              end else begin
-                order_b_q <= '0;
-                if (order_a_q != 3'd5) begin
-                  order_a_q <= order_a_q + 1'b1;
-                end else begin
-                  order_a_q <= '0;
-                  if (tone_b_q != ToneIdxW'(NumTone - 1)) begin
-                    tone_b_q <= tone_b_q + 1'b1;
-                  end else begin
-                    tone_b_q <= '0;
-                    if (tone_a_q != ToneIdxW'(NumTone - 1)) begin
-                      tone_a_q <= tone_a_q + 1'b1;
-                    end else begin
-                      state_q        <= SrchClaims;
-                      walk_partner_q <= 1'b1;
-                      line_chan_q    <= '0;
-                      line_q         <= '0;
-                    end
-                  end
-                end
-              end
-            end
+          if (erase_done) begin
+            state_q  <= SrchPass2;
+            stream_q <= '0;
           end
         end
 
@@ -723,12 +617,44 @@ module tg_acq_search
       end else if (tag_out.valid && tag_out.last_of_three && (state_q == SrchPmRead)) begin
         pm_valid_q[tag_out.slot] <= 1'b1;
       end
-      if ((state_q == SrchPmRead) && probe_issue && !probe_order && !usable(probe_pos)) begin
-        recentre_q <= 1'b1;
+      if ((state_q == SrchPmRead) && probe_outside) begin
+        outside_q <= 1'b1;
       end
       if (tag_out.valid && tag_out.last_of_three && (state_q == SrchCarrier)) begin
         peak_q <= (pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Carrier of the look and its limit
+  // ===========================================================================
+
+  // Without an outer line the test cannot place the carrier, so the strongest
+  // qualifying maximum is taken instead.
+  assign pm_carrier = outside_q ? strong_q : PosW'(candidate_q - pm_offset_i);
+
+  // Past the limit the carrier lies in the guard band, or one of its own
+  // first-order lines falls outside the usable band.
+  logic [PosW-1:0] tone_max;
+
+  always_comb begin
+    tone_max = '0;
+    for (int t = 0; t < NumTone; t++) begin
+      if (tone_valid_i[t] && (tone_i[t] > tone_max)) begin
+        tone_max = tone_i[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tone_max_q <= tone_max;
+    if (tone_max_q >= PosW'(UsableBins - 1)) begin
+      carrier_limit_q <= '0;
+    end else if (tone_max_q + PosW'(GuardBins) > PosW'(UsableBins - 1)) begin
+      carrier_limit_q <= PosW'(UsableBins - 1) - tone_max_q;
+    end else begin
+      carrier_limit_q <= PosW'(GuardBins);
     end
   end
 
@@ -797,7 +723,7 @@ module tg_acq_search
   assign done_o         = done_q;
   assign found_o        = found_q;
   assign recentre_o     = recentre_q;
-  assign recentre_pos_o = recentre_carrier_q ? carrier_q : candidate_q;
+  assign recentre_pos_o = carrier_q;
   assign ratio_ok_o     = ratio_ok_q;
   assign carrier_o      = carrier_q;
   assign carrier_fine_o = carrier_fine_q;

@@ -250,18 +250,20 @@ def process_look(p, c, cfgs, claims, centre, law):
     # pattern test
     tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
     x_c = x
-    first_order = [x]
+    outside = False
     if tones:
         count = len(tones)
         tests = [[0] * count]
         powers = [at(x)]
         for i, (_, f_bins, _) in enumerate(tones):
             for sign in (1, -1):
-                e = [0] * count
-                e[i] = sign
-                tests.append(e)
-                powers.append(near(x + sign * f_bins))
-                first_order += [x + sign * f_bins + d for d in (-1, 0, 1)]
+                if abs(x + sign * f_bins) < USABLE:
+                    e = [0] * count
+                    e[i] = sign
+                    tests.append(e)
+                    powers.append(near(x + sign * f_bins))
+                else:
+                    outside = True
             for sign in (2, -2):
                 if abs(x + sign * f_bins) < USABLE:
                     e = [0] * count
@@ -300,11 +302,15 @@ def process_look(p, c, cfgs, claims, centre, law):
                 best_score = score
                 best = n_vec
         x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+        # without its outer lines the test cannot place the carrier, so the
+        # strongest qualifying maximum is taken as the carrier
+        if outside:
+            x_c = qualify[0]
 
-    # recentre, on the carrier when only the carrier lies beyond the guard edge
-    if GUARD < abs(x) <= USABLE or any(abs(o) > USABLE for o in first_order):
-        return "recentre", x, x_c, delta, False
-    if abs(x_c) > GUARD:
+    # recentre on the carrier when it lies in the guard band or beyond, or a
+    # first-order line of its own (with neighbours) leaves the usable band
+    limit = min(GUARD, max(0, USABLE - 1 - max(f_bins for _, f_bins, _ in tones))) if tones else GUARD
+    if abs(x_c) > limit:
         return "recentre", x_c, x_c, delta, False
     if x_c != x:
         p_peak = near(x_c)
@@ -572,10 +578,38 @@ def case_square(rng):
     return settings, signals, 300.0, 10 * LOOK_CYCLES + 1_000_000, schedule
 
 
+def case_claimlines(rng):
+    """Carriers a fraction of a bin to five bins above the look centre, with a
+    five-tone PM carrier claimed and enabled as a partner in channel 3.
+
+    The last line of the claim walk and of the partner walk (tone 4 lower
+    sideband of channel 3) is in the span, so its erasure ends just before the
+    first and the second pass."""
+    settings = {}
+    for c in (0, 1, 2):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
+                         f"c{c}_search_bins": 16, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 2 * 256, f"c{c}_var_thr": 512, f"c{c}_looks": 4,
+                         f"c{c}_req_start": 100 + c, f"c{c}_tone_en": 1,
+                         f"c{c}_tone0_freq": tone_word(300), f"c{c}_tone0_index": 8192})
+    claim_word = (-700) << 22
+    settings.update({"c3_enable": 1, "c3_mod": MOD_PM, "c3_nominal": claim_word,
+                     "c3_search_bins": 16, "c3_looks": 0, "c3_tone_en": 31})
+    for i, f_bins in enumerate((60, 130, 210, 330, 480)):
+        settings[f"c3_tone{i}_freq"] = tone_word(f_bins)
+        settings[f"c3_tone{i}_index"] = 4096
+    schedule = [(0, "claim3", claim_word)]
+    signals = {0: [(0.83, 1500.0, 0.3, [(300, 1.0, 0.1)])],
+               1: [(2.79, 1500.0, 1.1, [(300, 1.0, 0.5)])],
+               2: [(4.64, 1500.0, 2.0, [(300, 1.0, 0.9)])]}
+    return settings, signals, 300.0, 12 * LOOK_CYCLES + 1_500_000, schedule
+
+
 CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
-         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon}
+         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
+         "claimlines": case_claimlines}
 SPACING = 32
 ACQ_START = 64
 
