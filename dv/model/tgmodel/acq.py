@@ -605,11 +605,48 @@ def case_claimlines(rng):
     return settings, signals, 300.0, 12 * LOOK_CYCLES + 1_500_000, schedule
 
 
+def edge_lines(carrier, centre, amp, phase, index2=0.5):
+    """Lines of a carrier with 100 and 200 kHz tones (1.0 rad and index2) that
+    pass the branch filter, as unmodulated carriers."""
+    f_bins = (100e3 / (dsp.R_ACQ / N), 200e3 / (dsp.R_ACQ / N))
+    lines = []
+    for a in range(-6, 7):
+        for b in range(-6, 7):
+            pos = carrier + a * f_bins[0] + b * f_bins[1] - centre
+            gain = special.jv(a, 1.0) * special.jv(b, index2)
+            if abs(pos) <= 1797 and abs(gain) > 1e-4:
+                lines.append((pos, amp * gain, phase + 0.3 * a + 1.1 * b, []))
+    return lines
+
+
+def case_edge(rng):
+    """Carriers at -250 and +250 kHz seen from the nominal, and the first at
+    the centre with the nominal 1,404 bins away, so that candidates have
+    first-order test positions outside the usable band (channel 1 with its
+    second tone at 1.0 rad, so that its outer sideband is significant)."""
+    f_words = [int(round(f / (dsp.R_ACQ / N) * (1 << 17))) for f in (100e3, 200e3)]
+    carrier = 250e3 / (dsp.R_ACQ / N)
+    settings = {}
+    for c in (0, 1, 2):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
+                         f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 2 * 256, f"c{c}_var_thr": 512, f"c{c}_looks": 3,
+                         f"c{c}_req_start": 100 + c, f"c{c}_tone_en": 3,
+                         f"c{c}_tone0_freq": f_words[0], f"c{c}_tone0_index": 8192,
+                         f"c{c}_tone1_freq": f_words[1], f"c{c}_tone1_index": 4096})
+    centre1 = -int(round(carrier)) << 22
+    settings.update({"c1_centre": centre1, "c1_tone1_index": 8192})
+    signals = {0: edge_lines(-carrier, 0.0, 3000.0, 0.4),
+               1: edge_lines(-carrier, -round(carrier), 3000.0, 1.3, 1.0),
+               2: edge_lines(carrier, 0.0, 3000.0, 2.1)}
+    return settings, signals, 200.0, 10 * LOOK_CYCLES + 1_500_000, []
+
+
 CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
          "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
-         "claimlines": case_claimlines}
+         "claimlines": case_claimlines, "edge": case_edge}
 SPACING = 32
 ACQ_START = 64
 
