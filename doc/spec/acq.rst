@@ -347,11 +347,13 @@ carrier only if the carrier hypothesis wins. The carrier of the look is
 x_c = x - Σ n_i·F_i with n of the winning hypothesis, which is x itself when
 the carrier hypothesis wins.
 
-A first-order position left out at the band edge removes the outer lines
-that tell a carrier from its sidebands, and the test then tends to place
-the carrier one line further out. In that case the strongest qualifying
-maximum of 3.3.7 (the first of the four in power order that qualifies) is
-taken as the carrier x_c, whatever the test's result.
+A first-order position left out at the band edge removes lines that tell
+a carrier from its sidebands. With tones in harmonic relation (100 and
+200 kHz) the remaining positions then often fit a sideband or cross-product
+hypothesis better, and the test places the carrier one line away. When any
+first-order position is left out, the strongest qualifying maximum of 3.3.7
+(the first of the four in power order that qualifies) is therefore taken as
+the carrier x_c, whatever the test's result.
 
 In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
 
