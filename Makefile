@@ -31,9 +31,14 @@ FORMAT_SRCS:= $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 flist_args = $(if $(filter rtl/tg_top.f rtl/tg_backend.f,$(1)),,+incdir+rtl/common -f rtl/common/common.f) \
              $(addprefix -f ,$(1))
 
-VL_BENCH_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                  +incdir+rtl/common +incdir+dv/common --x-assign unique --x-initial unique \
-                  $(VL_COVERAGE) --output-split-cfuncs 2000 -j $(VL_JOBS)
+VL_BASE_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  +incdir+rtl/common +incdir+dv/common --output-split-cfuncs 2000 -j $(VL_JOBS)
+VL_BENCH_FLAGS := $(VL_BASE_FLAGS) --x-assign unique --x-initial unique $(VL_COVERAGE)
+
+# Statistical trials run on their own bench, built without coverage and with
+# X resolved to zero, because both cost run time the trials have no use for.
+# make test keeps unique X and coverage.
+VL_TRIAL_FLAGS := $(VL_BASE_FLAGS) --x-assign fast --x-initial fast
 
 .PHONY: all ci lint elab test run-test coverage formal mutants clean
 all: ci
@@ -76,6 +81,14 @@ $(BUILD)/bench/%/stamp: Makefile $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
 	@if $(VERILATOR) $(VL_BENCH_FLAGS) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
 	     --top-module $($*_TOP) -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1; \
 	 then echo ok > $@; else echo failed > $@; echo "bench $* failed to build, see $(@D)/build.log"; fi
+
+$(BUILD)/trial/%/stamp: Makefile $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(VERILATOR) $(VL_TRIAL_FLAGS) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
+	   --top-module $($*_TOP) -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
+	 || { echo "trial bench $* failed to build, see $(@D)/build.log"; exit 1; }
+	@echo ok > $@
 
 $(BUILD)/tests/%/status: $(BUILD)/bench/$$($$*_BENCH)/stamp FORCE
 	@$(PYTHON) dv/scripts/run_test.py --name $* --bench-dir $(BUILD)/bench/$($*_BENCH) \
