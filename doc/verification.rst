@@ -1089,3 +1089,88 @@ tg_cloop_snr_rom.sv         generated constant table, one case item per entry
 tg_sincos_table.sv          generated constant table, one case item per entry
 tg_sup_bessel_rom.sv        generated constant table, one case item per entry
 =========================== ==================================================
+
+8 Bench Speed
+=============
+
+The back-end and top benches spend their run time in the Verilated design. A
+profile of the back-end bench (a build with ``--prof-cfuncs`` and without
+coverage, sampled by ``perf record`` over 3 ms of ``+seed=1 +case=quick``)
+puts 98.6 % of the samples in the model and less than 2 % in the plant, the
+NCO model and the bench processes, so the plant and the bench are left as they
+are. Verilator's run-time assertion control (``assertCtlGet`` and
+``assertOnMask``, called on every evaluation of each concurrent assertion)
+takes 16 % of the samples in that build and 2 % in an ordinary build, and the
+scheduler's region bodies take 15 %. The following table lists the ten design
+modules with the largest share of the samples. In the top bench, where the
+plant computes every ADC sample, the bench classes and the maths library take
+3.5 % of the samples of a trial-bench run (4 ms of ``+seed=2 +case=smoke``).
+
+============== =======
+Module         Samples
+============== =======
+tg_sup_chan    11.8 %
+tg_mul         6.6 %
+tg_chan_dec2   6.4 %
+tg_rng         3.5 %
+tg_cloop       2.4 %
+tg_cloop_sym   2.1 %
+tg_cloop_disc  2.1 %
+tg_chan_loop   1.7 %
+tg_sup_sbt     1.6 %
+tg_demod_subc  1.6 %
+============== =======
+
+8.1 Build Options
+-----------------
+
+Each option was measured on its own, by running the back-end bench binary by
+hand with ``+seed=1 +case=quick +run_ms=20`` (the ``backend_quick`` case cut to
+20 ms). The machine ran at a load average of 17 to 25 on 8 cores throughout,
+so the ratio of wall-clock time to CPU time ranged from 1.3 to 4.5 between runs,
+and the CPU time is the figure that is compared. Two runs of the same flags
+differed by 10 % in CPU time. Every output file of the runs (records, events,
+epochs, track and truth logs, plant files) was byte-identical between all
+builds, and the logs differed only in Verilator's closing time line. The
+following table lists the CPU time of each run and the rates in simulated
+milliseconds per minute of CPU time and of wall-clock time.
+
+====================================== ====== ======== ========= =======
+Back-end build                         CPU s  CPU rate Wall rate Load
+====================================== ====== ======== ========= =======
+make test bench (coverage, unique X)   114.2  10.5     3.6       18-21
+no coverage                            67.2   17.9     13.9      21-23
+no coverage, ``--threads 2``           322.9  3.7      2.2       23-18
+no coverage, X fast                    56.1   21.4     4.8       18-24
+no coverage, X fast, repeated          62.0   19.3     5.4       17-20
+no coverage, ``OPT_FAST=-O3``          64.5   18.6     4.2       22-23
+no coverage, unsplit functions         63.1   19.0     4.4       25-24
+====================================== ====== ======== ========= =======
+
+X fast means ``--x-assign fast --x-initial fast``, and unsplit functions means
+no ``--output-split-cfuncs``. Line and user coverage take about 40 % of the
+CPU time and are the largest single cost. The gains of X fast (8 to 17 %),
+``-O3`` (4 %) and unsplit functions (6 %) are of the order of the spread
+between runs. Unsplit functions also took longer to compile (3.6 against 2.7
+CPU minutes). ``--threads 2`` with ``--threads-dpi none`` needed almost five
+times the CPU time and was not pursued, and ``--threads 4`` was not tried.
+
+8.2 Benches in Use
+------------------
+
+``make test`` keeps its benches as they were, with coverage, unique X and
+``OPT_FAST=-O2``, because no option that keeps those gave a gain beyond the
+spread. A bench for the statistical trials is built by the rule for
+``build/trial/<bench>/stamp``, without coverage and with X fast. The
+following table lists the rates of both benches in simulated milliseconds per
+minute, the top bench run with ``+seed=2 +case=smoke +run_ms=10``. The output
+files and log of the top runs were identical between the two benches as well.
+
+====================== ====== ======== ========= =======
+Run                    Bench  CPU rate Wall rate Load
+====================== ====== ======== ========= =======
+backend_quick, 20 ms   test   10.5     3.6       18-21
+backend_quick, 20 ms   trial  19.3     5.4       17-20
+top_smoke, 10 ms       test   8.7      6.2       19-17
+top_smoke, 10 ms       trial  15.2     11.9      18-19
+====================== ====== ======== ========= =======
