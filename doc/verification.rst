@@ -1128,8 +1128,8 @@ Each option was measured on its own, by running the back-end bench binary by
 hand with ``+seed=1 +case=quick +run_ms=20`` (the ``backend_quick`` case cut to
 20 ms). The machine ran at a load average of 17 to 25 on 8 cores throughout,
 so the ratio of wall-clock time to CPU time ranged from 1.3 to 4.5 between runs,
-and the CPU time is the figure that is compared. Two runs of the same flags
-differed by 10 % in CPU time. Every output file of the runs (records, events,
+and the CPU time is the figure that is compared. Repeated runs of three builds
+differed by 1 %, 4 % and 10 % in CPU time. Every output file of the runs (records, events,
 epochs, track and truth logs, plant files) was byte-identical between all
 builds, and the logs differed only in Verilator's closing time line. The
 following table lists the CPU time of each run and the rates in simulated
@@ -1139,7 +1139,9 @@ milliseconds per minute of CPU time and of wall-clock time.
 Back-end build                         CPU s  CPU rate Wall rate Load
 ====================================== ====== ======== ========= =======
 make test bench (coverage, unique X)   114.2  10.5     3.6       18-21
+make test bench, repeated              109.5  11.0     5.9       20-18
 no coverage                            67.2   17.9     13.9      21-23
+no coverage, repeated                  66.8   18.0     7.9       20-19
 no coverage, ``--threads 2``           322.9  3.7      2.2       23-18
 no coverage, X fast                    56.1   21.4     4.8       18-24
 no coverage, X fast, repeated          62.0   19.3     5.4       17-20
