@@ -283,6 +283,20 @@ numerator is kept as a mantissa and exponent, and the comparison is made by cros
 division is formed. The hypothesis with the highest score is the fit. A test in which no hypothesis has
 a positive numerator gives no verdict. The fit takes at most 40,000 cycles after the last block.
 
+With one tone near 1.4 rad J_0^2 and J_1^2 differ by 0.4 dB, so the carrier pattern is almost flat and
+its centred form is small. At 50 dB-Hz the centred measured powers of a carrier lock are then of the
+order of the noise of a 25 ms test, and a first sideband often wins the score. The carrier is therefore
+also tested against its pattern scaled alone, with no floor removed. The carrier fit holds when
+
+    (sum_p w_p E_0p)^2 >= 15/16 sum_p E_0p^2 sum_p w_p^2,
+
+that is when the carrier pattern explains at least 15/16 of the measured power, with w_p and E_0p in the
+scaled forms above. A carrier fit that holds overrides the score, and the test gives no false lock. A
+first sideband puts its J_2 line on one side of the carrier position, so its measured powers fail this
+test at every index from 0.2 to 1.4 rad while the lines are well above the noise. The noise floor adds
+the same power at every position, which moves the measured powers towards the flat carrier pattern near
+1.4 rad. A false lock there can then go unflagged at low C/N0, but a carrier lock is not moved.
+
 At a peak index near 1.8 rad J_0 and J_2 are nearly equal, so two cross-products that differ only in
 the sign of one tone give similar patterns at low C/N0. A wrong choice among them moves the NCO onto
 another line of the set, and the next test moves it on to the carrier.
@@ -370,8 +384,10 @@ so every event leaves within 12 cycles and no flag is set again before it has be
 -------------------------
 
 ``claim_o[c].valid`` is high in PULL_IN, TRACK and COAST, and ``claim_o[c].freq`` is the frequency
-integrator's NCO word (``loop_i[c].freq`` bits 47:8). ``slips_o`` and ``false_locks_o`` saturate at
-65535 and are cleared only by reset.
+integrator's NCO word (``loop_i[c].freq`` bits 47:8) registered once, so it follows the loop status one
+cycle later. ``power_law_o[c]``, and with it ``acq_req_o[c].power_law``, is registered as well and
+follows a change of ``cfg_i`` one cycle later. No output of tg_sup depends combinationally on an input.
+``slips_o`` and ``false_locks_o`` saturate at 65535 and are cleared only by reset.
 
 3.5.11 Assertions and Formal Proof
 ----------------------------------

@@ -139,31 +139,35 @@ module tg_sup_chan
     end
   end
 
-  logic              line_q;
-  logic [StageW-1:0] wide_min;
-  logic [StageW-1:0] narrow_min;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_q <= 1'b0;
-    end else begin
-      line_q <= power_law_o != PowerX1;
-    end
-  end
-
-  assign wide_min   = line_q ? LineMin : WideMin;
-  assign narrow_min = line_q ? LineMin : NarrowMin;
+  power_law_e              power_law_d;
+  power_law_e              power_law_q;
+  logic                    line;
+  logic       [StageW-1:0] wide_min;
+  logic       [StageW-1:0] narrow_min;
 
   always_comb begin
-    power_law_o = PowerX1;
+    power_law_d = PowerX1;
     if (cfg_i.demod.sym_rate >= cfg_i.acq.line_min_rate) begin
       unique case (cfg_i.modulation)
-        ModBpsk, ModUqpsk: power_law_o = PowerX2;
-        ModQpsk:           power_law_o = PowerX4;
-        default:           power_law_o = PowerX1;
+        ModBpsk, ModUqpsk: power_law_d = PowerX2;
+        ModQpsk:           power_law_d = PowerX4;
+        default:           power_law_d = PowerX1;
       endcase
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_law_q <= PowerX1;
+    end else begin
+      power_law_q <= power_law_d;
+    end
+  end
+
+  assign power_law_o = power_law_q;
+  assign line        = power_law_q != PowerX1;
+  assign wide_min    = line ? LineMin : WideMin;
+  assign narrow_min  = line ? LineMin : NarrowMin;
 
   // ===========================================================================
   // Detection extrapolation
@@ -711,13 +715,23 @@ module tg_sup_chan
   // Outputs
   // ===========================================================================
 
-  assign cmd_o               = cmd_q;
-  assign state_o             = state_q;
-  assign slips_o             = slips_q;
-  assign false_locks_o       = false_locks_q;
-  assign claim_o.valid       = state_q == SupPullIn || state_q == SupTrack || state_q == SupCoast;
-  assign claim_o.freq        = loop_i.freq[FreqW-1:FreqFracW];
-  assign sbt_eligible_o      = state_q == SupTrack && !psk && cfg_i.tone.enable != '0;
+  logic signed [NcoFreqW-1:0] claim_freq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_freq_q <= '0;
+    end else begin
+      claim_freq_q <= loop_i.freq[FreqW-1:FreqFracW];
+    end
+  end
+
+  assign cmd_o          = cmd_q;
+  assign state_o        = state_q;
+  assign slips_o        = slips_q;
+  assign false_locks_o  = false_locks_q;
+  assign claim_o.valid  = state_q == SupPullIn || state_q == SupTrack || state_q == SupCoast;
+  assign claim_o.freq   = claim_freq_q;
+  assign sbt_eligible_o = state_q == SupTrack && !psk && cfg_i.tone.enable != '0;
 
   // ===========================================================================
   // Assertions

@@ -40,26 +40,29 @@ module tg_sup_fit
   localparam int unsigned MantW = 32;  // num^2 mantissa
 
   typedef enum logic [4:0] {
-    FitIdle      = 5'd0,
-    FitMax       = 5'd1,
-    FitNorm      = 5'd2,
-    FitHyp       = 5'd3,
-    FitTone      = 5'd4,
-    FitSquare    = 5'd5,
-    FitWeight    = 5'd6,
-    FitNumA      = 5'd7,
-    FitNumB      = 5'd8,
-    FitDenA      = 5'd9,
-    FitDenB      = 5'd10,
-    FitScore     = 5'd11,
-    FitCmpA      = 5'd12,
-    FitCmpB      = 5'd13,
-    FitNext      = 5'd14,
-    FitDone      = 5'd15,
-    FitLead      = 5'd16,
-    FitNormSq    = 5'd17,
-    FitCmpLead   = 5'd18,
-    FitCmpDecide = 5'd19
+    FitIdle       = 5'd0,
+    FitMax        = 5'd1,
+    FitNorm       = 5'd2,
+    FitHyp        = 5'd3,
+    FitTone       = 5'd4,
+    FitSquare     = 5'd5,
+    FitWeight     = 5'd6,
+    FitNumA       = 5'd7,
+    FitNumB       = 5'd8,
+    FitDenA       = 5'd9,
+    FitDenB       = 5'd10,
+    FitScore      = 5'd11,
+    FitCmpA       = 5'd12,
+    FitCmpB       = 5'd13,
+    FitNext       = 5'd14,
+    FitDone       = 5'd15,
+    FitLead       = 5'd16,
+    FitNormSq     = 5'd17,
+    FitCmpLead    = 5'd18,
+    FitCmpDecide  = 5'd19,
+    FitCarrierSq  = 5'd20,
+    FitCarrierRef = 5'd21,
+    FitCarrierCmp = 5'd22
   } fit_state_e;
 
   typedef enum logic [1:0] {
@@ -176,6 +179,9 @@ module tg_sup_fit
   logic        [ NumPos-1:0][ValW-1:0] w_q;
   logic        [   SumW-1:0]           w1_q;
   logic        [   PosW-1:0]           npos_q;
+  logic        [   SumW-1:0]           ww_q;
+  logic                                carrier_fit_q;
+  logic        [   SumW-1:0]           ww_ref;
   logic        [     XW-1:0]           x_q;
   logic        [ NumPos-1:0][  XW-1:0] e_q;
   logic        [     XW-1:0]           emax_q;
@@ -233,6 +239,7 @@ module tg_sup_fit
   endfunction
 
   assign xs = e_q[pos_q] << eshift_q;
+  assign ww_ref = ww_q - (ww_q >> 4);
 
   // advance to the next hypothesis in code order
   logic            last_hyp;
@@ -301,12 +308,13 @@ module tg_sup_fit
       unique case (state_q)
         FitIdle: begin
           if (start_i) begin
-            state_q     <= FitMax;
-            pos_q       <= '0;
-            max_q       <= '0;
-            have_best_q <= 1'b0;
-            best_code_q <= '0;
-            best_n_q    <= '0;
+            state_q       <= FitMax;
+            pos_q         <= '0;
+            max_q         <= '0;
+            have_best_q   <= 1'b0;
+            carrier_fit_q <= 1'b0;
+            best_code_q   <= '0;
+            best_n_q      <= '0;
           end
         end
 
@@ -400,7 +408,7 @@ module tg_sup_fit
           if (!pos_enabled) begin
             pos_q <= pos_q + 1'b1;
             if (pos_q == PosW'(NumPos - 1)) begin
-              state_q <= FitNumA;
+              state_q <= (kind_q == HypCarrier) ? FitCarrierSq : FitNumA;
             end
           end else if (!mbusy_q) begin
             ma_q     <= MulW'(xs);
@@ -425,8 +433,48 @@ module tg_sup_fit
             mbusy_q <= 1'b0;
             sw_q    <= sw_q + SumW'(mp >> ValW);
             pos_q   <= pos_q + 1'b1;
-            state_q <= (pos_q == PosW'(NumPos - 1)) ? FitNumA : FitSquare;
+            if (pos_q != PosW'(NumPos - 1)) begin
+              state_q <= FitSquare;
+            end else begin
+              state_q <= (kind_q == HypCarrier) ? FitCarrierSq : FitNumA;
+            end
           end
+        end
+
+        // The centred score below removes a common floor, so near 1.4 rad,
+        // where the carrier pattern is almost flat, noise alone can make a
+        // first sideband win. The carrier is kept when its pattern scaled
+        // alone explains 15/16 of the measured power, Sw^2 >= 15/16 S2 Ww.
+        FitCarrierSq: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(sw_q);
+            mb_q     <= MulW'(sw_q);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            cmp_q   <= $unsigned(mp);
+            state_q <= FitCarrierRef;
+          end
+        end
+
+        FitCarrierRef: begin
+          if (!mbusy_q) begin
+            ma_q     <= MulW'(s2_q);
+            mb_q     <= MulW'(ww_ref);
+            mbusy_q  <= 1'b1;
+            mcount_q <= 3'(MulLat);
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            cmp_b_q <= $unsigned(mp);
+            state_q <= FitCarrierCmp;
+          end
+        end
+
+        // S2 Ww is at least 2^44, so the low 20 bits of both are dropped
+        FitCarrierCmp: begin
+          carrier_fit_q <= cmp_q[2*MulW-1-:48] >= cmp_b_q[2*MulW-1-:48];
+          state_q       <= FitNumA;
         end
 
         // centred correlation, num = P Sw - W1 S1, den = P S2 - S1^2
@@ -578,7 +626,7 @@ module tg_sup_fit
         FitDone: begin
           state_q <= FitIdle;
           done_o  <= 1'b1;
-          false_o <= have_best_q && best_code_q != '0;
+          false_o <= have_best_q && best_code_q != '0 && !carrier_fit_q;
           code_o  <= best_code_q;
         end
 
@@ -586,6 +634,48 @@ module tg_sup_fit
       endcase
     end
   end
+
+  // ===========================================================================
+  // Measured power sum of squares, Q0.24
+  // ===========================================================================
+
+  logic        [  ValW-1:0] wn_q;
+  logic                     wn_valid_q;
+  logic        [       1:0] wsq_valid_q;
+  // the product of two Q0.16 values stays below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [2*ValW+1:0] wsq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wn_valid_q  <= 1'b0;
+      wsq_valid_q <= '0;
+    end else begin
+      wn_valid_q  <= state_q == FitNorm && pos_enabled;
+      wsq_valid_q <= {wsq_valid_q[0], wn_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wn_q <= ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW));
+    if (state_q == FitMax) begin
+      ww_q <= '0;
+    end else if (wsq_valid_q[1]) begin
+      ww_q <= ww_q + SumW'(wsq[2*ValW-1:8]);
+    end
+  end
+
+  tg_mul #(
+      .AW    (ValW + 1),
+      .BW    (ValW + 1),
+      .Stages(2)
+  ) u_wsq (
+      .clk_i(clk_i),
+      .a_i  ({1'b0, wn_q}),
+      .b_i  ({1'b0, wn_q}),
+      .p_o  (wsq)
+  );
 
   // ===========================================================================
   // Implied step, minus the offset of the fitted line
