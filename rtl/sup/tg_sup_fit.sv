@@ -697,6 +697,7 @@ module tg_sup_fit
   // ===========================================================================
 
   `TG_ASSERT(a_no_restart, !(start_i && state_q != FitIdle))
+  `TG_ASSERT(a_squares_settled, state_q != FitCarrierRef || wsq_valid_q == '0)
   `TG_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule
