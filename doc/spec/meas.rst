@@ -128,7 +128,9 @@ j >= N carries the free-running flag.
 
 S must be at least 2^15 cycles (2^31 in Q32.16, 351 us). A smaller step stops
 the schedule, so no epoch is issued from reset until software programs a step.
-A change of S takes effect from the next epoch.
+A change of S takes effect from the next epoch. The step that places E_j+1 is
+the value of ``cfg_i.epoch_step`` in the cycle before E_j, because the step is
+registered on entry to the scheduler.
 
 In the cycle in which ``time_o`` equals E_j, ``epoch_req_o`` is high for one
 cycle and ``epoch_time_o`` takes the value E_j, which it holds until the next

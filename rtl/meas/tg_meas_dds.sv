@@ -237,6 +237,8 @@ module tg_meas_dds
 
   logic [ChanW-1:0] dds_chan_q;
   logic             trigger;
+  logic [     31:0] base_q;
+  logic [     31:0] tick_q;
   logic [     31:0] age_full;
   logic [     31:0] age_clip;
   logic             unused_loop;
@@ -251,11 +253,18 @@ module tg_meas_dds
     end
   end
 
-  assign trigger  = (written_q && (written_chan_q == dds_chan_i)) || (dds_chan_i != dds_chan_q);
+  assign trigger = (written_q && (written_chan_q == dds_chan_i)) || (dds_chan_i != dds_chan_q);
 
   // The loop frequency is the NCO word held from 64 cycles after the tick
-  // for one tick, so it is the carrier at the middle of that span.
-  assign age_full = time_i + 32'(DdsLat) - 32'(TickOffset) - smooth_tick_q[dds_chan_i];
+  // for one tick, so it is the carrier at the middle of that span. The age
+  // is taken a cycle after the trigger from registered operands, because
+  // dds_chan_i arrives late in the cycle.
+  always_ff @(posedge clk_i) begin
+    base_q <= time_i + 32'(DdsLat) - 32'(TickOffset);
+    tick_q <= smooth_tick_q[dds_chan_i];
+  end
+
+  assign age_full = base_q - tick_q;
 
   always_comb begin
     if ($signed(age_full) > AgeMax) begin
@@ -282,7 +291,7 @@ module tg_meas_dds
   logic        [    DdsLat:1] valid_q;
   logic signed [   FreqW-1:0] freq_q      [1:4];
   logic signed [   RateW-1:0] rate_q;
-  logic signed [      AgeW:0] age_q;
+  logic signed [      AgeW:0] age;
   logic signed [RateMulW-1:0] ramp;
   logic signed [   HalfW-1:0] ramp_top;
   logic                       unused_ramp;
@@ -302,12 +311,12 @@ module tg_meas_dds
     end
   end
 
+  // the multiplier registers the age on its input
+  assign age = age_clip[AgeW:0];
+
   always_ff @(posedge clk_i) begin
-    if (trigger) begin
-      freq_q[1] <= smooth_q[dds_chan_i];
-      rate_q    <= RateW'($signed(slope_q[dds_chan_i]) >>> SlopeFracW);
-      age_q     <= age_clip[AgeW:0];
-    end
+    freq_q[1] <= smooth_q[dds_chan_i];
+    rate_q    <= RateW'($signed(slope_q[dds_chan_i]) >>> SlopeFracW);
     freq_q[2] <= freq_q[1];
     freq_q[3] <= freq_q[2];
     freq_q[4] <= freq_q[3];
@@ -320,7 +329,7 @@ module tg_meas_dds
   ) u_ramp_mul (
       .clk_i(clk_i),
       .a_i  (rate_q),
-      .b_i  (age_q),
+      .b_i  (age),
       .p_o  (ramp)
   );
 

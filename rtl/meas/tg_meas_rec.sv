@@ -37,6 +37,7 @@ module tg_meas_rec
   localparam int unsigned WaitW = 15;
   localparam int unsigned WaitLimit = 16_384;
   localparam int unsigned AgeW = 16;
+  localparam int unsigned TickLowW = 32;
 
   // header flag bits
   localparam int unsigned FlagFree = 0;
@@ -119,21 +120,34 @@ module tg_meas_rec
   // Channel snapshots
   // ===========================================================================
 
-  logic       [NumChan-1:0]       pend_q;
-  logic       [NumChan-1:0]       rng_got_q;
-  logic       [NumChan-1:0]       snr_new_q;
-  logic       [NumChan-1:0][15:0] snr_last_q;
-  loop_snap_t [NumChan-1:0]       loop_q;
-  tone_snap_t [NumChan-1:0]       tone_q;
-  logic       [NumChan-1:0]       ready;
-  logic       [NumChan-1:0]       done;
+  // The tick time is registered in the epoch cycle and its age is taken in
+  // the next, because the loop status arrives late in the cycle. No record
+  // word can leave before the age is written.
+  logic                                   age_due_q;
+  logic       [NumChan-1:0]               pend_q;
+  logic       [NumChan-1:0]               rng_got_q;
+  logic       [NumChan-1:0]               snr_new_q;
+  logic       [NumChan-1:0][        15:0] snr_last_q;
+  logic       [NumChan-1:0][TickLowW-1:0] tick_q;
+  loop_snap_t [NumChan-1:0]               loop_q;
+  tone_snap_t [NumChan-1:0]               tone_q;
+  logic       [NumChan-1:0]               ready;
+  logic       [NumChan-1:0]               done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_due_q <= 1'b0;
+    end else begin
+      age_due_q <= epoch_i;
+    end
+  end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
-    logic [31:0] age_full;
-    logic        rng_hit;
-    logic        snr_hit;
+    logic [TickLowW-1:0] age_full;
+    logic                rng_hit;
+    logic                snr_hit;
 
-    assign age_full = epoch_time_i[31:0] - loop_i[c].t_tick[31:0];
+    assign age_full = time_q[TickLowW-1:0] - tick_q[c];
     assign rng_hit  = rng_i.valid && (rng_i.chan == ChanW'(c));
     assign snr_hit  = snr_i.valid && (snr_i.chan == ChanW'(c));
     assign ready[c] = pend_q[c] && (rng_got_q[c] || timeout) && (phase_got_q || timeout);
@@ -144,9 +158,14 @@ module tg_meas_rec
         rng_got_q[c]  <= 1'b0;
         snr_new_q[c]  <= 1'b0;
         snr_last_q[c] <= '0;
+        tick_q[c]     <= '0;
         loop_q[c]     <= '0;
         tone_q[c]     <= '0;
       end else begin
+        if (age_due_q) begin
+          loop_q[c].age <= (|age_full[TickLowW-1:AgeW]) ? '1 : age_full[AgeW-1:0];
+        end
+
         if (snr_hit) begin
           snr_last_q[c] <= snr_i.snr;
           snr_new_q[c]  <= 1'b1;
@@ -160,7 +179,7 @@ module tg_meas_rec
           tone_q[c]             <= '0;
           loop_q[c].freq        <= loop_i[c].freq;
           loop_q[c].rate        <= loop_i[c].rate;
-          loop_q[c].age         <= (|age_full[31:AgeW]) ? '1 : age_full[AgeW-1:0];
+          tick_q[c]             <= loop_i[c].t_tick[TickLowW-1:0];
           loop_q[c].state       <= state_i[c];
           loop_q[c].mode        <= loop_i[c].mode;
           loop_q[c].bw          <= loop_i[c].bw;
@@ -295,6 +314,7 @@ module tg_meas_rec
   assign rec_o = rec_q;
 
   `TG_ASSERT_IMPL(a_epoch_after_records, epoch_i, !(|pend_q) && !busy_q)
+  `TG_ASSERT_IMPL(a_age_before_records, age_due_q, !busy_q)
   `TG_ASSERT_IMPL(a_last_is_valid, rec_o.last, rec_o.valid)
   `TG_ASSERT_STABLE(a_chan_stable, rec_o.valid && !$past(rec_o.last), rec_o.chan)
   `TG_ASSERT_KNOWN(a_rec_known, rec_o.valid)

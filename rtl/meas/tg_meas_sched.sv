@@ -55,6 +55,7 @@ module tg_meas_sched
   logic         [FrameW-1:0] target_q;
   logic         [FrameW-1:0] target_m1_q;
   logic signed  [   FracW:0] frac_q;
+  logic         [ StepW-1:0] step_q;
   logic         [ StepW-1:0] sum_q;
   logic         [  IncW-1:0] inc_q;
   logic         [  IncW-1:0] inc_m1_q;
@@ -86,6 +87,7 @@ module tg_meas_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= SchedIdle;
+      step_q        <= '0;
       start_time_q  <= '0;
       base_q        <= '0;
       target_q      <= '0;
@@ -103,6 +105,7 @@ module tg_meas_sched
       free_q        <= 1'b0;
     end else begin
       epoch_q <= 1'b0;
+      step_q  <= step_i;
 
       if (!step_ok) begin
         state_q <= SchedIdle;
@@ -125,9 +128,10 @@ module tg_meas_sched
             state_q <= SchedLow;
           end
 
-          // exact position plus one step
+          // Exact position plus one step. The step is taken from a register,
+          // so a new value counts from the cycle after it is written.
           SchedStep: begin
-            sum_q   <= step_i + StepW'(frac_q);
+            sum_q   <= step_q + StepW'(frac_q);
             state_q <= SchedFrac;
           end
 
