@@ -133,7 +133,8 @@ is therefore the same at every epoch and for every epoch rate. The reference
 values are computed once per epoch, when ``epoch_time_i`` changes, tone by
 tone over the four channels on one multiplier, six cycles each. The value of
 tone k of channel c is ready 12 + 6 (4k + c) cycles after the change, the last
-one after 126 cycles. Each value is written into the range phase register of
+one after 126 cycles. ``ref_time`` is registered on entry, so a new value is
+used from the cycle after it is applied. Each value is written into the range phase register of
 its tone, from which the tone phase theta_k is subtracted when it is known.
 That happens at least 90 + 20k cycles after the change, because the flagged
 samples reach ``pm_i`` at least 51 cycles after the epoch, and an assertion
@@ -178,8 +179,8 @@ wrap.
 The chain copies ``chain_en``, ``chain`` and ``consist_thr`` of the channel
 when the channel enters it, and every step reads the copy, so a commit that
 lands while the channel is in the chain applies from the next epoch. The
-channel enters 136 cycles after its flagged sample on ``pm_i`` when the
-queue is empty and at most 436 cycles after it with three channels ahead. Tone
+channel enters 138 cycles after its flagged sample on ``pm_i`` when the
+queue is empty and at most 438 cycles after it with three channels ahead. Tone
 presence is checked after the last step.
 
 3.7.7 Latency and Group Delay
@@ -199,7 +200,7 @@ epoch E to ``result_o.valid`` of channel c            L_CS + 520 + 4c
 
 The latency is set by the worst case of three channels ahead in the queue,
 which delays a channel by up to 300 cycles. Its chain result is then ready at
-most 478 cycles after its flag (466 cycles when the four channels flag in
+most 480 cycles after its flag (468 cycles when the four channels flag in
 consecutive slots). Every result is held until 512 cycles after its flagged
 sample, and an assertion checks this count against a separate time stamp
 taken at the flag.

@@ -37,17 +37,8 @@ module tg_rng
   // Input and epoch lengths
   // ===========================================================================
 
-  pm_sample_t                         pm_q;
-  logic       [NumChan-1:0][LenW-1:0] count_q;
-  logic       [NumChan-1:0][LenW-1:0] len_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pm_q <= '0;
-    end else begin
-      pm_q <= pm_i;
-    end
-  end
+  logic [NumChan-1:0][LenW-1:0] count_q;
+  logic [NumChan-1:0][LenW-1:0] len_q;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_len
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,7 +114,7 @@ module tg_rng
     ) u_corr (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .pm_i         (pm_q),
+        .pm_i         (pm_i),
         .freq_i       (tone_freq),
         .close_valid_o(close_valid[l]),
         .close_chan_o (close_chan[l]),
@@ -241,12 +232,87 @@ module tg_rng
   end
 
   // The channel and tone of a CORDIC result are known from its start, so the
-  // phase register is read ahead of the angle.
+  // phase and range phase registers are read ahead of the angle through
+  // registered one-hot selects. The range phase is then updated by one
+  // subtractor a cycle after the angle. A reference written in the read
+  // cycle is taken instead of the register, and one written in the update
+  // cycle wins over the update, as it would over a direct write.
+  localparam int unsigned NumHold = NumChan * NumTone;
+
+  logic [   NumHold-1:0] pick_phase_q;
+  logic [   NumHold-1:0] pick_psi_q;
+  logic [     ChanW-1:0] pick_chan_q;
+  logic [     ToneW-1:0] pick_tone_q;
+  logic [TonePhaseW-1:0] phase_pick;
+  logic [TonePhaseW-1:0] psi_pick;
   logic [TonePhaseW-1:0] phase_pick_q;
+  logic [TonePhaseW-1:0] psi_pick_q;
+  logic                  psi_valid_q;
+  logic [     ChanW-1:0] psi_chan_q;
+  logic [     ToneW-1:0] psi_tone_q;
+  logic [TonePhaseW-1:0] psi_new_q;
+  logic                  ref_hit;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_phase_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int k = 0; k < NumTone; k++) begin
+          pick_phase_q[c*NumTone+k] <= angle_chan == ChanW'(c) && angle_tone == ToneW'(k);
+        end
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_psi_q  <= '0;
+      pick_chan_q <= '0;
+      pick_tone_q <= '0;
+    end else begin
+      pick_chan_q <= angle_chan;
+      pick_tone_q <= angle_tone;
+      for (int c = 0; c < NumChan; c++) begin
+        for (int k = 0; k < NumTone; k++) begin
+          pick_psi_q[c*NumTone+k] <= angle_chan == ChanW'(c) && angle_tone == ToneW'(k);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    phase_pick = '0;
+    psi_pick   = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      for (int k = 0; k < NumTone; k++) begin
+        phase_pick |= hold_phase_q[c][k] & {TonePhaseW{pick_phase_q[c*NumTone+k]}};
+        psi_pick |= hold_psi_q[c][k] & {TonePhaseW{pick_psi_q[c*NumTone+k]}};
+      end
+    end
+  end
+
+  assign ref_hit = ref_valid && ref_chan == pick_chan_q && ref_tone == pick_tone_q;
 
   always_ff @(posedge clk_i) begin
-    phase_pick_q <= hold_phase_q[angle_chan][angle_tone];
+    phase_pick_q <= phase_pick;
+    psi_pick_q   <= ref_hit ? ref_phase : psi_pick;
     theta_q      <= phase_pick_q + angle;
+    psi_new_q    <= psi_pick_q - theta_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psi_valid_q <= 1'b0;
+      psi_chan_q  <= '0;
+      psi_tone_q  <= '0;
+    end else begin
+      psi_valid_q <= theta_valid_q;
+      psi_chan_q  <= theta_chan_q;
+      psi_tone_q  <= theta_tone_q;
+    end
   end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_hold_chan
@@ -255,6 +321,7 @@ module tg_rng
       logic [TonePhaseW-1:0] open_nco;
       logic ref_we;
       logic theta_we;
+      logic psi_we;
       logic amp_we;
 
       always_comb begin
@@ -269,6 +336,7 @@ module tg_rng
 
       assign ref_we   = ref_valid && ref_chan == ChanW'(c) && ref_tone == ToneW'(k);
       assign theta_we = theta_valid_q && theta_chan_q == ChanW'(c) && theta_tone_q == ToneW'(k);
+      assign psi_we   = psi_valid_q && psi_chan_q == ChanW'(c) && psi_tone_q == ToneW'(k);
       assign amp_we   = polar_valid && polar_chan == ChanW'(c) && polar_tone == ToneW'(k);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,10 +357,10 @@ module tg_rng
           end else if (|open_we) begin
             hold_phase_q[c][k] <= open_nco;
           end
-          if (theta_we) begin
-            hold_psi_q[c][k] <= hold_psi_q[c][k] - theta_q;
-          end else if (ref_we) begin
+          if (ref_we) begin
             hold_psi_q[c][k] <= ref_phase;
+          end else if (psi_we) begin
+            hold_psi_q[c][k] <= psi_new_q;
           end
           if (amp_we) begin
             hold_amp_q[c][k] <= polar_amp;

@@ -58,28 +58,59 @@ module tg_rng_aid
   // Round-robin over channel and tone, one pair every NumPart cycles
   // ===========================================================================
 
-  logic [ChanW-1:0] chan_q;
-  logic [ToneW-1:0] tone_q;
-  logic [PartW-1:0] part_q;
-  logic             pair_end;
+  // The loop, nominal and aid selects each take their own copy of the
+  // channel and tone, so that no select bit drives more than one operand.
+  localparam int unsigned NumCopy = 3;
+  localparam int unsigned CopyLoop = 0;
+  localparam int unsigned CopyNominal = 1;
+  localparam int unsigned CopyAid = 2;
+
+  logic [  ChanW-1:0]            chan_q;
+  logic [  ToneW-1:0]            tone_q;
+  logic [  ChanW-1:0]            chan_next;
+  logic [  ToneW-1:0]            tone_next;
+  logic [NumCopy-1:0][ChanW-1:0] chan_copy_q;
+  logic [NumCopy-1:0][ToneW-1:0] tone_copy_q;
+  logic [  PartW-1:0]            part_q;
+  logic                          pair_end;
 
   assign pair_end = (part_q == PartW'(NumPart - 1));
+
+  always_comb begin
+    chan_next = chan_q;
+    tone_next = tone_q;
+    if (pair_end) begin
+      if (tone_q == ToneW'(NumTone - 1)) begin
+        tone_next = '0;
+        chan_next = chan_q + ChanW'(1);
+      end else begin
+        tone_next = tone_q + ToneW'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chan_q <= '0;
       tone_q <= '0;
       part_q <= '0;
-    end else if (pair_end) begin
-      part_q <= '0;
-      if (tone_q == ToneW'(NumTone - 1)) begin
-        tone_q <= '0;
-        chan_q <= chan_q + ChanW'(1);
-      end else begin
-        tone_q <= tone_q + ToneW'(1);
-      end
     end else begin
-      part_q <= part_q + PartW'(1);
+      chan_q <= chan_next;
+      tone_q <= tone_next;
+      part_q <= pair_end ? '0 : part_q + PartW'(1);
+    end
+  end
+
+  for (genvar u = 0; u < NumCopy; u++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chan_copy_q[u] <= '0;
+        tone_copy_q[u] <= '0;
+      end else begin
+        chan_copy_q[u] <= chan_next;
+        tone_copy_q[u] <= tone_next;
+      end
     end
   end
 
@@ -100,13 +131,13 @@ module tg_rng_aid
 
   // The concatenation is unsigned, so it goes through a signed net to be
   // sign-extended. A negative nominal word would otherwise saturate the offset.
-  assign nominal_freq = {cfg_i[chan_q].nominal, FreqFracW'(0)};
+  assign nominal_freq = {cfg_i[chan_copy_q[CopyNominal]].nominal, FreqFracW'(0)};
 
   // operand select, a cycle ahead of the offset
   always_ff @(posedge clk_i) begin
-    loop_freq_q    <= loop_i[chan_q].freq;
+    loop_freq_q    <= loop_i[chan_copy_q[CopyLoop]].freq;
     nominal_freq_q <= nominal_freq;
-    aid_next_q     <= cfg_i[chan_q].tone.aid[tone_q];
+    aid_next_q     <= cfg_i[chan_copy_q[CopyAid]].tone.aid[tone_copy_q[CopyAid]];
   end
 
   assign offset_full = (FreqW + 1)'(loop_freq_q) - (FreqW + 1)'(nominal_freq_q);
@@ -194,17 +225,37 @@ module tg_rng_aid
     end
   end
 
-  assign sum_part    = part_pipe_q[MulLat];
-  assign sum_weight  = weight(Order[sum_part]);
-  assign prev_weight = (sum_part == '0) ? 3'd0 : weight(Order[sum_part-PartW'(1)]);
+  assign sum_part = part_pipe_q[MulLat];
+  assign sum_weight = weight(Order[part_pipe_q[MulLat-1]]);
+  assign prev_weight = (part_pipe_q[MulLat-1] == '0) ? 3'd0 : weight(
+      Order[part_pipe_q[MulLat-1]-PartW'(1)]
+  );
+
+  // The accumulator controls are decoded a cycle ahead from the part
+  // pipeline, so only registered bits steer the adder.
+  logic sum_first_q;
+  logic sum_down_q;
+  logic sum_top_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_first_q <= 1'b1;
+      sum_down_q  <= 1'b0;
+      sum_top_q   <= 1'b0;
+    end else begin
+      sum_first_q <= part_pipe_q[MulLat-1] == '0;
+      sum_down_q  <= sum_weight != prev_weight && sum_weight != 3'd4;
+      sum_top_q   <= sum_weight == 3'd4;
+    end
+  end
 
   // the top weight lies above 2^45, so it is added one digit up unshifted
-  assign term = (sum_weight == 3'd4) ? (AccW'(prod) <<< DigitW) : AccW'(prod);
+  assign term = sum_top_q ? (AccW'(prod) <<< DigitW) : AccW'(prod);
 
   always_ff @(posedge clk_i) begin
-    if (sum_part == '0) begin
+    if (sum_first_q) begin
       acc_q <= term;
-    end else if (sum_weight != prev_weight && sum_weight != 3'd4) begin
+    end else if (sum_down_q) begin
       acc_q <= (acc_q >>> DigitW) + term;
     end else begin
       acc_q <= acc_q + term;
@@ -261,6 +312,8 @@ module tg_rng_aid
   assign unused_acc = ^acc_q[AccW-1:ToneFreqW];
 
   `TG_ASSERT(a_tone_in_range, tone_q < ToneW'(NumTone))
+  `TG_ASSERT(a_copies, chan_copy_q == {NumCopy{chan_q}} && tone_copy_q == {NumCopy{tone_q}})
+  `TG_ASSERT(a_sum_first, sum_first_q == (sum_part == '0))
   `TG_ASSERT_KNOWN(a_freq_known, freq_o)
 
 endmodule

@@ -45,6 +45,7 @@ module tg_rng_cordic
   localparam logic [CountW-1:0] MagHiOut = MagHiFeed + CountW'(2);
   localparam logic [CountW-1:0] MagLoOut = MagLoFeed + CountW'(2);
   localparam logic [CountW-1:0] AngleTake = CountW'(Iter);
+  localparam logic [CountW-1:0] AngleSum = AngleTake + CountW'(1);
   localparam logic [CountW-1:0] LastCount = MagLoOut + CountW'(1);
 
   localparam logic [Iter:0][AngleW-1:0] Atan = CordicAtan;
@@ -74,6 +75,33 @@ module tg_rng_cordic
     end
   end
 
+  // The shift amount runs one ahead of the count, in a copy for each
+  // operand, so the shifters start from a register of low fanout.
+  logic [CountW-1:0] shift_x_q;
+  logic [CountW-1:0] shift_y_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_x_q <= CountW'(1);
+    end else if (start_i) begin
+      shift_x_q <= CountW'(1);
+    end else if (busy_q && !last) begin
+      shift_x_q <= shift_x_q + CountW'(1);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_y_q <= CountW'(1);
+    end else if (start_i) begin
+      shift_y_q <= CountW'(1);
+    end else if (busy_q && !last) begin
+      shift_y_q <= shift_y_q + CountW'(1);
+    end
+  end
+
   // ===========================================================================
   // Rotation
   // ===========================================================================
@@ -85,9 +113,12 @@ module tg_rng_cordic
   logic signed [ DataW-1:0] y_q;
   logic        [AngleW-1:0] z_q;
   logic        [       2:0] octant_q;
-  logic                     up;
+  logic                     up_x_q;
+  logic                     up_y_q;
+  logic                     up_z_q;
   logic signed [ DataW-1:0] x_shift;
   logic signed [ DataW-1:0] y_shift;
+  logic signed [ DataW-1:0] y_next;
   logic        [AngleW-1:0] atan;
   logic                     rotate;
 
@@ -95,11 +126,11 @@ module tg_rng_cordic
   assign abs_y   = y_i[InW-1] ? ~y_i : y_i;
   assign swap    = abs_y > abs_x;
 
-  assign up      = !y_q[DataW-1];
-  assign x_shift = x_q >>> (count_q + CountW'(1));
-  assign y_shift = y_q >>> (count_q + CountW'(1));
+  assign x_shift = x_q >>> shift_x_q;
+  assign y_shift = y_q >>> shift_y_q;
   assign atan    = Atan[count_q[$clog2(Iter)-1:0]];
   assign rotate  = busy_q && (count_q < CountW'(Iter));
+  assign y_next  = up_y_q ? y_q - x_shift : y_q + x_shift;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -108,9 +139,37 @@ module tg_rng_cordic
       z_q      <= '0;
       octant_q <= {x_i[InW-1], y_i[InW-1], swap};
     end else if (rotate) begin
-      x_q <= up ? x_q + y_shift : x_q - y_shift;
-      y_q <= up ? y_q - x_shift : y_q + x_shift;
-      z_q <= up ? z_q + atan : z_q - atan;
+      x_q <= up_x_q ? x_q + y_shift : x_q - y_shift;
+      y_q <= y_next;
+      z_q <= up_z_q ? z_q + atan : z_q - atan;
+    end
+  end
+
+  // rotation direction, the sign of y copied per operand
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      up_x_q <= 1'b1;
+    end else if (rotate) begin
+      up_x_q <= !y_next[DataW-1];
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      up_y_q <= 1'b1;
+    end else if (rotate) begin
+      up_y_q <= !y_next[DataW-1];
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      up_z_q <= 1'b1;
+    end else if (rotate) begin
+      up_z_q <= !y_next[DataW-1];
     end
   end
 
@@ -168,8 +227,12 @@ module tg_rng_cordic
 
   localparam logic [15:0][AngleW-1:0] Unfold = CordicUnfold;
 
+  // The octant offset and the folded angle are registered a cycle before
+  // their sum.
   logic [       3:0] key;
   logic              flip;
+  logic [AngleW-1:0] unfold_q;
+  logic [AngleW-1:0] fold_q;
   logic [AngleW-1:0] angle_q;
 
   assign key  = {octant_q, !y_q[DataW-1]};
@@ -177,7 +240,11 @@ module tg_rng_cordic
 
   always_ff @(posedge clk_i) begin
     if (busy_q && count_q == AngleTake) begin
-      angle_q <= Unfold[key] + (flip ? ~z_q : z_q);
+      unfold_q <= Unfold[key];
+      fold_q   <= flip ? ~z_q : z_q;
+    end
+    if (busy_q && count_q == AngleSum) begin
+      angle_q <= unfold_q + fold_q;
     end
   end
 
@@ -191,10 +258,12 @@ module tg_rng_cordic
   assign angle_o = angle_q;
 
   `TG_ASSERT_INIT(a_input_width, InW >= 16 && InW <= 32)
-  `TG_ASSERT_INIT(a_steps_fit, LastCount > AngleTake)
+  `TG_ASSERT_INIT(a_steps_fit, LastCount > AngleSum)
   `TG_ASSERT_IMPL(a_start_when_free, start_i, !busy_q || last)
   `TG_ASSERT_IMPL(a_x_positive, busy_q && count_q == AngleTake, !x_q[DataW-1])
   `TG_ASSERT_IMPL(a_result_known, done_o, !$isunknown({angle_o, mag_o}))
+  `TG_ASSERT(a_shift_ahead, shift_x_q == count_q + CountW'(1) && shift_y_q == shift_x_q)
+  `TG_ASSERT_IMPL(a_up_copies, busy_q, {up_x_q, up_y_q, up_z_q} == {3{!y_q[DataW-1]}})
   `TG_ASSERT_IMPL(a_mag_range, done_o, mag_o <= {1'b1, InW'(0)})
 
 endmodule

@@ -33,7 +33,8 @@ module tg_rng_corr
   // ===========================================================================
 
   localparam int unsigned MulLat = 2;
-  localparam int unsigned TagLat = SinCosLat + 1;
+  localparam int unsigned NcoLat = 2;
+  localparam int unsigned TagLat = SinCosLat + NcoLat;
   localparam int unsigned ProdW = PmW + SinCosW;
   localparam int unsigned TermW = ProdW - SinCosW + 2;
   localparam int unsigned TermShift = SinCosW - 1;
@@ -46,6 +47,56 @@ module tg_rng_corr
     logic                  epoch;
     logic signed [PmW-1:0] value;
   } tag_t;
+
+  // ===========================================================================
+  // Input
+  // ===========================================================================
+
+  // The sample is registered here with one-hot channel copies, one per tone
+  // frequency select and one for the sample hold, so that no select bit
+  // drives more than one operand.
+  logic        [    ChanW-1:0]              pm_chan_q;
+  logic                                     pm_epoch_q;
+  logic signed [      PmW-1:0]              pm_value_q;
+  logic        [LaneTones-1:0][NumChan-1:0] pm_hot_q;
+  logic        [LaneTones-1:0]              pm_valid_q;
+  logic                                     pm_hold_q;
+
+  for (genvar j = 0; j < LaneTones; j++) begin : g_pm_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pm_valid_q[j] <= 1'b0;
+        pm_hot_q[j]   <= '0;
+      end else begin
+        pm_valid_q[j] <= pm_i.valid;
+        for (int c = 0; c < NumChan; c++) begin
+          pm_hot_q[j][c] <= pm_i.chan == ChanW'(c);
+        end
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pm_hold_q <= 1'b0;
+    end else begin
+      pm_hold_q <= pm_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pm_chan_q  <= '0;
+      pm_epoch_q <= 1'b0;
+      pm_value_q <= '0;
+    end else begin
+      pm_chan_q  <= pm_i.chan;
+      pm_epoch_q <= pm_i.epoch;
+      pm_value_q <= pm_i.value;
+    end
+  end
 
   // ===========================================================================
   // Tone sequencing
@@ -68,10 +119,10 @@ module tg_rng_corr
       sample_value_q <= '0;
       slot_q         <= '0;
       busy_q         <= 1'b0;
-    end else if (pm_i.valid) begin
-      sample_chan_q  <= pm_i.chan;
-      sample_epoch_q <= pm_i.epoch;
-      sample_value_q <= pm_i.value;
+    end else if (pm_hold_q) begin
+      sample_chan_q  <= pm_chan_q;
+      sample_epoch_q <= pm_epoch_q;
+      sample_value_q <= pm_value_q;
       slot_q         <= SlotW'(1);
       busy_q         <= (LaneTones > 1);
     end else if (busy_q) begin
@@ -82,11 +133,11 @@ module tg_rng_corr
 
   always_comb begin
     current = '0;
-    if (pm_i.valid) begin
+    if (pm_hold_q) begin
       current.valid = 1'b1;
-      current.chan  = pm_i.chan;
-      current.epoch = pm_i.epoch;
-      current.value = pm_i.value;
+      current.chan  = pm_chan_q;
+      current.epoch = pm_epoch_q;
+      current.value = pm_value_q;
     end else begin
       current.valid = busy_q;
       current.chan  = sample_chan_q;
@@ -100,33 +151,58 @@ module tg_rng_corr
   // Tone NCO
   // ===========================================================================
 
-  logic [     NumChan-1:0][LaneTones-1:0][TonePhaseW-1:0] nco_q;
-  logic [  TonePhaseW-1:0]                                nco;
-  logic [   ToneFreqW-1:0]                                freq;
-  logic [       ToneW-1:0]                                tone;
-  logic [SinCosPhaseW-1:0]                                sc_phase_q;
-  tag_t [        TagLat:1]                                tag_q;
+  // The phase is read in the cycle after its sample and written back in the
+  // next, from registered one-hot selects. The same phase comes round again
+  // only with the channel's next sample, a slot later at the earliest.
+  localparam int unsigned NumEntry = NumChan * LaneTones;
+
+  logic [  NumEntry-1:0][TonePhaseW-1:0] nco_q;
+  logic [  NumEntry-1:0]                 read_sel_q;
+  logic [  NumEntry-1:0]                 write_sel_q;
+  logic [TonePhaseW-1:0]                 read_nco;
+  logic [TonePhaseW-1:0]                 read_nco_q;
+  logic [ ToneFreqW-1:0]                 freq;
+  logic [ ToneFreqW-1:0]                 freq_q;
+  logic [ ToneFreqW-1:0]                 read_freq_q;
+  logic [ ToneFreqW-1:0]                 first_freq;
+  tag_t [      TagLat:1]                 tag_q;
 
   // The aided frequencies of the later tones are taken with the sample, so
   // every tone of a sample uses the frequencies of the same cycle.
-  logic [   ToneFreqW-1:0]                                later_freq;
+  logic [ ToneFreqW-1:0]                 later_freq;
+
+  always_comb begin
+    first_freq = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      first_freq |= freq_i[FirstTone][c] & {ToneFreqW{pm_hot_q[0][c]}};
+    end
+  end
 
   if (LaneTones > 1) begin : g_freq_hold
-    logic [LaneTones-1:1][ToneFreqW-1:0] freq_q;
+    logic [LaneTones-1:1][ToneFreqW-1:0] hold_q;
 
-    always_ff @(posedge clk_i) begin
-      if (pm_i.valid) begin
-        for (int j = 1; j < LaneTones; j++) begin
-          freq_q[j] <= freq_i[FirstTone+j][pm_i.chan];
+    for (genvar j = 1; j < LaneTones; j++) begin : g_tone
+      logic [ToneFreqW-1:0] pick;
+
+      always_comb begin
+        pick = '0;
+        for (int c = 0; c < NumChan; c++) begin
+          pick |= freq_i[FirstTone+j][c] & {ToneFreqW{pm_hot_q[j][c]}};
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (pm_valid_q[j]) begin
+          hold_q[j] <= pick;
         end
       end
     end
 
     always_comb begin
-      later_freq = freq_q[1];
+      later_freq = hold_q[1];
       for (int j = 2; j < LaneTones; j++) begin
         if (slot_q == SlotW'(j)) begin
-          later_freq = freq_q[j];
+          later_freq = hold_q[j];
         end
       end
     end
@@ -134,9 +210,7 @@ module tg_rng_corr
     assign later_freq = '0;
   end
 
-  assign tone = ToneW'(FirstTone) + ToneW'(current.slot);
-  assign nco  = nco_q[current.chan][current.slot];
-  assign freq = pm_i.valid ? freq_i[FirstTone][pm_i.chan] : later_freq;
+  assign freq = pm_valid_q[0] ? first_freq : later_freq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,30 +220,58 @@ module tg_rng_corr
     end
   end
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_nco_chan
-    for (genvar s = 0; s < LaneTones; s++) begin : g_nco_tone
-      logic we;
-
-      assign we = current.valid && current.chan == ChanW'(c) && current.slot == SlotW'(s);
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          nco_q[c][s] <= '0;
-        end else if (we) begin
-          nco_q[c][s] <= nco + freq;
+  // read select
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_sel_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int s = 0; s < LaneTones; s++) begin
+          read_sel_q[c*LaneTones+s] <= current.valid && current.chan == ChanW'(c)
+                                    && current.slot == SlotW'(s);
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    sc_phase_q <= nco[TonePhaseW-1-:SinCosPhaseW];
+  // write select, one cycle behind
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_sel_q <= '0;
+    end else begin
+      write_sel_q <= read_sel_q;
+    end
   end
 
-  assign epoch_valid_o = current.valid && current.epoch;
-  assign epoch_chan_o  = current.chan;
-  assign epoch_tone_o  = tone;
-  assign epoch_nco_o   = nco;
+  always_comb begin
+    read_nco = '0;
+    for (int e = 0; e < NumEntry; e++) begin
+      read_nco |= nco_q[e] & {TonePhaseW{read_sel_q[e]}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    freq_q      <= freq;
+    read_freq_q <= freq_q;
+    read_nco_q  <= read_nco;
+  end
+
+  for (genvar e = 0; e < NumEntry; e++) begin : g_nco
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nco_q[e] <= '0;
+      end else if (write_sel_q[e]) begin
+        nco_q[e] <= read_nco_q + read_freq_q;
+      end
+    end
+  end
+
+  assign epoch_valid_o = tag_q[NcoLat].valid && tag_q[NcoLat].epoch;
+  assign epoch_chan_o  = tag_q[NcoLat].chan;
+  assign epoch_tone_o  = ToneW'(FirstTone) + ToneW'(tag_q[NcoLat].slot);
+  assign epoch_nco_o   = read_nco_q;
 
   // ===========================================================================
   // Mixer
@@ -183,10 +285,33 @@ module tg_rng_corr
 
   tg_sincos u_sincos (
       .clk_i  (clk_i),
-      .phase_i(sc_phase_q),
+      .phase_i(read_nco_q[TonePhaseW-1-:SinCosPhaseW]),
       .sin_o  (sin_val),
       .cos_o  (cos_val)
   );
+
+  // Each multiplier takes the sample from its own register, so that synthesis
+  // keeps their input registers apart.
+  logic signed [PmW-1:0] value_cos_q;
+  logic signed [PmW-1:0] value_sin_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_cos_q <= '0;
+    end else begin
+      value_cos_q <= tag_q[TagLat-1].value;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_sin_q <= '0;
+    end else begin
+      value_sin_q <= tag_q[TagLat-1].value;
+    end
+  end
 
   tg_mul #(
       .AW    (PmW),
@@ -194,7 +319,7 @@ module tg_rng_corr
       .Stages(MulLat)
   ) u_mul_cos (
       .clk_i(clk_i),
-      .a_i  (tag_q[TagLat].value),
+      .a_i  (value_cos_q),
       .b_i  (cos_val),
       .p_o  (prod_cos)
   );
@@ -205,7 +330,7 @@ module tg_rng_corr
       .Stages(MulLat)
   ) u_mul_sin (
       .clk_i(clk_i),
-      .a_i  (tag_q[TagLat].value),
+      .a_i  (value_sin_q),
       .b_i  (sin_val),
       .p_o  (prod_sin)
   );
@@ -223,16 +348,18 @@ module tg_rng_corr
   // ===========================================================================
 
   logic signed [ProdW-1:0] round_cos;
-  logic signed [ProdW-1:0] round_sin;
+  logic signed [ProdW-1:0] round_neg_sin;
   logic signed [TermW-1:0] term_re_q;
   logic signed [TermW-1:0] term_im_q;
   tag_t                    term_tag_q;
   logic                    unused_round;
   logic                    unused_term_value;
 
-  assign round_cos    = (prod_cos + ProdW'(1 << (TermShift - 1))) >>> TermShift;
-  assign round_sin    = (prod_sin + ProdW'(1 << (TermShift - 1))) >>> TermShift;
-  assign unused_round = ^{round_cos[ProdW-1:TermW], round_sin[ProdW-1:TermW]};
+  // The negated term is rounded from the complemented product, which equals
+  // the negation of the rounded product and needs one adder.
+  assign round_cos     = (prod_cos + ProdW'(1 << (TermShift - 1))) >>> TermShift;
+  assign round_neg_sin = (~prod_sin + ProdW'(1 << (TermShift - 1))) >>> TermShift;
+  assign unused_round  = ^{round_cos[ProdW-1:TermW], round_neg_sin[ProdW-1:TermW]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,25 +371,32 @@ module tg_rng_corr
 
   always_ff @(posedge clk_i) begin
     term_re_q <= round_cos[TermW-1:0];
-    term_im_q <= -round_sin[TermW-1:0];
+    term_im_q <= round_neg_sin[TermW-1:0];
   end
 
   // ===========================================================================
   // Epoch accumulation
   // ===========================================================================
 
-  // The accumulator is read in one cycle and written back in the next. The
-  // same sum comes round again only with the channel's next sample, 16 cycles
+  // The accumulator is read in one cycle and written back in the next, each
+  // through registered one-hot selects with a copy for either part. The same
+  // sum comes round again only with the channel's next sample, 16 cycles
   // later.
-  logic        [NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_re_q;
-  logic        [NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_im_q;
-  tag_t                                               read_tag_q;
-  logic signed [  TermW-1:0]                          read_term_re_q;
-  logic signed [  TermW-1:0]                          read_term_im_q;
-  logic        [   AccW-1:0]                          read_acc_re_q;
-  logic        [   AccW-1:0]                          read_acc_im_q;
-  logic        [   AccW-1:0]                          sum_re;
-  logic        [   AccW-1:0]                          sum_im;
+  logic        [ NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_re_q;
+  logic        [ NumChan-1:0][LaneTones-1:0][AccW-1:0] acc_im_q;
+  logic        [NumEntry-1:0]                          acc_read_re_q;
+  logic        [NumEntry-1:0]                          acc_read_im_q;
+  logic        [NumEntry-1:0]                          acc_write_re_q;
+  logic        [NumEntry-1:0]                          acc_write_im_q;
+  tag_t                                                read_tag_q;
+  logic signed [   TermW-1:0]                          read_term_re_q;
+  logic signed [   TermW-1:0]                          read_term_im_q;
+  logic        [    AccW-1:0]                          read_acc_re;
+  logic        [    AccW-1:0]                          read_acc_im;
+  logic        [    AccW-1:0]                          read_acc_re_q;
+  logic        [    AccW-1:0]                          read_acc_im_q;
+  logic        [    AccW-1:0]                          sum_re;
+  logic        [    AccW-1:0]                          sum_im;
 
   assign unused_term_value = ^{term_tag_q.value, read_tag_q.value};
 
@@ -274,11 +408,68 @@ module tg_rng_corr
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_read_re_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int s = 0; s < LaneTones; s++) begin
+          acc_read_re_q[c*LaneTones+s] <= mix_tag_q[MulLat].chan == ChanW'(c)
+                                       && mix_tag_q[MulLat].slot == SlotW'(s);
+        end
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_read_im_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int s = 0; s < LaneTones; s++) begin
+          acc_read_im_q[c*LaneTones+s] <= mix_tag_q[MulLat].chan == ChanW'(c)
+                                       && mix_tag_q[MulLat].slot == SlotW'(s);
+        end
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_write_re_q <= '0;
+    end else begin
+      acc_write_re_q <= acc_read_re_q & {NumEntry{term_tag_q.valid}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_write_im_q <= '0;
+    end else begin
+      acc_write_im_q <= acc_read_im_q & {NumEntry{term_tag_q.valid}};
+    end
+  end
+
+  always_comb begin
+    read_acc_re = '0;
+    read_acc_im = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      for (int s = 0; s < LaneTones; s++) begin
+        read_acc_re |= acc_re_q[c][s] & {AccW{acc_read_re_q[c*LaneTones+s]}};
+        read_acc_im |= acc_im_q[c][s] & {AccW{acc_read_im_q[c*LaneTones+s]}};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     read_term_re_q <= term_re_q;
     read_term_im_q <= term_im_q;
-    read_acc_re_q  <= acc_re_q[term_tag_q.chan][term_tag_q.slot];
-    read_acc_im_q  <= acc_im_q[term_tag_q.chan][term_tag_q.slot];
+    read_acc_re_q  <= read_acc_re;
+    read_acc_im_q  <= read_acc_im;
   end
 
   // the flagged sample starts the next sum
@@ -287,16 +478,18 @@ module tg_rng_corr
 
   for (genvar c = 0; c < NumChan; c++) begin : g_acc_chan
     for (genvar s = 0; s < LaneTones; s++) begin : g_acc_tone
-      logic we;
-
-      assign we = read_tag_q.valid && read_tag_q.chan == ChanW'(c) && read_tag_q.slot == SlotW'(s);
-
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           acc_re_q[c][s] <= '0;
-          acc_im_q[c][s] <= '0;
-        end else if (we) begin
+        end else if (acc_write_re_q[c*LaneTones+s]) begin
           acc_re_q[c][s] <= sum_re;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          acc_im_q[c][s] <= '0;
+        end else if (acc_write_im_q[c*LaneTones+s]) begin
           acc_im_q[c][s] <= sum_im;
         end
       end
@@ -311,6 +504,9 @@ module tg_rng_corr
 
   `TG_ASSERT_KNOWN(a_close_known, close_valid_o)
   `TG_ASSERT_IMPL(a_epoch_with_valid, pm_i.epoch, pm_i.valid)
-  `TG_ASSERT_IMPL(a_sample_spacing, pm_i.valid, !busy_q)
+  `TG_ASSERT_IMPL(a_sample_spacing, pm_hold_q, !busy_q)
+  `TG_ASSERT(a_one_write, $onehot0(write_sel_q))
+  `TG_ASSERT(a_acc_copies, acc_write_re_q == acc_write_im_q)
+  `TG_ASSERT(a_value_copies, value_cos_q == tag_q[TagLat].value && value_sin_q == value_cos_q)
 
 endmodule

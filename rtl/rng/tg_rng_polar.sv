@@ -166,8 +166,19 @@ module tg_rng_polar
   // Operand select and block normalization
   // ===========================================================================
 
-  // The CORDIC takes at most 32-bit operands, so both sums are shifted right
-  // by a common amount and the magnitude is shifted back afterwards.
+  // The sum is picked a cycle after its issue through registered one-hot
+  // selects, a copy for either part. The CORDIC takes at most 32-bit
+  // operands, so both sums are shifted right by a common amount and the
+  // magnitude is shifted back afterwards.
+  localparam int unsigned NumSum = NumChan * NumTone;
+
+  logic                      pick_valid_q;
+  logic        [  ChanW-1:0] pick_chan_q;
+  logic        [  ToneW-1:0] pick_tone_q;
+  logic        [ NumSum-1:0] pick_re_q;
+  logic        [ NumSum-1:0] pick_im_q;
+  logic        [   AccW-1:0] pick_re;
+  logic        [   AccW-1:0] pick_im;
   logic                      sel_valid_q;
   logic        [  ChanW-1:0] sel_chan_q;
   logic        [  ToneW-1:0] sel_tone_q;
@@ -193,21 +204,62 @@ module tg_rng_polar
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
       sel_valid_q  <= 1'b0;
       norm_valid_q <= 1'b0;
       start_q      <= 1'b0;
     end else begin
-      sel_valid_q  <= issue;
+      pick_valid_q <= issue;
+      sel_valid_q  <= pick_valid_q;
       norm_valid_q <= sel_valid_q;
       start_q      <= norm_valid_q;
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_re_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int k = 0; k < NumTone; k++) begin
+          pick_re_q[c*NumTone+k] <= work_chan_q == ChanW'(c) && work_tone_q == ToneW'(k);
+        end
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_im_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int k = 0; k < NumTone; k++) begin
+          pick_im_q[c*NumTone+k] <= work_chan_q == ChanW'(c) && work_tone_q == ToneW'(k);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pick_re = '0;
+    pick_im = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      for (int k = 0; k < NumTone; k++) begin
+        pick_re |= closed_re_q[c][k] & {AccW{pick_re_q[c*NumTone+k]}};
+        pick_im |= closed_im_q[c][k] & {AccW{pick_im_q[c*NumTone+k]}};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    sel_chan_q <= work_chan_q;
-    sel_tone_q <= work_tone_q;
-    sel_re_q   <= closed_re_q[work_chan_q][work_tone_q];
-    sel_im_q   <= closed_im_q[work_chan_q][work_tone_q];
+    pick_chan_q <= work_chan_q;
+    pick_tone_q <= work_tone_q;
+    sel_chan_q  <= pick_chan_q;
+    sel_tone_q  <= pick_tone_q;
+    sel_re_q    <= pick_re;
+    sel_im_q    <= pick_im;
   end
 
   assign bound = (sel_re_q ^ {AccW{sel_re_q[AccW-1]}}) | (sel_im_q ^ {AccW{sel_im_q[AccW-1]}});
@@ -334,5 +386,7 @@ module tg_rng_polar
   `TG_ASSERT_IMPL(a_cordic_free, start_q, !cordic_busy || cordic_done)
   `TG_ASSERT_IMPL(a_div_free, cordic_done, !div_busy || div_done)
   `TG_ASSERT_KNOWN(a_valid_known, valid_o)
+  `TG_ASSERT(a_pick_copies, pick_re_q == pick_im_q)
+  `TG_ASSERT(a_pick_one, $onehot0(pick_re_q))
 
 endmodule

@@ -112,9 +112,23 @@ module tg_rng_ref
   assign load_chan = start ? '0 : next_chan;
   assign load_tone = start ? '0 : next_tone;
 
+  // The reference times are registered on entry, because the port arrives
+  // late in the cycle and feeds a wide subtractor.
+  logic [NumChan-1:0][RefFreqW-1:0] ref_time_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_ref_time
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ref_time_q[c] <= '0;
+      end else begin
+        ref_time_q[c] <= cfg_i[c].tone.ref_time[RefFreqW-1:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start || pair_end) begin
-      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - cfg_i[load_chan].tone.ref_time[RefFreqW-1:0];
+      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - ref_time_q[load_chan];
       freq_q      <= cfg_i[load_chan].tone.ref_freq[load_tone];
       pair_chan_q <= load_chan;
       pair_tone_q <= load_tone;
