@@ -200,10 +200,8 @@ module tg_chan_dec2
   // keeps its own copy of the one-hot slot register, so a select bit drives
   // one operand of one part only. The keep attribute stops synthesis from
   // merging the copies back into one high-fanout register.
-  localparam int unsigned NumHalf = 2;
-
-  logic signed [  InW-1:0] op_a_q   [NumMul] [NumPart] [NumHalf];
-  logic signed [  InW-1:0] op_b_q   [NumMul] [NumPart] [NumHalf];
+  logic signed [  InW-1:0] op_a_q   [NumMul] [NumPart];
+  logic signed [  InW-1:0] op_b_q   [NumMul] [NumPart];
   logic signed [CoefW-1:0] coef     [NumMul] [NumPart];
   logic signed [CoefW-1:0] coef_next[NumMul];
 
@@ -269,13 +267,9 @@ module tg_chan_dec2
         end
       end
 
-      // one operand register per half product, see the multipliers
-      for (genvar h = 0; h < NumHalf; h++) begin : g_half
-        (* keep *)
-        always_ff @(posedge clk_i) begin
-          op_a_q[j][p][h] <= pick_a;
-          op_b_q[j][p][h] <= pick_b;
-        end
+      always_ff @(posedge clk_i) begin
+        op_a_q[j][p] <= pick_a;
+        op_b_q[j][p] <= pick_b;
       end
 
       logic signed [CoefW-1:0] coef_q;
@@ -328,13 +322,11 @@ module tg_chan_dec2
 
   for (genvar j = 0; j < NumMul; j++) begin : g_mul
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      logic signed [   PreW-1:0] pre     [NumHalf];
+      logic signed [   PreW-1:0] pre;
       logic signed [LoProdW-1:0] prod_lo;
       logic signed [HiProdW-1:0] prod_hi;
 
-      for (genvar h = 0; h < NumHalf; h++) begin : g_pre
-        assign pre[h] = PreW'(op_a_q[j][p][h]) + PreW'(op_b_q[j][p][h]);
-      end
+      assign pre = PreW'(op_a_q[j][p]) + PreW'(op_b_q[j][p]);
 
       tg_chan_mul2 #(
           .AW(PreW),
@@ -342,8 +334,7 @@ module tg_chan_dec2
       ) u_mul (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
-          .a_lo_i(pre[0]),
-          .a_hi_i(pre[1]),
+          .a_i   (pre),
           .b_i   (coef[j][p]),
           .lo_o  (prod_lo),
           .hi_o  (prod_hi)

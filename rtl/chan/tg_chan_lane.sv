@@ -108,15 +108,15 @@ module tg_chan_lane
   // Align sample with sine and cosine
   // ===========================================================================
 
-  logic signed [     BbW-1:0] align_re_q  [AlignLat-1];
-  logic signed [     BbW-1:0] align_im_q  [AlignLat-1];
-  logic        [    TagW-1:0] align_tag_q [  AlignLat];
+  logic signed [     BbW-1:0] align_re_q  [AlignLat];
+  logic signed [     BbW-1:0] align_im_q  [AlignLat];
+  logic        [    TagW-1:0] align_tag_q [AlignLat];
   logic        [AlignLat-1:0] align_sub_q;
 
   always_ff @(posedge clk_i) begin
     align_re_q[0] <= x_re_q;
     align_im_q[0] <= x_im_q;
-    for (int i = 1; i < AlignLat - 1; i++) begin
+    for (int i = 1; i < AlignLat; i++) begin
       align_re_q[i] <= align_re_q[i-1];
       align_im_q[i] <= align_im_q[i-1];
     end
@@ -152,35 +152,19 @@ module tg_chan_lane
   localparam int unsigned LoW = TrigW / 2;
   localparam int unsigned HiW = TrigW - LoW;
 
-  // The last align stage is held once per product and half product, so
-  // that every multiplier input register has its own source and synthesis
-  // keeps them apart.
-  localparam int unsigned NumHalf = 2;
+  logic signed [BbW-1:0] mix_re;
+  logic signed [BbW-1:0] mix_im;
+  logic signed [OpW-1:0] mul_a[NumProd];
+  logic signed [TrigW-1:0] mul_b[NumProd];
+  logic signed [GaussW-1:0] prod_q[NumProd];
 
-  logic signed [   BbW-1:0] mix_re_q[NumProd][NumHalf];
-  logic signed [   BbW-1:0] mix_im_q[NumProd][NumHalf];
-  logic signed [   OpW-1:0] mul_a   [NumProd][NumHalf];
-  logic signed [ TrigW-1:0] mul_b   [NumProd];
-  logic signed [GaussW-1:0] prod_q  [NumProd];
-
-  for (genvar k = 0; k < NumProd; k++) begin : g_mix_copy
-    for (genvar h = 0; h < NumHalf; h++) begin : g_half
-      (* keep *)
-      always_ff @(posedge clk_i) begin
-        mix_re_q[k][h] <= align_re_q[AlignLat-2];
-        mix_im_q[k][h] <= align_im_q[AlignLat-2];
-      end
-    end
-  end
-
-  for (genvar h = 0; h < NumHalf; h++) begin : g_operand
-    assign mul_a[0][h] = OpW'(mix_re_q[0][h]) + OpW'(mix_im_q[0][h]);
-    assign mul_a[1][h] = OpW'(mix_re_q[1][h]);
-    assign mul_a[2][h] = OpW'(mix_im_q[2][h]);
-  end
-
+  assign mix_re   = align_re_q[AlignLat-1];
+  assign mix_im   = align_im_q[AlignLat-1];
+  assign mul_a[0] = OpW'(mix_re) + OpW'(mix_im);
   assign mul_b[0] = TrigW'(cos_val);
+  assign mul_a[1] = OpW'(mix_re);
   assign mul_b[1] = TrigW'(sin_val) + TrigW'(cos_val);
+  assign mul_a[2] = OpW'(mix_im);
   assign mul_b[2] = TrigW'(cos_val) - TrigW'(sin_val);
 
   for (genvar k = 0; k < NumProd; k++) begin : g_prod
@@ -193,8 +177,7 @@ module tg_chan_lane
     ) u_mul (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .a_lo_i(mul_a[k][0]),
-        .a_hi_i(mul_a[k][1]),
+        .a_i   (mul_a[k]),
         .b_i   (mul_b[k]),
         .lo_o  (prod_lo),
         .hi_o  (prod_hi)

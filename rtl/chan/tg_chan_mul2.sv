@@ -10,8 +10,7 @@ module tg_chan_mul2 #(
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    input  logic signed [    AW-1:0] a_lo_i,
-    input  logic signed [    AW-1:0] a_hi_i,
+    input  logic signed [    AW-1:0] a_i,
     input  logic signed [    BW-1:0] b_i,
     output logic signed [  AW+LoW:0] lo_o,
     output logic signed [AW+HiW-1:0] hi_o
@@ -20,10 +19,7 @@ module tg_chan_mul2 #(
   `include "tg_assert.svh"
 
   // The product is (hi_o << LoW) + lo_o. The low half of b is unsigned, so
-  // it goes to its multiplier with a zero sign bit. The caller gives each
-  // half its own copy of a from a separate register, because synthesis
-  // merges the two input registers of a shared operand into one of double
-  // fanout.
+  // it goes to its multiplier with a zero sign bit.
   logic signed [  LoW:0] b_lo;
   logic signed [HiW-1:0] b_hi;
 
@@ -36,7 +32,7 @@ module tg_chan_mul2 #(
       .Stages(2)
   ) u_mul_lo (
       .clk_i(clk_i),
-      .a_i  (a_lo_i),
+      .a_i  (a_i),
       .b_i  (b_lo),
       .p_o  (lo_o)
   );
@@ -47,7 +43,7 @@ module tg_chan_mul2 #(
       .Stages(2)
   ) u_mul_hi (
       .clk_i(clk_i),
-      .a_i  (a_hi_i),
+      .a_i  (a_i),
       .b_i  (b_hi),
       .p_o  (hi_o)
   );
@@ -75,8 +71,7 @@ module tg_chan_mul2 #(
 `endif
 
   `TG_ASSERT_INIT(a_widths, BW >= 4)
-  `TG_ASSERT_IMPL(a_same_operand, filled_q[1], a_lo_i == a_hi_i)
-  `TG_ASSERT_IMPL(a_product, filled_q[1], ((PW'(hi_o) <<< LoW) + PW'(lo_o)) == PW'($past(a_hi_i, 2)
+  `TG_ASSERT_IMPL(a_product, filled_q[1], ((PW'(hi_o) <<< LoW) + PW'(lo_o)) == PW'($past(a_i, 2)
                   * $past(b_i, 2)))
 
 endmodule
