@@ -163,7 +163,7 @@ setup slack at the slow corner in ns, with ideal clocks and data pins only.
 Unit         Cells     Area (um²)   Slack    Worst path start                             Worst path end
 ============ ========= ============ ======== ============================================ ============================================
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
-tg_chan      227,440   2,849,162    -3.152   g_lane[0].u_lane.u_sincos.quadrant2_q[0]     g_lane[0].u_lane.u_sincos.cos_prod_q[33]
+tg_chan      228,278   2,859,101    -0.744   g_lane[1].u_lane.u_sincos.slope_q[2]         g_lane[1].u_lane.u_sincos.sin_prod_q[33]
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
