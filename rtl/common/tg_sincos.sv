@@ -75,18 +75,31 @@ module tg_sincos
 
   logic signed [           ResidW:0] delta;
   // verilator lint_off UNUSEDSIGNAL
-  // only the bits of the scaled angle kept in slope_q are used
+  // only the bits of the scaled angle kept in the slope registers are used
   logic signed [ResidW+PiConstW+1:0] slope_full;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [         SlopeW-1:0] slope_q;
+  logic signed [         SlopeW-1:0] slope_sin_q;
+  logic signed [         SlopeW-1:0] slope_cos_q;
   logic        [                1:0] quadrant2_q;
 
   // offset from the step centre, -128 to 127
   assign delta      = $signed({1'b0, resid}) - $signed((ResidW + 1)'(1 << (ResidW - 1)));
   assign slope_full = delta * PiConst;
 
+  // Each product reads its own copy of the slope, because one register driving
+  // both multipliers sets the worst path of the channel mixer. The keep
+  // attribute stops synthesis from merging the two.
+  (* keep *)
   always_ff @(posedge clk_i) begin
-    slope_q     <= slope_full[PiShift+:SlopeW];
+    slope_sin_q <= slope_full[PiShift+:SlopeW];
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    slope_cos_q <= slope_full[PiShift+:SlopeW];
+  end
+
+  always_ff @(posedge clk_i) begin
     quadrant2_q <= quadrant;
   end
 
@@ -118,8 +131,8 @@ module tg_sincos
   always_ff @(posedge clk_i) begin
     sin_base_q <= sin_base_d;
     cos_base_q <= cos_base_d;
-    sin_prod_q <= second_pos * slope_q;
-    cos_prod_q <= first_pos * slope_q;
+    sin_prod_q <= second_pos * slope_sin_q;
+    cos_prod_q <= first_pos * slope_cos_q;
     sin_sub_q  <= quadrant2_q inside {2'd1, 2'd2};
     cos_sub_q  <= quadrant2_q inside {2'd0, 2'd1};
   end
