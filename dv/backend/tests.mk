@@ -27,7 +27,10 @@ TRIALS_ARGS   ?=
 TRIALS_RUN    := $(PYTHON) -m tgmodel.loops trials --bench $(BACKEND_BIN) --jobs $(TRIALS_JOBS)
 
 # run length per bandwidth code 0 to 5, long enough for a 15 % rms figure
-RMS_RUN_MS    := 6000 3000 1500 1000 800 800
+RMS_RUN_MS    ?= 6000 3000 1500 1000 800 800
+
+# bandwidth codes run by trials-rms
+RMS_CODES     ?= 0 1 2 3 4 5
 
 .PHONY: backend-uc1 trials-uc1 trials-rms trials-hold35 trials-gain
 
@@ -41,7 +44,7 @@ trials-uc1: $(BUILD)/bench/backend/stamp
 	  --first-seed $(or $(FIRST_SEED),1000) --plusargs "+chans=1 +stop_ms=100 $(TRIALS_ARGS)"
 
 trials-rms: $(BUILD)/bench/backend/stamp
-	@status=0; for code in 0 1 2 3 4 5; do \
+	@status=0; for code in $(RMS_CODES); do \
 	  ms=$$(echo $(RMS_RUN_MS) | cut -d' ' -f$$((code + 1))); \
 	  $(TRIALS_RUN) --case rms --n $$((4 * $(or $(N),1))) --out $(BUILD)/trials/rms_bw$$code \
 	    --plusargs "+bw=$$code +run_ms=$$ms" --target trials-rms || status=1; \

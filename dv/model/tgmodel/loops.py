@@ -227,40 +227,88 @@ def evaluate_rms(directory, checker, settle_fraction=0.5):
 
 
 def evaluate_hold(directory, checker, start_s=1.05):
+    from tgmodel.usecases import EV_SLIP, SRC_SUP, events_of, load_events
+    info = load_bench(directory)
+    run_s = info["run_cycles"] / FS
+    events = load_events(directory)
+    print(f"    hold35 window {start_s:g} s to {run_s:g} s, {run_s - start_s:.3f} s at 35 dB-Hz")
+    checker.above("hold35 run length past the fade, s", run_s - start_s, 0.1)
     misses = []
     for c in range(NUM_CHAN):
         track = window(load_track(directory, c), start_s)
+        if not checker.above(f"hold35 chan {c} logged samples in the window", len(track["n"]), 2):
+            misses.append(c)
+            continue
         error = unwrapped_error(track)
         drift = np.max(np.abs(error - error[0])) / (2 * np.pi)
         in_track = np.mean(track["state"] == SUP_TRACK)
-        checker.below(f"hold35 chan {c} phase excursion, cycles", drift, 0.5)
-        checker.equal(f"hold35 chan {c} fraction of time in TRACK", in_track, 1.0)
-        if drift >= 0.5 or in_track < 1.0:
+        slips = len(events_of(events, c, SRC_SUP, EV_SLIP, int(start_s * FS)))
+        good = (checker.below(f"hold35 chan {c} phase excursion, cycles", drift, 0.5)
+                & checker.equal(f"hold35 chan {c} fraction of time in TRACK", in_track, 1.0)
+                & checker.equal(f"hold35 chan {c} slip events", slips, 0))
+        print(f"    hold35 chan {c}: excursion {drift:.3f} cycles, TRACK {in_track:.3f} of the "
+              f"window, {slips} slip events")
+        if not good:
             misses.append(c)
     return misses
 
 
-def evaluate_gain(directory, checker, settle_fraction=0.2, tolerance=0.10):
+def gain_spread(code, freq, measured, sigma):
+    """Gain factors fitted to the measured error response moved by one
+    standard deviation of its noise towards and away from zero."""
+    scale = sigma / max(abs(measured), 1e-12)
+    return sorted(fit_gain(code, freq, measured * (1 + sign * scale)) for sign in (-1, 1))
+
+
+def evaluate_gain(directory, checker, settle_fraction=0.2, tolerance=0.10, settle_s=0.05):
+    """Error response at the injected frequency. The window starts at 20 % of
+    the run, or 50 ms after phase lock where that is later. The noise of the
+    estimate comes from the same projection at nearby frequencies."""
     info = load_bench(directory)
     run_s = info["run_cycles"] / FS
     gains = {}
     for c in range(NUM_CHAN):
-        track = window(load_track(directory, c), run_s * settle_fraction)
+        whole = load_track(directory, c)
+        found = lock_time(whole)
+        start = run_s * settle_fraction
+        if found is not None:
+            start = max(start, found + settle_s)
+        track = window(whole, start)
         params = load_plant(directory, f"ch{c}")
         inject = info["chan"][c]
         code = inject["bw"]
+        label = f"loop gain at {params['cn0_db']:g} dB-Hz, chan {c}"
+        if not checker.true(f"{label}: phase lock", found is not None):
+            gains[c] = (float("nan"), float("nan"), float("nan"), 0.0)
+            continue
         t = track["n"] / FS
         cycles = np.floor((t[-1] - t[0]) * inject["inject_hz"])
+        if not checker.above(f"{label}: injected cycles in the window", cycles, 4):
+            gains[c] = (float("nan"), float("nan"), float("nan"), 0.0)
+            continue
         keep = t < t[0] + cycles / inject["inject_hz"]
         t = t[keep]
         error = unwrapped_error({k: v[keep] for k, v in track.items()})
-        reference = np.exp(-2j * np.pi * inject["inject_hz"] * t)
+        error = error - np.mean(error)
+        span = t[-1] - t[0]
         injected = -inject["inject_rad"] * np.sin(2 * np.pi * inject["inject_hz"] * t)
-        measured = np.vdot(np.conj(reference), error) / np.vdot(np.conj(reference), injected)
+
+        def project(freq):
+            return np.vdot(np.exp(2j * np.pi * freq * t), error)
+
+        scale = np.vdot(np.exp(2j * np.pi * inject["inject_hz"] * t), injected)
+        measured = project(inject["inject_hz"]) / scale
+        nearby = [inject["inject_hz"] + k / span for k in range(-12, 13) if abs(k) >= 3]
+        nearby = [f for f in nearby if f > 2.0 / span]
+        # noise of the estimate along its own direction, half the complex power
+        sigma = np.sqrt(np.mean([abs(project(f)) ** 2 for f in nearby]) / 2) / abs(scale)
         gain = fit_gain(code, inject["inject_hz"], measured)
-        gains[c] = gain
-        checker.within(f"loop gain at {params['cn0_db']:g} dB-Hz, chan {c} "
-                       f"(1-H {abs(measured):.3f})", gain, 1.0, tolerance)
+        low, high = gain_spread(code, inject["inject_hz"], measured, sigma)
+        gains[c] = (gain, low, high, span)
+        model = abs(error_response(code, inject["inject_hz"]))
+        checker.within(f"{label} (1-H {abs(measured):.3f}, model {model:.3f}, 1 sigma "
+                       f"{low:.3f} to {high:.3f}, {span:.2f} s from {start:.2f} s)",
+                       gain, 1.0, tolerance)
     return gains
 
 
@@ -358,10 +406,10 @@ def report(opts, directory, outcome, misses):
     elif isinstance(outcome, list):
         misses += outcome
     elif opts.case == "gain":
-        for chan, gain in outcome.items():
-            print(f"{opts.target}: {name} chan {chan} loop gain factor {gain:.3f} "
-                  f"(target within 10 % of 1)")
-            if abs(gain - 1) > 0.10:
+        for chan, (gain, low, high, span) in outcome.items():
+            print(f"{opts.target}: {name} chan {chan} loop gain factor {gain:.3f}, 1 sigma "
+                  f"{low:.3f} to {high:.3f} over {span:.2f} s (target within 10 % of 1)")
+            if not abs(gain - 1) <= 0.10:
                 misses.append(f"{name} chan {chan}: gain {gain:.3f}")
 
 
