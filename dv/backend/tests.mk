@@ -47,14 +47,16 @@ trials-rms: $(BUILD)/bench/backend/stamp
 	@status=0; for code in $(RMS_CODES); do \
 	  ms=$$(echo $(RMS_RUN_MS) | cut -d' ' -f$$((code + 1))); \
 	  $(TRIALS_RUN) --case rms --n $$((4 * $(or $(N),1))) --out $(BUILD)/trials/rms_bw$$code \
-	    --plusargs "+bw=$$code +run_ms=$$ms" --target trials-rms || status=1; \
+	    --plusargs "+bw=$$code +run_ms=$$ms $(TRIALS_ARGS)" --target trials-rms || status=1; \
 	done; exit $$status
 
 trials-hold35: $(BUILD)/bench/backend/stamp
-	$(TRIALS_RUN) --case hold35 --n $(or $(N),4) --out $(BUILD)/trials/hold35 --target trials-hold35
+	$(TRIALS_RUN) --case hold35 --n $(or $(N),4) --out $(BUILD)/trials/hold35 --target trials-hold35 \
+	  --plusargs "$(TRIALS_ARGS)"
 
 trials-gain: $(BUILD)/bench/backend/stamp
-	$(TRIALS_RUN) --case gain --n $(or $(N),4) --out $(BUILD)/trials/gain --target trials-gain
+	$(TRIALS_RUN) --case gain --n $(or $(N),4) --out $(BUILD)/trials/gain --target trials-gain \
+	  --plusargs "$(TRIALS_ARGS)"
 
 # ============================================================================
 # PM use cases and corner cases, outside make test
