@@ -21,7 +21,7 @@ backend_quick_TIMEOUT := 1800
 # Trials, outside make test
 # ============================================================================
 
-BACKEND_BIN   := $(BUILD)/bench/backend/Vtb
+BACKEND_BIN   := $(BUILD)/trial/backend/Vtb
 TRIALS_JOBS   ?= 2
 TRIALS_ARGS   ?=
 TRIALS_RUN    := $(PYTHON) -m tgmodel.loops trials --bench $(BACKEND_BIN) --jobs $(TRIALS_JOBS)
@@ -35,26 +35,26 @@ RMS_CODES     ?= 0 1 2 3 4 5
 .PHONY: backend-uc1 trials-uc1 trials-rms trials-hold35 trials-gain
 
 # one use case 1 run of four channels, seed 1
-backend-uc1: $(BUILD)/bench/backend/stamp
+backend-uc1: $(BUILD)/trial/backend/stamp
 	$(TRIALS_RUN) --case uc1 --n 4 --first-seed 1 --out $(BUILD)/trials/uc1_seed1 --target backend-uc1
 
 # one searching channel per run, ended once it has held TRACK for 100 ms
-trials-uc1: $(BUILD)/bench/backend/stamp
+trials-uc1: $(BUILD)/trial/backend/stamp
 	$(TRIALS_RUN) --case uc1 --n $(or $(N),100) --out $(BUILD)/trials/uc1 --target trials-uc1 \
 	  --first-seed $(or $(FIRST_SEED),1000) --plusargs "+chans=1 +stop_ms=100 $(TRIALS_ARGS)"
 
-trials-rms: $(BUILD)/bench/backend/stamp
+trials-rms: $(BUILD)/trial/backend/stamp
 	@status=0; for code in $(RMS_CODES); do \
 	  ms=$$(echo $(RMS_RUN_MS) | cut -d' ' -f$$((code + 1))); \
 	  $(TRIALS_RUN) --case rms --n $$((4 * $(or $(N),1))) --out $(BUILD)/trials/rms_bw$$code \
 	    --plusargs "+bw=$$code +run_ms=$$ms $(TRIALS_ARGS)" --target trials-rms || status=1; \
 	done; exit $$status
 
-trials-hold35: $(BUILD)/bench/backend/stamp
+trials-hold35: $(BUILD)/trial/backend/stamp
 	$(TRIALS_RUN) --case hold35 --n $(or $(N),4) --out $(BUILD)/trials/hold35 --target trials-hold35 \
 	  --plusargs "$(TRIALS_ARGS)"
 
-trials-gain: $(BUILD)/bench/backend/stamp
+trials-gain: $(BUILD)/trial/backend/stamp
 	$(TRIALS_RUN) --case gain --n $(or $(N),4) --out $(BUILD)/trials/gain --target trials-gain \
 	  --plusargs "$(TRIALS_ARGS)"
 
@@ -67,12 +67,12 @@ PM_CASES := dds tonedev ambig edge sweep index14
 .PHONY: $(addprefix backend-,$(PM_CASES)) trials-narrow
 
 # one run of four channels, seed 1
-$(addprefix backend-,$(PM_CASES)): backend-%: $(BUILD)/bench/backend/stamp
+$(addprefix backend-,$(PM_CASES)): backend-%: $(BUILD)/trial/backend/stamp
 	$(TRIALS_RUN) --case $* --n 4 --first-seed 1 --out $(BUILD)/trials/$* --target backend-$* \
 	  --plusargs "$(TRIALS_ARGS)"
 
 # commits to 10 Hz from 300 Hz (channels 0 and 1) and 100 Hz (channels 2 and 3)
-trials-narrow: $(BUILD)/bench/backend/stamp
+trials-narrow: $(BUILD)/trial/backend/stamp
 	$(TRIALS_RUN) --case narrow --n $(or $(N),40) --out $(BUILD)/trials/narrow \
 	  --target trials-narrow --plusargs "$(TRIALS_ARGS)"
 
@@ -86,22 +86,22 @@ BAD_RUN := $(PYTHON) -m tgmodel.badlock trials --bench $(BACKEND_BIN) --jobs $(T
 .PHONY: trials-uc2 trials-falselock trials-fade trials-slip
 
 # use case 2 acquisition, one tone of 0.8 to 1.4 rad or two tones of 1.8 rad
-trials-uc2: $(BUILD)/bench/backend/stamp
+trials-uc2: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case uc2 --n $(or $(N),200) --out $(BUILD)/trials/uc2 --target trials-uc2 \
 	  --plusargs "$(TRIALS_ARGS)"
 
 # lock forced onto a first sideband or a cross-product in TRACK or PULL_IN
-trials-falselock: $(BUILD)/bench/backend/stamp
+trials-falselock: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case falselock --n $(or $(N),100) --out $(BUILD)/trials/falselock \
 	  --target trials-falselock --plusargs "$(TRIALS_ARGS)"
 
 # 50 ms fade in the 10 Hz, 100 Hz, 300 Hz and 1 kHz loops of each run
-trials-fade: $(BUILD)/bench/backend/stamp
+trials-fade: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case fade --n $(or $(N),100) --out $(BUILD)/trials/fade --target trials-fade \
 	  --plusargs "$(TRIALS_ARGS)"
 
 # one cycle of phase while locked, both directions
-trials-slip: $(BUILD)/bench/backend/stamp
+trials-slip: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case slip --n $(or $(N),8) --out $(BUILD)/trials/slip --target trials-slip \
 	  --plusargs "$(TRIALS_ARGS)"
 
