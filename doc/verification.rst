@@ -697,8 +697,10 @@ hold35      10 Hz loop, acquired at 41 dB-Hz, a 6 dB fade from 1.0 s to the end
             (35 dB-Hz), 2.5 s. From 1.05 s the unwrapped phase error stays within half a
             cycle, the supervisor stays in TRACK and no slip event is raised
 gain        100 Hz loop at 35, 38, 60 and 60 dB-Hz, a 0.25 rad phase sinusoid at 14 Hz,
-            4.5 s. The error response at 14 Hz over the last 80 % of the run gives a gain
-            factor through the loop model, which must be within 10 % of 1
+            4.5 s. The error response at 14 Hz, from 20 % of the run or 50 ms after phase
+            lock where that is later, gives a gain factor through the loop model, which
+            must be within 10 % of 1. The noise of the estimate, taken from the same
+            projection at nearby frequencies, is printed as a 1-sigma range
 =========== ================================================================================
 
 Every case uses the register reset values of the channel set, except the loop
@@ -729,7 +731,8 @@ backend-uc1          one uc1 run of four channels, seed 1
 trials-uc1 N=100     100 uc1 runs of one channel (``+chans=1``), each ended 100 ms after
                      TRACK with phase lock is held; prints the lock count against 95 of 100
                      and every miss
-trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s
+trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s;
+                     RMS_CODES selects the codes and RMS_RUN_MS the run lengths
 trials-hold35        one hold35 run of four channels
 trials-gain          one gain run of four channels
 backend-dds          DDS word at 60 dB-Hz in the 10 Hz loop and without noise in the 2 kHz
@@ -1163,7 +1166,8 @@ times the CPU time and was not pursued, and ``--threads 4`` was not tried.
 ``make test`` keeps its benches as they were, with coverage, unique X and
 ``OPT_FAST=-O2``, because no option that keeps those gave a gain beyond the
 spread. A bench for the statistical trials is built by the rule for
-``build/trial/<bench>/stamp``, without coverage and with X fast. The
+``build/trial/<bench>/stamp``, without coverage and with X fast, and every
+trial target of the back-end and top benches runs on it. The
 following table lists the rates of both benches in simulated milliseconds per
 minute, the top bench run with ``+seed=2 +case=smoke +run_ms=10``. The output
 files and log of the top runs were identical between the two benches as well.

@@ -26,9 +26,9 @@ top_reset_TIMEOUT := 900
 
 # one use case 1 trial from the ADC port, 450 ms, outside make test
 .PHONY: top-uc1
-top-uc1: $(BUILD)/bench/top/stamp
+top-uc1: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_uc1 && mkdir -p $(BUILD)/tests/top_uc1
-	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc1 \
+	$(BUILD)/trial/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc1 \
 	  +seed=7 +case=uc1 | tee $(BUILD)/tests/top_uc1/log
 	$(PYTHON) -m tgmodel.records top --dir $(BUILD)/tests/top_uc1 --lock-within 0.4
 
@@ -46,12 +46,12 @@ DELAY_SIGNS  := 1 -1
 DELAY_RUNS   := $(foreach l,$(DELAY_LEVELS),$(foreach s,$(DELAY_SIGNS),level$(l)_sign$(s)))
 
 .PHONY: top-delay
-top-delay: $(BUILD)/bench/top/stamp
+top-delay: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_delay_sweep && mkdir -p $(BUILD)/tests/top_delay_sweep
 	@printf '%s\n' $(DELAY_RUNS) | xargs -P 2 -I{} sh -c '\
 	  run={}; level=$${run#level}; level=$${level%_sign*}; sign=$${run#*_sign}; \
 	  dir=$(CURDIR)/$(BUILD)/tests/top_delay_sweep/$$run; mkdir -p $$dir; \
-	  $(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$$dir +seed=12 +case=delay \
+	  $(BUILD)/trial/top/Vtb +verilator+rand+reset+2 +test_dir=$$dir +seed=12 +case=delay \
 	    +level_db=$$level +doppler_sign=$$sign +hold_ms=160 > $$dir/log 2>&1; \
 	  $(PYTHON) -m tgmodel.records delay --dir $$dir > $$dir/check.log 2>&1; \
 	  echo "$$run: $$(tail -1 $$dir/log), $$(tail -1 $$dir/check.log)"'
@@ -63,15 +63,15 @@ top-delay: $(BUILD)/bench/top/stamp
 UC5_ARGS := +case=four +cn0_db=50 +max_cycles=300000000
 
 .PHONY: top-uc5 top-uc5-imbalance
-top-uc5: $(BUILD)/bench/top/stamp
+top-uc5: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_uc5 && mkdir -p $(BUILD)/tests/top_uc5
-	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc5 \
+	$(BUILD)/trial/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc5 \
 	  +seed=21 $(UC5_ARGS) +imbalance_db=0 | tee $(BUILD)/tests/top_uc5/log
 	$(PYTHON) -m tgmodel.records four --dir $(BUILD)/tests/top_uc5 --lock-within 2.0
 
-top-uc5-imbalance: $(BUILD)/bench/top/stamp
+top-uc5-imbalance: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_uc5_imbalance && mkdir -p $(BUILD)/tests/top_uc5_imbalance
-	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 \
+	$(BUILD)/trial/top/Vtb +verilator+rand+reset+2 \
 	  +test_dir=$(CURDIR)/$(BUILD)/tests/top_uc5_imbalance +seed=22 $(UC5_ARGS) +imbalance_db=3 \
 	  | tee $(BUILD)/tests/top_uc5_imbalance/log
 	$(PYTHON) -m tgmodel.records four --dir $(BUILD)/tests/top_uc5_imbalance --lock-within 2.0
@@ -116,8 +116,8 @@ top_range_TIMEOUT := 1500
 TOP_LIVE_RUNS := commits corners range
 
 .PHONY: $(addprefix top-,$(TOP_LIVE_RUNS))
-$(addprefix top-,$(TOP_LIVE_RUNS)): top-%: $(BUILD)/bench/top/stamp
+$(addprefix top-,$(TOP_LIVE_RUNS)): top-%: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_$* && mkdir -p $(BUILD)/tests/top_$*
-	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_$* \
+	$(BUILD)/trial/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_$* \
 	  +seed=41 +case=$* +hold_ms=300 $(if $(filter range,$*),+cn0_db=66) | tee $(BUILD)/tests/top_$*/log
 	$(TOPCASES) $* --dir $(BUILD)/tests/top_$*

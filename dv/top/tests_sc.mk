@@ -13,8 +13,8 @@ top_subc_TIMEOUT := 1500
 
 # BPSK at 64 ksym/s from the ADC port, line search, 250 ms, outside make test
 .PHONY: top-bpsk
-top-bpsk: $(BUILD)/bench/top/stamp
+top-bpsk: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_bpsk && mkdir -p $(BUILD)/tests/top_bpsk
-	$(BUILD)/bench/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_bpsk \
+	$(BUILD)/trial/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_bpsk \
 	  +seed=5 +case=bpsk | tee $(BUILD)/tests/top_bpsk/log
 	$(PYTHON) -m tgmodel.sc top --dir $(BUILD)/tests/top_bpsk
