@@ -14,7 +14,7 @@ package tg_demod_pkg;
   localparam int unsigned SubcLatency = 8;  // pm sample to subcarrier-mixed sample
   localparam int unsigned TelDelay = RotLatency + SubcLatency + 1;  // cs_i to synchronizer input
   localparam int unsigned SyncLatency = 13;  // synchronizer input to sym_o
-  localparam int unsigned QarmLatency = 3;  // sym_o to qsym_o
+  localparam int unsigned QarmLatency = 5;  // sym_o to qsym_o
 
   // ===========================================================================
   // Symbol synchronizer

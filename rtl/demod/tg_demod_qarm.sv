@@ -27,7 +27,7 @@ module tg_demod_qarm
   localparam int unsigned QSumW = SymIqW + QPosW;
   localparam int unsigned ProdW = 2 * SymIqW;
   localparam int unsigned CorrW = ProdW + 2;
-  localparam int unsigned CorrShift = 6;
+  localparam int unsigned CorrShift = 8;
   localparam int unsigned MulLat = 2;
   localparam logic signed [CorrW-1:0] CorrMax = {1'b0, {(CorrW - 1) {1'b1}}};
 
@@ -51,7 +51,29 @@ module tg_demod_qarm
   end
 
   // ===========================================================================
-  // Q symbol accumulation
+  // Symbol input
+  // ===========================================================================
+
+  // a local copy, so the symbol register of the synchronizer drives few loads
+  logic                     in_valid_q;
+  logic        [ ChanW-1:0] in_chan_q;
+  logic signed [SymIqW-1:0] in_q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= sym_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_chan_q <= sym_i.chan;
+    in_q_q    <= sym_i.q;
+  end
+
+  // ===========================================================================
+  // Channel state read
   // ===========================================================================
 
   logic signed [NumChan-1:0][SymIqW-1:0] prev_q;
@@ -59,24 +81,57 @@ module tg_demod_qarm
   logic        [NumChan-1:0][ QPosW-1:0] count_q;
   logic signed [NumChan-1:0][ QSumW-1:0] qsum_q;
   logic        [NumChan-1:0][ QPosW-1:0] offset_q;
-  logic        [NumChan-1:0]             in_we;
 
-  logic        [  ChanW-1:0]             in_chan;
-  logic        [  QPosW-1:0]             in_mask;
-  logic        [  QPosW-1:0]             in_pos;
-  logic                                  in_first;
-  logic                                  in_last;
-  logic signed [  QSumW-1:0]             in_sum;
+  logic                                  rd_valid_q;
+  logic        [  ChanW-1:0]             rd_chan_q;
+  logic signed [ SymIqW-1:0]             rd_q_q;
+  logic signed [ SymIqW-1:0]             rd_prev_q;
+  logic                                  rd_corr_q;
+  logic        [  QPosW-1:0]             rd_count_q;
+  logic        [  QPosW-1:0]             rd_offset_q;
+  logic        [  QPosW-1:0]             rd_log2_q;
+  logic signed [  QSumW-1:0]             rd_qsum_q;
 
-  assign in_chan  = sym_i.chan;
-  assign in_mask  = QPosW'((1 << log2_rate[in_chan]) - 1);
-  assign in_pos   = count_q[in_chan] & in_mask;
-  assign in_first = in_pos == offset_q[in_chan];
-  assign in_last  = in_pos == ((offset_q[in_chan] - QPosW'(1)) & in_mask);
-  assign in_sum   = in_first ? QSumW'(sym_i.q) : $signed(qsum_q[in_chan]) + QSumW'(sym_i.q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= in_valid_q && run[in_chan_q];
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    rd_chan_q   <= in_chan_q;
+    rd_q_q      <= in_q_q;
+    rd_prev_q   <= prev_q[in_chan_q];
+    rd_corr_q   <= have_prev_q[in_chan_q] && track[in_chan_q];
+    rd_count_q  <= count_q[in_chan_q];
+    rd_offset_q <= offset_q[in_chan_q];
+    rd_log2_q   <= log2_rate[in_chan_q];
+    rd_qsum_q   <= qsum_q[in_chan_q];
+  end
+
+  // ===========================================================================
+  // Q symbol accumulation
+  // ===========================================================================
+
+  logic        [NumChan-1:0] acc_we;
+  logic        [  QPosW-1:0] acc_mask;
+  logic        [  QPosW-1:0] acc_pos;
+  logic                      acc_first;
+  logic                      acc_last;
+  logic signed [  QSumW-1:0] acc_sum;
+
+  assign acc_mask  = QPosW'((1 << rd_log2_q) - 1);
+  assign acc_pos   = rd_count_q & acc_mask;
+  assign acc_first = acc_pos == rd_offset_q;
+  assign acc_last  = acc_pos == ((rd_offset_q - QPosW'(1)) & acc_mask);
+  assign acc_sum   = acc_first ? QSumW'(rd_q_q) : rd_qsum_q + QSumW'(rd_q_q);
+
+  // A channel's state is read one cycle before it is written, which is safe
+  // because the symbols of one channel are at least 4 cycles apart.
   for (genvar c = 0; c < NumChan; c++) begin : g_acc
-    assign in_we[c] = sym_i.valid && (sym_i.chan == ChanW'(c));
+    assign acc_we[c] = rd_valid_q && (rd_chan_q == ChanW'(c));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -89,11 +144,11 @@ module tg_demod_qarm
         have_prev_q[c] <= 1'b0;
         count_q[c]     <= '0;
         qsum_q[c]      <= '0;
-      end else if (in_we[c]) begin
-        prev_q[c]      <= sym_i.q;
+      end else if (acc_we[c]) begin
+        prev_q[c]      <= rd_q_q;
         have_prev_q[c] <= 1'b1;
-        count_q[c]     <= count_q[c] + QPosW'(1);
-        qsum_q[c]      <= in_sum;
+        count_q[c]     <= rd_count_q + QPosW'(1);
+        qsum_q[c]      <= acc_sum;
       end
     end
   end
@@ -107,7 +162,6 @@ module tg_demod_qarm
   logic        [ChanW-1:0] q1_chan_q;
   logic        [QPosW-1:0] q1_pos_q;
   logic        [QPosW-1:0] q1_log2_q;
-  logic                    q1_corr_q;
   logic signed [QSumW-1:0] q1_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,17 +169,16 @@ module tg_demod_qarm
       q1_valid_q <= 1'b0;
       q1_emit_q  <= 1'b0;
     end else begin
-      q1_valid_q <= sym_i.valid && run[in_chan];
-      q1_emit_q  <= sym_i.valid && run[in_chan] && in_last;
+      q1_valid_q <= rd_valid_q && rd_corr_q;
+      q1_emit_q  <= rd_valid_q && acc_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    q1_chan_q <= in_chan;
-    q1_pos_q  <= in_pos;
-    q1_log2_q <= log2_rate[in_chan];
-    q1_corr_q <= have_prev_q[in_chan] && track[in_chan];
-    q1_sum_q  <= in_sum;
+    q1_chan_q <= rd_chan_q;
+    q1_pos_q  <= acc_pos;
+    q1_log2_q <= rd_log2_q;
+    q1_sum_q  <= acc_sum;
   end
 
   logic                    q2_emit_q;
@@ -182,83 +235,96 @@ module tg_demod_qarm
       .Stages(MulLat)
   ) u_mul_corr (
       .clk_i(clk_i),
-      .a_i  (sym_i.q),
-      .b_i  ($signed(prev_q[in_chan])),
+      .a_i  (rd_q_q),
+      .b_i  (rd_prev_q),
       .p_o  (corr_prod)
   );
 
   // one tag stage, because the multiplier registers its own operands
   logic             corr_valid_q;
   logic [ChanW-1:0] corr_chan_q;
+  logic [ChanW-1:0] corr_chan_n_q;
   logic [QPosW-1:0] corr_pos_q;
   logic [QPosW-1:0] corr_log2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corr_valid_q <= 1'b0;
-      corr_chan_q  <= '0;
-      corr_pos_q   <= '0;
-      corr_log2_q  <= '0;
+      corr_valid_q  <= 1'b0;
+      corr_chan_q   <= '0;
+      corr_chan_n_q <= '1;
+      corr_pos_q    <= '0;
+      corr_log2_q   <= '0;
     end else begin
-      corr_valid_q <= q1_valid_q && q1_corr_q;
-      corr_chan_q  <= q1_chan_q;
-      corr_pos_q   <= q1_pos_q;
-      corr_log2_q  <= q1_log2_q;
+      corr_valid_q  <= q1_valid_q;
+      corr_chan_q   <= q1_chan_q;
+      corr_chan_n_q <= ~q1_chan_q;
+      corr_pos_q    <= q1_pos_q;
+      corr_log2_q   <= q1_log2_q;
     end
   end
+
+  // Every update reads the sums of all positions of its channel once, for
+  // the update and for the comparison. The channel is held twice, the second
+  // copy inverted so that synthesis does not merge the two, and each copy
+  // selects half of the positions.
+  localparam int unsigned HalfPos = NumPos / 2;
 
   logic signed [NumChan-1:0][NumPos-1:0][CorrW-1:0] corr_q;
 
-  logic                                             c1_valid_q;
-  logic        [  ChanW-1:0]                        c1_chan_q;
-  logic        [  QPosW-1:0]                        c1_pos_q;
-  logic        [  QPosW-1:0]                        c1_log2_q;
-  logic signed [  CorrW-1:0]                        c1_old_q;
-  logic signed [  CorrW-1:0]                        c1_prod_q;
+  logic                                             w_valid_q;
+  logic        [  ChanW-1:0]                        w_chan_q;
+  logic        [  QPosW-1:0]                        w_pos_q;
+  logic        [  QPosW-1:0]                        w_log2_q;
+  logic signed [  CorrW-1:0]                        w_prod_q;
+  logic signed [ NumPos-1:0][ CorrW-1:0]            w_sums_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
     end else begin
-      c1_valid_q <= corr_valid_q;
+      w_valid_q <= corr_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    c1_chan_q <= corr_chan_q;
-    c1_pos_q  <= corr_pos_q;
-    c1_log2_q <= corr_log2_q;
-    c1_old_q  <= $signed(corr_q[corr_chan_q][corr_pos_q]);
-    c1_prod_q <= CorrW'(corr_prod);
+    w_chan_q <= corr_chan_q;
+    w_pos_q  <= corr_pos_q;
+    w_log2_q <= corr_log2_q;
+    w_prod_q <= CorrW'(corr_prod);
+    for (int p = 0; p < HalfPos; p++) begin
+      w_sums_q[p]         <= corr_q[corr_chan_q][p];
+      w_sums_q[p+HalfPos] <= corr_q[~corr_chan_n_q][p+HalfPos];
+    end
   end
 
-  // the sum is selected in one stage and updated in the next
-  logic                    u1_valid_q;
-  logic        [ChanW-1:0] u1_chan_q;
-  logic        [QPosW-1:0] u1_pos_q;
-  logic        [QPosW-1:0] u1_log2_q;
-  logic signed [CorrW-1:0] u1_old_q;
-  logic signed [CorrW-1:0] u1_step_q;
+  logic                                u_valid_q;
+  logic        [ ChanW-1:0]            u_chan_q;
+  logic        [ QPosW-1:0]            u_pos_q;
+  logic        [ QPosW-1:0]            u_log2_q;
+  logic signed [ CorrW-1:0]            u_old_q;
+  logic signed [ CorrW-1:0]            u_step_q;
+  logic signed [NumPos-1:0][CorrW-1:0] u_sums_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      u1_valid_q <= 1'b0;
+      u_valid_q <= 1'b0;
     end else begin
-      u1_valid_q <= c1_valid_q;
+      u_valid_q <= w_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    u1_chan_q <= c1_chan_q;
-    u1_pos_q  <= c1_pos_q;
-    u1_log2_q <= c1_log2_q;
-    u1_old_q  <= c1_old_q;
-    u1_step_q <= c1_prod_q - c1_old_q;
+    u_chan_q <= w_chan_q;
+    u_pos_q  <= w_pos_q;
+    u_log2_q <= w_log2_q;
+    u_old_q  <= w_sums_q[w_pos_q];
+    u_step_q <= w_prod_q - $signed(w_sums_q[w_pos_q]);
+    u_sums_q <= w_sums_q;
   end
 
   logic signed [CorrW-1:0] corr_next;
 
-  assign corr_next = u1_old_q + (u1_step_q >>> CorrShift);
+  assign corr_next = u_old_q + (u_step_q >>> CorrShift);
 
   for (genvar c = 0; c < NumChan; c++) begin : g_corr
     for (genvar p = 0; p < NumPos; p++) begin : g_pos
@@ -267,7 +333,7 @@ module tg_demod_qarm
           corr_q[c][p] <= '0;
         end else if (!run[c] || !keep[c]) begin
           corr_q[c][p] <= '0;
-        end else if (u1_valid_q && (u1_chan_q == ChanW'(c)) && (u1_pos_q == QPosW'(p))) begin
+        end else if (u_valid_q && (u_chan_q == ChanW'(c)) && (u_pos_q == QPosW'(p))) begin
           corr_q[c][p] <= corr_next;
         end
       end
@@ -287,47 +353,36 @@ module tg_demod_qarm
     return (b.value < a.value) ? b : a;
   endfunction
 
-  // the tree reads the sums one cycle after the write
-  logic                 c2_valid_q;
-  logic                 l1_valid_q;
-  logic  [   ChanW-1:0] c2_chan_q;
-  logic  [   QPosW-1:0] c2_log2_q;
-  logic                 m1_valid_q;
-  logic  [   ChanW-1:0] m1_chan_q;
-  cand_t [NumPos/2-1:0] m1_q;
-  cand_t [  NumPos-1:0] leaf;
+  // the leaves hold the channel's sums with the new one in place
+  logic                                  l1_valid_q;
+  logic        [   ChanW-1:0]            l1_chan_q;
+  cand_t       [  NumPos-1:0]            leaf;
+  cand_t       [  NumPos-1:0]            leaf_q;
+  logic                                  m1_valid_q;
+  logic        [   ChanW-1:0]            m1_chan_q;
+  cand_t       [NumPos/2-1:0]            m1_q;
+
+  // positions beyond the ratio never win
+  logic signed [  NumPos-1:0][CorrW-1:0] leaf_value;
+
+  for (genvar p = 0; p < NumPos; p++) begin : g_leaf
+    assign leaf_value[p] = (p > ((1 << u_log2_q) - 1)) ? CorrMax :
+        (u_pos_q == QPosW'(p)) ? corr_next : u_sums_q[p];
+    assign leaf[p] = '{value: leaf_value[p], pos: QPosW'(p)};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c2_valid_q <= 1'b0;
       l1_valid_q <= 1'b0;
       m1_valid_q <= 1'b0;
     end else begin
-      c2_valid_q <= u1_valid_q;
-      l1_valid_q <= c2_valid_q;
+      l1_valid_q <= u_valid_q;
       m1_valid_q <= l1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    c2_chan_q <= u1_chan_q;
-    c2_log2_q <= u1_log2_q;
-  end
-
-  // positions beyond the ratio never win
-  logic signed [NumPos-1:0][CorrW-1:0] leaf_value;
-
-  for (genvar p = 0; p < NumPos; p++) begin : g_leaf
-    assign leaf_value[p] = (p > ((1 << c2_log2_q) - 1)) ? CorrMax : corr_q[c2_chan_q][p];
-    assign leaf[p]       = '{value: leaf_value[p], pos: QPosW'(p)};
-  end
-
-  // the leaves are registered before the first comparison
-  logic  [ ChanW-1:0] l1_chan_q;
-  cand_t [NumPos-1:0] leaf_q;
-
-  always_ff @(posedge clk_i) begin
-    l1_chan_q <= c2_chan_q;
+    l1_chan_q <= u_chan_q;
     leaf_q    <= leaf;
   end
 

@@ -28,3 +28,14 @@ demod_$(1)_TIMEOUT := 600
 endef
 
 $(foreach case,$(DEMOD_CASES),$(eval $(call demod_test,$(case))))
+
+BENCHES += demod_qarm
+demod_qarm_TOP    := tb_demod_qarm
+demod_qarm_FLIST  := rtl/tg_backend.f
+demod_qarm_SRCS   := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/unit/demod/tb_demod_qarm.sv
+demod_qarm_VFLAGS := -MAKEFLAGS OPT_FAST=-O2
+
+TESTS += demod_qarm_noise
+demod_qarm_noise_BENCH   := demod_qarm
+demod_qarm_noise_ARGS    := +seed=48
+demod_qarm_noise_TIMEOUT := 600
