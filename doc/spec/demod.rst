@@ -303,7 +303,7 @@ updates the sum of its position:
 
 .. code-block:: text
 
-   C_p = C_p + floor((q_k q_(k-1) - C_p) / 64)         p = p_k
+   C_p = C_p + floor((q_k q_(k-1) - C_p) / 256)        p = p_k
 
 Successive integrals inside one Q symbol carry the same data and give a
 positive mean, and integrals across a Q boundary give a mean of 0. The
@@ -312,12 +312,21 @@ to 2^n - 1, the lower one on a tie, and is recomputed after every update in
 TRACK. The sums are held in COAST and cleared in every other state. o is held
 outside TRACK and is 0 after a start. ``status_o[c].q_offset`` is o.
 
+The sums average over 256 updates of each position, so noise does not move
+the offset once it has settled. A change of o in TRACK inserts or drops a Q
+symbol, and every later Q symbol would then be paired with the wrong data.
+With a Q-arm Es/N0 of -4.5 dB per I symbol, as in the line-search case at
+60 dB-Hz with Q 10 dB below I at half the I rate, a filter of 64 updates
+moved o a few times per second of 256 ksym/s symbols. The sums follow a
+change of the true boundary, such as a slip of the I count, with a time
+constant of 256 x 2^n I symbols.
+
 A Q symbol starts at each I symbol with p_k = o and ends with the I symbol at
 position (o - 1) mod 2^n. Its value is the rounded mean of its I-rate
 integrals, floor((sum q_k + 2^(n-1)) / 2^n) for n > 0 and q_k for n = 0, so
 it has the scale of ``sym_o.q``. The first Q symbol after a start, and the one
 during which o changes, can hold fewer or more I symbols. Each Q symbol is
-passed to tg_demod_soft as a ``qsym_t`` record 3 cycles after the ``sym_o`` of
+passed to tg_demod_soft as a ``qsym_t`` record 5 cycles after the ``sym_o`` of
 its last I symbol (QarmLatency).
 
 3.6.4.4 Subcarrier Loop
