@@ -453,4 +453,8 @@ module tg_demod_qarm
   `TG_ASSERT_NEXT(a_qsym_spacing, qsym_o.valid, !qsym_o.valid)
   `TG_ASSERT_INIT(a_tree_size, NumPos == 8)
 
+  // the sums are read two cycles before they are written
+  `TG_ASSERT_IMPL(a_update_spacing, u_valid_q, !w_valid_q && !corr_valid_q)
+  `TG_ASSERT_IMPL(a_read_spacing, acc_we != '0, !in_valid_q)
+
 endmodule
