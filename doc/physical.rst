@@ -167,15 +167,19 @@ tg_chan      227,440   2,849,162    -3.152   g_lane[0].u_lane.u_sincos.quadrant2
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
-tg_demod     275,805   3,039,973    -8.643   u_sync.u_dump.sym_o[129]                     u_qarm.qsum_q[55]
+tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
 tg_rng       160,674   1,849,385    -14.11   pm_q[17]                                     g_lane[1].u_corr.nco_q
 tg_meas      45,856    674,666      -0.895   input port loop_i                            u_rec.loop_q
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
 ============ ========= ============ ======== ============================================ ============================================
 
-The tg_chan and tg_demod figures were taken before the change to tg_sincos
-that removed the quadrant select ahead of its products. tg_acq and tg_sup hold
+The tg_chan figures were taken before the change to tg_sincos that removed
+the quadrant select ahead of its products. In tg_demod the UQPSK Q arm
+registers each symbol on entry and reads the state of its channel one stage
+before the arithmetic, so the symbol register of the synchronizer no longer
+sets the worst path. That path now runs from the rotation's channel register
+(173 loads) to the block sums of the residual-phase loop. tg_acq and tg_sup hold
 constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
