@@ -167,15 +167,19 @@ tg_chan      228,278   2,859,101    -0.744   g_lane[1].u_lane.u_sincos.slope_q[2
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
-tg_demod     275,805   3,039,973    -8.643   u_sync.u_dump.sym_o[129]                     u_qarm.qsum_q[55]
+tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
 tg_rng       159,003   1,841,272    -1.630   u_polar.u_cordic.shift_x_q[1]                u_polar.u_cordic.y_q[35]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
 ============ ========= ============ ======== ============================================ ============================================
 
-The tg_chan and tg_demod figures were taken before the change to tg_sincos
-that removed the quadrant select ahead of its products. tg_acq and tg_sup hold
+The tg_chan and tg_demod figures were taken before each correction product
+of tg_sincos was given its own slope register. In tg_demod the UQPSK Q arm
+registers each symbol on entry and reads the state of its channel one stage
+before the arithmetic, so the symbol register of the synchronizer no longer
+sets the worst path. That path now runs from the rotation's channel register
+(173 loads) to the block sums of the residual-phase loop. tg_acq and tg_sup hold
 constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
@@ -187,8 +191,8 @@ are pessimistic for those paths, and the flow merges registers that were
 duplicated in the RTL to split the load. About half of every netlist is
 sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
 channel register, which drives 2,337 loads because the discriminator reads
-every channel's state through one wide select, and tg_acq, tg_sup and tg_rng
-show the same pattern with 523, 1,067 and 165 loads. Keeping such state in a
+every channel's state through one wide select, and tg_acq and tg_sup
+show the same pattern with 523 and 1,067 loads. Keeping such state in a
 register file read at one address is the fix. With the ABC area script tg_csr gave
 100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
 script stays.
