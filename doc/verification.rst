@@ -233,29 +233,35 @@ wanders over about the loop's natural period. From 10 dB up the timing lock must
 acquisition time is checked against the bound stated in the specification of
 the symbol synchronizer. The following table lists the tests.
 
-=============== =================================================================
-Test            Stimulus and checks
-=============== =================================================================
-demod_bpsk_1k   BPSK at 1, 16 and 256 ksym/s and 15 dB Es/N0 for 360, 960 and
-demod_bpsk_16k  3072 symbols, timing phases spread over the symbol, symbol
-demod_bpsk_256k clocks 1e-4 fast or slow, errors of ``soft_o`` and ``sym_o``
-demod_qpsk      QPSK at 64 ksym/s and 15 dB, soft symbols alternate I and Q,
-                errors on both branches
-demod_uqpsk     UQPSK with Q 10 dB below I at 64 ksym/s and 25 dB in three runs
-                with a reset between them: Q at the I rate over 4 from every
-                offset twice, with early and late timing phases, over 2 from
-                both offsets, and at the I rate. I errors from timing lock, Q
-                errors and the Q symbol count over the second half,
-                ``q_offset`` steady there and equal to the plant's Q start in
-                the count of ``sym_o`` symbols
-demod_snr       BPSK at 3, 10 and 17 dB and QPSK at 10 dB, 256 ksym/s, 150 ms,
-                every reported SNR in the last third of the run within 1 dB of
-                truth, soft amplitude there within 1 dB of four different
-                targets
-demod_subc      PM with a BPSK sine subcarrier at 64 to 256 kHz and 8 ksym/s,
-                subcarrier and timing lock, soft symbols against the subcarrier
-                data
-=============== =================================================================
+================= =================================================================
+Test              Stimulus and checks
+================= =================================================================
+demod_bpsk_1k     BPSK at 1, 16 and 256 ksym/s and 15 dB Es/N0 for 360, 960 and
+demod_bpsk_16k    3072 symbols, timing phases spread over the symbol, symbol
+demod_bpsk_256k   clocks 1e-4 fast or slow, errors of ``soft_o`` and ``sym_o``
+demod_qpsk        QPSK at 64 ksym/s and 15 dB, soft symbols alternate I and Q,
+                  errors on both branches
+demod_uqpsk       UQPSK with Q 10 dB below I at 64 ksym/s and 25 dB in three runs
+                  with a reset between them: Q at the I rate over 4 from every
+                  offset twice, with early and late timing phases, over 2 from
+                  both offsets, and at the I rate. I errors from timing lock, Q
+                  errors and the Q symbol count over the second half,
+                  ``q_offset`` steady there and equal to the plant's Q start in
+                  the count of ``sym_o`` symbols
+demod_snr         BPSK at 3, 10 and 17 dB and QPSK at 10 dB, 256 ksym/s, 150 ms,
+                  every reported SNR in the last third of the run within 1 dB of
+                  truth, soft amplitude there within 1 dB of four different
+                  targets
+demod_subc        PM with a BPSK sine subcarrier at 64 to 256 kHz and 8 ksym/s,
+                  subcarrier and timing lock, soft symbols against the subcarrier
+                  data
+demod_qarm_noise  tg_demod_qarm alone, four channels in turn at Q ratios 2, 2, 4
+                  and 8 with Q started at I boundaries 1, 0, 3 and 5, Q-arm Es/N0
+                  of -4.5 dB per I symbol, 400,000 I symbols per channel. The
+                  offset equals the Q start and is unchanged after 8,192 symbols,
+                  and every later Q symbol equals the rounded mean of its
+                  integrals, QarmLatency cycles after its last one
+================= =================================================================
 
 3 Plant and outside models
 ==========================
@@ -598,8 +604,8 @@ false-lock events after lock            none, and COUNTS reads 0 after the index
 events up to the clipping bursts        no state, slip, lock-loss or detection event
 events after lock                       no SEARCH entry and no detection, so lock is kept or
                                         regained from memory, and the last record is locked
-tone phase in TRACK at 1.4 rad and after IF tone phase within 6 sigma + 0.01 cycles
-each AGC step
+tone phase in TRACK at 1.4 rad and      IF tone phase within 6 sigma + 0.01 cycles
+after each AGC step
 AGC word 30 ms after the step down      30 dB above the word before it within 1 dB (51.2 LSB
                                         per dB of the VGA model)
 AGC word 30 ms after the step back up   the word before the step down within 1 dB
@@ -835,7 +841,7 @@ early. The phase snapshot of the third epoch is withheld from the core, so
 every channel's record of that epoch waits for the time-out. The following
 table lists the checks.
 
-=================== =====================================================================
+=================== ============================================================================
 Test                Checks
 =================== ============================================================================
 backend_meas_tones  record format, one record per channel and epoch, loop frequency and Doppler
@@ -861,7 +867,6 @@ backend_meas_events epoch times exactly on the free-running schedule from T0 = 0
 A restart of the schedule by a valid edge, the missing decision and the
 restored event need two edges a PPS period apart, which is 1 s of simulation
 (about an hour of run time on this bench), and are not run.
-=======
 5.7 Bad Lock, Fades and Slips
 -----------------------------
 

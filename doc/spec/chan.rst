@@ -246,7 +246,7 @@ floor division and with sat16 and sat17 limiting to 16 and 17 signed bits.
 PowerX1 (and the unused code 3) passes x unchanged. Relative to full scale
 (32768), x2 is (x/32768)^2 with a gain of 2^3 (18.1 dB), and x4 is
 (x/32768)^4 with a gain of 2^7 (42.1 dB). The output saturates only where
-|x| exceeds 0.354 of full scale (-9.0 dBFS) for x2 and 0.297 of full scale
+abs(x) exceeds 0.354 of full scale (-9.0 dBFS) for x2 and 0.297 of full scale
 (-10.5 dBFS) for x4. The scaling is chosen for a noise-dominated channel
 stream near -22 dBFS rms, where x2 lies near -23 dBFS rms and x4 near
 -32 dBFS rms, and for a strong constant-envelope signal up to -12 dBFS, which

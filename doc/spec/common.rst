@@ -117,7 +117,7 @@ angle_o     out   logic signed [31:0]          atan2(y, x) in cycles Q0.32, [-0.
 
 The first stage folds the vector into the first octant. It takes one's
 complement absolute values, so a negative coordinate is taken 1 LSB closer to
-zero, and swaps x and y when |y| > |x|. Sixteen micro-rotations by atan(2^-i),
+zero, and swaps x and y when abs(y) > abs(x). Sixteen micro-rotations by atan(2^-i),
 i = 1 to 16, follow, on x and y with three fraction bits. The output stage adds
 a final turn of ±atan(2^-17) toward the sign of the remaining y, unfolds the
 octant and writes the results. The angle constants are atan(2^-i)/2π rounded to

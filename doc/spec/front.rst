@@ -100,7 +100,7 @@ The output for centre sample n (n even) is
 so the output carries a gain of exactly 4 relative to h applied to y. I is
 exact, and Q is rounded half up from 16 fractional bits. A full-scale IF tone of
 amplitude A codes gives a baseband tone of amplitude 2A LSB (16,382 for
-A = 8191). |I| is at most 16,384 and |Q| at most 26,970, so the 16-bit output
+A = 8191). abs(I) is at most 16,384 and abs(Q) at most 26,970, so the 16-bit output
 never saturates and needs no clipping.
 
 The response of h, referred to its DC gain, is given in the following table
