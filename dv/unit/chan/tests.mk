@@ -28,3 +28,10 @@ chan_$(1)_POST  := python3 -m tgmodel.chan check --dir $$$$TEST_DIR
 endef
 
 $(foreach case,$(CHAN_CASES),$(eval $(call chan_test,$(case))))
+
+# x^2 and x^4 of a tone that steps up to near full scale, past both limits
+TESTS += chan_power
+chan_power_BENCH := chan
+chan_power_ARGS  := +seed=25
+chan_power_PRE   := python3 -m tgmodel.chanpower vectors --seed 25 --out $$TEST_DIR
+chan_power_POST  := python3 -m tgmodel.chanpower check --dir $$TEST_DIR
