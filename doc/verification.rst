@@ -163,6 +163,10 @@ chan_branch     power laws x, x^2, x^4 and x on the four channels, branch output
                 of the channel stream, the acquisition branch and the loop branch
 chan_reset      reset in mid-traffic with new NCO words and epochs after it,
                 every output exact from the first defined sample
+chan_power      one tone stepping from 0.15 to 0.8 of full scale, x^2 on channels
+                0 and 2 and x^4 on 1 and 3, branch outputs exact, and at least
+                100 power-law outputs of each channel at the 16-bit limit and 100
+                below half scale (model ``tgmodel.chanpower``)
 =============== =================================================================
 
 2.3 tg_acq
@@ -255,6 +259,57 @@ demod_snr       BPSK at 3, 10 and 17 dB and QPSK at 10 dB, 256 ksym/s, 150 ms,
 demod_subc      PM with a BPSK sine subcarrier at 64 to 256 kHz and 8 ksym/s,
                 subcarrier and timing lock, soft symbols against the subcarrier
                 data
+=============== =================================================================
+
+2.5 tg_out
+----------
+
+The bench ``dv/unit/out/tb_out.sv`` drives tg_out alone through its ports, with
+time_i starting just below 2^33 so that the upper timestamp word changes. It
+holds its own model of the record formats of the interface document (section
+6). Every record offered with its source enabled is entered by key: the record
+number in the second word of a measurement record, the channel, branch and
+record count of a soft-symbol record, and the argument of an event, which the
+bench numbers. A received record must match its entry word for word, no record
+may arrive twice, and within a source the records must arrive in the order they
+were completed. The sink checks that TDATA and TLAST hold while stalled and
+that LENGTH matches TLAST. overflow_o must be high in exactly the cycles in
+which ``status_o.overflow`` has just changed, and ``fifo_words`` must never
+exceed 2048.
+
+At each drain the bench waits for the FIFO to empty with the sink ready and
+then requires that ``status_o.overflow`` equals the records offered and never
+received, that the sequence gaps plus the numbers not yet used equal the same
+count, and that ``status_o.next_seq`` equals the records received plus the
+records lost. The following table lists the tests.
+
+=============== =================================================================
+Test            Stimulus and checks
+=============== =================================================================
+out_events      three events in every cycle for 3000 cycles with the sink
+                ready, so that only the event queue drops. At least
+                3 x 3000 - 16 - 3000 / 6 - 1 events must be lost, because the
+                arbiter holds a 5-word record for six cycles, and the events
+                kept from one cycle must precede in source order those dropped.
+                Then 500 cycles with EVENT_EN clear (no sequence number used),
+                the sink held for 12,288 cycles of events with the FIFO filled
+                to at least 2046 rows, and 20,000 cycles of random bursts
+                against random stalls
+out_symbols     four rounds of symbols alone with no drop allowed, then 16
+                rounds in which every packer receives 31 symbols and then the
+                32nd in eight cycles running, against 32-word measurement
+                records and events, with the sink ready and at least one
+                soft-symbol record dropped at the full queue. Then SYMBOL_EN
+                cleared with partial records, where every packer must restart
+                at record count 0, and 16 rounds with the sink held
+out_meas        3-word records in every cycle, with at least one dropped at the
+                staging buffer, then 40 rounds of every length from 3 to 32
+                with gaps, MEAS_EN toggled at random and other sources mixed in
+out_meas_short  as out_meas with 2-word records, the shortest the interface
+                allows
+out_reset       six resets in mid-traffic with stalls or a held sink, status
+                zero after each, then traffic from the first cycle after it
+                with the accounting above
 =============== =================================================================
 
 3 Plant and outside models
@@ -1018,6 +1073,17 @@ regs_stream     free-running epochs at the smallest step (2^15 cycles) on four c
 regs_reset      resets cutting a write in each of its three cycles, an access held
                 through reset, an access in the first cycle after reset, a reset pulse
                 with no clock edge and resets in the middle of a record
+regs_dds        DDS word of a channel that never ran, then four channels in SEARCH at
+                nominal words of both signs, each selected twice by DDS_CHAN, and five
+                DDS_SCALE values from 0 to 0xFFFFFFFF. The first word must follow a
+                DDS_CHAN write within 16 cycles, and every word must equal
+                sat32(((3 x 2^39 - NOMINAL) x DDS_SCALE + 2^40) >> 41), because in
+                SEARCH the frequency integrator holds the nominal word with no rate.
+                dds_word_o must read 0 after reset
+regs_epoch      two channels running with EPOCH_STEP at 2^31 - 1 (no measurement record
+                in 150,000 cycles), EPOCH_STEP_LO written alone (still none), then the
+                high word written to make exactly 2^31 (one epoch per 2^15 cycles), and
+                back to 0x7FFF0000 (none after 40,000 cycles)
 =============== ===========================================================================
 
 6.2 Stall Length

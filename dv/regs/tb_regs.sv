@@ -135,6 +135,17 @@ module tb_regs;
     if (!rst_ni) check_reset_outputs("assertion");
   end
 
+  // every DDS word update with the cycle in which dds_valid_o was high
+  longint        dds_cycles[$];
+  logic   [31:0] dds_words [$];
+
+  always @(posedge clk) begin
+    if (run_q && dds_valid === 1'b1) begin
+      dds_cycles.push_back(cycle);
+      dds_words.push_back(dds_word);
+    end
+  end
+
   // ===========================================================================
   // APB master
   // ===========================================================================
@@ -685,6 +696,8 @@ module tb_regs;
       "irq":    test_irq();
       "stream": test_stream();
       "reset":  test_reset();
+      "dds":    test_dds();
+      "epoch":  test_epoch();
       default:  tb_error($sformatf("unknown case %s", test_case));
     endcase
 

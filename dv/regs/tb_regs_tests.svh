@@ -990,3 +990,174 @@ task automatic test_reset();
   end
   check_after_reset();
 endtask
+
+// ============================================================================
+// DDS word
+// ============================================================================
+
+// Word of a channel whose smoothed frequency equals its integrator with no
+// rate: f >> 8 is the NCO word, g = 3 * 2^39 - f >> 8 and the word is
+// sat32((g * DDS_SCALE + 2^40) >> 41).
+function automatic logic [31:0] dds_expect(logic signed [39:0] nominal, logic [31:0] scale);
+  logic signed [95:0] g;
+  logic signed [95:0] word;
+  g    = (96'sd3 <<< 39) - 96'(nominal);
+  word = (g * $signed({64'd0, scale}) + (96'sd1 <<< 40)) >>> 41;
+  if (word < 0) return 32'h0;
+  if (word > 96'sh0_FFFF_FFFF) return 32'hFFFF_FFFF;
+  return word[31:0];
+endfunction
+
+// checks every word since cycle from against one expected value
+function automatic int dds_check_since(longint from, logic [31:0] expected, string label);
+  int n;
+  n = 0;
+  foreach (dds_cycles[i]) begin
+    if (dds_cycles[i] >= from) begin
+      n++;
+      tb_check(
+          dds_words[i] == expected, $sformatf(
+          "dds: %s word %h in cycle %0d, expected %h", label, dds_words[i], dds_cycles[i], expected
+          ));
+    end
+  end
+  return n;
+endfunction
+
+// first update at or after cycle from, -1 if none
+function automatic longint dds_first_after(longint from);
+  foreach (dds_cycles[i]) if (dds_cycles[i] >= from) return dds_cycles[i];
+  return -1;
+endfunction
+
+task automatic dds_select(int chan);
+  reg_write(AddrMeasCtrl, 32'h0000_0A00 | (32'(chan) << 16));
+endtask
+
+task automatic test_dds();
+  logic signed [39:0] nominal[NumChan];
+  logic        [31:0] scales [      $];
+  logic        [31:0] scale;
+  longint             start;
+  longint             first;
+  int                 n;
+
+  nominal = '{
+      -40'sd23_571_234_567,
+      40'sd17_000_000_001,
+      -40'sd400_000_000_000,
+      40'sd123_456_789_012
+  };
+  scales = '{32'hB000_0000, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0000_0001, 32'h8000_0000};
+  forget_traffic_status();
+
+  tb_info("word of a channel that never ran, after reset");
+  tb_check(dds_word === 32'h0, $sformatf("dds: word %h after reset", dds_word));
+  scale = scales[0];
+  reg_write(AddrDdsScale, scale);
+  dds_select(2);
+  start = last_access_cycle;
+  idle(3 * TickCycles);
+  n = dds_check_since(start, dds_expect(40'sd0, scale), "idle channel 2");
+  tb_check(n >= 1, "dds: no word after selecting an idle channel");
+
+  tb_info("four channels in SEARCH, each at its own nominal frequency");
+  for (int c = 0; c < NumChan; c++) begin
+    reg_write(model.set_addr(1'b0, c, SetNominalLo), nominal[c][31:0]);
+    reg_write(model.set_addr(1'b0, c, SetNominalHi), {24'h0, nominal[c][39:32]});
+    reg_write(model.set_addr(1'b0, c, SetSearchTimeout), 32'h0);
+    reg_write(model.set_addr(1'b0, c, SetMode), 32'h0000_0201);
+  end
+  reg_write(AddrCommit, 32'hF);
+  wait_for_pending_clear();
+  idle(4 * TickCycles);
+
+  for (int round = 0; round < 2; round++) begin
+    for (int c = 0; c < NumChan; c++) begin
+      dds_select(c);
+      start = last_access_cycle;
+      idle(32);
+      first = dds_first_after(start);
+      tb_check(first > start && first <= start + 16, $sformatf(
+               "dds: first word %0d cycles after selecting channel %0d", first - start, c));
+      idle(3 * TickCycles);
+      n = dds_check_since(start + 1, dds_expect(nominal[c], scale), $sformatf("channel %0d", c));
+      tb_check(n >= 3, $sformatf("dds: %0d words in three ticks on channel %0d", n, c));
+    end
+  end
+
+  tb_info("every scale, one channel each");
+  foreach (scales[i]) begin
+    scale = scales[i];
+    reg_write(AddrDdsScale, scale);
+    dds_select(i % NumChan);
+    start = last_access_cycle;
+    idle(3 * TickCycles);
+    n = dds_check_since(start + 1, dds_expect(nominal[i%NumChan], scale),
+                        $sformatf("scale %h", scale));
+    tb_check(n >= 3, $sformatf("dds: %0d words in three ticks with scale %h", n, scale));
+  end
+
+  tb_info("reset clears the word");
+  pulse_reset(3);
+  tb_check(dds_word === 32'h0, $sformatf("dds: word %h after reset", dds_word));
+  start = cycle;
+  idle(3 * TickCycles);
+  n = dds_check_since(start, 32'h0, "after reset");
+  tb_info($sformatf("%0d DDS words checked", dds_words.size()));
+endtask
+
+// ============================================================================
+// Epoch step limit
+// ============================================================================
+
+task automatic test_epoch();
+  longint meas_before;
+  longint start;
+
+  forget_traffic_status();
+  reg_write(AddrMeasCtrl, 32'h0000_0A00);
+  reg_write(AddrOutCtrl, 32'h7);
+
+  tb_info("EPOCH_STEP one below 2^31, no epoch");
+  reg_write(AddrEpochStepLo, 32'h7FFF_FFFF);
+  reg_write(AddrEpochStepHi, 32'h0000_0000);
+  enable_channels(4'b0011);
+  meas_before = records_by_type[RecMeas];
+  idle(150_000);
+  tb_check(records_by_type[RecMeas] == meas_before, $sformatf(
+           "epoch: %0d measurement records with EPOCH_STEP below 2^31",
+           records_by_type[RecMeas] - meas_before
+           ));
+
+  tb_info("low word alone, held until the high word is written");
+  reg_write(AddrEpochStepLo, 32'h8000_0000);
+  reg_check(AddrEpochStepLo);
+  idle(100_000);
+  tb_check(records_by_type[RecMeas] == meas_before, "epoch: EPOCH_STEP_LO took effect on its own");
+
+  tb_info("EPOCH_STEP of exactly 2^31, one epoch per 2^15 cycles");
+  reg_write(AddrEpochStepHi, 32'h0000_0000);
+  epoch_step_cycles = 32768;
+  start = cycle;
+  idle(200_000);
+  tb_check(records_by_type[RecMeas] - meas_before >= 2 * ((cycle - start) / 32768 - 1), $sformatf(
+           "epoch: %0d measurement records of two channels in %0d cycles",
+           records_by_type[RecMeas] - meas_before,
+           cycle - start
+           ));
+
+  tb_info("back below 2^31");
+  reg_write(AddrEpochStepLo, 32'h7FFF_0000);
+  reg_write(AddrEpochStepHi, 32'h0000_0000);
+  epoch_step_cycles = 0;
+  idle(40_000);
+  meas_before = records_by_type[RecMeas];
+  idle(150_000);
+  tb_check(records_by_type[RecMeas] == meas_before, $sformatf(
+           "epoch: %0d measurement records after EPOCH_STEP fell below 2^31",
+           records_by_type[RecMeas] - meas_before
+           ));
+  disable_channels(4'b0011);
+  drain_and_account();
+endtask

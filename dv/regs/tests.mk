@@ -45,3 +45,16 @@ TESTS += regs_reset
 regs_reset_BENCH   := regs
 regs_reset_ARGS    := +seed=36 +case=reset +max_cycles=600000
 regs_reset_TIMEOUT := 300
+
+# DDS word of channels in SEARCH at four nominal frequencies, every DDS_CHAN,
+# five scales, an idle channel and reset
+TESTS += regs_dds
+regs_dds_BENCH   := regs
+regs_dds_ARGS    := +seed=37 +case=dds +max_cycles=300000
+regs_dds_TIMEOUT := 300
+
+# no epoch with EPOCH_STEP below 2^31, the held low word, then exactly 2^31
+TESTS += regs_epoch
+regs_epoch_BENCH   := regs
+regs_epoch_ARGS    := +seed=38 +case=epoch +max_cycles=1200000
+regs_epoch_TIMEOUT := 300
