@@ -59,6 +59,9 @@ t_tick                   u64          ``time_i`` in the cycle of the channel's l
 
 The update of channel c starts in the cycle in which ``loop_i.valid`` is high with ``loop_i.chan`` = c.
 ``cmd_i[c]`` and ``cfg_i[c]`` are sampled in that cycle, and ``time_i`` is taken as ``t_tick``.
+The modulation that selects the source of the indicators in ``status_o`` is registered, so a change of
+``cfg_i[c].modulation`` reaches ``status_o[c]`` one cycle later, and no path from ``cfg_i`` to ``status_o``
+is combinational.
 ``nco_o`` for channel c is valid for one cycle exactly 64 cycles later. The fields of ``status_o[c]``
 change within those 64 cycles and then hold until the next update of c. Updates of different channels never overlap,
 so ``nco_o`` carries at most one word every 256 cycles.
@@ -324,7 +327,8 @@ At most one strobe may be set at a time.
 
 A switch between PLL and COSTAS, and a modulation change between two of BPSK, QPSK and UQPSK, takes
 effect on one tick and keeps the frequency and rate integrators, the smoother, the history and the
-applied bandwidth. Only the discriminator changes (3.4.10).
+applied bandwidth. Only the discriminator changes (3.4.10). The indicators at a switch from PLL to
+COSTAS are given in 3.4.10.6.
 
 3.4.10 Suppressed-Carrier Discriminators
 ----------------------------------------
@@ -487,11 +491,14 @@ near 0 with a frequency error and -r in the UQPSK state at 90 degrees. The form
 of 5 dB one symbol gives Re(z) with a standard deviation of 0.86 in BPSK and 2.8 in QPSK, which the
 lock filter brings to 0.027 and 0.087. In UQPSK phase_var includes the offset (1 - r) / 2.
 
-The lock filter starts again as a running mean at a load
-and on the tick at which the loop enters PLL or COSTAS from another mode, and phase_lock stays low for
-the first 256 symbols after such a restart. The lag filter Xf starts again at a load, and freq_lock
-stays low for the first 128 lag products after it. The amplitude is the symbol energy, so tg_sup
-detects fades and the return of the signal from it as in PM.
+The lock filter starts again as a running mean at a load, on the tick at which the loop enters PLL or
+COSTAS from another mode and at a switch from PLL to COSTAS, and phase_lock stays low for the first 256
+symbols after such a restart. The filter state is cleared at the restart, so its first symbol is
+loaded exactly. Its input Re(z) is limited to +-128, because the state (Q8.19) has one integer bit
+fewer than z, and a state that only moves toward a bounded input then cannot wrap. A noise peak of the
+QPSK fourth power beyond that limit is clipped. The lag filter Xf starts again at a load and at a switch
+from PLL to COSTAS, and freq_lock stays low for the first 128 lag products after it. The amplitude is
+the symbol energy, so tg_sup detects fades and the return of the signal from it as in PM.
 
 freq_lock states that the frequency error is small enough for COSTAS to close. The cos metric alone
 cannot say so at high symbol rates, because a threshold of 0.7 accepts abs(df) up to 0.127 Rs / P,
@@ -532,6 +539,18 @@ COSTAS has P stable points per cycle, so a slip moves the phase deviation psi of
 0.5 cycle in BPSK and UQPSK and 0.25 cycle in QPSK. A slip detector must therefore trigger at half of
 that, 0.25 cycle in BPSK and UQPSK and 0.125 cycle in QPSK.
 
+A switch from PLL to COSTAS (a commit from PM in TRACK or in the phase sub-mode of PULL_IN) keeps the
+integrators and the NCO phase. The symbol path starts again at that tick as after a load: the z
+history, the estimator block, the lag and lock filters, the frequency error E and the symbol
+indicators. Its filters held symbols from before the PM period, or none at all. Until the symbol
+indicators have passed a symbol with the lock filter, the lag filter and E all at full length
+(at least 256 symbols, 12.8 ms at 20 ksym/s), ``status_o`` keeps the freq_lock, phase_lock,
+lock_metric and phase_var of 3.4.8. These are formed from the loop-branch samples and keep running in
+COSTAS. Their metric reads about cos(2 phi) and does not depend on the data sign, so the lock
+indicator of tg_sup stays meaningful across the switch and TRACK is kept. A load, or a tick in another
+mode than COSTAS, ends this earlier. At a switch from COSTAS to PLL the indicators of 3.4.8 are in use
+at once, because they never stopped.
+
 Every COSTAS form has the slope +1 at zero error, so a modulation change between BPSK, QPSK and UQPSK in
 COSTAS keeps the phase and the integrators. The z history and the estimator block start again at the
 first symbol of the new modulation. The lock, lag and power filters continue and settle to the new
@@ -568,8 +587,9 @@ The symbols of one channel must arrive at least 20 cycles apart, because the sym
 per-channel state without forwarding. At the highest symbol rate of 256 ksym/s they are 364 cycles
 apart. The COSTAS and FLL_WIDE terms saturate at +-16 rad. The FLL_NARROW terms are carried at a
 quarter of their value and saturate at +-64, because at an Es/N0 of 5 dB in QPSK a clip at 16 would
-cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol filters average saturated inputs (z and X within
-+-256, abs(y)^2 within 64, in units of S^P) and cannot overflow.
+cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol filters average saturated inputs (X within
++-256, Re(z) within +-128 for the lock filter, abs(y)^2 within 64, in units of S^P) and cannot
+overflow.
 
 Each integrator update is checked against a reference sum two bits wider, clamped at the limit
 above. The assertions cover the frequency integrator after the rate and after the K2 term, the NCO

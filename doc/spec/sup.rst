@@ -221,9 +221,34 @@ p      H             Count     Centres from the nominal
 4      384 bins      5         0, +-136.7 kHz, +-273.4 kHz
 ====== ============= ========= ==================================
 
-Each sub-band is held for M looks (M = 8 if ``cfg.acq.m8``, else 4). The AcqNone result of its M-th look
+A sub-band is held for at most M looks (M = 8 if ``cfg.acq.m8``, else 4). From its second look on, the
+dwell ends early when the look's peak does not agree with the previous look's. The peak is the bin of
+``acq_i.freq`` of the AcqNone result (bits 47:30), and the two agree when they are at most 4K bins apart
+(K = 1 << ``cfg.acq.k_log2``, distance taken modulo 2^18). At 10 kHz/s a carrier moves about 1.5K bins
+between two looks of one channel while four channels share the queue, so the limit leaves a margin for
+the spread of the peak. A line in the sub-band that passes the ratio test returns the same peak
+at every look and keeps the dwell until the detection at its M-th look. A sub-band of noise alone gives
+peaks that seldom agree, so it costs two looks instead of M. The AcqNone result that ends a dwell
 loads the centre of the next sub-band with rate 0 in HOLD, and the next request follows after the same
-wait as after a recentre. An AcqRecentre result loads the reported frequency as in the table above and
+wait as after a recentre.
+
+The following table gives the looks of one channel until its detection for a line in each sub-band of
+the x^4 search, with M = 4 and no agreement on noise.
+
+=========== ================= ===================
+Sub-band    Looks with M      Looks with the cut
+=========== ================= ===================
+0           4                 4
++1          8                 6
+-1          12                8
++2          16                10
+-2          20                12
+=========== ================= ===================
+
+With four channels searching and K = 1, each channel receives a look about every 25 ms (15 looks in
+the first 95 ms of ``make run-test T=backend_bpsk_line``), so 20 looks take about 500 ms and do not fit
+400 ms, while 12 take about 300 ms. A channel that detects stops requesting, and the looks of the
+others then follow more often. An AcqRecentre result loads the reported frequency as in the table above and
 starts a new dwell of M looks there. The order then continues with the sub-band after the one that was
 interrupted. Every entry to SEARCH starts at sub-band 0, where the nominal word is loaded.
 

@@ -291,6 +291,9 @@ module tg_cloop
   logic         [NumChan-1:0][SymRateW-1:0] sym_rate;
   logic         [NumChan-1:0][SymRateW-1:0] line_rate;
   logic         [NumChan-1:0]               sym_restart;
+  logic         [NumChan-1:0]               sym_handover;
+  logic         [NumChan-1:0]               sym_fresh;
+  logic         [NumChan-1:0]               sym_ready;
   logic         [NumChan-1:0]               sym_lock_start;
   logic         [NumChan-1:0]               sym_freq_lock;
   logic         [NumChan-1:0]               sym_phase_lock;
@@ -300,14 +303,17 @@ module tg_cloop
   sym_contrib_t                             contrib;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_sym_cfg
-    assign modulation[c]     = cfg_i[c].modulation;
-    assign cmd_mode[c]       = cmd_i[c].mode;
-    assign sym_lock_thr[c]   = cfg_i[c].loop.lock_thr;
-    assign sym_flock_thr[c]  = cfg_i[c].loop.flock_thr;
-    assign sym_rate[c]       = cfg_i[c].demod.sym_rate;
-    assign line_rate[c]      = cfg_i[c].acq.line_min_rate;
-    assign sym_restart[c]    = step && cyc_q == CycStart && cmd_q.load && chan_q == ChanW'(c);
+    assign modulation[c] = cfg_i[c].modulation;
+    assign cmd_mode[c] = cmd_i[c].mode;
+    assign sym_lock_thr[c] = cfg_i[c].loop.lock_thr;
+    assign sym_flock_thr[c] = cfg_i[c].loop.flock_thr;
+    assign sym_rate[c] = cfg_i[c].demod.sym_rate;
+    assign line_rate[c] = cfg_i[c].acq.line_min_rate;
+    assign sym_restart[c] = step && cyc_q == CycStart && cmd_q.load && chan_q == ChanW'(c);
     assign sym_lock_start[c] = step && cyc_q == CycStart && pll_entry && chan_q == ChanW'(c);
+    assign sym_handover[c]   = step && cyc_q == CycStart && !cmd_q.load &&
+        cmd_q.mode == LoopCostas && mode_q[chan_q] == LoopPll && chan_q == ChanW'(c);
+    assign sym_fresh[c] = sym_restart[c] || sym_handover[c];
   end
 
   tg_cloop_sym u_sym (
@@ -320,9 +326,10 @@ module tg_cloop
       .lock_thr_i   (sym_lock_thr),
       .flock_thr_i  (sym_flock_thr),
       .sym_rate_i   (sym_rate),
-      .restart_i    (sym_restart),
+      .restart_i    (sym_fresh),
       .lock_start_i (sym_lock_start),
       .contrib_o    (contrib),
+      .ready_o      (sym_ready),
       .freq_lock_o  (sym_freq_lock),
       .phase_lock_o (sym_phase_lock),
       .lock_metric_o(sym_lock_metric),
@@ -637,20 +644,49 @@ module tg_cloop
     end
   end
 
-  logic [NumChan-1:0] sc_mod;
+  // Indicator source per channel. After a switch from PLL to COSTAS the
+  // carrier-path indicators are kept until the symbol filters, which restart
+  // at the switch, have reached full length. The symbol indicators would
+  // otherwise read unlocked for the first 256 symbols and drop TRACK.
+  logic [NumChan-1:0] sc_mod_q;
+  logic [NumChan-1:0] carry_q;
+  logic [NumChan-1:0] use_sym;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_source
+    logic mode_we;
+
+    assign mode_we = step && cyc_q == CycStart && chan_q == ChanW'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sc_mod_q[c] <= 1'b0;
+        carry_q[c]  <= 1'b0;
+      end else begin
+        sc_mod_q[c] <= cfg_i[c].modulation != ModPm;
+        if (sym_handover[c]) begin
+          carry_q[c] <= 1'b1;
+        end else if (mode_we && (cmd_q.load || cmd_q.mode != LoopCostas)) begin
+          carry_q[c] <= 1'b0;
+        end else if (sym_ready[c]) begin
+          carry_q[c] <= 1'b0;
+        end
+      end
+    end
+
+    assign use_sym[c] = sc_mod_q[c] && !carry_q[c];
+  end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_status
-    assign sc_mod[c]               = cfg_i[c].modulation != ModPm;
     assign status_o[c].mode        = mode_q[c];
     assign status_o[c].bw          = bw_q[c];
-    assign status_o[c].freq_lock   = sc_mod[c] ? sym_freq_lock[c] : freq_lock[c];
-    assign status_o[c].phase_lock  = sc_mod[c] ? sym_phase_lock[c] : phase_lock[c];
+    assign status_o[c].freq_lock   = use_sym[c] ? sym_freq_lock[c] : freq_lock[c];
+    assign status_o[c].phase_lock  = use_sym[c] ? sym_phase_lock[c] : phase_lock[c];
     assign status_o[c].freq        = freq_q[c];
     assign status_o[c].rate        = RateW'($signed(rate_q[c]) >>> RateFracW);
-    assign status_o[c].lock_metric = sc_mod[c] ? sym_lock_metric[c] : lock_metric[c];
-    assign status_o[c].phase_var   = sc_mod[c] ? sym_phase_var[c] : phase_var[c];
+    assign status_o[c].lock_metric = use_sym[c] ? sym_lock_metric[c] : lock_metric[c];
+    assign status_o[c].phase_var   = use_sym[c] ? sym_phase_var[c] : phase_var[c];
     assign status_o[c].phase_dev   = 16'($signed(psi_q[c]) >>> 16);
-    assign status_o[c].amplitude   = sc_mod[c] ? sym_amplitude[c] : amplitude[c];
+    assign status_o[c].amplitude   = sc_mod_q[c] ? sym_amplitude[c] : amplitude[c];
     assign status_o[c].t_tick      = tick_time_q[c];
   end
 

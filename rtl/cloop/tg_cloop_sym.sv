@@ -22,6 +22,7 @@ module tg_cloop_sym
 
     output sym_contrib_t contrib_o,
 
+    output logic [NumChan-1:0]              ready_o,
     output logic [NumChan-1:0]              freq_lock_o,
     output logic [NumChan-1:0]              phase_lock_o,
     output logic [NumChan-1:0][MetricW-1:0] lock_metric_o,
@@ -51,6 +52,9 @@ module tg_cloop_sym
   // Kay weights for N = 8, scaled to sum to 128
   localparam logic [6:0][WeightW-1:0] KayWeight = {7'd11, 7'd18, 7'd23, 7'd24, 7'd23, 7'd18, 7'd11};
 
+  // largest lock filter input, Q9.8
+  localparam logic signed [UnitW-1:0] LockMax = UnitW'(2 ** (StateW - 12) - 1);
+
   // gains Q5.12
   localparam logic [UnitW-1:0] GainOne = UnitW'(4096);
 
@@ -68,6 +72,19 @@ module tg_cloop_sym
       end
     end
     return (pos < shift) ? pos : shift;
+  endfunction
+
+  // The lock filter holds Q8.19, one integer bit fewer than z, so its input is
+  // limited to +-128. The state is cleared at each start, so the first update
+  // loads the input exactly and no later one can leave the input's range.
+  function automatic logic signed [UnitW-1:0] sat_lock(input logic signed [UnitW-1:0] value);
+    if (value > LockMax) begin
+      return LockMax;
+    end
+    if (value < -LockMax - 1) begin
+      return -LockMax - 1;
+    end
+    return value;
   endfunction
 
   // ===========================================================================
@@ -346,7 +363,7 @@ module tg_cloop_sym
     lag_ok13_q <= prev_ok;
     lag_ok14_q <= lag_ok13_q;
     lag_ok15_q <= lag_ok14_q;
-    z_re13_q <= z_re12_q;
+    z_re13_q <= sat_lock(z_re12_q);
     lock_diff14_q <= (StateW + 1)'(z_re13_q) * (StateW + 1)'(2 ** 11) - (StateW + 1)'($signed(
         lock_q[chan_q[13]]
     ));
@@ -433,6 +450,7 @@ module tg_cloop_sym
       .lock_start_i (lock_start_i),
       .gain_recip_o (gain_recip5_q),
       .gain_rsqrt_o (gain_rsqrt5_q),
+      .ready_o      (ready_o),
       .freq_lock_o  (freq_lock_o),
       .phase_lock_o (phase_lock_o),
       .lock_metric_o(lock_metric_o),
@@ -609,6 +627,7 @@ module tg_cloop_sym
         lock_q[c]      <= '0;
         lock_fill_q[c] <= '0;
       end else if (restart_i[c] || lock_start_i[c]) begin
+        lock_q[c]      <= '0;
         lock_fill_q[c] <= '0;
       end else if (lock_we) begin
         lock_q[c] <= $signed(lock_q[c]) + lock_step;

@@ -34,6 +34,7 @@ module tg_cloop_symind
     output logic [UnitW-1:0] gain_recip_o,
     output logic [UnitW-1:0] gain_rsqrt_o,
 
+    output logic [NumChan-1:0]              ready_o,
     output logic [NumChan-1:0]              freq_lock_o,
     output logic [NumChan-1:0]              phase_lock_o,
     output logic [NumChan-1:0][MetricW-1:0] lock_metric_o,
@@ -312,16 +313,20 @@ module tg_cloop_symind
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         lock_metric_o[c] <= '0;
+        ready_o[c]       <= 1'b0;
         phase_lock_o[c]  <= 1'b0;
         freq_lock_o[c]   <= 1'b0;
         phase_var_o[c]   <= '0;
       end else if (restart_i[c]) begin
+        ready_o[c]      <= 1'b0;
         phase_lock_o[c] <= 1'b0;
         freq_lock_o[c]  <= 1'b0;
       end else if (lock_start_i[c]) begin
+        ready_o[c]      <= 1'b0;
         phase_lock_o[c] <= 1'b0;
       end else if (flag_we) begin
         lock_metric_o[c] <= metric16;
+        ready_o[c] <= lock_full && lag_full && ferr_full;
         phase_lock_o[c] <= lock_full && metric16 >= lock_hold;
         freq_lock_o[c] <= lag_full && ferr_full && ferr_near && fmetric_d_q[16] >= $signed(
             flock_thr_i[c]

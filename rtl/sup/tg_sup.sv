@@ -98,6 +98,7 @@ module tg_sup
         .search_i      (state_o[c] == SupSearch),
         .result_valid_i(acq_i.valid && acq_i.chan == ChanW'(c)),
         .kind_i        (acq_i.kind),
+        .freq_i        (acq_i.freq),
         .step_o        (band_step[c]),
         .centre_o      (band_centre[c])
     );

@@ -10,12 +10,16 @@ module tg_sup_band
 
     // only the nominal word and the search fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input chan_cfg_t  cfg_i,
+    input chan_cfg_t               cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input power_law_e power_law_i,
-    input logic       search_i,
-    input logic       result_valid_i,
-    input acq_kind_e  kind_i,
+    input power_law_e              power_law_i,
+    input logic                    search_i,
+    input logic                    result_valid_i,
+    input acq_kind_e               kind_i,
+    // only the bin of the look's peak is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic signed [FreqW-1:0] freq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                       step_o,
     output logic signed [NcoFreqW-1:0] centre_o
@@ -35,6 +39,13 @@ module tg_sup_band
   localparam logic [OffW-1:0] HalfX4 = OffW'(384);
 
   localparam int unsigned BinShift = 22;  // one bin in NCO LSB
+
+  // peak position in whole bins, from the result word (Q40.8)
+  localparam int unsigned PeakShift = BinShift + 8;
+  localparam int unsigned PeakW = FreqW - PeakShift;
+
+  // agreement of successive peaks, 4 K bins
+  localparam int unsigned AgreeBins = 4;
 
   // ===========================================================================
   // Sub-band geometry
@@ -82,7 +93,31 @@ module tg_sup_band
     end
   end
 
-  assign step_o  = stepping && dwell_q >= last_look;
+  // A dwell is cut short at its second look or later when the peak has moved
+  // from the previous look's by more than the Doppler rate allows. Noise
+  // peaks seldom agree, while a line that passes the ratio test does.
+  // Distances are taken modulo 2^PeakW, so the test holds across the wrap of
+  // the NCO word.
+  logic [PeakW-1:0] peak;
+  logic [PeakW-1:0] peak_lo_q;
+  logic [PeakW-1:0] agree_bins;
+  logic [PeakW-1:0] from_lo;
+  logic             agree;
+
+  assign peak       = freq_i[FreqW-1:PeakShift];
+  assign agree_bins = PeakW'(AgreeBins) << cfg_i.acq.k_log2;
+  assign from_lo    = peak - peak_lo_q;
+  assign agree      = from_lo <= {agree_bins[PeakW-2:0], 1'b0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_lo_q <= '0;
+    end else if (result_valid_i && kind_i == AcqNone) begin
+      peak_lo_q <= peak - agree_bins;
+    end
+  end
+
+  assign step_o  = stepping && (dwell_q >= last_look || (dwell_q != '0 && !agree));
   assign advance = search_i && result_valid_i && kind_i == AcqNone && step_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
