@@ -397,7 +397,9 @@ The UQPSK arm factor comes from the filtered lag product Xf, a first-order filte
 The mean of X is r^2 exp(j 2 pi P df Ts) for UQPSK and exp(j 2 pi P df Ts) for BPSK and QPSK, so
 abs(Xf) is independent of noise, phase and frequency. Its magnitude is formed with max(a, 7a/8 + b/2)
 as in 3.4.4 and floored at 1/16, which limits the normalization to r >= 1/4 (Q arm at least 2.2 dB
-below I). 1/abs(Xf) and 1/sqrt(abs(Xf)) come from the reciprocal table.
+below I). 1/abs(Xf) and 1/sqrt(abs(Xf)) come from the reciprocal table. Xf is cleared when the symbol
+path starts again (3.4.10.5), so the normalization sits at its floor until the first lag product,
+that is for the first two symbols after the restart.
 
 3.4.10.3 Errors per Update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,12 +495,14 @@ lock filter brings to 0.027 and 0.087. In UQPSK phase_var includes the offset (1
 
 The lock filter starts again as a running mean at a load, on the tick at which the loop enters PLL or
 COSTAS from another mode and at a switch from PLL to COSTAS, and phase_lock stays low for the first 256
-symbols after such a restart. The filter state is cleared at the restart, so its first symbol is
-loaded exactly. Its input Re(z) is limited to +-128, because the state (Q8.19) has one integer bit
-fewer than z, and a state that only moves toward a bounded input then cannot wrap. A noise peak of the
-QPSK fourth power beyond that limit is clipped. The lag filter Xf starts again at a load and at a switch
-from PLL to COSTAS, and freq_lock stays low for the first 128 lag products after it. The amplitude is
-the symbol energy, so tg_sup detects fades and the return of the signal from it as in PM.
+symbols after such a restart. The filter state is cleared at the restart, so its first symbol is loaded
+exactly. Its input Re(z) is limited to +-128, because the state (Q8.19) has one integer bit fewer than
+z, and a state that only moves toward a bounded input then cannot wrap. A noise peak of the QPSK fourth
+power beyond that limit is clipped. The lag filter Xf starts again in the same way, with its state
+cleared, at a load and at a switch from PLL to COSTAS, and freq_lock stays low for the first 128 lag
+products after it. Without the clearing, the first update after a restart added the difference between a
+saturated X and an old state of the opposite sign, which needs one bit more than the state. The
+amplitude is the symbol energy, so tg_sup detects fades and the return of the signal from it as in PM.
 
 freq_lock states that the frequency error is small enough for COSTAS to close. The cos metric alone
 cannot say so at high symbol rates, because a threshold of 0.7 accepts abs(df) up to 0.127 Rs / P,

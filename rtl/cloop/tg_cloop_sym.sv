@@ -75,8 +75,9 @@ module tg_cloop_sym
   endfunction
 
   // The lock filter holds Q8.19, one integer bit fewer than z, so its input is
-  // limited to +-128. The state is cleared at each start, so the first update
-  // loads the input exactly and no later one can leave the input's range.
+  // limited to +-128. The lag and lock states are cleared at each start, so
+  // the first update loads the input exactly and no later one can leave the
+  // input's range.
   function automatic logic signed [UnitW-1:0] sat_lock(input logic signed [UnitW-1:0] value);
     if (value > LockMax) begin
       return LockMax;
@@ -600,6 +601,8 @@ module tg_cloop_sym
       end else if (restart_i[c]) begin
         zprev_ok_q[c] <= 1'b0;
         kay_n_q[c]    <= '0;
+        lag_re_q[c]   <= '0;
+        lag_im_q[c]   <= '0;
         lag_fill_q[c] <= '0;
       end else begin
         if (z_we) begin
