@@ -226,11 +226,12 @@ dwell ends early when the look's peak does not agree with the previous look's. T
 ``acq_i.freq`` of the AcqNone result (bits 47:30), and the two agree when they are at most 4K bins apart
 (K = 1 << ``cfg.acq.k_log2``, distance taken modulo 2^18). At 10 kHz/s a carrier moves about 1.5K bins
 between two looks of one channel while four channels share the queue, so the limit leaves a margin for
-the spread of the peak. A line in the sub-band that passes the ratio test returns the same peak
-at every look and keeps the dwell until the detection at its M-th look. A sub-band of noise alone gives
-peaks that seldom agree, so it costs two looks instead of M. The AcqNone result that ends a dwell
-loads the centre of the next sub-band with rate 0 in HOLD, and the next request follows after the same
-wait as after a recentre.
+the spread of the peak. A line in the sub-band that passes the ratio test returns the same peak at every
+look and keeps the dwell until the detection at its M-th look. A sub-band of noise alone gives peaks
+that seldom agree, so it costs two looks instead of M. The cut loses no detection that the full dwell
+would give, because a detection needs M passing looks in a row, and a look whose peak has moved away
+from a line did not pass with it. The AcqNone result that ends a dwell loads the centre of the next
+sub-band with rate 0 in HOLD, and the next request follows after the same wait as after a recentre.
 
 The following table gives the looks of one channel until its detection for a line in each sub-band of
 the x^4 search, with M = 4 and no agreement on noise.
@@ -245,12 +246,14 @@ Sub-band    Looks with M      Looks with the cut
 -2          20                12
 =========== ================= ===================
 
-With four channels searching and K = 1, each channel receives a look about every 25 ms (15 looks in
-the first 95 ms of ``make run-test T=backend_bpsk_line``), so 20 looks take about 500 ms and do not fit
-400 ms, while 12 take about 300 ms. A channel that detects stops requesting, and the looks of the
-others then follow more often. An AcqRecentre result loads the reported frequency as in the table above and
-starts a new dwell of M looks there. The order then continues with the sub-band after the one that was
-interrupted. Every entry to SEARCH starts at sub-band 0, where the nominal word is loaded.
+With four channels searching and K = 1, each channel receives a look about every 25 ms (15 looks in the
+first 100 ms of ``make run-test T=backend_bpsk_line``), so 20 looks take about 500 ms and do not fit
+400 ms, while 12 take about 300 ms. A channel that detects stops requesting, and the looks of the others
+then follow more often.
+
+An AcqRecentre result loads the reported frequency as in the table above and starts a new dwell of M
+looks there. The order then continues with the sub-band after the one that was interrupted. Every entry
+to SEARCH starts at sub-band 0, where the nominal word is loaded.
 
 The centre is loaded only between a result and the next request, so every look is captured at one
 centre and carries it in ``acq_req_o[c].centre``. The M-window of tg_acq is kept across a step. Its
