@@ -223,15 +223,16 @@ p      H             Count     Centres from the nominal
 
 A sub-band is held for at most M looks (M = 8 if ``cfg.acq.m8``, else 4). From its second look on, the
 dwell ends early when the look's peak does not agree with the previous look's. The peak is the bin of
-``acq_i.freq`` of the AcqNone result (bits 47:30), and the two agree when they are at most 4K bins apart
-(K = 1 << ``cfg.acq.k_log2``, distance taken modulo 2^18). At 10 kHz/s a carrier moves about 1.5K bins
-between two looks of one channel while four channels share the queue, so the limit leaves a margin for
-the spread of the peak. A line in the sub-band that passes the ratio test returns the same peak at every
-look and keeps the dwell until the detection at its M-th look. A sub-band of noise alone gives peaks
-that seldom agree, so it costs two looks instead of M. The cut loses no detection that the full dwell
-would give, because a detection needs M passing looks in a row, and a look whose peak has moved away
-from a line did not pass with it. The AcqNone result that ends a dwell loads the centre of the next
-sub-band with rate 0 in HOLD, and the next request follows after the same wait as after a recentre.
+``acq_i.freq`` of the AcqNone result (bits 47:30), and the two agree when the new peak lies from 4K bins
+below to 4K - 1 bins above the previous one (K = 1 << ``cfg.acq.k_log2``, distance taken modulo 2^18).
+At 10 kHz/s a carrier moves about 1.5K bins between two looks of one channel while four channels share
+the queue, so the limit leaves a margin for the spread of the peak. A line in the sub-band that passes
+the ratio test returns the same peak at every look and keeps the dwell until the detection at its M-th
+look. A sub-band of noise alone gives peaks that seldom agree, so it costs two looks instead of M. The
+cut loses no detection that the full dwell would give, because a detection needs M passing looks in a
+row, and a look whose peak has moved away from a line did not pass with it. The AcqNone result that ends
+a dwell loads the centre of the next sub-band with rate 0 in HOLD, and the next request follows after
+the same wait as after a recentre.
 
 The following table gives the looks of one channel until its detection for a line in each sub-band of
 the x^4 search, with M = 4 and no agreement on noise.

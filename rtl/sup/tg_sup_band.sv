@@ -95,19 +95,21 @@ module tg_sup_band
 
   // A dwell is cut short at its second look or later when the peak has moved
   // from the previous look's by more than the Doppler rate allows. Noise
-  // peaks seldom agree, while a line that passes the ratio test does.
-  // Distances are taken modulo 2^PeakW, so the test holds across the wrap of
-  // the NCO word.
+  // peaks seldom agree, while a line that passes the ratio test does. The
+  // window of 8K bins is a power of two, so one subtraction modulo 2^PeakW
+  // and a test of its upper bits decide, also across the wrap of the word.
   logic [PeakW-1:0] peak;
   logic [PeakW-1:0] peak_lo_q;
   logic [PeakW-1:0] agree_bins;
+  logic [PeakW-1:0] window_mask;
   logic [PeakW-1:0] from_lo;
   logic             agree;
 
-  assign peak       = freq_i[FreqW-1:PeakShift];
-  assign agree_bins = PeakW'(AgreeBins) << cfg_i.acq.k_log2;
-  assign from_lo    = peak - peak_lo_q;
-  assign agree      = from_lo <= {agree_bins[PeakW-2:0], 1'b0};
+  assign peak        = freq_i[FreqW-1:PeakShift];
+  assign agree_bins  = PeakW'(AgreeBins) << cfg_i.acq.k_log2;
+  assign window_mask = {agree_bins[PeakW-2:0], 1'b0} - 1'b1;
+  assign from_lo     = peak - peak_lo_q;
+  assign agree       = (from_lo & ~window_mask) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
