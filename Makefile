@@ -35,6 +35,12 @@ VL_BASE_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   +incdir+rtl/common +incdir+dv/common --output-split-cfuncs 2000 -j $(VL_JOBS)
 VL_BENCH_FLAGS := $(VL_BASE_FLAGS) --x-assign unique --x-initial unique $(VL_COVERAGE)
 
+# A bench marked NOCOV is built as the test benches are, less coverage. The
+# longest back-end tests run on one, because coverage costs them about 40 %
+# of their run time, and make coverage leaves their tests out by name.
+VL_NOCOV_FLAGS := $(VL_BASE_FLAGS) --x-assign unique --x-initial unique
+bench_flags     = $(if $($(1)_NOCOV),$(VL_NOCOV_FLAGS),$(VL_BENCH_FLAGS))
+
 # Statistical trials run on their own bench, built without coverage and with
 # X resolved to zero, because both cost run time the trials have no use for.
 # make test keeps unique X and coverage.
@@ -78,7 +84,7 @@ elab:
 $(BUILD)/bench/%/stamp: Makefile $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
 	@mkdir -p $(@D)
 	@rm -f $@
-	@if $(VERILATOR) $(VL_BENCH_FLAGS) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
+	@if $(VERILATOR) $(call bench_flags,$*) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
 	     --top-module $($*_TOP) -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1; \
 	 then echo ok > $@; else echo failed > $@; echo "bench $* failed to build, see $(@D)/build.log"; fi
 
@@ -98,7 +104,7 @@ FORCE:
 
 # tests of the top, register and back-end benches run longest, so they start
 # first and the short unit tests fill the cores around them
-LONG_BENCHES := top regs backend
+LONG_BENCHES := top regs backend backend_long
 LONG_TESTS    = $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),$(t)))
 ORDERED_TESTS = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TESTS))
 
@@ -116,8 +122,11 @@ run-test:
 # Coverage of the last make test
 # ============================================================================
 
+NOCOV_TESTS   = $(foreach t,$(TESTS),$(if $($($(t)_BENCH)_NOCOV),$(t)))
+
 coverage:
-	@$(PYTHON) dv/scripts/coverage.py --tests $(TESTS)
+	@echo "coverage leaves out the tests of benches built without it: $(strip $(NOCOV_TESTS))"
+	@$(PYTHON) dv/scripts/coverage.py --tests $(filter-out $(NOCOV_TESTS),$(TESTS))
 
 # ============================================================================
 # Formal

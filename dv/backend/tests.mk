@@ -9,6 +9,14 @@ backend_SRCS   := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/plant/tb_plant
                   dv/backend/tb_backend.sv
 backend_VFLAGS := +incdir+dv/backend -MAKEFLAGS OPT_FAST=-O2
 
+# the same bench without coverage, for the longest tests
+BENCHES += backend_long
+backend_long_TOP   := $(backend_TOP)
+backend_long_FLIST := $(backend_FLIST)
+backend_long_SRCS  := $(backend_SRCS)
+backend_long_VFLAGS:= $(backend_VFLAGS)
+backend_long_NOCOV := 1
+
 # four channels at 50 dB-Hz from up to 200 kHz, 200 ms
 TESTS += backend_quick
 backend_quick_BENCH   := backend
@@ -107,7 +115,7 @@ trials-slip: $(BUILD)/trial/backend/stamp
 
 # make test: forced false locks on four lines at 60 dB-Hz, and a slip each way
 TESTS += backend_falselock backend_slip
-backend_falselock_BENCH   := backend
+backend_falselock_BENCH   := backend_long
 backend_falselock_ARGS    := +seed=1 +case=falselock_short
 backend_falselock_POST    := $(PYTHON) -m tgmodel.loops check --case falselock_short --dir $$TEST_DIR
 backend_falselock_TIMEOUT := 1800

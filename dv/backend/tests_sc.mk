@@ -15,17 +15,17 @@ sc_post = $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case $(1); status=$$?
 
 TESTS += backend_bpsk_line backend_qpsk_line backend_uqpsk_line
 
-backend_bpsk_line_BENCH    := backend
+backend_bpsk_line_BENCH    := backend_long
 backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
 backend_bpsk_line_POST     := $(call sc_post,bpsk_line)
 backend_bpsk_line_TIMEOUT  := 1800
 
-backend_qpsk_line_BENCH    := backend
+backend_qpsk_line_BENCH    := backend_long
 backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
 backend_qpsk_line_POST     := $(call sc_post,qpsk_line)
 backend_qpsk_line_TIMEOUT  := 1800
 
-backend_uqpsk_line_BENCH   := backend
+backend_uqpsk_line_BENCH   := backend_long
 backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
 backend_uqpsk_line_POST    := $(call sc_post,uqpsk_line)
 backend_uqpsk_line_TIMEOUT := 1800

@@ -103,10 +103,14 @@ def main():
         print(f"  not hit: {name}")
     if unhit:
         failed.append(f"{len(unhit)} cover points not hit")
-    if missing:
-        failed.append(f"{len(missing)} tests left no coverage data")
-        for name in missing:
-            print(f"  no data: {name}")
+    # a listed failure that stopped before writing its data is reported, not
+    # counted again
+    listed = known_failures()
+    unlisted = [d for d in missing if Path(d).parent.name not in listed]
+    for name in missing:
+        print(f"  no data: {name}{'' if name in unlisted else ' (known failure)'}")
+    if unlisted:
+        failed.append(f"{len(unlisted)} tests left no coverage data")
     print(f"per-file figures in {out / 'report.txt'}")
 
     if not failed:
