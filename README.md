@@ -7,7 +7,9 @@ SystemVerilog. It acquires and tracks residual-carrier PM downlinks with up to
 constant group delay, and streams measurement, soft-symbol and event records
 over AXI4-Stream. Software sees it through an APB4 register block. The
 suppressed-carrier path (BPSK, QPSK and UQPSK) is built from search to soft
-symbols, but it does not yet lock reliably (see the known issues).
+symbols. It locks at 256 ksym/s on the back-end bench, while the low-rate
+template search, the BER figure and the top-level BPSK run are untested (see
+the known issues).
 
 Test command: `make ci`
 
@@ -81,24 +83,32 @@ are listed under known issues with the target that measures them.
 | tg_chan channel stream against the model | within 3 LSB | 2 LSB | `make test` (chan_filter) |
 | tg_chan branch outputs against the model | bit-exact | bit-exact | `make test` (chan_filter, chan_branch) |
 | tg_chan phase at the stated group delay | within 0.88 mrad | 2.2e-5 rad or less | `make test` (chan_branch) |
-| tg_acq FFT, periodogram, decisions | equal to the model | equal in 10 of 10 cases | `make test` (acq_*) |
+| tg_acq FFT, periodogram, decisions, claim erasure beside the candidate pass, band-edge recentres | equal to the model | equal in 12 of 12 cases | `make test` (acq_*) |
 | tg_demod timing lock, BPSK at 1, 16 and 256 ksym/s, QPSK, UQPSK, symbol-clock offset 1e-4 | by the 512th symbol | at the 256th symbol in every case | `make test` (demod_*) |
 | tg_demod symbol errors after timing lock, 10 dB Es/N0 and above | within the theoretical rate at 1 dB less Es/N0 | 0 errors on every branch | `make test` (demod_*) |
 | tg_demod UQPSK Q boundary at ratios 1, 2 and 4, every start offset | Q data correct after alignment | 0 errors, reported offset equal to the plant's in 12 of 12 | `make test` (demod_uqpsk) |
 | tg_demod symbol SNR at 3, 10 and 17 dB Es/N0 | within 1 dB | 2.63, 9.73 and 16.83 dB, worst epoch 0.55 dB off | `make test` (demod_snr) |
 | tg_demod soft-symbol amplitude | within 1 dB of the target | within 0.15 dB | `make test` (demod_snr, demod_qpsk, demod_uqpsk) |
 | tg_demod PSK subcarrier, 16 ksym/s | lock and correct data | lock at 16.0 ms, 0 errors | `make test` (demod_subc) |
+| UQPSK Q boundary under noise, Q-arm Es/N0 -4.5 dB per I symbol, ratios 2 to 8 | offset steady after alignment | unchanged over 400,000 I symbols on 4 of 4 channels, every Q symbol equal to its mean | `make test` (demod_qarm_noise) |
+| tg_chan power law past its limits, x² and x⁴ | branch outputs equal to the model | equal, 4,400 to 6,700 samples per channel at the limit | `make test` (chan_power) |
+| tg_out event and soft-symbol queues full, staging full, reset in traffic | every record word for word, drops counted exactly, sequence gaps equal to the counter | as specified; 8,485 events and 437 measurement records dropped and counted | `make test` (out_events, out_symbols, out_meas, out_reset) |
+| DDS word through the registers, every channel select and five scales | equal to the specification's formula | 63 of 63 words | `make test` (regs_dds) |
 | Back end, four channels at 50 dB-Hz, offsets to 194 kHz, ±10 kHz/s | phase lock within 160 ms | 60 to 130 ms | `make test` (backend_quick) |
 | Back end, tone phase in TRACK | within 0.044 cycles | 0.0112 cycles or less | `make test` (backend_quick) |
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 4 of 4, flagged with the expected code 15 to 104 ms after the force | `make test` (backend_falselock) |
+| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 2 of 4: the single-tone channels flagged with codes 1 and 2 15 to 17 ms after the force and in TRACK 28 ms later, the two-tone channels never detected (miss) | backend_falselock, run by hand to 300 ms |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
+| Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2, at 210 and 310 ms | `make trials-uc1 N=2` |
+| rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
 | One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
-| Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK 28 to 41 ms after detection, soft-symbol errors 0.0033 to 0.0050 against 0.0026 in theory | backend_bpsk_line (one run past its wall-clock limit) |
-| UQPSK Q arm at ratios 1 to 8 | Q count equal to the I count over 2^n, Q value after its I value | equal, 3 cycles after | `make test` (backend_uqpsk_arm) |
+| Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK at 183 to 267 ms, every check passed | backend_bpsk_line (run past its wall-clock limit, post checks by hand) |
+| Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed | backend_qpsk_line (run past its wall-clock limit, post checks by hand) |
+| Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, Q error rates 0.130 to 0.135 against 0.117 in theory, none off the regular latency | backend_uqpsk_line (run past its wall-clock limit, post checks by hand) |
+| UQPSK Q arm at ratios 1 to 8 | Q count equal to the I count over 2^n, Q value after its I value | equal, 5 cycles after | `make test` (backend_uqpsk_arm) |
 | Soft-symbol records from the ADC port, PM with an 8 ksym/s subcarrier | header, count, timestamp and data against the plant | 0 errors in 608 symbols, record age 30.8 to 31.3 symbols | `make test` (top_subc) |
 | Tone-phase deviation against theory at 45, 55 and 65 dB-Hz | within 1 dB | +0.40, -0.06 and -0.58 dB | `make backend-tonedev` |
 | Absent or inconsistent minor tone | ambiguity flag and no range | flag and no range in every record | `make backend-ambig` |
@@ -118,13 +128,15 @@ are listed under known issues with the target that measures them.
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
-| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns) and tg_out (+0.60 ns), missed by the other seven (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
-| tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 227,440 cells, -3.15 ns (miss) | `make synth UNIT=tg_chan` |
+| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
+| tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,278 cells, -0.744 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 96.9 % of lines, 88.7 % of branches, 5 of 7 cover points | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed | `make mutants`, `make run-test` per fault |
 
-The tone-deviation, ambiguity and fade figures were measured on the RTL before
-tg_rng was time-shared. The new tg_rng was compared bit for bit with the old
+The use case 1 and rms trials ran on the RTL before the claim-erasure,
+recentre and sideband-fit changes of this release. The tone-deviation,
+ambiguity and fade figures were measured on the RTL before tg_rng was
+time-shared. The new tg_rng was compared bit for bit with the old
 one, apart from its latency, on a bench outside the repository (160 results
 per seed, nine seeds), and these runs have not been repeated. The use case 2,
 slip and false-lock figures were measured on a back-end bench built before the
@@ -137,80 +149,90 @@ Each line gives an open item and its reason. Tests and planted faults
 that fail today are also named in `dv/known_failures.txt`, so that they are
 reported without failing `make test` or `make mutants`.
 
-- Suppressed-carrier pull-in after the line search now scales both symbol
-  FLLs by the symbol rate and gates COSTAS with a filtered frequency error.
-  backend_bpsk_line put 4 of 4 channels in TRACK 28 to 41 ms after
-  detection with every check passed, in a run that ran past its wall-clock
-  limit on a loaded machine. backend_uqpsk_line puts 4 of 4 in TRACK, but the
-  Q soft symbols of one channel are misaligned (error rate 0.198, 2,811
-  symbols off the regular latency). backend_qpsk_line now stops on a
-  lock-filter assertion (below). Before that assertion was added it failed
-  on search time: five x⁴ sub-bands of four looks do not fit 400 ms while
-  four channels search, and one channel was never detected.
-- In the line search a carrier at +183 or +206 kHz in sub-band +1 is reported
-  for recentring to about +125 kHz instead of being detected, which costs a
-  dwell. The return from COAST at line rates, with the reduced FLL gains, and
-  freq_lock at 1 ksym/s and 5 dB Es/N0 have not been tested.
-- The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
+- The three suppressed-carrier line tests put 4 of 4 channels in TRACK with
+  every check passed (BPSK by 267 ms, QPSK by 260 ms, UQPSK with the Q arm
+  aligned), but each simulation ran 2,550 to 3,800 s on a loaded machine,
+  past the 35-minute wall-clock guard, so their post checks were run by hand.
+  They now run on a back-end bench built without coverage, and stay listed
+  until they pass there within the guard.
+- In the line search a noise candidate in the inner guard band of sub-band
+  ±1 is reported for recentring toward the nominal, which costs a dwell.
+  The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
   65 dB-Hz (x⁴) on the back-end bench, so the line tests run at 60 and
   70 dB-Hz. `make trials-sc-line45` keeps the 45 dB-Hz case and has not been
-  run.
+  run. The return from COAST at line rates, with the reduced FLL gains, and
+  freq_lock at 1 ksym/s and 5 dB Es/N0 have not been tested.
 - Use case 4 at 1 ksym/s and 35 dB-Hz (`make trials-sc-template`), the BER
   figure (`make trials-sc-ber`), the FLL gain (`trials-sc-fll`, DR17), the
   UQPSK handovers (`trials-sc-step`, DR18), the QPSK hold (`trials-sc-hold`,
   DR21), the modulation commit (`trials-sc-commit`, DR22) and the top-level
   BPSK run (`make top-bpsk`) have not been run.
+- A PM to BPSK commit in TRACK (DR5) lost phase and frequency lock 5.7 ms
+  after the switch, because the symbol filters start empty and the
+  supervisor counted their low indicators. A switch from PLL to COSTAS now
+  restarts the symbol path and the status keeps the carrier-path
+  indicators until the symbol filters are full. top_commit and
+  `make top-commits` have not been run with that change. Whether the symbol
+  amplitude is right for the new input when the handover ends has not been
+  measured.
 - The symbol FLL_WIDE error saturates at ±16 rad (29 kHz), so below the
   line-search crossover and above about 58 ksym/s the outer part of its ±Rs/2
-  range pulls in at a limited rate.
-- The timing-lock indicator needs a symbol SNR above 0 dB, so at 35 dB-Hz it
-  cannot set at the highest symbol rates.
+  range pulls in at a limited rate. The timing-lock indicator needs a symbol
+  SNR above 0 dB, so at 35 dB-Hz it cannot set at the highest symbol rates.
 - The symbol amplitude S settles to 1 % in 18,900 symbols, so at low symbol
   rates it follows a fade slowly, and the supervisor's return test in COAST
   uses it. A modulation commit between PM and a suppressed-carrier mode
   during COAST keeps the power reference of the other kind of amplitude.
 - UQPSK soft symbols of the I arm sit 0.4 dB below the target with Q 10 dB
   down, because one gain serves both arms. The PSK subcarrier loop and the
-  Costas loops leave the data sign ambiguous.
-- A PM to BPSK commit in TRACK (DR5) switches to COSTAS on the next tick
-  without a phase step, but phase and frequency lock are lost 5.7 ms later
-  and regained from memory 58 ms after that (`make top-commits`, a carrier
-  without data transitions). The slow symbol amplitude restarting on the new
-  input is the likely cause. top_commit in `make test` runs the short form of
-  that case.
-- Raising the index from 1.0 to 1.4 rad while locked (top_index14) raises a
-  lower-sideband false-lock flag 42 ms later and the supervisor steps the NCO
-  100 kHz onto a real sideband.
-- Use case 1: `make trials-uc1` now runs one searching channel. Its one trial
-  (N=1) stayed in SEARCH for 19 looks at 38 dB-Hz without a detection, on a
-  bench built before the ratio test was moved onto the carrier line. The
-  reference model gives 33 of 40 passing looks with that change against 18 of
-  40 before, but no RTL trial of use case 1 has run with it.
-- Band edges (`make backend-edge`, run to 330 ms, DR4): three of four
-  channels lock with one recentre each (180, 230 and 240 ms). The carrier at
-  -250 kHz with 100 and 200 kHz tones alternates recentres between its tone
-  sidebands at ±1,685 bins and is detected only at 322.5 ms.
-- Use case 5 with one of the pair 3 dB stronger (`make top-uc5-imbalance`):
-  the pair stayed in SEARCH to 500 ms while channels 2 and 3 locked by 140 ms,
-  in a run made before the acquisition changes that let the equal-power case
-  lock. It has not been rerun.
-- tg_acq: an assertion (OneAccess_A in the candidate search) fired at
-  161.7 ms in a back-end run with 16 search bins, five PM tones and carriers
-  within 1 kHz at 60 dB-Hz, and carriers 147 and 497 Hz from the look centre
-  were not detected in 7 to 8 looks while carriers 649 and 825 Hz away were.
-  Neither is understood yet.
+  Costas loops leave the data sign ambiguous. The UQPSK Q boundary sums
+  average over 256 updates per position, so after a slip of the I count the
+  offset follows with a time constant of 256 x 2^n I symbols (2 s at
+  1 ksym/s and a ratio of 8), which has not been measured.
+- backend_falselock: the two channels with two tones (100 and 30 kHz at
+  1.8 rad, 60 dB-Hz) were not detected in 20 looks to 300 ms, so the run
+  cannot end early, while the single-tone channels were flagged with the
+  right code 15 to 17 ms after the force and back in TRACK 28 ms later. The
+  run was made before the claim-erasure fix in tg_acq, which corrupted the
+  bins next to the look centre whenever a claim line was in range, and has
+  not been repeated since. Planted faults M21 to M23 in the sideband fit
+  wait on this test.
+- The sideband test keeps the carrier when its pattern alone explains 15/16
+  of the measured power, so that a carrier lock at 1.4 rad is no longer
+  moved onto a sideband in a model of the fit. top_index14, which failed on
+  the old test, has not been run with it. In the same model at 1.4 rad and
+  40 dB-Hz about 60 % of first-sideband locks go unflagged, and with two
+  tones at 1.8 rad and 45 dB-Hz the fit moves a carrier lock in about 22 % of
+  tests.
+- Use case 1 (`make trials-uc1`) has 2 trials against the 100 of the
+  acceptance, both locked (210 and 310 ms), on the RTL before the
+  acquisition and sideband-fit changes of this release.
+- Band edges (DR4): a recentre now reports the carrier, not the candidate,
+  and test positions outside the band are left out of the pattern test. The
+  reference model gives one recentre in 40 of 40 runs of the four edge
+  carriers and acq_edge matches the model, but `make backend-edge` has not
+  been rerun. Where the largest tone offset exceeds about 1,780 bins the
+  recentre limit is small, and at indices where a sideband can out-read the
+  carrier the strongest qualifying maximum taken at the band edge could be a
+  sideband.
+- Use case 5 with one of the pair 3 dB stronger (`make top-uc5-imbalance`)
+  stayed in SEARCH to 500 ms in a run made before the acquisition changes of
+  the last two releases, and has not been rerun.
 - Trials not run, or run with far fewer trials than the acceptance asks,
-  because the back-end bench simulates 11 to 18 ms per minute on a loaded
-  machine: `make trials-rms`, `trials-hold35`, `trials-gain`,
-  `trials-narrow` (DR6), `backend-sweep`, `backend-index14`, the new
-  four-loop `trials-fade` case (never simulated), `trials-uc2` (4 of 200),
+  because the back-end bench simulates 6 to 18 ms per minute on a loaded
+  machine: `trials-rms` (run only in the 2 kHz loop; a 1 kHz run cut to
+  250 ms failed its own check because its window began before TRACK),
+  `trials-hold35`, `trials-gain`, `trials-narrow` (DR6), `backend-sweep`,
+  `backend-index14`, the four-loop `trials-fade`, `trials-uc2` (4 of 200),
   `trials-falselock` (2 of 100), `make top-corners`, `top-range` with its
   300 ms hold and `top-uc1`. The fade figure has 4 trials of an earlier case
-  against the 100 of the acceptance.
-- backend_falselock passed (4 of 4 forced locks flagged and cleared) on the
-  RTL before the acquisition and loop changes of this release, but on the
-  release RTL its run had not ended after 40 minutes of wall-clock time. The
-  cause has not been analysed.
+  against the 100 of the acceptance. The trial bench (no coverage, X fast)
+  runs about 1.75 times faster and gives output files identical to the test
+  bench, but its runs are not checked with unique X.
+- `trials-gain` cannot resolve its 10 % bound at 35 and 38 dB-Hz with a
+  0.25 rad injection over 3.6 s (1-sigma range 0.89 to 1.16 and 0.92 to
+  1.11 from the loop model), so a correct loop would fail it often. No target
+  measures the PM FLL gain at 35, 38 and 60 dB-Hz.
 - The forced false locks of the back-end bench move the plant so that a
   sideband lands on the NCO, because the bench cannot load the loop; a force
   in PULL_IN lands 4 ms after entry.
@@ -219,59 +241,47 @@ reported without failing `make test` or `make mutants`.
   remains, attributed to the Q0.32 scale word and not measured apart.
 - Group delay (`make top-delay`) has 5 of its 16 points. The -36 dB AGC runs
   and the second Doppler sign at +36 dB have not been run.
-- tg_cloop_sym stops backend_qpsk_line at cycle 15,535 on its
-  a_lock_no_wrap assertion: the first update of a channel's lock filter loads
-  its input unshifted, which can overflow the 28-bit state with x⁴ values.
-- tg_acq_search holds 696 lines of logic after the candidate, probe and
-  template parts were split off, above the guide of about 600.
+- A 2-word measurement record, which the interface allows, stops tg_out on
+  the arbiter's length assertions (out_meas_short). tg_meas sends only
+  23-word records, so the top level does not reach it.
+- tg_acq_search holds 613 lines of logic after the erasure walk moved to
+  tg_acq_erase, a little above the guide of about 600.
 - A few helper functions are still written more than once: the restart
   gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
   different count widths) and width-specific saturation functions in
   tg_cloop_symerr, tg_sup_fit and the tg_demod modules.
-- Combinational paths from input to output ports remain in tg_sup (cfg_i to
-  power_law_o and acq_req_o, loop_i to claim_o) and tg_cloop (cfg_i to
-  status_o).
-- Timing after synthesis (doc/physical.rst 2.2) is missed by seven of ten
-  units: tg_chan (-3.15 ns, 227,440 cells), tg_demod (-8.64 ns, 275,805
-  cells), tg_rng (-14.1 ns, 160,674 cells), tg_meas (-0.90 ns, input-port
-  paths), tg_acq (-25.4 ns, 187,391 cells), tg_sup (-46.6 ns, 208,086 cells)
-  and tg_cloop (-126.1 ns, 361,222 cells). The failing paths start at channel
-  and operand select registers with hundreds to thousands of loads (2,337 in
-  tg_cloop), which synthesis times unbuffered. Per-channel state read through
-  one wide select needs to move into register files read at one address.
-  tg_acq and tg_sup pass the flow's memory check only with
-  SYNTH_MEMORY_MAX_BITS raised, because of constant tables and a 256 x 58
-  register array in tg_acq. tg_core and tg_top have not been synthesized.
-  tg_chan is still far above the 100,000 cells that four time-shared channels need, half of it
-  sg13g2_buf_1 from the mapping and the largest part the third half-band's
-  6,272-bit delay line.
-- Layout is complete for tg_front only. The tg_csr layout had reached
-  detailed routing with +0.01 ns of setup slack after global routing and
-  9,817 hold buffers when this release was cut (doc/physical.rst 2.4).
-  KLayout DRC and LVS sign-off and gate-level simulation of the routed
-  netlists have not been run.
-- Planted faults M1, M9, M11, M18, M20 to M23 and M32 survive their tests,
-  far more than the two waivers allowed. M1 (samples valid every cycle), M9
-  (no test reaches x² or x⁴ saturation) and M20 (saturation with > or >=)
-  are believed equivalent. M18 leaves the wide-FLL cross product one tick
-  old where the slow power normalizer reads it, and the filter reads the
-  current value, so backend_quick sees no difference, but none is proved with eqy. M21 to M23 need the forced
-  false-lock case to end on the release RTL, M32 (the fault of M5 on its new
-  line) a test that drives the probe condition, and M11 is not analysed. M5,
-  M8 and M27 to M29 left the table with their lines, and M32 to M36 were drawn
-  in their place. `make mutants` was not run in full for this release: the
-  faults drawn or given new tests (M17, M26, M30, M31 and M32 to M36) were
-  each run against their test, and the other rows were last run on the
-  previous release's RTL.
-- Coverage of `make test` (`make coverage`) is 96.9 % of lines and 88.7 % of
-  branches, below the 90 % branch target, and the cover points of dropped
-  events and of a full soft-symbol queue (c_event_drop, c_queue_full_drop)
-  are never reached. backend_qpsk_line leaves no coverage data, because it
-  stops on its assertion.
-- The release run of `.ci/run` took 66 minutes for lint, elab and
-  `make test` on an 8-core machine that was also running a layout and
-  planted-fault runs, and stopped at `make test` on backend_falselock, which
-  was listed afterwards. `make coverage` and `make formal` (2 of 2) were run
-  on the same results apart from it. backend_bpsk_line and backend_falselock
-  ran into the wall-clock guard, then 40 minutes and now 35, so `make test`
-  alone is far above the half-hour aim.
+- Timing after synthesis (doc/physical.rst 2.2) is missed by six of ten
+  units: tg_chan (-0.744 ns, tg_sincos slope register to the correction
+  products, 228,278 cells), tg_rng (-1.63 ns, the CORDIC rotation and the
+  chain's presence check before the range register), tg_demod (-6.77 ns,
+  rotation channel register to the residual-loop block sums), tg_acq
+  (-25.4 ns), tg_sup (-46.6 ns) and tg_cloop (-126.1 ns). The failing paths
+  of the last three start at channel and operand select registers with
+  hundreds to thousands of loads (2,337 in tg_cloop), which synthesis times
+  unbuffered; per-channel state read through one wide select needs to move
+  into register files read at one address. tg_sincos now gives each
+  correction product its own slope register, which has not been
+  synthesized. tg_acq and tg_sup pass the flow's memory check only with
+  SYNTH_MEMORY_MAX_BITS raised. tg_core and tg_top have not been
+  synthesized. tg_chan is still far above the 100,000 cells that four
+  time-shared channels need.
+- Layout is complete for tg_front only. A second tg_csr layout was started
+  for this release (doc/physical.rst 2.4). KLayout DRC and LVS sign-off and
+  gate-level simulation of the routed netlists have not been run.
+- Planted faults M1, M11, M18, M20 to M23 and M32 survive their tests, far
+  more than the two waivers allowed. M9 is proven equivalent with Yosys
+  (equiv_induct on the tg_chan power-law instance) and chan_power reaches the
+  saturation it changes. M1 (samples valid every cycle) and M20 (saturation
+  with > or >=) are believed equivalent but not proven. M11 showed no output
+  difference beside its original over 800,000 random register transfers,
+  and equiv_induct stayed undecided. M18 leaves the wide-FLL cross product
+  one tick old where the slow power normalizer reads it, and the filter reads
+  the current value, so backend_quick sees no difference. M21 to M23 need
+  the forced false-lock case to end, and M32 a test that drives its probe
+  condition. M34 moved with its line onto the registered epoch tag of the
+  tone correlator, the same fault.
+- `make test` keeps coverage and unique X. Its back-end and top benches run
+  at about 10 and 9 ms of signal per CPU minute, and coverage costs about
+  40 % of that, so `make test` stays far above the half-hour aim. The
+  longest back-end tests (the three line tests and backend_falselock) run
+  on a bench without coverage, and `make coverage` leaves them out by name.
