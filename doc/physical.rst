@@ -163,7 +163,7 @@ setup slack at the slow corner in ns, with ideal clocks and data pins only.
 Unit         Cells     Area (um²)   Slack    Worst path start                             Worst path end
 ============ ========= ============ ======== ============================================ ============================================
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
-tg_chan      228,278   2,859,101    -0.744   g_lane[1].u_lane.u_sincos.slope_q[2]         g_lane[1].u_lane.u_sincos.sin_prod_q[33]
+tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
@@ -174,8 +174,14 @@ tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]              
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
 ============ ========= ============ ======== ============================================ ============================================
 
-The tg_chan and tg_demod figures were taken before each correction product
-of tg_sincos was given its own slope register. In tg_demod the UQPSK Q arm
+The tg_demod figures were taken before each correction product of tg_sincos
+was given its own slope register. In tg_chan that change removed the
+previous worst path (-0.744 ns, from the shared slope register), and the
+worst path is now a product of the first half-band, where synthesis merged
+the operand registers of the two half products (the full start and end
+points are u_branch.u_hb1.g_mul[0].g_part[0].u_mul.u_mul_hi.a_q[2] and
+u_mul_lo.prod_q[0][26]). That path gave -0.34 ns in the run before, with
+the same RTL. In tg_demod the UQPSK Q arm
 registers each symbol on entry and reads the state of its channel one stage
 before the arithmetic, so the symbol register of the synchronizer no longer
 sets the worst path. That path now runs from the rotation's channel register

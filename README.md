@@ -129,7 +129,7 @@ are listed under known issues with the target that measures them.
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
-| tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,278 cells, -0.744 ns (miss) | `make synth UNIT=tg_chan` |
+| tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 96.9 % of lines, 88.7 % of branches, 5 of 7 cover points | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed | `make mutants`, `make run-test` per fault |
 
@@ -251,17 +251,16 @@ reported without failing `make test` or `make mutants`.
   different count widths) and width-specific saturation functions in
   tg_cloop_symerr, tg_sup_fit and the tg_demod modules.
 - Timing after synthesis (doc/physical.rst 2.2) is missed by six of ten
-  units: tg_chan (-0.744 ns, tg_sincos slope register to the correction
-  products, 228,278 cells), tg_rng (-1.63 ns, the CORDIC rotation and the
+  units: tg_chan (-0.952 ns, 228,408 cells, a first half-band product whose
+  two operand registers synthesis merged; the same path gave -0.34 ns in
+  the run before on the same RTL), tg_rng (-1.63 ns, the CORDIC rotation and the
   chain's presence check before the range register), tg_demod (-6.77 ns,
   rotation channel register to the residual-loop block sums), tg_acq
   (-25.4 ns), tg_sup (-46.6 ns) and tg_cloop (-126.1 ns). The failing paths
   of the last three start at channel and operand select registers with
   hundreds to thousands of loads (2,337 in tg_cloop), which synthesis times
   unbuffered; per-channel state read through one wide select needs to move
-  into register files read at one address. tg_sincos now gives each
-  correction product its own slope register, which has not been
-  synthesized. tg_acq and tg_sup pass the flow's memory check only with
+  into register files read at one address. tg_acq and tg_sup pass the flow's memory check only with
   SYNTH_MEMORY_MAX_BITS raised. tg_core and tg_top have not been
   synthesized. tg_chan is still far above the 100,000 cells that four
   time-shared channels need.
