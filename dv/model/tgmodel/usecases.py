@@ -553,6 +553,7 @@ def uc2_outcomes(directory):
         found = lock_time(track)
         tones = plant_tones(params)
         outcomes.append({
+            "chan": c,
             "name": (f"seed {int(info['seed'])} chan {c}, " +
                      " + ".join(f"{f / 1e3:g} kHz at {m:g} rad" for f, m in tones) +
                      f", {params['cn0_db']:g} dB-Hz, carrier at {position:+.3f} bins"),
@@ -624,6 +625,7 @@ def falselock_outcomes(directory, limit_s=1.0):
                 (f", carrier lock {(found - start) * 1e3:.0f} ms after the force"
                  if found is not None else ", no carrier lock at the end"))
         outcomes.append({
+            "chan": c,
             "name": (f"seed {int(info['seed'])} chan {c}, " +
                      " + ".join(f"{f / 1e3:g} kHz at {m:.2f} rad" for f, m in tones) +
                      f", {params['cn0_db']:g} dB-Hz"),
@@ -643,7 +645,12 @@ def evaluate_falselock(directory, checker):
     misses = []
     single = load_bench(directory)["case"] == "falselock_short"
     outcomes = falselock_outcomes(directory)
-    checker.above("forced channels", len(outcomes), 1)
+    # every channel with a plant is meant to be forced once
+    planned = sorted(int(p.name[2:-10]) for p in Path(directory).glob("ch*_plant.txt"))
+    forced = sorted(o["chan"] for o in outcomes)
+    checker.equal("forced channels", forced, planned)
+    misses += [f"chan {c}: never forced, the channel did not reach the state of its force"
+               for c in planned if c not in forced]
     for o in outcomes:
         print(f"falselock: {o['name']}: {o['text']}")
         checker.true(f"{o['name']}: NCO on the forced line after the force", o["on_line"],

@@ -99,7 +99,7 @@ are listed under known issues with the target that measures them.
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 2 of 4: the single-tone channels flagged with codes 1 and 2 15 to 17 ms after the force and in TRACK 28 ms later, the two-tone channels never detected (miss) | backend_falselock, run by hand to 300 ms |
+| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 2 of 4: the single-tone channels flagged with codes 1 and 2, 15 and 17 ms after the force, carrier lock 20 and 30 ms after it; the two-tone channels never detected, so never forced (miss) | `make test` (backend_falselock) |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2, at 210 and 310 ms | `make trials-uc1 N=2` |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
@@ -190,13 +190,17 @@ reported without failing `make test` or `make mutants`.
   offset follows with a time constant of 256 x 2^n I symbols (2 s at
   1 ksym/s and a ratio of 8), which has not been measured.
 - backend_falselock: the two channels with two tones (100 and 30 kHz at
-  1.8 rad, 60 dB-Hz) were not detected in 20 looks to 300 ms, so the run
-  cannot end early, while the single-tone channels were flagged with the
-  right code 15 to 17 ms after the force and back in TRACK 28 ms later. The
-  run was made before the claim-erasure fix in tg_acq, which corrupted the
-  bins next to the look centre whenever a claim line was in range, and has
-  not been repeated since. Planted faults M21 to M23 in the sideband fit
-  wait on this test.
+  1.8 rad, 60 dB-Hz) are never detected, in 31 looks to 450 ms, so their
+  cross-product forces never happen, while the single-tone channels are
+  flagged with the right code 15 and 17 ms after the force and hold carrier
+  lock 20 and 30 ms after it. The check of this case used to accept a run
+  in which any one channel was forced, so the test passed with half of its
+  cases missing. It now requires every channel to be forced and fails.
+  acq_pm detects two tones at 1.8 rad on model frames, so the difference
+  between that case and the back-end run is not understood yet (the
+  ±3f1±f2 lines, which are not erased, are one candidate). Use case 2 with
+  two tones is affected in the same way. Planted faults M21 to M23 in the
+  sideband fit wait on this test.
 - The sideband test keeps the carrier when its pattern alone explains 15/16
   of the measured power, so that a carrier lock at 1.4 rad is no longer
   moved onto a sideband in a model of the fit. top_index14, which failed on
