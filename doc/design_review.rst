@@ -207,7 +207,7 @@ README until it has.
        104 ms after the force and back on the carrier, on the RTL of the
        previous release before its acquisition and loop changes. On the
        current RTL the single-tone channels are flagged and cleared, while
-       the two-tone channels were not detected in 300 ms, so this row is
+       the two-tone channels were not detected in 450 ms, so this row is
        open.
    * - DR16
      - Moderate
