@@ -64,8 +64,8 @@ README until it has.
        4 trials (200 in the acceptance). top_index14 (make test) failed: a
        carrier lock at 1.4 rad was flagged as a lower-sideband lock. The
        sideband test now keeps the carrier when its pattern alone explains
-       15/16 of the measured power. top_index14 has not been run with that
-       rule, so this row is open.
+       15/16 of the measured power, and top_index14 now passes: no
+       false-lock event and lock kept after the index is raised to 1.4 rad.
    * - DR4
      - Serious
      - A carrier at +250 kHz with a check tone above about 70 kHz puts the
@@ -91,8 +91,9 @@ README until it has.
        commit in TRACK switched to COSTAS without a phase step but lost lock
        5.7 ms later, because the symbol indicators start empty. The status
        now keeps the carrier-path indicators until the symbol filters are
-       full. top_commit (make test) runs the short form and has not passed
-       with that change yet, so this row is open.
+       full. In top_commit (make test, short form) the commits to BPSK and
+       back in TRACK keep lock with no event and phase steps of 0.0066 and
+       0.0090 cycles. The long form has not been run, so this row is open.
    * - DR6
      - Serious
      - A bandwidth commit from 300 Hz to 10 Hz at 38 dB-Hz and 10 kHz/s

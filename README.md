@@ -117,6 +117,8 @@ are listed under known issues with the target that measures them.
 | Use case 5 at equal power, two channels 3 kHz apart | all four locked within 2 s | locked 142 ms after the start | `make top-uc5` (run cut at 170 ms) |
 | Tone-set and bandwidth commits in TRACK | no phase step | 0.0010 and 0.0034 cycles against 0.105 | `make top-commits` |
 | Modulation commits in COAST | COAST and HOLD kept, NCO phase continuous | kept, within 0.0006 cycles | `make top-commits` |
+| Modulation commits PM to BPSK and back in TRACK (DR5), short form | no phase step or lock loss | no event, phase steps 0.0066 and 0.0090 cycles against 0.065 | `make test` (top_commit, which fails on its tone-presence check) |
+| Index raised from 1.0 to 1.4 rad while locked, short form | no false-lock flag, lock kept, tone phase within bound | no flag, lock kept, 0.0100 cycles against 0.044 | `make test` (top_index14) |
 | Sink stall of 5 ms at 93 % of the largest record rate | no record lost | none lost, FIFO at 1,816 rows | `make test` (top_stall) |
 | Sink stall of 15 ms | drops counted exactly | 1,140 dropped, sequence gaps 1,140 | `make test` (top_stall) |
 | Band edges with recentring (DR4) | every channel acquired | 3 of 4, one recentre each | `make backend-edge` (run to 330 ms) |
@@ -171,10 +173,14 @@ reported without failing `make test` or `make mutants`.
   after the switch, because the symbol filters start empty and the
   supervisor counted their low indicators. A switch from PLL to COSTAS now
   restarts the symbol path and the status keeps the carrier-path
-  indicators until the symbol filters are full. top_commit and
-  `make top-commits` have not been run with that change. Whether the symbol
-  amplitude is right for the new input when the handover ends has not been
-  measured.
+  indicators until the symbol filters are full. In top_commit the commits
+  to BPSK and back in TRACK now keep TRACK and phase lock with no event,
+  with phase steps of 0.0066 and 0.0090 cycles against 0.065. The test
+  still fails, on its own design: its short form ends 9.6 ms after the
+  tone-set commit, before any record that the tone-presence check reads, so
+  that check finds 0 of 0. The long form (`make top-commits`) has not been
+  run with the change. Whether the symbol amplitude is right for the new
+  input when the handover ends has not been measured.
 - The symbol FLL_WIDE error saturates at ±16 rad (29 kHz), so below the
   line-search crossover and above about 58 ksym/s the outer part of its ±Rs/2
   range pulls in at a limited rate. The timing-lock indicator needs a symbol
@@ -203,8 +209,9 @@ reported without failing `make test` or `make mutants`.
   sideband fit wait on this test.
 - The sideband test keeps the carrier when its pattern alone explains 15/16
   of the measured power, so that a carrier lock at 1.4 rad is no longer
-  moved onto a sideband in a model of the fit. top_index14, which failed on
-  the old test, has not been run with it. In the same model at 1.4 rad and
+  moved onto a sideband. top_index14 now passes (no false-lock event, lock
+  kept, tone phase within 0.0100 cycles against 0.044 at 1.4 rad). In a
+  model of the fit at 1.4 rad and
   40 dB-Hz about 60 % of first-sideband locks go unflagged, and with two
   tones at 1.8 rad and 45 dB-Hz the fit moves a carrier lock in about 22 % of
   tests.
