@@ -105,9 +105,9 @@ are listed under known issues with the target that measures them.
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
 | One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
-| Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK at 183 to 267 ms, every check passed | backend_bpsk_line (run past its wall-clock limit, post checks by hand) |
-| Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed | backend_qpsk_line (run past its wall-clock limit, post checks by hand) |
-| Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, Q error rates 0.130 to 0.135 against 0.117 in theory, none off the regular latency | backend_uqpsk_line (run past its wall-clock limit, post checks by hand) |
+| Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK at 183 to 267 ms, every check passed | `make test` (backend_bpsk_line) |
+| Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed | `make test` (backend_qpsk_line) |
+| Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, Q error rates 0.130 to 0.135 against 0.117 in theory, none off the regular latency | `make test` (backend_uqpsk_line) |
 | UQPSK Q arm at ratios 1 to 8 | Q count equal to the I count over 2^n, Q value after its I value | equal, 5 cycles after | `make test` (backend_uqpsk_arm) |
 | Soft-symbol records from the ADC port, PM with an 8 ksym/s subcarrier | header, count, timestamp and data against the plant | 0 errors in 608 symbols, record age 30.8 to 31.3 symbols | `make test` (top_subc) |
 | Tone-phase deviation against theory at 45, 55 and 65 dB-Hz | within 1 dB | +0.40, -0.06 and -0.58 dB | `make backend-tonedev` |
@@ -151,12 +151,6 @@ Each line gives an open item and its reason. Tests and planted faults
 that fail today are also named in `dv/known_failures.txt`, so that they are
 reported without failing `make test` or `make mutants`.
 
-- The three suppressed-carrier line tests put 4 of 4 channels in TRACK with
-  every check passed (BPSK by 267 ms, QPSK by 260 ms, UQPSK with the Q arm
-  aligned), but each simulation ran 2,550 to 3,800 s on a loaded machine,
-  past the 35-minute wall-clock guard, so their post checks were run by hand.
-  They now run on a back-end bench built without coverage, and stay listed
-  until they pass there within the guard.
 - In the line search a noise candidate in the inner guard band of sub-band
   ±1 is reported for recentring toward the nominal, which costs a dwell.
   The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
