@@ -242,7 +242,10 @@ setup TNS                       0.00 ns        global routing
 =============================== ============== =====================
 
 The flow found 10,573 endpoints below the 0.2 ns hold margin after clock tree
-synthesis. Where they lie has not been analysed.
+synthesis. Where they lie has not been analysed. A second run on the RTL of
+this release gave the same figures up to global routing, and detailed routing
+had completed 20 % of its first pass with no violations when the release was
+cut, so the routed figures are still unknown.
 
 2.5 Gate-Level Check
 --------------------
