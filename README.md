@@ -132,7 +132,7 @@ are listed under known issues with the target that measures them.
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 96.9 % of lines, 88.7 % of branches, 5 of 7 cover points | `make coverage` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed | `make mutants`, `make run-test` per fault |
 
 The use case 1 and rms trials ran on the RTL before the claim-erasure,
