@@ -254,7 +254,9 @@ reported without failing `make test` or `make mutants`.
 - A few helper functions are still written more than once: the restart
   gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
   different count widths) and width-specific saturation functions in
-  tg_cloop_symerr, tg_sup_fit and the tg_demod modules.
+  tg_cloop_symerr, tg_sup_fit and the tg_demod modules. The one-hot
+  channel-and-slot decode behind the duplicated select registers of
+  tg_rng_corr, tg_rng and tg_rng_polar is written out at each copy.
 - Timing after synthesis (doc/physical.rst 2.2) is missed by six of ten
   units: tg_chan (-0.952 ns, 228,408 cells, a first half-band product whose
   two operand registers synthesis merged; the same path gave -0.34 ns in
