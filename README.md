@@ -133,7 +133,7 @@ are listed under known issues with the target that measures them.
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
-| Planted faults | every fault killed | 21 of 30 killed | `make mutants`, `make run-test` per fault |
+| Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
 
 The use case 1 and rms trials ran on the RTL before the claim-erasure,
 recentre and sideband-fit changes of this release. The tone-deviation,
@@ -291,3 +291,11 @@ reported without failing `make test` or `make mutants`.
   40 % of that, so `make test` stays far above the half-hour aim. The
   longest back-end tests (the three line tests and backend_falselock) run
   on a bench without coverage, and `make coverage` leaves them out by name.
+  The release run of `.ci/run` on a clean clone took 103 minutes on 8 cores
+  that were also running a layout and a synthesis for its first half hour:
+  lint and elab clean, `make test` 66 passed and 2 failed (top_commit and
+  out_meas_short, both listed), coverage passed, `make formal` 2 of 2 and
+  `make mutants` 21 of 30 killed with every survivor listed. After that run
+  only the check of the forced false-lock case (which now fails
+  backend_falselock, listed), the known-failure list and documents
+  changed.
