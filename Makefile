@@ -33,12 +33,11 @@ flist_args = $(if $(filter rtl/tg_top.f rtl/tg_backend.f,$(1)),,+incdir+rtl/comm
 
 VL_BASE_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   +incdir+rtl/common +incdir+dv/common --output-split-cfuncs 2000 -j $(VL_JOBS)
-VL_BENCH_FLAGS := $(VL_BASE_FLAGS) --x-assign unique --x-initial unique $(VL_COVERAGE)
-
 # A bench marked NOCOV is built as the test benches are, less coverage. The
 # longest back-end tests run on one, because coverage costs them about 40 %
 # of their run time, and make coverage leaves their tests out by name.
 VL_NOCOV_FLAGS := $(VL_BASE_FLAGS) --x-assign unique --x-initial unique
+VL_BENCH_FLAGS := $(VL_NOCOV_FLAGS) $(VL_COVERAGE)
 bench_flags     = $(if $($(1)_NOCOV),$(VL_NOCOV_FLAGS),$(VL_BENCH_FLAGS))
 
 # Statistical trials run on their own bench, built without coverage and with

@@ -116,7 +116,7 @@ def main():
     if not failed:
         print("PASS coverage")
         return 0
-    known = "coverage" in known_failures()
+    known = "coverage" in listed
     print(f"FAIL coverage: {'; '.join(failed)}{' (known failure)' if known else ''}")
     return 0 if known else 1
 

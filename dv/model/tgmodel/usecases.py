@@ -553,7 +553,6 @@ def uc2_outcomes(directory):
         found = lock_time(track)
         tones = plant_tones(params)
         outcomes.append({
-            "chan": c,
             "name": (f"seed {int(info['seed'])} chan {c}, " +
                      " + ".join(f"{f / 1e3:g} kHz at {m:g} rad" for f, m in tones) +
                      f", {params['cn0_db']:g} dB-Hz, carrier at {position:+.3f} bins"),
@@ -643,10 +642,11 @@ def evaluate_falselock(directory, checker):
     while the trials allow the further step the specification describes for
     similar cross-product patterns."""
     misses = []
-    single = load_bench(directory)["case"] == "falselock_short"
+    info = load_bench(directory)
+    single = info["case"] == "falselock_short"
     outcomes = falselock_outcomes(directory)
-    # every channel with a plant is meant to be forced once
-    planned = sorted(int(p.name[2:-10]) for p in Path(directory).glob("ch*_plant.txt"))
+    # every channel of the bench is meant to be forced once
+    planned = sorted(info["chan"])
     forced = sorted(o["chan"] for o in outcomes)
     checker.equal("forced channels", forced, planned)
     misses += [f"chan {c}: never forced, the channel did not reach the state of its force"
