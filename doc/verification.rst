@@ -519,11 +519,12 @@ top-uc5       make       four PM carriers at 50 dB-Hz, channels 0 and 1 3 kHz ap
                          lock-loss event
 top_commit    make test  channel 0 at 50 dB-Hz, -60 kHz and 10 kHz/s with a second tone,
                          100 Hz loop; once locked, commits from PM to BPSK and back and a
-                         tone-set commit 10 ms apart (4.3)
+                         tone-set commit 10 ms apart, then held for three epochs after the
+                         tone-set commit (4.4)
 top-commits   make       as top_commit from the 300 Hz loop, first narrowed to 10 Hz, then
               target     the two mode commits and the tone-set commit 30 ms apart, widened
                          to 300 Hz, then a 40 dB fade of 100 ms with a commit to BPSK and
-                         one back to PM in COAST, each 12 ms after the last (4.3)
+                         one back to PM in COAST, each 12 ms after the last (4.4)
 top_stall     make test  channel 0 tracking at 60 dB-Hz and channels 1 to 3 searching empty
                          bands with SEARCH time-outs of 2, 2 and 3 ticks; the sink held for
                          5 ms and later for 15 ms (4.4)
@@ -626,7 +627,9 @@ pair around each commit in COAST        both records in HOLD, phase advance equa
 every pair in COAST with HOLD           as above, at least two pairs
 after the fade                          no SEARCH entry, detection or false lock, TRACK regained
                                         within 150 ms of the fade's end
-records                                 the 10 Hz loop, COSTAS and tone 1 present where committed
+records                                 the 10 Hz loop and COSTAS where committed
+tone 1 after the tone-set commit        present in every locked record of an epoch that opens
+                                        after the commit is applied, at least two such records
 ======================================= ========================================================
 
 4.5 Stall Checks

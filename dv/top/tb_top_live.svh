@@ -30,6 +30,7 @@ localparam longint StallLongCycles = 1_400_000;  // 15 ms
 localparam real RangeDelaySamples = 10_000.37;  // two-way delay of the range case
 localparam real RangeToneHz = 100.0125e3;
 localparam real FadeDepthDb = 40.0;
+localparam real EpochMs = real'(EpochStep) / 65536.0 / Fs * 1.0e3;
 
 real    range_phase0  [MaxTone];
 longint range_ref_freq[MaxTone];
@@ -227,7 +228,13 @@ task automatic run_commits(output longint start_cycle, output longint locked_at)
   commit_live(0, live_mode_word(ModPm, quick ? Bw100 : Bw10, 5'b00011), "tone set: tone 1 enabled");
   wait_ms(hold_ms);
   expect_state(0, SupTrack, LoopPll, 1'b1, "after the tone-set commit");
-  if (quick) return;
+
+  // The tone check reads the epochs that open after the commit, so the short
+  // form runs on until two of them have closed.
+  if (quick) begin
+    wait_ms(3.0 * EpochMs - hold_ms);
+    return;
+  end
 
   // widening at once
   commit_live(0, live_mode_word(ModPm, Bw300, 5'b00011), "bandwidth 10 Hz to 300 Hz");

@@ -25,6 +25,7 @@ MOD_PM, MOD_BPSK = 0, 1
 MAX_ROWS_PER_S = 390_400      # largest aggregate rate of the interface document
 STALL_SHORT_S = 5e-3
 AGC_SLOPE = 4095 / 80.0       # DAC LSB per dB of the VGA pair
+APPLY_CYCLES = 1100           # a commit is active when the bench reads it back
 
 # =============================================================================
 # Run files
@@ -286,11 +287,14 @@ def commits_case(directory, checker):
         checker.true("commits: 10 Hz loop applied in the records", len(narrowed) > 0)
     toned = [c for c in commits if "tone 1 enabled" in c["what"]]
     for c in toned:
-        after = [f for f in meas if f["epoch_time"] > c["cycle"] - run.offset + 0.02 * FS
-                 and locked(f)]
-        checker.true("commits: tone 1 present after the tone-set commit",
-                     len(after) > 0 and all(f["tone_present"] & 2 for f in after),
-                     f"{sum(1 for f in after if f['tone_present'] & 2)} of {len(after)}")
+        applied = c["cycle"] - run.offset + APPLY_CYCLES
+        after = [f for f in meas if f["epoch_time"] - run.step > applied and locked(f)]
+        present = sum(1 for f in after if f["tone_present"] & 2)
+        print(f"    tone 1 present in {present} of {len(after)} locked records of the epochs "
+              "that open after the tone-set commit")
+        checker.above("commits: locked records of epochs that open after the tone-set commit",
+                      len(after), 2)
+        checker.equal("commits: those records without tone 1 present", len(after) - present, 0)
     costas = [f for f in meas if f["mode"] == 4]
     if changes:
         checker.true("commits: Costas mode seen in the records", len(costas) > 0)
