@@ -607,3 +607,30 @@ command, and that ``nco_o`` and ``status_o`` are known out of reset. The symbol 
 term it passes on carries the mode COSTAS, FLL_WIDE or FLL_NARROW, that the estimator block index stays
 within 0 to 6, that the UQPSK normalizer never falls below its floor, that two symbols of one channel
 are never in its pipeline together, and that its outputs are known.
+
+3.4.12 Structure
+----------------
+
+The per-channel state of the loop-branch path (integrators, smoother, psi, block sums, power and lock
+filters, normalizers and history pointers) is held in registers that are written through per-channel
+enables. In the first cycle after the sample register the state of the updated channel is copied into
+working registers through one registered channel select, and every later step of the update reads only
+those copies. The results are written back in fixed cycles of the update. Each pipeline stage holds at
+most one multiplier of up to 18 x 18 bits or one adder of up to 48 bits, and each first-order filter of
+3.4.4 is formed in three stages (difference, shift and sum).
+
+The following table gives the cycle, counted from the cycle in which ``loop_i.valid`` is high, in which
+each field of ``status_o[c]`` first shows the result of the update. Fields not listed follow the symbol
+path.
+
+============================================= =========
+Field                                         Cycle
+============================================= =========
+t_tick                                        2
+amplitude (BPSK, QPSK, UQPSK)                 7
+mode, bw, freq, rate                          22
+lock_metric (PM)                              23
+amplitude (PM)                                25
+freq_lock, phase_lock, phase_var (PM)         26
+phase_dev                                     28
+============================================= =========

@@ -32,18 +32,23 @@ module tg_cloop
   // schedule, cycles after the sample register
   localparam logic [5:0] CycStart = 6'd0;
   localparam logic [5:0] CycSetup = 6'd1;
-  localparam logic [5:0] CycRestore = 6'd5;
+  localparam logic [5:0] CycBw = 6'd2;
+  localparam logic [5:0] CycRecall = 6'd2;
+  localparam logic [5:0] CycTable = 6'd3;
+  localparam logic [5:0] CycPredict = 6'd4;
+  localparam logic [5:0] CycRestore = 6'd6;
   localparam logic [5:0] CycGain = 6'd13;
   localparam logic [5:0] CycTerm = 6'd16;
   localparam logic [5:0] CycShift = 6'd17;
   localparam logic [5:0] CycRate = 6'd18;
   localparam logic [5:0] CycFreq = 6'd19;
   localparam logic [5:0] CycWord = 6'd20;
-  localparam logic [5:0] CycPredict = 6'd21;
-  localparam logic [5:0] CycResid = 6'd22;
-  localparam logic [5:0] CycSmooth = 6'd23;
-  localparam logic [5:0] CycPsiStep = 6'd24;
-  localparam logic [5:0] CycPsiAdd = 6'd25;
+  localparam logic [5:0] CycResid = 6'd20;
+  localparam logic [5:0] CycSmoothShift = 6'd21;
+  localparam logic [5:0] CycSmooth = 6'd22;
+  localparam logic [5:0] CycPsiStep = 6'd23;
+  localparam logic [5:0] CycPsiAdd = 6'd24;
+  localparam logic [5:0] CycPsiShift = 6'd25;
   localparam logic [5:0] CycPsiLeak = 6'd26;
   localparam logic [5:0] CycHist = 6'd27;
 
@@ -54,25 +59,43 @@ module tg_cloop
   // Functions
   // ===========================================================================
 
+  // The clamps test the bits above the result instead of comparing, so each
+  // saturating sum costs one adder.
   function automatic logic signed [IntW-1:0] sat_int(input logic signed [WideW+16-1:0] value);
-    if (value > (WideW + 16)'(IntMax)) begin
-      return IntMax;
-    end else if (value < (WideW + 16)'(IntMin)) begin
-      return IntMin;
+    if (value[WideW+16-1:IntW-1] != '0 && value[WideW+16-1:IntW-1] != '1) begin
+      return value[WideW+16-1] ? IntMin : IntMax;
     end
     return value[IntW-1:0];
   endfunction
 
   function automatic logic signed [IntW-1:0] add_sat(input logic signed [IntW-1:0] a,
                                                      input logic signed [IntW-1:0] b);
-    return sat_int((WideW + 16)'(a) + (WideW + 16)'(b));
+    logic signed [IntW:0] sum;
+    sum = (IntW + 1)'(a) + (IntW + 1)'(b);
+    if (sum[IntW] != sum[IntW-1]) begin
+      return sum[IntW] ? IntMin : IntMax;
+    end
+    return sum[IntW-1:0];
+  endfunction
+
+  // a + (-b) with the negation wrapped at the width, as the smoother and the
+  // phase deviation have always formed it
+  function automatic logic signed [IntW-1:0] sub_sat(input logic signed [IntW-1:0] a,
+                                                     input logic signed [IntW-1:0] b);
+    logic signed [IntW:0] diff;
+    if (b == IntMin) begin
+      return add_sat(a, IntMin);
+    end
+    diff = (IntW + 1)'(a) - (IntW + 1)'(b);
+    if (diff[IntW] != diff[IntW-1]) begin
+      return diff[IntW] ? IntMin : IntMax;
+    end
+    return diff[IntW-1:0];
   endfunction
 
   function automatic logic signed [PsiW-1:0] sat_psi(input logic signed [IntW-1:0] value);
-    if (value > IntW'((64'sd1 <<< (PsiW - 1)) - 1)) begin
-      return PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
-    end else if (value < -IntW'(64'sd1 <<< (PsiW - 1))) begin
-      return PsiW'(-(64'sd1 <<< (PsiW - 1)));
+    if (value[IntW-1:PsiW-1] != '0 && value[IntW-1:PsiW-1] != '1) begin
+      return value[IntW-1] ? PsiW'(-(64'sd1 <<< (PsiW - 1))) : PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
     end
     return value[PsiW-1:0];
   endfunction
@@ -148,15 +171,33 @@ module tg_cloop
   logic        [NumChan-1:0][     15:0] dwell_q;
   logic        [NumChan-1:0][TimeW-1:0] tick_time_q;
 
-  logic signed [   IntW-1:0]            freq_now;
-  logic signed [   IntW-1:0]            rate_now;
-  logic signed [   IntW-1:0]            fs_now;
-  logic signed [   IntW-1:0]            rs_now;
+  // working copy of the channel, read at the start of its update
+  logic signed [   IntW-1:0]            freq_w_q;
+  logic signed [   IntW-1:0]            rate_w_q;
+  logic signed [   IntW-1:0]            fs_w_q;
+  logic signed [   IntW-1:0]            rs_w_q;
+  logic signed [   PsiW-1:0]            psi_w_q;
+  loop_mode_e                           mode_w_q;
+  loop_bw_e                             bw_w_q;
+  logic        [       15:0]            dwell_w_q;
+  logic                                 entry_q;
+  logic                                 pll_entry;
 
-  assign freq_now = freq_q[chan_q];
-  assign rate_now = rate_q[chan_q];
-  assign fs_now   = fs_q[chan_q];
-  assign rs_now   = rs_q[chan_q];
+  assign pll_entry = is_pll(cmd_q.mode) && !is_pll(mode_q[chan_q]);
+
+  always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycStart) begin
+      freq_w_q  <= freq_q[chan_q];
+      rate_w_q  <= rate_q[chan_q];
+      fs_w_q    <= fs_q[chan_q];
+      rs_w_q    <= rs_q[chan_q];
+      psi_w_q   <= psi_q[chan_q];
+      mode_w_q  <= mode_q[chan_q];
+      bw_w_q    <= bw_q[chan_q];
+      dwell_w_q <= dwell_q[chan_q];
+      entry_q   <= pll_entry;
+    end
+  end
 
   // ===========================================================================
   // Bandwidth control
@@ -165,6 +206,8 @@ module tg_cloop
   loop_bw_e        bw_floor;
   loop_bw_e        bw_new_q;
   logic     [15:0] dwell_new_q;
+  logic     [15:0] dwell_next_q;
+  logic     [15:0] settle_q;
   logic            reseed_q;
 
   assign bw_floor = (target_q > Bw300) ? target_q : Bw300;
@@ -176,36 +219,36 @@ module tg_cloop
   /* verilator lint_on UNUSEDSIGNAL */
 
   tg_cloop_shift_rom u_dwell_rom (
-      .bw_i   (bw_q[chan_q]),
+      .bw_i   (bw_w_q),
       .shift_o(dwell_least)
   );
 
-  logic [15:0] dwell_next;
-  logic        dwell_done;
-  logic        pll_entry;
+  logic dwell_done;
 
-  assign dwell_next = dwell_q[chan_q] + 1'b1;
-  assign dwell_done = dwell_next >= dwell_limit_q && dwell_next >= dwell_least.settle;
-  assign pll_entry  = is_pll(cmd_q.mode) && !is_pll(mode_q[chan_q]);
+  assign dwell_done = dwell_next_q >= dwell_limit_q && dwell_next_q >= settle_q;
 
   always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycStart) begin
+    if (step && cyc_q == CycSetup) begin
+      dwell_next_q <= dwell_w_q + 1'b1;
+      settle_q     <= dwell_least.settle;
+    end
+    if (step && cyc_q == CycBw) begin
       reseed_q    <= 1'b0;
       dwell_new_q <= '0;
-      if (!is_pll(cmd_q.mode) || !is_pll(mode_q[chan_q])) begin
+      if (!is_pll(cmd_q.mode) || !is_pll(mode_w_q)) begin
         bw_new_q <= bw_floor;
-      end else if (target_q > bw_q[chan_q]) begin
+      end else if (target_q > bw_w_q) begin
         bw_new_q <= target_q;
-      end else if (target_q < bw_q[chan_q]) begin
+      end else if (target_q < bw_w_q) begin
         if (dwell_done) begin
-          bw_new_q <= loop_bw_e'(bw_q[chan_q] - 1'b1);
+          bw_new_q <= loop_bw_e'(bw_w_q - 1'b1);
           reseed_q <= !strobe;
         end else begin
-          bw_new_q    <= bw_q[chan_q];
-          dwell_new_q <= dwell_next;
+          bw_new_q    <= bw_w_q;
+          dwell_new_q <= dwell_next_q;
         end
       end else begin
-        bw_new_q <= bw_q[chan_q];
+        bw_new_q <= bw_w_q;
       end
     end
   end
@@ -230,7 +273,7 @@ module tg_cloop
   );
 
   always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycSetup) begin
+    if (step && cyc_q == CycTable) begin
       gain_q  <= gain;
       shift_q <= shift;
     end
@@ -262,7 +305,7 @@ module tg_cloop
       .im_i         (im_q),
       .mode_i       (cmd_q.mode),
       .restart_i    (cmd_q.load),
-      .lock_start_i (cmd_q.load || pll_entry),
+      .lock_start_i (cmd_q.load || entry_q),
       .lock_shift_i (shift_q.lock),
       .lock_thr_i   (lock_thr_q),
       .flock_thr_i  (flock_thr_q),
@@ -349,20 +392,12 @@ module tg_cloop
       .cyc_i      (cyc_q),
       .chan_i     (chan_q),
       .mode_i     (cmd_q.mode),
-      .change_i   (cmd_q.mode != mode_q[chan_q]),
+      .change_i   (cmd_q.mode != mode_w_q),
       .end8_i     (end8),
       .end32_i    (end32),
       .err_o      (err_sym),
       .amplitude_o(sym_amplitude)
   );
-
-  logic [BlockW-1:0] block_q;
-
-  always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycStart) begin
-      block_q <= block;
-    end
-  end
 
   // ===========================================================================
   // Coast memory
@@ -379,17 +414,19 @@ module tg_cloop
   logic signed [RateW+AgeW:0] rm_prod;
   logic signed [    IntW-1:0] restore_freq_q;
   logic signed [    IntW-1:0] restore_rate_q;
+  logic signed [    IntW-1:0] fs_new_q;
+  logic signed [    IntW-1:0] rs_new_q;
 
   // With an empty ring the smoother values are used with zero age.
   always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycSetup) begin
+    if (step && cyc_q == CycRecall) begin
       if (hist_count == '0) begin
-        rm_rate_q <= RateW'(rs_now >>> RateFracW);
+        rm_rate_q <= RateW'(rs_w_q >>> RateFracW);
         rm_age_q  <= '0;
-        rm_freq_q <= fs_now;
+        rm_freq_q <= fs_w_q;
       end else begin
         rm_rate_q <= hist_rate;
-        rm_age_q  <= (AgeW + 1)'({hist_count - 1'b1, BlockW'(0)}) + (AgeW + 1)'(block_q) + 1'b1;
+        rm_age_q  <= (AgeW + 1)'({hist_count - 1'b1, BlockW'(0)}) + (AgeW + 1)'(block) + 1'b1;
         rm_freq_q <= hist_freq;
       end
     end
@@ -410,17 +447,19 @@ module tg_cloop
       .p_o  (rm_prod)
   );
 
-  assign hist_write = step && cyc_q == CycHist && block_q == '1 && !strobe;
+  assign hist_write = step && cyc_q == CycHist && block == '1 && !strobe;
   assign hist_clear = step && cyc_q == CycHist && (cmd_q.load || cmd_q.step);
 
   tg_cloop_hist u_hist (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .chan_i (chan_q),
+      .load_i (step && cyc_q == CycStart),
+      .pick_i (step && cyc_q == CycSetup),
       .write_i(hist_write),
       .clear_i(hist_clear),
-      .freq_i (fs_now),
-      .rate_i (RateW'(rs_now >>> RateFracW)),
+      .freq_i (fs_new_q),
+      .rate_i (RateW'(rs_new_q >>> RateFracW)),
       .freq_o (hist_freq),
       .rate_o (hist_rate),
       .count_o(hist_count)
@@ -501,13 +540,14 @@ module tg_cloop
   logic signed [IntW-1:0] freq_mid_q;
   logic signed [IntW-1:0] freq_new_q;
   logic signed [IntW-1:0] word_q;
-  logic signed [IntW-1:0] rate_base;
-  logic signed [IntW-1:0] rate_whole;
-
-  assign rate_base  = reseed_q ? rs_now : rate_now;
-  assign rate_whole = rate_now >>> RateFracW;
+  logic signed [IntW-1:0] rate_base_q;
+  logic signed [IntW-1:0] freq_inc_q;
 
   always_ff @(posedge clk_i) begin
+    if (step && cyc_q == CycPredict) begin
+      rate_base_q <= reseed_q ? rs_w_q : rate_w_q;
+      freq_inc_q  <= cmd_q.step ? cmd_q.step_freq : rate_w_q >>> RateFracW;
+    end
     if (step && cyc_q == CycRate) begin
       if (cmd_q.load) begin
         rate_new_q <= IntW'(cmd_q.rate) <<< RateFracW;
@@ -516,11 +556,11 @@ module tg_cloop
         rate_new_q <= restore_rate_q;
         freq_mid_q <= restore_freq_q;
       end else if (cmd_q.step) begin
-        rate_new_q <= rate_now;
-        freq_mid_q <= add_sat(freq_now, cmd_q.step_freq);
+        rate_new_q <= rate_w_q;
+        freq_mid_q <= add_sat(freq_w_q, freq_inc_q);
       end else begin
-        rate_new_q <= add_sat(rate_base, term_q[2]);
-        freq_mid_q <= add_sat(freq_now, rate_whole);
+        rate_new_q <= add_sat(rate_base_q, term_q[2]);
+        freq_mid_q <= add_sat(freq_w_q, freq_inc_q);
       end
     end
     if (step && cyc_q == CycFreq) begin
@@ -536,10 +576,13 @@ module tg_cloop
   // ===========================================================================
 
   logic signed [IntW-1:0] predict_q;
+  logic signed [IntW-1:0] fs_step_q;
   logic signed [IntW-1:0] resid_q;
-  logic signed [IntW-1:0] fs_new_q;
+  logic signed [IntW-1:0] alpha_term_q;
+  logic signed [IntW-1:0] beta_term_q;
   logic signed [IntW-1:0] psi_step_q;
   logic signed [PsiW-1:0] psi_add_q;
+  logic signed [PsiW-1:0] psi_leak_q;
   logic        [     5:0] beta_shift;
 
   assign beta_shift = 6'({shift_q.smooth, 1'b0}) + 6'd2 - 6'(RateFracW);
@@ -551,32 +594,41 @@ module tg_cloop
 
   always_comb begin
     if (cmd_q.step) begin
-      fs_next = add_sat(fs_now, cmd_q.step_freq);
-      rs_next = rs_now;
+      fs_next = fs_step_q;
+      rs_next = rs_w_q;
     end else if (strobe) begin
       fs_next = freq_new_q;
       rs_next = rate_new_q;
     end else begin
-      fs_next = add_sat(predict_q, resid_q >>> shift_q.smooth);
-      rs_next = add_sat(rs_now, resid_q >>> beta_shift);
+      fs_next = add_sat(predict_q, alpha_term_q);
+      rs_next = add_sat(rs_w_q, beta_term_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycPredict) begin
-      predict_q <= add_sat(fs_now, rs_now >>> RateFracW);
+      predict_q <= add_sat(fs_w_q, rs_w_q >>> RateFracW);
+      fs_step_q <= add_sat(fs_w_q, cmd_q.step_freq);
     end
     if (step && cyc_q == CycResid) begin
-      resid_q <= add_sat(freq_new_q, -predict_q);
+      resid_q <= sub_sat(freq_new_q, predict_q);
+    end
+    if (step && cyc_q == CycSmoothShift) begin
+      alpha_term_q <= resid_q >>> shift_q.smooth;
+      beta_term_q  <= resid_q >>> beta_shift;
     end
     if (step && cyc_q == CycSmooth) begin
       fs_new_q <= fs_next;
+      rs_new_q <= rs_next;
     end
     if (step && cyc_q == CycPsiStep) begin
-      psi_step_q <= add_sat(word_q, -fs_new_q) >>> 11;
+      psi_step_q <= sub_sat(word_q, fs_new_q) >>> 11;
     end
     if (step && cyc_q == CycPsiAdd) begin
-      psi_add_q <= sat_psi(add_sat(IntW'($signed(psi_q[chan_q])), psi_step_q));
+      psi_add_q <= sat_psi(add_sat(IntW'(psi_w_q), psi_step_q));
+    end
+    if (step && cyc_q == CycPsiShift) begin
+      psi_leak_q <= psi_add_q >>> shift_q.leak;
     end
   end
 
@@ -618,7 +670,7 @@ module tg_cloop
             if (strobe) begin
               psi_q[c] <= '0;
             end else begin
-              psi_q[c] <= psi_add_q - (psi_add_q >>> shift_q.leak);
+              psi_q[c] <= psi_add_q - psi_leak_q;
             end
           end
           default: begin
@@ -736,8 +788,8 @@ module tg_cloop
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycRate) begin
-      rate_ref_q     <= RefW'(rate_base) + RefW'($signed(term_q[2]));
-      freq_mid_ref_q <= RefW'(freq_now) + RefW'(rate_whole);
+      rate_ref_q     <= RefW'(rate_base_q) + RefW'($signed(term_q[2]));
+      freq_mid_ref_q <= RefW'(freq_w_q) + RefW'(rate_w_q >>> RateFracW);
     end
     if (step && cyc_q == CycFreq) begin
       freq_new_ref_q <= RefW'(freq_mid_q) + RefW'($signed(term_q[1]));
@@ -747,10 +799,10 @@ module tg_cloop
     end
     if (step && cyc_q == CycSmooth) begin
       fs_ref_q <= RefW'(predict_q) + RefW'(resid_q >>> shift_q.smooth);
-      rs_ref_q <= RefW'(rs_now) + RefW'(resid_q >>> beta_shift);
+      rs_ref_q <= RefW'(rs_w_q) + RefW'(resid_q >>> beta_shift);
     end
     if (step && cyc_q == CycPsiAdd) begin
-      psi_ref_q <= RefW'($signed(psi_q[chan_q])) + RefW'(psi_step_q);
+      psi_ref_q <= RefW'(psi_w_q) + RefW'(psi_step_q);
     end
     plain_q <= !strobe;
   end

@@ -10,6 +10,8 @@ module tg_cloop_hist
     input logic rst_ni,
 
     input logic        [ChanW-1:0] chan_i,
+    input logic                    load_i,
+    input logic                    pick_i,
     input logic                    write_i,
     input logic                    clear_i,
     input logic signed [ IntW-1:0] freq_i,
@@ -65,12 +67,30 @@ module tg_cloop_hist
   // Oldest valid entry
   // ===========================================================================
 
-  logic [HistW-1:0] oldest;
+  // pointer and count of the channel, then the position of its oldest entry
+  logic [HistW-1:0] wptr_sel_q;
+  logic [  HistW:0] count_sel_q;
+  logic [HistW-1:0] oldest_q;
 
-  assign oldest  = wptr_q[chan_i] - count_q[chan_i][HistW-1:0];
-  assign freq_o  = freq_q[chan_i][oldest];
-  assign rate_o  = rate_q[chan_i][oldest];
-  assign count_o = count_q[chan_i];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wptr_sel_q  <= '0;
+      count_sel_q <= '0;
+      oldest_q    <= '0;
+    end else begin
+      if (load_i) begin
+        wptr_sel_q  <= wptr_q[chan_i];
+        count_sel_q <= count_q[chan_i];
+      end
+      if (pick_i) begin
+        oldest_q <= wptr_sel_q - count_sel_q[HistW-1:0];
+      end
+    end
+  end
+
+  assign freq_o  = freq_q[chan_i][oldest_q];
+  assign rate_o  = rate_q[chan_i][oldest_q];
+  assign count_o = count_sel_q;
 
   // ===========================================================================
   // Assertions
@@ -79,5 +99,8 @@ module tg_cloop_hist
   for (genvar c = 0; c < NumChan; c++) begin : g_assert
     `TG_ASSERT(a_count_range, count_q[c] <= (HistW + 1)'(HistDepth))
   end
+
+  `TG_ASSERT_NEXT(a_pick_after_load, load_i, pick_i)
+  `TG_ASSERT_STABLE(a_chan_stable, !load_i, chan_i)
 
 endmodule

@@ -84,12 +84,10 @@ package tg_cloop_pkg;
   // Functions of the symbol pipelines
   // ===========================================================================
 
-  // saturation to a normalized symbol term
+  // saturation to a normalized symbol term, by the bits above the result
   function automatic logic signed [UnitW-1:0] sat_unit(input logic signed [63:0] value);
-    if (value > 64'sd131071) begin
-      return UnitW'(131071);
-    end else if (value < -64'sd131072) begin
-      return UnitW'(-131072);
+    if (value[63:UnitW-1] != '0 && value[63:UnitW-1] != '1) begin
+      return value[63] ? UnitW'(-131072) : UnitW'(131071);
     end
     return value[UnitW-1:0];
   endfunction

@@ -101,11 +101,10 @@ module tg_cloop_symerr
     return pos;
   endfunction
 
+  // clamp by the bits above the result
   function automatic logic signed [ErrW-1:0] sat_err(input logic signed [MulW-1:0] value);
-    if (value > MulW'(ErrMax)) begin
-      return ErrMax;
-    end else if (value < MulW'(ErrMin)) begin
-      return ErrMin;
+    if (value[MulW-1:ErrW-1] != '0 && value[MulW-1:ErrW-1] != '1) begin
+      return value[MulW-1] ? ErrMin : ErrMax;
     end
     return value[ErrW-1:0];
   endfunction

@@ -65,11 +65,10 @@ module tg_cloop_symind
   // Functions
   // ===========================================================================
 
+  // clamp by the bits above the result
   function automatic logic signed [MetricW-1:0] sat_metric(input logic signed [2*UnitW:0] value);
-    if (value > (2 * UnitW + 1)'(32767)) begin
-      return MetricW'(32767);
-    end else if (value < -(2 * UnitW + 1)'(32768)) begin
-      return MetricW'(-32768);
+    if (value[2*UnitW:MetricW-1] != '0 && value[2*UnitW:MetricW-1] != '1) begin
+      return value[2*UnitW] ? MetricW'(-32768) : MetricW'(32767);
     end
     return value[MetricW-1:0];
   endfunction
