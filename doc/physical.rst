@@ -165,7 +165,7 @@ Unit         Cells     Area (um²)   Slack    Worst path start                  
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
-tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
+tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191], RTL before 2.2.1
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
 tg_rng       159,003   1,841,272    -1.630   u_polar.u_cordic.shift_x_q[1]                u_polar.u_cordic.y_q[35]
@@ -202,6 +202,40 @@ show the same pattern with 523 and 1,067 loads. Keeping such state in a
 register file read at one address is the fix. With the ABC area script tg_csr gave
 100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
 script stays.
+
+2.2.1 tg_cloop Restructure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tg_cloop was rebuilt for timing after the figures of its row were taken.
+Each update copies the state of its channel into working registers through
+one registered channel select in its first cycle, works on those copies only
+and writes the results back through per-channel enables, so no channel select
+of the loop-branch path feeds arithmetic. The first-order filters of the discriminator are split into
+difference, shift and sum stages, the magnitude estimate and the saturating
+sums of the loop filter and smoother take one adder per stage, and the clamps
+test the bits above the result instead of comparing. The per-tick outputs of
+the backend_quick test matched those of the earlier RTL over the first 111 ms
+of the run, the part that both runs completed.
+
+The discriminator, which held the -126.06 ns path, was synthesized alone on
+the new RTL with ``make synth UNIT=tg_cloop_disc UNIT_FLIST="rtl/common/common.f
+rtl/cloop/cloop.f"``. The following table gives its figures.
+
+============================ ============== =====================
+Figure                       Value          Make target
+============================ ============== =====================
+cells after synthesis        92,967         make synth
+cell area after synthesis    1,125,559 um²  make synth
+setup slack, slow            -1.729         make synth
+setup slack, fast            +3.119         make synth
+============================ ============== =====================
+
+Its failing paths start at the input ports of the sample and the cycle
+count, which are registers inside tg_cloop and carry the 30 % input delay
+only when the discriminator is taken alone, or lie in the 18 x 18 products of the normalizing multiplier (-1.025 ns)
+and of the complex multiplier bank (-0.323 ns). No other register path
+fails. A synthesis of the whole unit on the new RTL was started but had not
+finished, so the row above keeps the earlier figures.
 
 2.3 tg_chan
 -----------

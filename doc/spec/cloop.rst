@@ -615,9 +615,10 @@ The per-channel state of the loop-branch path (integrators, smoother, psi, block
 filters, normalizers and history pointers) is held in registers that are written through per-channel
 enables. In the first cycle after the sample register the state of the updated channel is copied into
 working registers through one registered channel select, and every later step of the update reads only
-those copies. The results are written back in fixed cycles of the update. Each pipeline stage holds at
-most one multiplier of up to 18 x 18 bits or one adder of up to 48 bits, and each first-order filter of
-3.4.4 is formed in three stages (difference, shift and sum).
+those copies. The results are written back in fixed cycles of the update. Each pipeline stage of this
+path holds at most one multiplier of up to 18 x 18 bits or one adder wider than 16 bits, and each
+first-order filter of 3.4.4 is formed in three stages (difference, shift and sum). The symbol path of
+3.4.10 reads its per-channel state at fixed stages of its own pipeline.
 
 The following table gives the cycle, counted from the cycle in which ``loop_i.valid`` is high, in which
 each field of ``status_o[c]`` first shows the result of the update. Fields not listed follow the symbol
