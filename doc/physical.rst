@@ -165,7 +165,7 @@ Unit         Cells     Area (um²)   Slack    Worst path start                  
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
-tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191], RTL before 2.2.1
+tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
 tg_rng       159,003   1,841,272    -1.630   u_polar.u_cordic.shift_x_q[1]                u_polar.u_cordic.y_q[35]
@@ -206,16 +206,18 @@ script stays.
 2.2.1 tg_cloop Restructure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-tg_cloop was rebuilt for timing after the figures of its row were taken.
-Each update copies the state of its channel into working registers through
+Before the change below, tg_cloop gave 361,222 cells, 3,933,560 um² and
+-126.06 ns, with the worst path from chan_q[0] to u_disc.xw_im_q[191]. Each
+update copies the state of its channel into working registers through
 one registered channel select in its first cycle, works on those copies only
-and writes the results back through per-channel enables, so no channel select
-of the loop-branch path feeds arithmetic. The first-order filters of the discriminator are split into
-difference, shift and sum stages, the magnitude estimate and the saturating
+and writes the results back through per-channel enables, so no channel
+select of the loop-branch path feeds arithmetic. The first-order filters of
+the discriminator are split into difference, shift and sum stages, the magnitude estimate and the saturating
 sums of the loop filter and smoother take one adder per stage, and the clamps
 test the bits above the result instead of comparing. The per-tick outputs of
 the backend_quick test matched those of the earlier RTL over the first 111 ms
-of the run, the part that both runs completed.
+of the run, the part that both runs completed, and the test passes on the new
+RTL.
 
 The discriminator, which held the -126.06 ns path, was synthesized alone on
 the new RTL with ``make synth UNIT=tg_cloop_disc UNIT_FLIST="rtl/common/common.f
@@ -232,10 +234,21 @@ setup slack, fast            +3.119         make synth
 
 Its failing paths start at the input ports of the sample and the cycle
 count, which are registers inside tg_cloop and carry the 30 % input delay
-only when the discriminator is taken alone, or lie in the 18 x 18 products of the normalizing multiplier (-1.025 ns)
-and of the complex multiplier bank (-0.323 ns). No other register path
-fails. A synthesis of the whole unit on the new RTL was started but had not
-finished, so the row above keeps the earlier figures.
+only when the discriminator is taken alone, or lie in the 18 x 18 products
+of the normalizing multiplier (-1.025 ns) and of the complex multiplier bank
+(-0.323 ns). No other register path fails.
+
+In the whole unit the worst path now consists of the channel register alone.
+chan_q[0] drives 2,283 loads from a sg13g2_dfrbpq_1 without a buffer. Of the
+116.8 ns arrival, 91.0 ns are spent on that net and 17.9 ns in the first
+multiplexer it drives, whose input slew is 130 ns, and the logic behind them
+(the select of the symbol rate and its comparison in u_symerr) takes 7.9 ns. 11,302 of the
+11,825 failing endpoints start at chan_q[0]. Of the others, the worst are
+chan_q[1] (-44.9 ns), the history read pointer u_hist.oldest_q (-4.70 ns),
+the symbol pipeline's channel register u_sym.chan_q (-2.78 ns), the 18 x 18
+products in u_sym and in the loop filter (-1.70 ns to -1.35 ns), the
+smoother sums from fs_new_q (-1.22 ns) and the arm normalizer of u_sym.u_ind
+(-1.08 ns).
 
 2.3 tg_chan
 -----------
