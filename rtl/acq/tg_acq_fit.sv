@@ -32,6 +32,7 @@ module tg_acq_fit
 
   localparam int unsigned Depth = 8;
   localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned Entries = NumChan * Depth;
   localparam int unsigned StampW = 24;
   localparam int unsigned StampLsb = 14;
   localparam int unsigned PosLsb = 18;
@@ -45,18 +46,29 @@ module tg_acq_fit
   localparam int unsigned MeanShift = 26;
   localparam int unsigned HalfShift = 11;
   localparam int unsigned DtW = CenW - 1;
+  localparam int unsigned DriftW = 48;
+  localparam int unsigned OffsetW = DriftW + 1;
+  localparam int unsigned MeanLsb = MeanShift - 3;
+  localparam int unsigned MeanW = OffsetW - MeanLsb;
+  localparam int unsigned EstW = FreqW + 2;
   localparam int unsigned ClaimBins = 4;
   localparam logic signed [NcoFreqW:0] ClaimSpan = (NcoFreqW + 1)'(ClaimBins << 22);
+
+  localparam logic [2:0] RefLast = 3'd1;
+  localparam logic [2:0] CentreLast = 3'd3;
+  localparam logic [2:0] CompareLast = 3'd3;
+  localparam logic [2:0] EstimateLast = 3'd5;
+  localparam logic [2:0] ClaimsLast = 3'd3;
 
   typedef struct packed {
     logic signed [NcoFreqW-1:0] freq;
     logic [StampW-1:0]          stamp;
-    logic                       flag;
   } entry_t;
 
   typedef enum logic [3:0] {
     FitIdle,
     FitCheck,
+    FitRef,
     FitSums,
     FitCentre,
     FitMulX,
@@ -74,31 +86,36 @@ module tg_acq_fit
   // Windows
   // ===========================================================================
 
+  // Each channel keeps the length of its newest run of flagged entries, so the
+  // full-window check reads one counter instead of the flags of every entry.
   entry_t [NumChan-1:0][Depth-1:0] entry_q;
-  logic   [NumChan-1:0][   IdxW:0] count_q;
+  logic   [NumChan-1:0][   IdxW:0] run_q;
   entry_t                          entry_new;
 
   assign entry_new.freq  = freq_i;
   assign entry_new.stamp = start_time_i[StampLsb+:StampW];
-  assign entry_new.flag  = flag_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        if (clear_i[c]) begin
-          count_q[c] <= '0;
-        end else if (push_i && (chan_i == ChanW'(c)) && (count_q[c] != (IdxW + 1)'(Depth))) begin
-          count_q[c] <= count_q[c] + 1'b1;
+  for (genvar c = 0; c < NumChan; c++) begin : gen_window
+    logic write;
+
+    assign write = push_i && (chan_i == ChanW'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        run_q[c] <= '0;
+      end else if (clear_i[c]) begin
+        run_q[c] <= '0;
+      end else if (write) begin
+        if (!flag_i) begin
+          run_q[c] <= '0;
+        end else if (run_q[c] != (IdxW + 1)'(Depth)) begin
+          run_q[c] <= run_q[c] + 1'b1;
         end
       end
     end
-  end
 
-  for (genvar c = 0; c < NumChan; c++) begin : gen_window
     always_ff @(posedge clk_i) begin
-      if (push_i && (chan_i == ChanW'(c))) begin
+      if (write) begin
         entry_q[c] <= {entry_q[c][Depth-2:0], entry_new};
       end
     end
@@ -113,31 +130,65 @@ module tg_acq_fit
   logic                   m8_q;
   logic       [   IdxW:0] index_q;
   logic       [      2:0] step_q;
+  logic       [      2:0] last_step;
   logic       [   IdxW:0] window;
-  logic                   all_flags;
-  logic       [  DtW-1:0] half_look_q;
-  logic       [     15:0] var_thr_q;
+  logic                   full;
+  logic                   issue;
+  logic                   draining;
 
   assign window = m8_q ? (IdxW + 1)'(8) : (IdxW + 1)'(4);
+  assign full   = run_q[chan_q] >= window;
+  assign issue  = (state_q == FitSums) && (index_q < window);
 
   always_comb begin
-    all_flags = 1'b1;
-    for (int i = 0; i < Depth; i++) begin
-      if ((IdxW + 1)'(i) < window) begin
-        all_flags = all_flags && entry_q[chan_q][i].flag;
-      end
+    unique case (state_q)
+      FitRef:      last_step = RefLast;
+      FitCompare:  last_step = CompareLast;
+      FitEstimate: last_step = EstimateLast;
+      FitClaims:   last_step = ClaimsLast;
+      default:     last_step = CentreLast;
+    endcase
+  end
+
+  // ===========================================================================
+  // Window read
+  // ===========================================================================
+
+  // The entry is picked by a registered one-hot select and a balanced OR, so
+  // no address bit fans out to every bit of the 32 entries.
+  logic   [Entries-1:0] select_q;
+  logic   [Entries-1:0] select_d;
+  entry_t [Entries-1:0] entry_flat;
+  entry_t               entry_read;
+  entry_t               read_q;
+
+  assign entry_flat = entry_q;
+
+  logic [$bits(entry_t)-1:0][Entries-1:0] column;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      select_d[e] = {chan_q, index_q[IdxW-1:0]} == (ChanW + IdxW)'(e);
     end
   end
 
-  // per-entry samples, newest entry 0 is the reference
-  logic signed [NcoFreqW-1:0] cur_freq;
-  logic signed [NcoFreqW-1:0] ref_freq;
-  logic        [  StampW-1:0] cur_stamp;
-  logic        [  StampW-1:0] ref_stamp;
-  logic signed [NcoFreqW-1:0] freq_diff;
-  logic        [  StampW-1:0] stamp_diff;
-  logic signed [   SampW-1:0] d_val;
-  logic signed [   SampW-1:0] t_val;
+  always_comb begin
+    for (int b = 0; b < $bits(entry_t); b++) begin
+      for (int e = 0; e < Entries; e++) begin
+        column[b][e] = select_q[e] && entry_flat[e][b];
+      end
+      entry_read[b] = |column[b];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    select_q <= select_d;
+    read_q   <= entry_read;
+  end
+
+  // ===========================================================================
+  // Samples and sums
+  // ===========================================================================
 
   function automatic logic signed [SampW-1:0] sat15(logic signed [NcoFreqW-1:0] value);
     if (value > NcoFreqW'(16383)) begin
@@ -148,78 +199,158 @@ module tg_acq_fit
     return SampW'(value);
   endfunction
 
-  assign cur_freq   = entry_q[chan_q][index_q[IdxW-1:0]].freq;
-  assign ref_freq   = entry_q[chan_q][0].freq;
-  assign cur_stamp  = entry_q[chan_q][index_q[IdxW-1:0]].stamp;
-  assign ref_stamp  = entry_q[chan_q][0].stamp;
-  assign freq_diff  = cur_freq - ref_freq;
-  assign stamp_diff = cur_stamp - ref_stamp;
-  assign d_val      = sat15(freq_diff >>> PosLsb);
-  assign t_val      = sat15(NcoFreqW'(signed'(stamp_diff)));
+  logic                       select_valid_q;
+  logic                       read_valid_q;
+  logic                       diff_valid_q;
+  logic                       sample_valid_q;
+  logic                       operand_valid_q;
+  logic                       product_valid_q;
 
-  logic signed [      SampW-1:0] d_q;
-  logic signed [      SampW-1:0] t_q;
-  logic                          sample_valid_q;
-  logic                          product_valid_q;
-  logic signed [    2*SampW-1:0] tt_q;
-  logic signed [    2*SampW-1:0] dd_q;
-  logic signed [    2*SampW-1:0] td_q;
-  logic signed [       SumW-1:0] st_q;
-  logic signed [       SumW-1:0] sd_q;
-  logic signed [     SqSumW-1:0] stt_q;
-  logic signed [     SqSumW-1:0] sdd_q;
-  logic signed [     SqSumW-1:0] std_q;
-  logic signed [     2*SumW-1:0] st2_q;
-  logic signed [     2*SumW-1:0] sd2_q;
-  logic signed [     2*SumW-1:0] stsd_q;
+  logic signed [NcoFreqW-1:0] ref_freq_q;
+  logic        [  StampW-1:0] ref_stamp_q;
+  logic signed [NcoFreqW-1:0] freq_diff_q;
+  logic        [  StampW-1:0] stamp_diff_q;
+  logic signed [   SampW-1:0] d_q;
+  logic signed [   SampW-1:0] t_q;
+  logic signed [    SumW-1:0] st_q;
+  logic signed [    SumW-1:0] sd_q;
+  logic signed [  SqSumW-1:0] stt_q;
+  logic signed [  SqSumW-1:0] sdd_q;
+  logic signed [  SqSumW-1:0] std_q;
+
+  assign draining = select_valid_q || read_valid_q || diff_valid_q || sample_valid_q
+                 || operand_valid_q || product_valid_q;
+
+  // products, shared by the window and the centring
+  logic signed [  SumW-1:0] op_t;
+  logic signed [  SumW-1:0] op_d;
+  logic signed [2*SumW-1:0] tt_product;
+  logic signed [2*SumW-1:0] dd_product;
+  logic signed [2*SumW-1:0] td_product;
+
+  assign op_t = (state_q == FitCentre) ? st_q : SumW'(t_q);
+  assign op_d = (state_q == FitCentre) ? sd_q : SumW'(d_q);
+
+  tg_mul #(
+      .AW    (SumW),
+      .BW    (SumW),
+      .Stages(2)
+  ) u_mul_tt (
+      .clk_i(clk_i),
+      .a_i  (op_t),
+      .b_i  (op_t),
+      .p_o  (tt_product)
+  );
+
+  tg_mul #(
+      .AW    (SumW),
+      .BW    (SumW),
+      .Stages(2)
+  ) u_mul_dd (
+      .clk_i(clk_i),
+      .a_i  (op_d),
+      .b_i  (op_d),
+      .p_o  (dd_product)
+  );
+
+  tg_mul #(
+      .AW    (SumW),
+      .BW    (SumW),
+      .Stages(2)
+  ) u_mul_td (
+      .clk_i(clk_i),
+      .a_i  (op_t),
+      .b_i  (op_d),
+      .p_o  (td_product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    // reference entry
+    if ((state_q == FitRef) && (step_q == RefLast)) begin
+      ref_freq_q  <= read_q.freq;
+      ref_stamp_q <= read_q.stamp;
+    end
+
+    // differences and limits
+    freq_diff_q  <= read_q.freq - ref_freq_q;
+    stamp_diff_q <= read_q.stamp - ref_stamp_q;
+    d_q          <= sat15(freq_diff_q >>> PosLsb);
+    t_q          <= sat15(NcoFreqW'(signed'(stamp_diff_q)));
+
+    // sums over the window
+    if (state_q == FitCheck) begin
+      st_q  <= '0;
+      sd_q  <= '0;
+      stt_q <= '0;
+      sdd_q <= '0;
+      std_q <= '0;
+    end else begin
+      if (sample_valid_q) begin
+        st_q <= st_q + SumW'(t_q);
+        sd_q <= sd_q + SumW'(d_q);
+      end
+      if (product_valid_q) begin
+        stt_q <= stt_q + SqSumW'(tt_product);
+        sdd_q <= sdd_q + SqSumW'(dd_product);
+        std_q <= std_q + SqSumW'(td_product);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Trend and variance test
+  // ===========================================================================
+
+  logic        [        DtW-1:0] end_high_q;
+  logic        [        DtW-1:0] start_high_q;
+  logic                          borrow_q;
+  logic        [        DtW-1:0] half_look_q;
+  // the low bit only carries the borrow in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [          DtW:0] half_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [           15:0] var_thr_q;
   logic signed [       CenW-1:0] ctt_q;
   logic signed [       CenW-1:0] cdd_q;
   logic signed [       CenW-1:0] ctd_q;
+  logic        [       CenW-1:0] ctd_abs_q;
+  logic        [        DtW-1:0] dt_q;
+  logic signed [       SumW+4:0] tbar;
   logic        [      ProdW-1:0] x_q;
   logic        [      ProdW-1:0] y_q;
   logic        [      ProdW-1:0] z_q;
   logic        [      ProdW/2:0] sum_low_q;
   logic        [ProdW-ProdW/2:0] sum_high_q;
   logic                          var_ok_q;
-  logic signed [      RateW-1:0] rate_q;
-  logic signed [           47:0] drift_q;
-  logic signed [           48:0] offset_q;
-  logic signed [      FreqW+1:0] estimate_q;
-  logic signed [      FreqW-1:0] freq_q;
-  logic                          detect_q;
-  logic                          done_q;
+
+  // The look length is split at the shift, so the subtraction is done on the
+  // kept bits with the borrow of the dropped ones.
+  assign half_diff = {end_high_q, 1'b0} - {start_high_q, borrow_q};
+  assign tbar      = ((SumW + 5)'(st_q) <<< 4) >>> (m8_q ? 3 : 2);
 
   // shared sequential units
-  logic                          mul_start;
-  logic signed [       CenW-1:0] mul_a;
-  logic        [        DtW-1:0] mul_b;
-  logic                          mul_done;
-  logic signed [   CenW+DtW-1:0] mul_product;
-  logic                          div_start;
-  logic        [      DivNW-1:0] div_dividend;
-  logic                          div_done;
-  logic        [      DivNW-1:0] div_quotient;
-
-  logic        [       CenW-1:0] ctd_abs;
-  logic        [        DtW-1:0] dt_ticks;
-  logic signed [       SumW+4:0] tbar;
-
-  assign ctd_abs  = ctd_q[CenW-1] ? CenW'(-ctd_q) : CenW'(ctd_q);
-  assign tbar     = ((SumW + 5)'(st_q) <<< 4) >>> (m8_q ? 3 : 2);
-  assign dt_ticks = half_look_q - DtW'(tbar);
+  logic                       mul_start;
+  logic signed [    CenW-1:0] mul_a;
+  logic        [     DtW-1:0] mul_b;
+  logic                       mul_done;
+  logic signed [CenW+DtW-1:0] mul_product;
+  logic                       div_start;
+  logic        [   DivNW-1:0] div_dividend;
+  logic                       div_done;
+  logic        [   DivNW-1:0] div_quotient;
+  logic signed [   RateW-1:0] rate_q;
 
   always_comb begin
-    mul_start = 1'b0;
-    mul_a     = '0;
-    mul_b     = '0;
+    mul_a = '0;
+    mul_b = '0;
     unique case (state_q)
       FitMulX: begin
         mul_a = cdd_q;
         mul_b = DtW'(ctt_q);
       end
       FitMulY: begin
-        mul_a = CenW'(ctd_abs);
-        mul_b = DtW'(ctd_abs);
+        mul_a = CenW'(ctd_abs_q);
+        mul_b = DtW'(ctd_abs_q);
       end
       FitMulZ: begin
         mul_a = CenW'({var_thr_q, 6'd0}) >> (m8_q ? 0 : 2);
@@ -227,17 +358,17 @@ module tg_acq_fit
       end
       FitMulRate: begin
         mul_a = CenW'(rate_q);
-        mul_b = dt_ticks;
+        mul_b = dt_q;
       end
       default: begin
       end
     endcase
-    mul_start = (step_q == 3'd0) && ((state_q == FitMulX) || (state_q == FitMulY)
-                                  || (state_q == FitMulZ) || (state_q == FitMulRate));
   end
 
-  assign div_start    = (state_q == FitDivide) && (step_q == 3'd0);
-  assign div_dividend = DivNW'(ctd_abs) << RateShift;
+  assign mul_start = (step_q == 3'd0) && ((state_q == FitMulX) || (state_q == FitMulY)
+                                       || (state_q == FitMulZ) || (state_q == FitMulRate));
+  assign div_start = (state_q == FitDivide) && (step_q == 3'd0);
+  assign div_dividend = DivNW'(ctd_abs_q) << RateShift;
 
   tg_acq_seqmul #(
       .AW(CenW),
@@ -265,151 +396,27 @@ module tg_acq_fit
       .quotient_o(div_quotient)
   );
 
-  // claim check on the estimate
-  logic        [NumChan-1:0] claim_hit;
-  logic signed [ NcoFreqW:0] claim_diff[NumChan];
-
-  always_comb begin
-    for (int c = 0; c < NumChan; c++) begin
-      claim_diff[c] = (NcoFreqW + 1)'(freq_q >>> FreqFracW) - (NcoFreqW + 1)'(claim_i[c].freq);
-      claim_hit[c]  = claim_i[c].valid && (ChanW'(c) != chan_q)
-                    && (claim_diff[c] <= ClaimSpan)
-                    && (claim_diff[c] >= -ClaimSpan);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q         <= FitIdle;
-      chan_q          <= '0;
-      m8_q            <= 1'b0;
-      index_q         <= '0;
-      step_q          <= '0;
-      sample_valid_q  <= 1'b0;
-      product_valid_q <= 1'b0;
-      detect_q        <= 1'b0;
-      done_q          <= 1'b0;
-      var_ok_q        <= 1'b0;
-    end else begin
-      done_q          <= 1'b0;
-      sample_valid_q  <= (state_q == FitSums) && (index_q < window);
-      product_valid_q <= sample_valid_q;
-      unique case (state_q)
-        FitIdle: begin
-          if (push_i) begin
-            state_q  <= FitCheck;
-            chan_q   <= chan_i;
-            m8_q     <= m8_i;
-            detect_q <= 1'b0;
-          end
-        end
-        FitCheck: begin
-          index_q <= '0;
-          step_q  <= '0;
-          if ((count_q[chan_q] >= window) && all_flags) begin
-            state_q <= FitSums;
-          end else begin
-            state_q <= FitDone;
-          end
-        end
-        FitSums: begin
-          if (index_q < window) begin
-            index_q <= index_q + 1'b1;
-          end else if (!sample_valid_q && !product_valid_q) begin
-            state_q <= FitCentre;
-          end
-        end
-        FitCentre, FitCompare, FitEstimate: begin
-          step_q <= step_q + 1'b1;
-          if (step_q == 3'd3) begin
-            step_q <= '0;
-            unique case (state_q)
-              FitCentre: state_q <= (ctt_q > '0) ? FitMulX : FitDone;
-              FitCompare: state_q <= var_ok_q ? FitDivide : FitDone;
-              default: state_q <= FitClaims;
-            endcase
-          end
-        end
-        FitMulX, FitMulY, FitMulZ, FitMulRate: begin
-          step_q <= 3'd1;
-          if (mul_done) begin
-            step_q <= '0;
-            unique case (state_q)
-              FitMulX: state_q <= FitMulY;
-              FitMulY: state_q <= FitMulZ;
-              FitMulZ: state_q <= FitCompare;
-              default: state_q <= FitEstimate;
-            endcase
-          end
-        end
-        FitDivide: begin
-          step_q <= 3'd1;
-          if (div_done) begin
-            step_q  <= '0;
-            state_q <= FitMulRate;
-          end
-        end
-        FitClaims: begin
-          detect_q <= !(|claim_hit);
-          state_q  <= FitDone;
-        end
-        default: begin
-          done_q  <= 1'b1;
-          state_q <= FitIdle;
-        end
-      endcase
-      if ((state_q == FitCompare) && (step_q == 3'd2)) begin
-        var_ok_q <= (sum_high_q > (ProdW - ProdW / 2 + 1)'(x_q[ProdW-1:ProdW/2]))
-                  || ((sum_high_q == (ProdW - ProdW / 2 + 1)'(x_q[ProdW-1:ProdW/2]))
-                      && (sum_low_q[ProdW/2-1:0] > x_q[ProdW/2-1:0]));
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Arithmetic
-  // ===========================================================================
-
   always_ff @(posedge clk_i) begin
+    // look length at the push, halved
     if (push_i && (state_q == FitIdle)) begin
-      half_look_q <= DtW'((end_time_i - start_time_i) >> HalfShift);
-      var_thr_q   <= var_thr_i;
+      end_high_q   <= end_time_i[HalfShift+:DtW];
+      start_high_q <= start_time_i[HalfShift+:DtW];
+      borrow_q     <= end_time_i[HalfShift-1:0] < start_time_i[HalfShift-1:0];
+      var_thr_q    <= var_thr_i;
     end
-
-    // sums over the window
-    d_q  <= d_val;
-    t_q  <= t_val;
-    tt_q <= t_q * t_q;
-    dd_q <= d_q * d_q;
-    td_q <= t_q * d_q;
     if (state_q == FitCheck) begin
-      st_q  <= '0;
-      sd_q  <= '0;
-      stt_q <= '0;
-      sdd_q <= '0;
-      std_q <= '0;
-    end else begin
-      if (sample_valid_q) begin
-        st_q <= st_q + SumW'(t_q);
-        sd_q <= sd_q + SumW'(d_q);
-      end
-      if (product_valid_q) begin
-        stt_q <= stt_q + SqSumW'(tt_q);
-        sdd_q <= sdd_q + SqSumW'(dd_q);
-        std_q <= std_q + SqSumW'(td_q);
-      end
+      half_look_q <= half_diff[DtW:1];
     end
 
     // centred sums
-    if ((state_q == FitCentre) && (step_q == 3'd0)) begin
-      st2_q  <= st_q * st_q;
-      sd2_q  <= sd_q * sd_q;
-      stsd_q <= st_q * sd_q;
+    if ((state_q == FitCentre) && (step_q == 3'd2)) begin
+      ctt_q <= (CenW'(stt_q) <<< (m8_q ? 3 : 2)) - CenW'(tt_product);
+      cdd_q <= (CenW'(sdd_q) <<< (m8_q ? 3 : 2)) - CenW'(dd_product);
+      ctd_q <= (CenW'(std_q) <<< (m8_q ? 3 : 2)) - CenW'(td_product);
     end
-    if ((state_q == FitCentre) && (step_q == 3'd1)) begin
-      ctt_q <= (CenW'(stt_q) <<< (m8_q ? 3 : 2)) - CenW'(st2_q);
-      cdd_q <= (CenW'(sdd_q) <<< (m8_q ? 3 : 2)) - CenW'(sd2_q);
-      ctd_q <= (CenW'(std_q) <<< (m8_q ? 3 : 2)) - CenW'(stsd_q);
+    if ((state_q == FitCentre) && (step_q == CentreLast)) begin
+      ctd_abs_q <= ctd_q[CenW-1] ? CenW'(-ctd_q) : CenW'(ctd_q);
+      dt_q      <= half_look_q - DtW'(tbar);
     end
 
     // products for the variance test
@@ -430,40 +437,199 @@ module tg_acq_fit
     if ((state_q == FitCompare) && (step_q == 3'd1)) begin
       sum_high_q <= sum_high_q + (ProdW - ProdW / 2 + 1)'(sum_low_q[ProdW/2]);
     end
+  end
 
+  // ===========================================================================
+  // Rate and estimate
+  // ===========================================================================
+
+  logic                      rate_over_q;
+  logic                      drift_high_q;
+  logic                      drift_low_q;
+  logic signed [ DriftW-1:0] drift_q;
+  logic signed [  MeanW-1:0] offset_high;
+  logic signed [OffsetW-1:0] offset_q;
+  logic signed [   EstW-1:0] estimate_q;
+  logic signed [  FreqW-1:0] freq_q;
+
+  // The mean term has no bits below MeanLsb, so only the upper part of the
+  // offset takes an adder.
+  assign offset_high = MeanW'(signed'(drift_q[DriftW-1:MeanLsb]))
+                     + (MeanW'(sd_q) <<< (m8_q ? 0 : 1));
+
+  always_ff @(posedge clk_i) begin
     // rate
-    if (div_done) begin
-      if (div_quotient > DivNW'({1'b0, {(RateW - 1) {1'b1}}})) begin
+    if ((state_q == FitDivide) && div_done) begin
+      rate_over_q <= div_quotient > DivNW'({1'b0, {(RateW - 1) {1'b1}}});
+    end
+    if ((state_q == FitDivide) && (step_q == 3'd2)) begin
+      if (rate_over_q) begin
         rate_q <= ctd_q[CenW-1] ? {1'b1, {(RateW - 1) {1'b0}}} : {1'b0, {(RateW - 1) {1'b1}}};
       end else begin
         rate_q <= ctd_q[CenW-1] ? -RateW'(div_quotient) : RateW'(div_quotient);
       end
     end
 
-    // estimate at the end of the look
-    if (mul_done && (state_q == FitMulRate)) begin
-      if (mul_product > (CenW + DtW)'(48'sh7fff_ffff_ffff)) begin
-        drift_q <= 48'sh7fff_ffff_ffff;
-      end else if (mul_product < -(CenW + DtW)'(48'sh7fff_ffff_ffff)) begin
-        drift_q <= -48'sh7fff_ffff_ffff;
-      end else begin
-        drift_q <= 48'(mul_product);
-      end
-    end
+    // drift, offset and estimate at the end of the look
     if ((state_q == FitEstimate) && (step_q == 3'd0)) begin
-      offset_q <= 49'(drift_q) + ((49'(sd_q) <<< MeanShift) >>> (m8_q ? 3 : 2));
+      drift_high_q <= mul_product > (CenW + DtW)'(48'sh7fff_ffff_ffff);
+      drift_low_q  <= mul_product < -(CenW + DtW)'(48'sh7fff_ffff_ffff);
     end
     if ((state_q == FitEstimate) && (step_q == 3'd1)) begin
+      if (drift_high_q) begin
+        drift_q <= 48'sh7fff_ffff_ffff;
+      end else if (drift_low_q) begin
+        drift_q <= -48'sh7fff_ffff_ffff;
+      end else begin
+        drift_q <= DriftW'(mul_product);
+      end
+    end
+    if ((state_q == FitEstimate) && (step_q == 3'd2)) begin
+      offset_q <= {offset_high, drift_q[MeanLsb-1:0]};
+    end
+    if ((state_q == FitEstimate) && (step_q == 3'd3)) begin
       estimate_q <= {
-        (FreqW + 2 - FreqFracW)'(ref_freq) + (FreqW + 2 - FreqFracW)'(offset_q >>> FreqFracW),
+        (EstW - FreqFracW)'(ref_freq_q) + (EstW - FreqFracW)'(offset_q >>> FreqFracW),
         offset_q[FreqFracW-1:0]
       };
     end
-    if ((state_q == FitEstimate) && (step_q == 3'd2)) begin
+    if ((state_q == FitEstimate) && (step_q == 3'd4)) begin
       if (estimate_q[FreqW+1:FreqW-1] == '0 || estimate_q[FreqW+1:FreqW-1] == '1) begin
         freq_q <= FreqW'(estimate_q);
       end else begin
         freq_q <= estimate_q[FreqW+1] ? {1'b1, {(FreqW - 1) {1'b0}}} : {1'b0, {(FreqW - 1) {1'b1}}};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Claim check
+  // ===========================================================================
+
+  logic signed [NcoFreqW-1:0] claim_freq_q  [NumChan];
+  logic signed [  NcoFreqW:0] claim_diff_q  [NumChan];
+  logic        [ NumChan-1:0] claim_valid_q;
+  logic        [ NumChan-1:0] claim_hit_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumChan; c++) begin
+      if ((state_q == FitClaims) && (step_q == 3'd0)) begin
+        claim_freq_q[c]  <= claim_i[c].freq;
+        claim_valid_q[c] <= claim_i[c].valid && (ChanW'(c) != chan_q);
+      end
+      if ((state_q == FitClaims) && (step_q == 3'd1)) begin
+        claim_diff_q[c] <= (NcoFreqW + 1)'(freq_q >>> FreqFracW) - (NcoFreqW + 1)'(claim_freq_q[c]);
+      end
+      if ((state_q == FitClaims) && (step_q == 3'd2)) begin
+        claim_hit_q[c] <= claim_valid_q[c] && (claim_diff_q[c] <= ClaimSpan)
+                       && (claim_diff_q[c] >= -ClaimSpan);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  logic detect_q;
+  logic done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= FitIdle;
+      chan_q          <= '0;
+      m8_q            <= 1'b0;
+      index_q         <= '0;
+      step_q          <= '0;
+      select_valid_q  <= 1'b0;
+      read_valid_q    <= 1'b0;
+      diff_valid_q    <= 1'b0;
+      sample_valid_q  <= 1'b0;
+      operand_valid_q <= 1'b0;
+      product_valid_q <= 1'b0;
+      detect_q        <= 1'b0;
+      done_q          <= 1'b0;
+      var_ok_q        <= 1'b0;
+    end else begin
+      done_q          <= 1'b0;
+      select_valid_q  <= issue;
+      read_valid_q    <= select_valid_q;
+      diff_valid_q    <= read_valid_q;
+      sample_valid_q  <= diff_valid_q;
+      operand_valid_q <= sample_valid_q;
+      product_valid_q <= operand_valid_q;
+      unique case (state_q)
+        FitIdle: begin
+          if (push_i) begin
+            state_q  <= FitCheck;
+            chan_q   <= chan_i;
+            m8_q     <= m8_i;
+            index_q  <= '0;
+            step_q   <= '0;
+            detect_q <= 1'b0;
+          end
+        end
+        FitCheck: begin
+          state_q <= full ? FitRef : FitDone;
+        end
+        FitSums: begin
+          if (issue) begin
+            index_q <= index_q + 1'b1;
+          end else if (!draining) begin
+            state_q <= FitCentre;
+          end
+        end
+        FitRef, FitCentre, FitCompare, FitEstimate, FitClaims: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == last_step) begin
+            step_q <= '0;
+            unique case (state_q)
+              FitRef:      state_q <= FitSums;
+              FitCentre:   state_q <= (ctt_q > '0) ? FitMulX : FitDone;
+              FitCompare:  state_q <= var_ok_q ? FitDivide : FitDone;
+              FitEstimate: state_q <= FitClaims;
+              default: begin
+                detect_q <= !(|claim_hit_q);
+                state_q  <= FitDone;
+              end
+            endcase
+          end
+        end
+        FitMulX, FitMulY, FitMulZ, FitMulRate: begin
+          step_q <= 3'd1;
+          if (mul_done) begin
+            step_q <= '0;
+            unique case (state_q)
+              FitMulX: state_q <= FitMulY;
+              FitMulY: state_q <= FitMulZ;
+              FitMulZ: state_q <= FitCompare;
+              default: state_q <= FitEstimate;
+            endcase
+          end
+        end
+        FitDivide: begin
+          unique case (step_q)
+            3'd0: step_q <= 3'd1;
+            3'd1: begin
+              if (div_done) begin
+                step_q <= 3'd2;
+              end
+            end
+            default: begin
+              step_q  <= '0;
+              state_q <= FitMulRate;
+            end
+          endcase
+        end
+        default: begin
+          done_q  <= 1'b1;
+          state_q <= FitIdle;
+        end
+      endcase
+      if ((state_q == FitCompare) && (step_q == 3'd2)) begin
+        var_ok_q <= (sum_high_q > (ProdW - ProdW / 2 + 1)'(x_q[ProdW-1:ProdW/2]))
+                  || ((sum_high_q == (ProdW - ProdW / 2 + 1)'(x_q[ProdW-1:ProdW/2]))
+                      && (sum_low_q[ProdW/2-1:0] > x_q[ProdW/2-1:0]));
       end
     end
   end
@@ -477,9 +643,13 @@ module tg_acq_fit
   // Assertions
   // ===========================================================================
 
+  `TG_ASSERT_INIT(LookLengthWidth_A, TimeLowW == HalfShift + DtW)
+
   `TG_ASSERT_IMPL(PushWhenIdle_A, push_i, state_q == FitIdle)
+  `TG_ASSERT_IMPL(DrainedAtCentre_A, state_q == FitCentre, !draining)
   `TG_ASSERT_IMPL(CttPositive_A, state_q == FitMulX, ctt_q > '0)
   `TG_ASSERT_IMPL(CddNonNegative_A, state_q == FitMulX, !cdd_q[CenW-1])
+  `TG_ASSERT_ONEHOT0(SelectOneHot_A, select_q)
   `TG_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

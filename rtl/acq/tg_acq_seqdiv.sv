@@ -26,12 +26,16 @@ module tg_acq_seqdiv #(
   logic [    DW-1:0] rem_q;
   logic [    NW-1:0] quot_q;
   logic [      DW:0] shifted;
-  logic [    DW-1:0] trial;
+  // bit DW of a fitting trial is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    DW+1:0] trial;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              fits;
 
+  // one subtraction gives both the fit, from its borrow, and the remainder
   assign shifted = {rem_q[DW-1:0], quot_q[NW-1]};
-  assign fits    = shifted >= {1'b0, divisor_q};
-  assign trial   = shifted[DW-1:0] - divisor_q;
+  assign trial   = {1'b0, shifted} - {2'b00, divisor_q};
+  assign fits    = !trial[DW+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,7 +63,7 @@ module tg_acq_seqdiv #(
       rem_q     <= '0;
       quot_q    <= dividend_i;
     end else if (busy_q) begin
-      rem_q  <= fits ? trial : shifted[DW-1:0];
+      rem_q  <= fits ? trial[DW-1:0] : shifted[DW-1:0];
       quot_q <= {quot_q[NW-2:0], fits};
     end
   end
