@@ -40,6 +40,12 @@ free, otherwise the whole record is dropped and counted. A counter of complete r
 valid flag, so the arbiter never starts on a record still arriving. A pop advances the read pointer
 by LENGTH - 1.
 
+The length of the head record is registered from the word at the next read pointer. The shortest
+record (LENGTH 2) is a header alone, which is complete in the cycle it is stored, so a header
+written at the next read pointer is taken into the length register from the input in that cycle.
+The valid flag, raised one cycle later, then always comes with the head record's length, and the
+length is held until the pop.
+
 **Soft-symbol packers.** Each channel and branch ({chan, q_branch}, eight in all) has a packer
 holding up to 31 symbols and the time_i of its first symbol. The 32nd symbol completes the record,
 which is pushed into the record queue in the same cycle with that symbol in place, and the packer
@@ -149,7 +155,7 @@ counted exactly, so sequence numbers stay consistent whatever the sources do.
 The unit carries concurrent assertions on the FIFO (written rows never exceed the depth, reserved
 rows never exceed the depth, no read of an empty FIFO, a reservation fits the free space), on the
 buffers (measurement staging, symbol queue, event queue, row buffer and output buffer within their
-depths), on the stream (TVALID, TDATA and TLAST held while TVALID is high and TREADY low, TVALID
+depths, and the staged head length equal to the header at the read pointer), on the stream (TVALID, TDATA and TLAST held while TVALID is high and TREADY low, TVALID
 known, TVALID low in reset), on order (every record leaves with a sequence number above the one
 before, modulo 2^32, and the number written with each admitted record equals the previous record's
 number plus one plus the drops that the overflow counter counted between their admissions) and on
@@ -162,7 +168,7 @@ Before the top-level tests existed, the unit was simulated alone with a testbenc
 in the repository. It drove the unit with a model of the record formats written from the interface
 document and a sink with random stalls. Each received record was matched against the
 expected records of its source, in order. The runs are listed in the following table. All passed
-with random initial state. No regression test of the unit exists yet.
+with random initial state.
 
 ===========  ==========================================================================  ===============
 Case         Stimulus                                                                    Result
@@ -175,3 +181,18 @@ throughput   Sink released with the FIFO full                                   
 reset        Reset in mid-traffic, traffic again from sequence 0                         No drop, exact
 latency      Single record into an idle unit                                             9 and 10 cycles
 ===========  ==========================================================================  ===============
+
+The unit has its own testbench (``make run-test T=<test>``). It matches every received record
+word for word against the records offered by each source, in order, checks that the sequence gaps
+equal the drops counted by the overflow counter and holds the stream to its handshake rules. Its
+tests are listed in the following table.
+
+==============  ==================================================================================
+Test            Stimulus
+==============  ==================================================================================
+out_events      Three events per cycle against the event queue, then stalls past the FIFO depth
+out_symbols     Symbol completions bunched against busy measurement and event sources
+out_meas        Measurement staging full, every record length from 3 to 32
+out_meas_short  Measurement records of 2 words back to back, then every length from 2 to 32
+out_reset       Reset in mid-traffic, traffic from the first cycle after it
+==============  ==================================================================================

@@ -90,16 +90,19 @@ module tg_out_meas
   // Output
   // ===========================================================================
 
-  // The head length is registered from the next read pointer. A record is
-  // complete only after its header word is stored, so the register always
-  // holds the head record's length while valid_o is high.
+  // The head length is registered from the next read pointer. A header
+  // written at that position in this cycle is taken from the input, because
+  // a one-word record is complete in the cycle its header is stored and the
+  // array still returns the old word.
   logic [PtrW-1:0] rd_ptr_next;
   logic [LenW-1:0] head_len_q;
+  logic            head_bypass;
 
   assign rd_ptr_next = pop_i ? rd_ptr_q + PtrW'(head_len_q) - PtrW'(1) : rd_ptr_q;
+  assign head_bypass = write && header && wr_ptr_q == rd_ptr_next;
 
   always_ff @(posedge clk_i) begin
-    head_len_q <= mem_q[rd_ptr_next[AddrW-1:0]][23:16];
+    head_len_q <= head_bypass ? header_len : mem_q[rd_ptr_next[AddrW-1:0]][23:16];
   end
 
   assign head_len = head_len_q;
@@ -139,6 +142,7 @@ module tg_out_meas
                   header_len >= LenW'(2) && header_len <= LenW'(MeasMaxLen))
   `TG_ASSERT_IMPL(a_last_at_length, rec_i.valid && rec_i.last,
                   (header ? header_len : expect_q) == words_q + LenW'(2))
+  `TG_ASSERT_IMPL(a_head_len, valid_o, head_len_q == mem_q[rd_ptr_q[AddrW-1:0]][23:16])
 `endif
 
   `TG_ASSERT_IMPL(a_pop_valid, pop_i, valid_o)
