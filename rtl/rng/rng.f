@@ -1,3 +1,4 @@
+rtl/rng/tg_rng_select.sv
 rtl/rng/tg_rng_div.sv
 rtl/rng/tg_rng_cordic.sv
 rtl/rng/tg_rng_corr.sv

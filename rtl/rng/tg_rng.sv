@@ -253,33 +253,32 @@ module tg_rng
   logic [TonePhaseW-1:0] psi_new_q;
   logic                  ref_hit;
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_phase_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        for (int k = 0; k < NumTone; k++) begin
-          pick_phase_q[c*NumTone+k] <= angle_chan == ChanW'(c) && angle_tone == ToneW'(k);
-        end
-      end
-    end
-  end
+  tg_rng_select u_pick_phase (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .chan_i (angle_chan),
+      .slot_i (angle_tone),
+      .hot_o  (pick_phase_q)
+  );
+
+  tg_rng_select u_pick_psi (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .chan_i (angle_chan),
+      .slot_i (angle_tone),
+      .hot_o  (pick_psi_q)
+  );
 
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_psi_q  <= '0;
       pick_chan_q <= '0;
       pick_tone_q <= '0;
     end else begin
       pick_chan_q <= angle_chan;
       pick_tone_q <= angle_tone;
-      for (int c = 0; c < NumChan; c++) begin
-        for (int k = 0; k < NumTone; k++) begin
-          pick_psi_q[c*NumTone+k] <= angle_chan == ChanW'(c) && angle_tone == ToneW'(k);
-        end
-      end
     end
   end
 

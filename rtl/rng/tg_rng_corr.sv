@@ -220,20 +220,17 @@ module tg_rng_corr
     end
   end
 
-  // read select
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_sel_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        for (int s = 0; s < LaneTones; s++) begin
-          read_sel_q[c*LaneTones+s] <= current.valid && current.chan == ChanW'(c)
-                                    && current.slot == SlotW'(s);
-        end
-      end
-    end
-  end
+  tg_rng_select #(
+      .NumSlot(LaneTones),
+      .SlotW  (SlotW)
+  ) u_read_sel (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(current.valid),
+      .chan_i (current.chan),
+      .slot_i (current.slot),
+      .hot_o  (read_sel_q)
+  );
 
   // write select, one cycle behind
   (* keep *)
@@ -408,33 +405,29 @@ module tg_rng_corr
     end
   end
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_read_re_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        for (int s = 0; s < LaneTones; s++) begin
-          acc_read_re_q[c*LaneTones+s] <= mix_tag_q[MulLat].chan == ChanW'(c)
-                                       && mix_tag_q[MulLat].slot == SlotW'(s);
-        end
-      end
-    end
-  end
+  tg_rng_select #(
+      .NumSlot(LaneTones),
+      .SlotW  (SlotW)
+  ) u_acc_read_re (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .chan_i (mix_tag_q[MulLat].chan),
+      .slot_i (mix_tag_q[MulLat].slot),
+      .hot_o  (acc_read_re_q)
+  );
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_read_im_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        for (int s = 0; s < LaneTones; s++) begin
-          acc_read_im_q[c*LaneTones+s] <= mix_tag_q[MulLat].chan == ChanW'(c)
-                                       && mix_tag_q[MulLat].slot == SlotW'(s);
-        end
-      end
-    end
-  end
+  tg_rng_select #(
+      .NumSlot(LaneTones),
+      .SlotW  (SlotW)
+  ) u_acc_read_im (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .chan_i (mix_tag_q[MulLat].chan),
+      .slot_i (mix_tag_q[MulLat].slot),
+      .hot_o  (acc_read_im_q)
+  );
 
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin

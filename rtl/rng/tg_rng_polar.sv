@@ -216,31 +216,23 @@ module tg_rng_polar
     end
   end
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_re_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        for (int k = 0; k < NumTone; k++) begin
-          pick_re_q[c*NumTone+k] <= work_chan_q == ChanW'(c) && work_tone_q == ToneW'(k);
-        end
-      end
-    end
-  end
+  tg_rng_select u_pick_re (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .chan_i (work_chan_q),
+      .slot_i (work_tone_q),
+      .hot_o  (pick_re_q)
+  );
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_im_q <= '0;
-    end else begin
-      for (int c = 0; c < NumChan; c++) begin
-        for (int k = 0; k < NumTone; k++) begin
-          pick_im_q[c*NumTone+k] <= work_chan_q == ChanW'(c) && work_tone_q == ToneW'(k);
-        end
-      end
-    end
-  end
+  tg_rng_select u_pick_im (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .chan_i (work_chan_q),
+      .slot_i (work_tone_q),
+      .hot_o  (pick_im_q)
+  );
 
   always_comb begin
     pick_re = '0;
