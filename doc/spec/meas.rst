@@ -306,6 +306,13 @@ final rounding. The scale factor itself is quantized to 2^-32 relative, which
 gives at most g * 2^-42 (0.5 LSB at the top of the band) of systematic error,
 so the word is within one LSB of the loop's carrier estimate.
 
+This systematic error is the offset seen when the word is compared with the
+true IF through the exact ratio. For f_ref = 400 MHz, dds_scale =
+1,002,159,036 lies 0.267 above 2^32 fs / f_ref, so every word at the nominal
+IF of 70 MHz (3 fs / 4) lies 0.200 LSB above f_IF * 2^32 / f_ref. The
+truncation of f in step 3 adds less than 0.0005 LSB to this, and the rounding
+in step 4 is to nearest, so the arithmetic adds no offset of its own.
+
 3.8.7 Reset
 -----------
 
