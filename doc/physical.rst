@@ -168,7 +168,7 @@ tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                    
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
-tg_rng       159,003   1,841,272    -1.630   u_polar.u_cordic.shift_x_q[1]                u_polar.u_cordic.y_q[35]
+tg_rng       159,415   1,848,179    -1.502   u_polar.u_cordic.shift_y_q[1]                u_polar.u_cordic.x_q[32]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
