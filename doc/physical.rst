@@ -164,7 +164,7 @@ Unit         Cells     Area (um²)   Slack    Worst path start                  
 ============ ========= ============ ======== ============================================ ============================================
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
-tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
+tg_acq       181,510   3,496,109    -14.245  chan_q[0]                                    spacing_q[56]
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
 tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
@@ -190,6 +190,23 @@ constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
 
+The trend fit of tg_acq was restructured after the previous run, whose worst
+path (-25.41 ns) ran from the fit's channel register through the M-window
+select to the estimate. The fit now reads its window through a registered
+one-hot select and a balanced OR, holds the reference entry in a register, and
+registers every operand before its adder or multiplier. Three 18 x 18
+multipliers serve both the window products and the squares of the sums, and
+each step of the divider makes one subtraction whose borrow gives the
+quotient bit. acq_detect, acq_fft, acq_sweep, acq_claimlines, acq_edge,
+acq_partner and backend_quick pass on the new fit, which takes a few cycles
+more per look, still within the bound of the specification. The other acq
+unit tests have not been run on it. The worst path of tg_acq now
+starts at the unit's own channel register (304 loads) and ends at the channel
+spacings, which subtract the nominal offset selected by that register. The
+worst endpoints inside the fit are the window entries, written on a push
+decoded from the same register, and the centred sums and the offset, whose
+adders take an operand shifted under the M register.
+
 Most failing paths start at a register that selects a channel or an operand
 for a time-shared datapath and drives one to four hundred loads. Synthesis
 times such a net unbuffered, as a single sg13g2_buf_4, so the figures above
@@ -198,7 +215,7 @@ duplicated in the RTL to split the load. About half of every netlist is
 sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
 channel register, which drives 2,337 loads because the discriminator reads
 every channel's state through one wide select, and tg_acq and tg_sup
-show the same pattern with 523 and 1,067 loads. Keeping such state in a
+show the same pattern with 304 and 1,067 loads. Keeping such state in a
 register file read at one address is the fix. With the ABC area script tg_csr gave
 100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
 script stays.
