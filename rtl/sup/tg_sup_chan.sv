@@ -173,42 +173,129 @@ module tg_sup_chan
   // Detection extrapolation
   // ===========================================================================
 
-  // Estimate moved from t_ref to the next tick, freq + rate * n.
-  logic                         ext_busy_q;
-  logic        [           2:0] ext_count_q;
-  logic signed [     FreqW-1:0] ext_freq_q;
-  logic signed [     RateW-1:0] ext_rate_q;
-  logic signed [      ExtW-1:0] ext_ticks_q;
-  // The product is bounded by the rate range times 2^19 ticks, and the
-  // elapsed time is counted in whole ticks, so the low and top bits go.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [RateW+ExtW-1:0] ext_prod;
-  logic        [     TimeW-1:0] since_ref;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         ext_done;
+  // Estimate moved from t_ref to the next tick, freq + rate * n with
+  // n = d + 1 for d = (time_i - t_ref) >> 10 whole ticks, or 2^19 when
+  // d >= 2^19. The elapsed time is split at bit 29, so that its low part
+  // feeds the product in the cycle of the result while the high part only
+  // decides the limit. The sum is ready in the cycle ext_done is asserted.
+  localparam int unsigned LowW = ExtW + 8;  // elapsed time below the limit
+  localparam int unsigned HighW = TimeW - LowW;
+  localparam int unsigned TickBits = LowW - 10;  // whole ticks below the limit
+  localparam int unsigned TickHalfW = TickBits / 2;
+  localparam int unsigned RateHalfW = RateW / 2;
+  localparam int unsigned PartW = RateHalfW + TickBits + 1;  // low half product
 
-  assign since_ref = time_i - result_i.t_ref;
-  assign ext_done  = ext_busy_q && ext_count_q == 3'(ExtLat);
+  logic                       ext_busy_q;
+  logic        [         2:0] ext_count_q;
+  logic signed [   FreqW-1:0] ext_freq_q;
+  logic signed [   RateW-1:0] ext_rate_q;
+  logic                       ext_done;
+
+  logic        [      LowW:0] since_low;
+  logic        [   HighW-1:0] since_high;
+  logic        [TickBits-1:0] since_ticks;
+
+  assign since_low   = {1'b0, time_i[LowW-1:0]} - {1'b0, result_i.t_ref[LowW-1:0]};
+  assign since_high  = time_i[TimeW-1:LowW] - result_i.t_ref[TimeW-1:LowW];
+  assign since_ticks = since_low[LowW-1:10];
+  assign ext_done    = ext_busy_q && ext_count_q == 3'(ExtLat);
+
+  logic             borrow_q;
+  logic [HighW-1:0] since_high_q;
+  logic             limit_q;
+  logic [FreqW-1:0] one_tick_q;
+  logic [FreqW-1:0] limit_sum_q;
 
   always_ff @(posedge clk_i) begin
     if (result_valid_i) begin
-      ext_freq_q <= result_i.freq;
-      ext_rate_q <= result_i.rate;
-      ext_ticks_q <= (since_ref[TimeW-1:10] >= (TimeW - 10)'(1 << (ExtW - 2))) ?
-          ExtW'(1 << (ExtW - 2)) : ExtW'(since_ref[TimeW-1:10]) + 1'b1;
+      ext_freq_q   <= result_i.freq;
+      ext_rate_q   <= result_i.rate;
+      borrow_q     <= since_low[LowW];
+      since_high_q <= since_high;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    limit_q     <= since_high_q != HighW'(borrow_q);
+    one_tick_q  <= ext_freq_q + FreqW'(ext_rate_q);
+    limit_sum_q <= ext_freq_q + (FreqW'(ext_rate_q) << TickBits);
+  end
+
+  // rate * d from four partial products
+  logic signed [       RateHalfW-1:0] rate_high;
+  logic signed [         RateHalfW:0] rate_low;
+  logic signed [         TickHalfW:0] tick_low;
+  logic signed [TickBits-TickHalfW:0] tick_high;
+
+  assign rate_high = result_i.rate[RateW-1:RateHalfW];
+  assign rate_low  = {1'b0, result_i.rate[RateHalfW-1:0]};
+  assign tick_low  = {1'b0, since_ticks[TickHalfW-1:0]};
+  assign tick_high = {1'b0, since_ticks[TickBits-1:TickHalfW]};
+
+  logic signed [  RateHalfW+TickBits-TickHalfW:0] prod_hh;
+  logic signed [           RateHalfW+TickHalfW:0] prod_hl;
+  logic signed [RateHalfW+TickBits-TickHalfW+1:0] prod_lh;
+  logic signed [         RateHalfW+TickHalfW+1:0] prod_ll;
+
   tg_mul #(
-      .AW    (RateW),
-      .BW    (ExtW),
-      .Stages(3)
-  ) u_ext_mul (
+      .AW    (RateHalfW),
+      .BW    (TickBits - TickHalfW + 1),
+      .Stages(2)
+  ) u_ext_hh (
       .clk_i(clk_i),
-      .a_i  (ext_rate_q),
-      .b_i  (ext_ticks_q),
-      .p_o  (ext_prod)
+      .a_i  (rate_high),
+      .b_i  (tick_high),
+      .p_o  (prod_hh)
   );
+
+  tg_mul #(
+      .AW    (RateHalfW),
+      .BW    (TickHalfW + 1),
+      .Stages(2)
+  ) u_ext_hl (
+      .clk_i(clk_i),
+      .a_i  (rate_high),
+      .b_i  (tick_low),
+      .p_o  (prod_hl)
+  );
+
+  tg_mul #(
+      .AW    (RateHalfW + 1),
+      .BW    (TickBits - TickHalfW + 1),
+      .Stages(2)
+  ) u_ext_lh (
+      .clk_i(clk_i),
+      .a_i  (rate_low),
+      .b_i  (tick_high),
+      .p_o  (prod_lh)
+  );
+
+  tg_mul #(
+      .AW    (RateHalfW + 1),
+      .BW    (TickHalfW + 1),
+      .Stages(2)
+  ) u_ext_ll (
+      .clk_i(clk_i),
+      .a_i  (rate_low),
+      .b_i  (tick_low),
+      .p_o  (prod_ll)
+  );
+
+  // Only the low FreqW bits of the product reach the word, so the upper
+  // half product is added from bit RateHalfW on in FreqW - RateHalfW bits.
+  localparam int unsigned UpperW = FreqW - RateHalfW;
+
+  logic        [UpperW-1:0] part_high_q;
+  logic signed [ PartW-1:0] part_low_q;
+  logic        [ FreqW-1:0] rate_ticks_q;
+  logic        [ FreqW-1:0] ext_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    part_high_q  <= (UpperW'(prod_hh) << TickHalfW) + UpperW'(prod_hl);
+    part_low_q   <= (PartW'(prod_lh) <<< TickHalfW) + PartW'(prod_ll);
+    rate_ticks_q <= {part_high_q + UpperW'(part_low_q >>> RateHalfW), part_low_q[RateHalfW-1:0]};
+    ext_sum_q    <= limit_q ? limit_sum_q : one_tick_q + rate_ticks_q;
+  end
 
   // ===========================================================================
   // State
@@ -451,7 +538,7 @@ module tg_sup_chan
           miss_d     = '0;
           cmd_d.mode = first_mode;
           cmd_d.load = 1'b1;
-          cmd_d.freq = ext_freq_q + FreqW'(ext_prod);
+          cmd_d.freq = ext_sum_q;
           cmd_d.rate = ext_rate_q;
         end else if (timed_out) begin
           raise[EvAcqTimeout] = 1'b1;

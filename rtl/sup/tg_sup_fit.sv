@@ -75,24 +75,105 @@ module tg_sup_fit
   // Shared multiplier
   // ===========================================================================
 
-  logic signed [  MulW-1:0] ma_q;
-  logic signed [  MulW-1:0] mb_q;
-  logic signed [2*MulW-1:0] mp;
-  logic                     mbusy_q;
-  logic        [       2:0] mcount_q;
-  logic                     mready;
+  // The 34-bit product is formed from four 17-bit partial products and
+  // three adds, one stage each, in the latency of the former single product.
+  localparam int unsigned HalfW = MulW / 2;
+
+  logic                      issue;
+  logic signed [   MulW-1:0] op_a;
+  logic signed [   MulW-1:0] op_b;
+  logic signed [ 2*MulW-1:0] mp;
+  logic                      mbusy_q;
+  logic        [        2:0] mcount_q;
+  logic                      mready;
+
+  logic signed [  HalfW-1:0] a_hi;
+  logic signed [    HalfW:0] a_lo;
+  logic signed [  HalfW-1:0] b_hi;
+  logic signed [    HalfW:0] b_lo;
+  logic signed [2*HalfW-1:0] pp_hh;
+  logic signed [  2*HalfW:0] pp_hl;
+  logic signed [  2*HalfW:0] pp_lh;
+  // the low halves are below 2^17, so their product is below 2^34
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [2*HalfW+1:0] pp_ll;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign a_hi = op_a[MulW-1:HalfW];
+  assign a_lo = {1'b0, op_a[HalfW-1:0]};
+  assign b_hi = op_b[MulW-1:HalfW];
+  assign b_lo = {1'b0, op_b[HalfW-1:0]};
 
   tg_mul #(
-      .AW    (MulW),
-      .BW    (MulW),
-      .Stages(MulLat)
-  ) u_mul (
+      .AW    (HalfW),
+      .BW    (HalfW),
+      .Stages(2)
+  ) u_mul_hh (
       .clk_i(clk_i),
-      .a_i  (ma_q),
-      .b_i  (mb_q),
-      .p_o  (mp)
+      .a_i  (a_hi),
+      .b_i  (b_hi),
+      .p_o  (pp_hh)
   );
 
+  tg_mul #(
+      .AW    (HalfW),
+      .BW    (HalfW + 1),
+      .Stages(2)
+  ) u_mul_hl (
+      .clk_i(clk_i),
+      .a_i  (a_hi),
+      .b_i  (b_lo),
+      .p_o  (pp_hl)
+  );
+
+  tg_mul #(
+      .AW    (HalfW + 1),
+      .BW    (HalfW),
+      .Stages(2)
+  ) u_mul_lh (
+      .clk_i(clk_i),
+      .a_i  (a_lo),
+      .b_i  (b_hi),
+      .p_o  (pp_lh)
+  );
+
+  tg_mul #(
+      .AW    (HalfW + 1),
+      .BW    (HalfW + 1),
+      .Stages(2)
+  ) u_mul_ll (
+      .clk_i(clk_i),
+      .a_i  (a_lo),
+      .b_i  (b_lo),
+      .p_o  (pp_ll)
+  );
+
+  // cross terms, then the upper half of the low product, then the high product
+  logic signed [2*HalfW+1:0] mid_q;
+  logic signed [2*HalfW+2:0] cross_q;
+  logic signed [2*HalfW-1:0] hh_q;
+  logic signed [2*HalfW-1:0] hh2_q;
+  logic        [2*HalfW-1:0] ll_q;
+  logic        [  HalfW-1:0] ll_lo_q;
+  logic        [  HalfW-1:0] ll_lo2_q;
+  logic        [  HalfW-1:0] cross_lo_q;
+  logic signed [2*HalfW-1:0] top_q;
+
+  always_ff @(posedge clk_i) begin
+    mid_q      <= (2 * HalfW + 2)'(pp_hl) + (2 * HalfW + 2)'(pp_lh);
+    hh_q       <= pp_hh;
+    ll_q       <= pp_ll[2*HalfW-1:0];
+
+    cross_q    <= (2 * HalfW + 3)'(mid_q) + (2 * HalfW + 3)'({1'b0, ll_q[2*HalfW-1:HalfW]});
+    hh2_q      <= hh_q;
+    ll_lo_q    <= ll_q[HalfW-1:0];
+
+    top_q      <= hh2_q + (2 * HalfW)'(cross_q >>> HalfW);
+    cross_lo_q <= cross_q[HalfW-1:0];
+    ll_lo2_q   <= ll_lo_q;
+  end
+
+  assign mp     = {top_q, cross_lo_q, ll_lo2_q};
   assign mready = mbusy_q && mcount_q == '0;
 
   // ===========================================================================
@@ -199,6 +280,10 @@ module tg_sup_fit
   logic        [ ScoreW-1:0]           best_den_q;
   logic        [ 2*MulW-1:0]           cmp_q;
   logic        [ 2*MulW-1:0]           cmp_b_q;
+  logic        [        6:0]           cmp_lead_q;
+  logic        [        6:0]           cmp_b_lead_q;
+  logic        [  MantW-1:0]           nsq_norm;
+  logic                                cmp_greater;
   logic        [        7:0]           lead_a_q;
   logic        [        7:0]           lead_b_q;
   logic                                have_best_q;
@@ -240,6 +325,108 @@ module tg_sup_fit
 
   assign xs = e_q[pos_q] << eshift_q;
   assign ww_ref = ww_q - (ww_q >> 4);
+  assign nsq_norm = MantW'((cmp_q << (7'(2 * MulW - 1) - cmp_lead_q)) >> (2 * MulW - MantW));
+
+  // the normalized products compared in two halves
+  localparam int unsigned CmpHalfW = MulW;
+
+  logic cmp_high_greater;
+  logic cmp_high_equal;
+  logic cmp_low_greater;
+
+  assign cmp_high_greater = cmp_q[2*MulW-1:CmpHalfW] > cmp_b_q[2*MulW-1:CmpHalfW];
+  assign cmp_high_equal   = cmp_q[2*MulW-1:CmpHalfW] == cmp_b_q[2*MulW-1:CmpHalfW];
+  assign cmp_low_greater  = cmp_q[CmpHalfW-1:0] > cmp_b_q[CmpHalfW-1:0];
+  assign cmp_greater      = cmp_high_greater || (cmp_high_equal && cmp_low_greater);
+
+  // Operands of the state's product, issued while the multiplier is free.
+  // Between issues the last operands are held, so that the product stays
+  // valid after its result cycle as the single multiplier's did.
+  logic signed [MulW-1:0] op_a_q;
+  logic signed [MulW-1:0] op_b_q;
+
+  always_ff @(posedge clk_i) begin
+    op_a_q <= op_a;
+    op_b_q <= op_b;
+  end
+
+  always_comb begin
+    issue = 1'b0;
+    op_a  = op_a_q;
+    op_b  = op_b_q;
+    if (!mbusy_q) begin
+      unique case (state_q)
+        FitTone: begin
+          if (pos_enabled && tone_q != 3'(NumTone) && en[tone_q]) begin
+            issue = 1'b1;
+            op_a  = MulW'(x_q);
+            op_b  = MulW'(bessel);
+          end
+        end
+        FitSquare: begin
+          if (pos_enabled) begin
+            issue = 1'b1;
+            op_a  = MulW'(xs);
+            op_b  = MulW'(xs);
+          end
+        end
+        FitWeight: begin
+          issue = 1'b1;
+          op_a  = MulW'(xs);
+          op_b  = MulW'(w_q[pos_q]);
+        end
+        FitCarrierSq: begin
+          issue = 1'b1;
+          op_a  = MulW'(sw_q);
+          op_b  = MulW'(sw_q);
+        end
+        FitCarrierRef: begin
+          issue = 1'b1;
+          op_a  = MulW'(s2_q);
+          op_b  = MulW'(ww_ref);
+        end
+        FitNumA: begin
+          issue = 1'b1;
+          op_a  = MulW'(npos_q);
+          op_b  = MulW'(sw_q);
+        end
+        FitNumB: begin
+          issue = 1'b1;
+          op_a  = MulW'(w1_q);
+          op_b  = MulW'(s1_q);
+        end
+        FitDenA: begin
+          issue = 1'b1;
+          op_a  = MulW'(npos_q);
+          op_b  = MulW'(s2_q);
+        end
+        FitDenB: begin
+          issue = 1'b1;
+          op_a  = MulW'(s1_q);
+          op_b  = MulW'(s1_q);
+        end
+        FitScore: begin
+          if (num_q > 0 && den_q > 0) begin
+            issue = 1'b1;
+            op_a  = MulW'(num_q);
+            op_b  = MulW'(num_q);
+          end
+        end
+        FitCmpA: begin
+          issue = 1'b1;
+          op_a  = MulW'(nsq_q);
+          op_b  = MulW'(best_den_q);
+        end
+        FitCmpB: begin
+          issue = 1'b1;
+          op_a  = MulW'(best_nsq_q);
+          op_b  = MulW'(den_q);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
 
   // advance to the next hypothesis in code order
   logic            last_hyp;
@@ -302,7 +489,10 @@ module tg_sup_fit
       kind_q      <= HypCarrier;
     end else begin
       done_o <= 1'b0;
-      if (mbusy_q && mcount_q != '0) begin
+      if (issue) begin
+        mbusy_q  <= 1'b1;
+        mcount_q <= 3'(MulLat);
+      end else if (mbusy_q && mcount_q != '0) begin
         mcount_q <= mcount_q - 1'b1;
       end
       unique case (state_q)
@@ -327,16 +517,13 @@ module tg_sup_fit
           if (pos_q == PosW'(NumPos - 1)) begin
             state_q <= FitNorm;
             pos_q   <= '0;
-            w1_q    <= '0;
             npos_q  <= '0;
           end
           lead_q <= lead_one(max_q | pow_i[pos_q]);
         end
 
         FitNorm: begin
-          w_q[pos_q] <= ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW));
           if (pos_enabled) begin
-            w1_q <= w1_q + SumW'(ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW)));
             npos_q <= npos_q + 1'b1;
           end
           pos_q <= pos_q + 1'b1;
@@ -368,27 +555,20 @@ module tg_sup_fit
         // pattern value per position, product of J^2 over the enabled tones
         FitTone: begin
           if (!pos_enabled) begin
-            e_q[pos_q] <= '0;
-            pos_q      <= pos_q + 1'b1;
+            pos_q <= pos_q + 1'b1;
             if (pos_q == PosW'(NumPos - 1)) begin
               state_q <= FitLead;
             end
           end else if (tone_q == 3'(NumTone)) begin
-            e_q[pos_q] <= x_q;
-            emax_q     <= emax_q | x_q;
-            x_q        <= XW'((1 << XW) - 1);
-            tone_q     <= '0;
-            pos_q      <= pos_q + 1'b1;
+            emax_q <= emax_q | x_q;
+            x_q    <= XW'((1 << XW) - 1);
+            tone_q <= '0;
+            pos_q  <= pos_q + 1'b1;
             if (pos_q == PosW'(NumPos - 1)) begin
               state_q <= FitLead;
             end
           end else if (!en[tone_q]) begin
             tone_q <= tone_q + 1'b1;
-          end else if (!mbusy_q) begin
-            ma_q     <= MulW'(x_q);
-            mb_q     <= MulW'(bessel);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
           end else if (mready) begin
             mbusy_q <= 1'b0;
             x_q     <= XW'(mp >> ValW);
@@ -410,11 +590,6 @@ module tg_sup_fit
             if (pos_q == PosW'(NumPos - 1)) begin
               state_q <= (kind_q == HypCarrier) ? FitCarrierSq : FitNumA;
             end
-          end else if (!mbusy_q) begin
-            ma_q     <= MulW'(xs);
-            mb_q     <= MulW'(xs);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
           end else if (mready) begin
             mbusy_q <= 1'b0;
             s1_q    <= s1_q + SumW'(xs);
@@ -424,12 +599,7 @@ module tg_sup_fit
         end
 
         FitWeight: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(xs);
-            mb_q     <= MulW'(w_q[pos_q]);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             sw_q    <= sw_q + SumW'(mp >> ValW);
             pos_q   <= pos_q + 1'b1;
@@ -446,12 +616,7 @@ module tg_sup_fit
         // first sideband win. The carrier is kept when its pattern scaled
         // alone explains 15/16 of the measured power, Sw^2 >= 15/16 S2 Ww.
         FitCarrierSq: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(sw_q);
-            mb_q     <= MulW'(sw_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             cmp_q   <= $unsigned(mp);
             state_q <= FitCarrierRef;
@@ -459,12 +624,7 @@ module tg_sup_fit
         end
 
         FitCarrierRef: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(s2_q);
-            mb_q     <= MulW'(ww_ref);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             cmp_b_q <= $unsigned(mp);
             state_q <= FitCarrierCmp;
@@ -479,12 +639,7 @@ module tg_sup_fit
 
         // centred correlation, num = P Sw - W1 S1, den = P S2 - S1^2
         FitNumA: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(npos_q);
-            mb_q     <= MulW'(sw_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             num_q   <= ScoreW'(mp);
             state_q <= FitNumB;
@@ -492,12 +647,7 @@ module tg_sup_fit
         end
 
         FitNumB: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(w1_q);
-            mb_q     <= MulW'(s1_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             num_q   <= num_q - ScoreW'(mp >> ValW);
             state_q <= FitDenA;
@@ -505,12 +655,7 @@ module tg_sup_fit
         end
 
         FitDenA: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(npos_q);
-            mb_q     <= MulW'(s2_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             den_q   <= ScoreW'(mp);
             state_q <= FitDenB;
@@ -518,12 +663,7 @@ module tg_sup_fit
         end
 
         FitDenB: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(s1_q);
-            mb_q     <= MulW'(s1_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
+          if (mready) begin
             mbusy_q <= 1'b0;
             den_q   <= den_q - ScoreW'(mp >> XW);
             state_q <= FitScore;
@@ -534,72 +674,58 @@ module tg_sup_fit
         FitScore: begin
           if (num_q <= 0 || den_q <= 0) begin
             state_q <= FitNext;
-          end else if (!mbusy_q) begin
-            ma_q     <= MulW'(num_q);
-            mb_q     <= MulW'(num_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
           end else if (mready) begin
-            mbusy_q <= 1'b0;
-            cmp_q   <= $unsigned(mp);
-            state_q <= FitNormSq;
+            mbusy_q    <= 1'b0;
+            cmp_q      <= $unsigned(mp);
+            cmp_lead_q <= lead_p(mp);
+            state_q    <= FitNormSq;
           end
         end
 
         FitNormSq: begin
-          nsq_q   <= MantW'((cmp_q << (7'(2 * MulW - 1) - lead_p(cmp_q))) >> (2 * MulW - MantW));
-          nexp_q  <= lead_p(cmp_q);
+          nsq_q   <= nsq_norm;
+          nexp_q  <= cmp_lead_q;
           state_q <= have_best_q ? FitCmpA : FitNext;
           if (!have_best_q) begin
             have_best_q <= 1'b1;
-            best_nsq_q <= MantW'((cmp_q << (7'(2 * MulW - 1) - lead_p(
-                cmp_q
-            ))) >> (2 * MulW - MantW));
-            best_exp_q <= lead_p(cmp_q);
-            best_den_q <= ScoreW'(den_q);
+            best_nsq_q  <= nsq_norm;
+            best_exp_q  <= cmp_lead_q;
+            best_den_q  <= ScoreW'(den_q);
             best_code_q <= code;
-            best_n_q <= nvec;
+            best_n_q    <= nvec;
           end
         end
 
         // num^2 / den > best, by cross-multiplication of the mantissas
         FitCmpA: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(nsq_q);
-            mb_q     <= MulW'(best_den_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
-            mbusy_q <= 1'b0;
-            cmp_q   <= $unsigned(mp);
-            state_q <= FitCmpB;
+          if (mready) begin
+            mbusy_q    <= 1'b0;
+            cmp_q      <= $unsigned(mp);
+            cmp_lead_q <= lead_p(mp);
+            state_q    <= FitCmpB;
           end
         end
 
         FitCmpB: begin
-          if (!mbusy_q) begin
-            ma_q     <= MulW'(best_nsq_q);
-            mb_q     <= MulW'(den_q);
-            mbusy_q  <= 1'b1;
-            mcount_q <= 3'(MulLat);
-          end else if (mready) begin
-            mbusy_q <= 1'b0;
-            cmp_b_q <= $unsigned(mp);
-            state_q <= FitCmpLead;
+          if (mready) begin
+            mbusy_q      <= 1'b0;
+            cmp_b_q      <= $unsigned(mp);
+            cmp_b_lead_q <= lead_p(mp);
+            state_q      <= FitCmpLead;
           end
         end
 
         FitCmpLead: begin
-          lead_a_q <= 8'(lead_p(cmp_q)) + 8'(nexp_q);
-          lead_b_q <= 8'(lead_p(cmp_b_q)) + 8'(best_exp_q);
-          cmp_q    <= cmp_q << (7'(2 * MulW - 1) - lead_p(cmp_q));
-          cmp_b_q  <= cmp_b_q << (7'(2 * MulW - 1) - lead_p(cmp_b_q));
+          lead_a_q <= 8'(cmp_lead_q) + 8'(nexp_q);
+          lead_b_q <= 8'(cmp_b_lead_q) + 8'(best_exp_q);
+          cmp_q    <= cmp_q << (7'(2 * MulW - 1) - cmp_lead_q);
+          cmp_b_q  <= cmp_b_q << (7'(2 * MulW - 1) - cmp_b_lead_q);
           state_q  <= FitCmpDecide;
         end
 
         FitCmpDecide: begin
           state_q <= FitNext;
-          if (lead_a_q > lead_b_q || (lead_a_q == lead_b_q && cmp_q > cmp_b_q)) begin
+          if (lead_a_q > lead_b_q || (lead_a_q == lead_b_q && cmp_greater)) begin
             best_nsq_q  <= nsq_q;
             best_exp_q  <= nexp_q;
             best_den_q  <= ScoreW'(den_q);
@@ -635,6 +761,19 @@ module tg_sup_fit
     end
   end
 
+  // pattern values, zero at disabled positions
+  for (genvar p = 0; p < NumPos; p++) begin : g_pattern
+    always_ff @(posedge clk_i) begin
+      if (state_q == FitTone && pos_q == PosW'(p)) begin
+        if (!pos_enabled) begin
+          e_q[p] <= '0;
+        end else if (tone_q == 3'(NumTone)) begin
+          e_q[p] <= x_q;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Measured power sum of squares, Q0.24
   // ===========================================================================
@@ -647,22 +786,43 @@ module tg_sup_fit
   logic signed [2*ValW+1:0] wsq;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                     wn_write_q;
+  logic        [  PosW-1:0] wn_pos_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wn_write_q  <= 1'b0;
       wn_valid_q  <= 1'b0;
       wsq_valid_q <= '0;
     end else begin
+      wn_write_q  <= state_q == FitNorm;
       wn_valid_q  <= state_q == FitNorm && pos_enabled;
       wsq_valid_q <= {wsq_valid_q[0], wn_valid_q};
     end
   end
 
+  // normalized powers, taken one cycle after their position
   always_ff @(posedge clk_i) begin
-    wn_q <= ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW));
+    wn_q     <= ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW));
+    wn_pos_q <= pos_q;
     if (state_q == FitMax) begin
+      w1_q <= '0;
       ww_q <= '0;
-    end else if (wsq_valid_q[1]) begin
-      ww_q <= ww_q + SumW'(wsq[2*ValW-1:8]);
+    end else begin
+      if (wn_valid_q) begin
+        w1_q <= w1_q + SumW'(wn_q);
+      end
+      if (wsq_valid_q[1]) begin
+        ww_q <= ww_q + SumW'(wsq[2*ValW-1:8]);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPos; p++) begin : g_weight
+    always_ff @(posedge clk_i) begin
+      if (wn_write_q && wn_pos_q == PosW'(p)) begin
+        w_q[p] <= wn_q;
+      end
     end
   end
 
@@ -681,16 +841,57 @@ module tg_sup_fit
   // Implied step, minus the offset of the fitted line
   // ===========================================================================
 
+  // A fitted line has at most two tones, so the step is one sum or difference
+  // of their frequencies and then a negation, one stage each. The fit keeps
+  // its result for two cycles before done_o, which covers both stages.
+  localparam int unsigned StepW = ToneFreqW + 2;
+
+  logic        [        2:0] first_tone;
+  logic        [        2:0] second_tone;
+  logic                      have_first;
+  logic                      have_second;
+  logic        [NumTone-1:0] tone_used;
+  logic signed [  StepW-1:0] step_sum;
+  logic signed [  StepW-1:0] step_sum_q;
+  logic                      step_negate_q;
+  logic signed [  StepW-1:0] step_q;
+
+  for (genvar t = 0; t < NumTone; t++) begin : g_used
+    assign tone_used[t] = best_n_q[t] == 2'b01 || best_n_q[t] == 2'b11;
+  end
+
   always_comb begin
-    step_o = '0;
-    for (int t = 0; t < NumTone; t++) begin
-      if (best_n_q[t] == 2'b01) begin
-        step_o = step_o - (FreqW'(tone_i.freq[t]) <<< 13);
-      end else if (best_n_q[t] == 2'b11) begin
-        step_o = step_o + (FreqW'(tone_i.freq[t]) <<< 13);
+    first_tone  = '0;
+    second_tone = '0;
+    have_first  = 1'b0;
+    have_second = 1'b0;
+    for (int t = NumTone - 1; t >= 0; t--) begin
+      if (tone_used[t]) begin
+        second_tone = first_tone;
+        have_second = have_first;
+        first_tone  = 3'(t);
+        have_first  = 1'b1;
       end
     end
   end
+
+  logic signed [StepW-1:0] first_freq;
+  logic signed [StepW-1:0] second_freq;
+
+  assign first_freq = have_first ? StepW'(tone_i.freq[first_tone]) : '0;
+  assign second_freq = have_second ? StepW'(tone_i.freq[second_tone]) : '0;
+
+  // +1 moves the NCO down by the tone, -1 up
+  assign step_sum = (best_n_q[first_tone] == best_n_q[second_tone] || !have_second) ?
+      first_freq + second_freq : first_freq - second_freq;
+
+  always_ff @(posedge clk_i) begin
+    step_sum_q    <= step_sum;
+    step_negate_q <= have_first && best_n_q[first_tone] == 2'b01;
+    step_q        <= step_negate_q ? -step_sum_q : step_sum_q;
+  end
+
+  assign step_o = FreqW'(step_q) <<< 13;
 
   // ===========================================================================
   // Assertions

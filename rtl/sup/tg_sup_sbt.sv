@@ -61,20 +61,32 @@ module tg_sup_sbt
 
   assign block_limit = (cfg_i[chan_q].loop.sbt_window >> 5) == '0 ? 16'd1 :
                        cfg_i[chan_q].loop.sbt_window >> 5;
-  assign abort = state_q != SbtIdle && (!eligible_i[chan_q] || cfg_i[chan_q].tone != tone_q);
+
+  // Every channel's tone set is compared with the held one and the channel
+  // select follows the comparison, because a select ahead of it would drive
+  // the whole set's width from one register.
+  logic [NumChan-1:0] tone_moved;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_moved
+    assign tone_moved[c] = cfg_i[c].tone != tone_q;
+  end
+
+  assign abort = state_q != SbtIdle && (!eligible_i[chan_q] || tone_moved[chan_q]);
+
+  logic verdict;
+
+  assign verdict = state_q == SbtFit && !abort && fit_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SbtIdle;
-      chan_q       <= '0;
-      next_q       <= '0;
-      tone_q       <= '0;
-      blocks_q     <= '0;
-      false_lock_o <= '0;
-      fit_code_o   <= '0;
-      fit_step_o   <= '0;
+      state_q    <= SbtIdle;
+      chan_q     <= '0;
+      next_q     <= '0;
+      tone_q     <= '0;
+      blocks_q   <= '0;
+      fit_code_o <= '0;
+      fit_step_o <= '0;
     end else begin
-      false_lock_o <= '0;
       unique case (state_q)
         SbtIdle: begin
           next_q <= next_q + 1'b1;
@@ -99,14 +111,23 @@ module tg_sup_sbt
           if (abort) begin
             state_q <= SbtIdle;
           end else if (fit_done) begin
-            state_q              <= SbtIdle;
-            false_lock_o[chan_q] <= fit_false;
-            fit_code_o           <= fit_code;
-            fit_step_o           <= fit_step;
+            state_q    <= SbtIdle;
+            fit_code_o <= fit_code;
+            fit_step_o <= fit_step;
           end
         end
         default: state_q <= SbtIdle;
       endcase
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_verdict
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        false_lock_o[c] <= 1'b0;
+      end else begin
+        false_lock_o[c] <= verdict && chan_q == ChanW'(c) && fit_false;
+      end
     end
   end
 
@@ -133,20 +154,36 @@ module tg_sup_sbt
       tone_seq_q  <= '0;
       tone_busy_q <= 1'b0;
       count_q     <= '0;
-      phase_q     <= '0;
     end else begin
       if (state_q == SbtIdle) begin
         count_q <= '0;
-        phase_q <= '0;
       end
       if (take) begin
         tone_seq_q  <= '0;
         tone_busy_q <= 1'b1;
         count_q     <= count_q + 1'b1;
       end else if (tone_busy_q) begin
-        phase_q[tone_seq_q] <= phase_q[tone_seq_q] + tone_q.freq[tone_seq_q];
-        tone_seq_q          <= tone_seq_q + 1'b1;
-        tone_busy_q         <= tone_seq_q != 3'(NumTone - 1);
+        tone_seq_q  <= tone_seq_q + 1'b1;
+        tone_busy_q <= tone_seq_q != 3'(NumTone - 1);
+      end
+    end
+  end
+
+  // tone phases, one add on the phase and frequency of the tone in turn
+  logic                  phase_step;
+  logic [TonePhaseW-1:0] phase_sum;
+
+  assign phase_step = tone_busy_q && !take;
+  assign phase_sum  = phase_q[tone_seq_q] + tone_q.freq[tone_seq_q];
+
+  for (genvar k = 0; k < NumTone; k++) begin : g_phase
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[k] <= '0;
+      end else if (phase_step && tone_seq_q == 3'(k)) begin
+        phase_q[k] <= phase_sum;
+      end else if (state_q == SbtIdle) begin
+        phase_q[k] <= '0;
       end
     end
   end
@@ -254,25 +291,88 @@ module tg_sup_sbt
 
   assign block_end = dump_q;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == SbtIdle || dump_q) begin
-      acc_re_q <= '0;
-      acc_im_q <= '0;
+  logic clear;
+
+  assign clear = state_q == SbtIdle || dump_q;
+
+  // Each sum is added one cycle after its operands, and an add whose cycle
+  // would have cleared the sums is dropped, so the sums at a dump are those
+  // of adds in the cycle of the operands. The last products of a block arrive
+  // one cycle ahead of the dump, which leaves room for this stage.
+  localparam int unsigned LineW = CsW + SinCosW + 2;
+
+  logic                    sample_add_q;
+  logic                    line_add_q;
+  logic        [      2:0] line_tone_q;
+  logic signed [LineW-1:0] upper_re_q;
+  logic signed [LineW-1:0] upper_im_q;
+  logic signed [LineW-1:0] lower_re_q;
+  logic signed [LineW-1:0] lower_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_add_q <= 1'b0;
+      line_add_q   <= 1'b0;
+      line_tone_q  <= '0;
     end else begin
-      if (take) begin
-        acc_re_q[0] <= $signed(acc_re_q[0]) + (AccW'(cs_i.re) <<< 15) - AccW'(cs_i.re);
-        acc_im_q[0] <= $signed(acc_im_q[0]) + (AccW'(cs_i.im) <<< 15) - AccW'(cs_i.im);
-      end
-      if (mul_valid) begin
-        acc_re_q[1+2*mul_tone] <= $signed(acc_re_q[1+2*mul_tone]) + AccW'(ic + qs);
-        acc_im_q[1+2*mul_tone] <= $signed(acc_im_q[1+2*mul_tone]) + AccW'(qc - is);
-        acc_re_q[2+2*mul_tone] <= $signed(acc_re_q[2+2*mul_tone]) + AccW'(ic - qs);
-        acc_im_q[2+2*mul_tone] <= $signed(acc_im_q[2+2*mul_tone]) + AccW'(qc + is);
+      sample_add_q <= take && !clear;
+      line_add_q   <= mul_valid && !clear;
+      line_tone_q  <= mul_tone;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upper_re_q <= LineW'(ic) + LineW'(qs);
+    upper_im_q <= LineW'(qc) - LineW'(is);
+    lower_re_q <= LineW'(ic) - LineW'(qs);
+    lower_im_q <= LineW'(qc) + LineW'(is);
+  end
+
+  // carrier, as the plain sum of the samples
+  always_ff @(posedge clk_i) begin
+    if (clear) begin
+      acc_re_q[0] <= '0;
+      acc_im_q[0] <= '0;
+    end else if (sample_add_q) begin
+      acc_re_q[0] <= acc_re_q[0] + AccW'(re_q);
+      acc_im_q[0] <= acc_im_q[0] + AccW'(im_q);
+    end
+  end
+
+  // sidebands, the pair of the tone in turn
+  logic [AccW-1:0] upper_re_sum;
+  logic [AccW-1:0] upper_im_sum;
+  logic [AccW-1:0] lower_re_sum;
+  logic [AccW-1:0] lower_im_sum;
+
+  assign upper_re_sum = acc_re_q[1+2*line_tone_q] + AccW'(upper_re_q);
+  assign upper_im_sum = acc_im_q[1+2*line_tone_q] + AccW'(upper_im_q);
+  assign lower_re_sum = acc_re_q[2+2*line_tone_q] + AccW'(lower_re_q);
+  assign lower_im_sum = acc_im_q[2+2*line_tone_q] + AccW'(lower_im_q);
+
+  for (genvar k = 0; k < NumTone; k++) begin : g_line
+    always_ff @(posedge clk_i) begin
+      if (clear) begin
+        acc_re_q[1+2*k] <= '0;
+        acc_im_q[1+2*k] <= '0;
+        acc_re_q[2+2*k] <= '0;
+        acc_im_q[2+2*k] <= '0;
+      end else if (line_add_q && line_tone_q == 3'(k)) begin
+        acc_re_q[1+2*k] <= upper_re_sum;
+        acc_im_q[1+2*k] <= upper_im_sum;
+        acc_re_q[2+2*k] <= lower_re_sum;
+        acc_im_q[2+2*k] <= lower_im_sum;
       end
     end
+  end
+
+  // the carrier scaled by 2^15 - 1 at the dump, as the samples were
+  always_ff @(posedge clk_i) begin
     if (dump_q) begin
-      blk_re_q <= acc_re_q;
-      blk_im_q <= acc_im_q;
+      blk_re_q    <= acc_re_q;
+      blk_im_q    <= acc_im_q;
+      blk_re_q[0] <= (acc_re_q[0] << 15) - acc_re_q[0];
+      blk_im_q[0] <= (acc_im_q[0] << 15) - acc_im_q[0];
     end
   end
 
@@ -295,8 +395,6 @@ module tg_sup_sbt
   logic                               pow_busy_q;
   logic signed [  AmpW-1:0]           sq_re_q;
   logic signed [  AmpW-1:0]           sq_im_q;
-  logic signed [2*AmpW-1:0]           sq_re;
-  logic signed [2*AmpW-1:0]           sq_im;
   logic        [       2:0]           pv_q;
   logic        [       2:0][     3:0] pi_q;
   logic        [NumPos-1:0][PowW-1:0] pow_q;
@@ -325,38 +423,126 @@ module tg_sup_sbt
     sq_im_q <= amp(blk_im_q[pow_idx_q]);
   end
 
+  // Squares from half-width products, a^2 = h^2 2^24 + 2 h l 2^12 + l^2 with
+  // h the signed upper and l the unsigned lower half of the amplitude.
+  localparam int unsigned SqHalfW = AmpW / 2;
+
+  logic signed [2*SqHalfW-1:0] re_hh;
+  logic signed [  2*SqHalfW:0] re_hl;
+  // l^2 is below 2^24, so the top bits of the low products are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [2*SqHalfW+1:0] re_ll;
+  logic signed [2*SqHalfW-1:0] im_hh;
+  logic signed [  2*SqHalfW:0] im_hl;
+  logic signed [2*SqHalfW+1:0] im_ll;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tg_mul #(
-      .AW    (AmpW),
-      .BW    (AmpW),
+      .AW    (SqHalfW),
+      .BW    (SqHalfW),
       .Stages(2)
-  ) u_sq_re (
+  ) u_sq_re_hh (
       .clk_i(clk_i),
-      .a_i  (sq_re_q),
-      .b_i  (sq_re_q),
-      .p_o  (sq_re)
+      .a_i  (sq_re_q[AmpW-1:SqHalfW]),
+      .b_i  (sq_re_q[AmpW-1:SqHalfW]),
+      .p_o  (re_hh)
   );
 
   tg_mul #(
-      .AW    (AmpW),
-      .BW    (AmpW),
+      .AW    (SqHalfW),
+      .BW    (SqHalfW + 1),
       .Stages(2)
-  ) u_sq_im (
+  ) u_sq_re_hl (
       .clk_i(clk_i),
-      .a_i  (sq_im_q),
-      .b_i  (sq_im_q),
-      .p_o  (sq_im)
+      .a_i  (sq_re_q[AmpW-1:SqHalfW]),
+      .b_i  ({1'b0, sq_re_q[SqHalfW-1:0]}),
+      .p_o  (re_hl)
   );
 
-  logic [2*AmpW:0] block_pow;
+  tg_mul #(
+      .AW    (SqHalfW + 1),
+      .BW    (SqHalfW + 1),
+      .Stages(2)
+  ) u_sq_re_ll (
+      .clk_i(clk_i),
+      .a_i  ({1'b0, sq_re_q[SqHalfW-1:0]}),
+      .b_i  ({1'b0, sq_re_q[SqHalfW-1:0]}),
+      .p_o  (re_ll)
+  );
 
-  assign block_pow = (2 * AmpW + 1)'($unsigned(sq_re)) + (2 * AmpW + 1)'($unsigned(sq_im));
+  tg_mul #(
+      .AW    (SqHalfW),
+      .BW    (SqHalfW),
+      .Stages(2)
+  ) u_sq_im_hh (
+      .clk_i(clk_i),
+      .a_i  (sq_im_q[AmpW-1:SqHalfW]),
+      .b_i  (sq_im_q[AmpW-1:SqHalfW]),
+      .p_o  (im_hh)
+  );
+
+  tg_mul #(
+      .AW    (SqHalfW),
+      .BW    (SqHalfW + 1),
+      .Stages(2)
+  ) u_sq_im_hl (
+      .clk_i(clk_i),
+      .a_i  (sq_im_q[AmpW-1:SqHalfW]),
+      .b_i  ({1'b0, sq_im_q[SqHalfW-1:0]}),
+      .p_o  (im_hl)
+  );
+
+  tg_mul #(
+      .AW    (SqHalfW + 1),
+      .BW    (SqHalfW + 1),
+      .Stages(2)
+  ) u_sq_im_ll (
+      .clk_i(clk_i),
+      .a_i  ({1'b0, sq_im_q[SqHalfW-1:0]}),
+      .b_i  ({1'b0, sq_im_q[SqHalfW-1:0]}),
+      .p_o  (im_ll)
+  );
+
+  // h^2 and l^2 do not overlap, so they are joined and the cross term added
+  logic [PowW-1:0] square_re_q;
+  logic [PowW-1:0] square_im_q;
+  logic [PowW-1:0] block_pow_q;
 
   always_ff @(posedge clk_i) begin
-    if (state_q == SbtIdle) begin
-      pow_q <= '0;
-    end else if (pv_q[2] && !fit_busy_q) begin
-      pow_q[pi_q[2]] <= (pow_q[pi_q[2]] + PowW'(block_pow >> 16) < pow_q[pi_q[2]]) ? '1 :
-                        pow_q[pi_q[2]] + PowW'(block_pow >> 16);
+    square_re_q <= {re_hh, re_ll[2*SqHalfW-1:0]} + (PowW'(re_hl) << (SqHalfW + 1));
+    square_im_q <= {im_hh, im_ll[2*SqHalfW-1:0]} + (PowW'(im_hl) << (SqHalfW + 1));
+    block_pow_q <= square_re_q + square_im_q;
+  end
+
+  // A power is written two cycles after the cycle that gates it, and is
+  // dropped if the powers are cleared in between.
+  logic [1:0]      pow_add_q;
+  logic [1:0][3:0] pow_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pow_add_q <= '0;
+      pow_pos_q <= '0;
+    end else begin
+      pow_add_q <= {
+        pow_add_q[0] && state_q != SbtIdle, pv_q[2] && !fit_busy_q && state_q != SbtIdle
+      };
+      pow_pos_q <= {pow_pos_q[0], pi_q[2]};
+    end
+  end
+
+  // saturating sum of the block powers
+  logic [PowW:0] pow_sum;
+
+  assign pow_sum = {1'b0, pow_q[pow_pos_q[1]]} + (PowW + 1)'(block_pow_q >> 16);
+
+  for (genvar p = 0; p < NumPos; p++) begin : g_pow
+    always_ff @(posedge clk_i) begin
+      if (state_q == SbtIdle) begin
+        pow_q[p] <= '0;
+      end else if (pow_add_q[1] && pow_pos_q[1] == 4'(p)) begin
+        pow_q[p] <= pow_sum[PowW] ? '1 : pow_sum[PowW-1:0];
+      end
     end
   end
 
