@@ -845,6 +845,8 @@ module tg_sup_chan
 `endif
 
 `ifndef FORMAL
+  // the extrapolation holds the operands of one result
+  `TG_ASSERT(a_one_result_in_ext, !(ext_busy_q && result_valid_i))
   `TG_ASSERT(a_one_strobe, $onehot0({cmd_q.load, cmd_q.restore, cmd_q.step}))
   `TG_ASSERT(a_pull_mode, state_q != SupPullIn || cmd_q.mode == pull_mode(pull_q, mod_q))
   `TG_ASSERT(a_track_mode, state_q != SupTrack || cmd_q.mode == pull_mode(PullPhase, mod_q))

@@ -550,7 +550,8 @@ module tg_sup_sbt
   // Pattern fit
   // ===========================================================================
 
-  // the fit waits for the last block's powers
+  // The fit starts as the last power enters its two write cycles. It reads
+  // the powers in order from its second cycle, the last one in its twelfth.
   assign fit_start = state_q == SbtFit && !fit_busy_q && pv_q[2] && pi_q[2] == 4'(NumPos - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
