@@ -166,7 +166,7 @@ tg_front     14,456    193,717      +2.097   see 2.1                            
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
 tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
 tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
-tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
+tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127], earlier RTL
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
 tg_rng       159,003   1,841,272    -1.630   u_polar.u_cordic.shift_x_q[1]                u_polar.u_cordic.y_q[35]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
@@ -189,6 +189,17 @@ sets the worst path. That path now runs from the rotation's channel register
 constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
+
+The tg_sup figures were taken before its sideband test, pattern fit and
+detection extrapolation were restructured, and ``make synth UNIT=tg_sup`` on
+the present RTL had not finished when the release was cut. The sideband test
+now compares the held tone set with every channel's set and then selects the
+result by channel, where it first selected the whole tone set of its channel,
+so its channel register no longer drives a select of that width. Its phase,
+correlator and power registers are written through per-position enables, and
+the products of the block powers, the fit and the extrapolation are formed
+from partial products of at most 18 by 18 bits and summed with one adder per
+stage. The outputs and their timing at the ports are unchanged.
 
 Most failing paths start at a register that selects a channel or an operand
 for a time-shared datapath and drives one to four hundred loads. Synthesis
