@@ -6,6 +6,7 @@
 import argparse
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -19,13 +20,16 @@ PASS_PATTERN = "TEST PASSED"
 def run(cmd, log, env, timeout):
     log.write(f"$ {cmd}\n")
     log.flush()
+    # own process group, so that a time-out stops the simulator and not only its shell
+    proc = subprocess.Popen(cmd, shell=True, stdout=log, stderr=subprocess.STDOUT, env=env,
+                            start_new_session=True)
     try:
-        proc = subprocess.run(cmd, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                              env=env, timeout=timeout)
+        return proc.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
         log.write(f"\nwall-clock time-out after {timeout} s\n")
         return None
-    return proc.returncode
 
 
 def main():
