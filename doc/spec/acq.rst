@@ -393,9 +393,16 @@ x_c + s_j +- F_ji for every usable tone i of such a channel j that is in PM
 (the sidebands of the other carrier, with p = 1), and in PM the
 lines x_c + n·F_i (n = +-1 always, +-2 and +-3 when J(n, m_i) >= 2048) and
 x_c + n_a·F_a + n_b·F_b for every usable pair a < b and n_a, n_b in
-{-2, -1, 1, 2} when (J(abs(n_a), m_a)·J(abs(n_b), m_b)) >> 15 >= 2048. The pass
-streams the searched bins once and takes P_second, the largest remaining
+{-3, -2, -1, 1, 2, 3} when (J(abs(n_a), m_a)·J(abs(n_b), m_b)) >> 15 >= 1024. The
+pass streams the searched bins once and takes P_second, the largest remaining
 value.
+
+The pair limit is half the single-tone limit because the carrier of two tones
+keeps only J0(m_a)·J0(m_b) of the amplitude. With two tones at 1.8 rad the
+lines F_a +- 3F_b and 3F_a +- F_b (J1·J3 = 0.057 against J0·J0 = 0.116) lie
+6 dB below the carrier. Left in place, with scalloping and noise they often
+come within a ratio threshold of 3 (4.8 dB) of the carrier, and four passing
+looks in a row then seldom occur.
 
 The look passes the ratio test when 256·P_peak > ratio_thr·P_second
 (``cfg.acq.ratio_thr``, Q8.8). A look with no candidate fails it.
@@ -448,8 +455,8 @@ look reports AcqNone.
 -------------------------
 
 ``result_o`` pulses once at the end of every look that is not abandoned, for
-the channel just served, at most 100,000 cycles after t_ref (about 67,000
-with no tone and 82,500 with five tones). ``grant_o`` stays high in the cycle
+the channel just served, at most 100,000 cycles after t_ref (about 67,800
+with no tone and 83,100 with five tones). ``grant_o`` stays high in the cycle
 of the pulse and falls in the next. Its fields are given below.
 
 .. list-table::
@@ -503,7 +510,7 @@ in simulation, tone counts as noted).
    * - carrier line read
      - 6 when x_c differs from x
    * - pattern and partner-sideband erasure
-     - 1,300, plus 9 per erased line
+     - 1,900, plus 9 per erased line
    * - second-peak pass and ratio test
      - 4,106 (template pass 8,198 + 2W)
    * - M-window, trend and estimate

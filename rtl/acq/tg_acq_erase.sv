@@ -56,7 +56,7 @@ module tg_acq_erase
   logic        [ToneIdxW-1:0] tone_a_q;
   logic        [ToneIdxW-1:0] tone_b_q;
   logic        [         2:0] order_a_q;
-  logic        [         1:0] order_b_q;
+  logic        [         2:0] order_b_q;
   logic                       eval_q;
   logic                       line_valid_q;
   logic signed [    PosW-1:0] line_pos_q;
@@ -133,7 +133,7 @@ module tg_acq_erase
   end
 
   assign chan_lines_last = (line_q == 4'(2 * NumTone)) && (line_chan_q == ChanW'(NumChan - 1));
-  assign pattern_lines_last = (line_q == 4'd6) && (order_b_q == 2'd3) && (order_a_q == 3'd5)
+  assign pattern_lines_last = (line_q == 4'd6) && (order_b_q == 3'd5) && (order_a_q == 3'd5)
                             && (tone_b_q == ToneIdxW'(NumTone - 1))
                             && (tone_a_q == ToneIdxW'(NumTone - 1));
 
@@ -211,7 +211,7 @@ module tg_acq_erase
               erasing_q <= line_valid_q;
               if (line_q < 4'd6) begin
                 line_q <= line_q + 1'b1;
-              end else if (order_b_q != 2'd3) begin
+              end else if (order_b_q != 3'd5) begin
                 order_b_q <= order_b_q + 1'b1;
               end else begin
                 order_b_q <= '0;

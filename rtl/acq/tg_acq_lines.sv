@@ -19,7 +19,7 @@ module tg_acq_lines
     input logic        [$clog2(NumTone)-1:0] tone_a_i,
     input logic        [$clog2(NumTone)-1:0] tone_b_i,
     input logic        [                2:0] order_a_i,
-    input logic        [                1:0] order_b_i,
+    input logic        [                2:0] order_b_i,
     input logic signed [           PosW-1:0] candidate_i,
     input logic signed [           PosW-1:0] carrier_i,
 
@@ -45,6 +45,7 @@ module tg_acq_lines
 
   localparam int unsigned ToneIdxW = $clog2(NumTone);
   localparam int unsigned SigLimit = 2048;
+  localparam int unsigned PairLimit = 1024;
   localparam int unsigned WideW = PosW + 2;
   localparam logic signed [WideW-1:0] SpanHigh = WideW'(2047);
   localparam logic signed [WideW-1:0] SpanLow = -WideW'(2047);
@@ -93,6 +94,7 @@ module tg_acq_lines
   assign partner_line_pos_o = PosW'(partner_line);
 
   // pattern lines around the carrier: a single tone order of 1 to 3 or a pair
+  // of orders 1 to 3
   logic        [      1:0] order_a_abs;
   logic                    order_a_neg;
   logic        [      1:0] order_b_abs;
@@ -105,7 +107,7 @@ module tg_acq_lines
 
   assign order_a_abs  = 2'(order_a_i[2:1] + 2'd1);
   assign order_a_neg  = order_a_i[0];
-  assign order_b_abs  = 2'(order_b_i[1] + 1'b1);
+  assign order_b_abs  = 2'(order_b_i[2:1] + 2'd1);
   assign order_b_neg  = order_b_i[0];
   assign tone_a_pos   = WideW'({1'b0, tone_i[tone_a_i]} * order_a_abs);
   assign tone_b_pos   = WideW'({1'b0, tone_i[tone_b_i]} * order_b_abs);
@@ -135,8 +137,7 @@ module tg_acq_lines
                             || (bessel_i[tone_a_i][order_a_abs] >= 15'(SigLimit)));
         end else if (tone_a_i < tone_b_i) begin
           pattern_valid = pm_mode_i && tone_valid_i[tone_a_i] && tone_valid_i[tone_b_i]
-                        && (order_a_abs != 2'd3)
-                        && ((pair_product >> 15) >= 30'(SigLimit));
+                        && ((pair_product >> 15) >= 30'(PairLimit));
           pattern_line  = order_b_neg ? WideW'(pattern_line - tone_b_pos)
                                       : WideW'(pattern_line + tone_b_pos);
         end

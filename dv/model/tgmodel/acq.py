@@ -18,6 +18,7 @@ N = 4096
 USABLE = 1792
 GUARD = 1536
 ERASE = 4
+PAIR_LIMIT = 1024
 BIN_NCO = 1 << 22
 BIN_FREQ = 1 << 30
 RESULT_LIMIT = 100000
@@ -330,9 +331,9 @@ def process_look(p, c, cfgs, claims, centre, law):
             for b_i in range(a_i + 1, len(tones)):
                 _, fa, ma = tones[a_i]
                 _, fb, mb = tones[b_i]
-                for na in (-2, -1, 1, 2):
-                    for nb in (-2, -1, 1, 2):
-                        if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= 2048:
+                for na in (-3, -2, -1, 1, 2, 3):
+                    for nb in (-3, -2, -1, 1, 2, 3):
+                        if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= PAIR_LIMIT:
                             erase(x_c + na * fa + nb * fb)
     for s, f_bins in partner_tones:
         erase(x_c + s + f_bins)
@@ -642,11 +643,51 @@ def case_edge(rng):
     return settings, signals, 200.0, 10 * LOOK_CYCLES + 1_500_000, []
 
 
+def pair_lines(start, drift, amp, phases, index=1.8, hertz=(100e3, 30e3)):
+    """Lines of a carrier with two tones that pass the branch filter, as
+    unmodulated carriers moving at the carrier's rate."""
+    f_bins = [f / (dsp.R_ACQ / N) for f in hertz]
+    lines = []
+    for a in range(-7, 8):
+        for b in range(-7, 8):
+            pos = start + a * f_bins[0] + b * f_bins[1]
+            gain = special.jv(a, index) * special.jv(b, index)
+            if abs(pos) <= 1797 and abs(gain) > 1e-4:
+                phase = phases[0] + a * phases[1] + b * phases[2]
+                lines.append(((pos, drift), amp * gain, phase, []))
+    return lines
+
+
+def case_pmpair(rng):
+    """Two tones of 100 and 30 kHz at 1.8 rad each, 60 dB-Hz, 10 kHz/s and the
+    supervisor's default thresholds. The carrier keeps J0^2 of the power, so
+    third-order cross-products (f1 +- 3 f2, 3 f1 +- f2) sit about 6 dB below it
+    and must be erased for the ratio test to pass."""
+    words = [int(round(f / dsp.R_CH * (1 << 32))) for f in (100e3, 30e3)]
+    index = int(round(1.8 * 8192))
+    amp = 3000.0
+    rate = 10e3 / (dsp.R_ACQ / N) / dsp.R_ACQ
+    settings = {}
+    for c in (0, 1):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
+                         f"c{c}_search_bins": 1405, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 3 * 256, f"c{c}_var_thr": 4 * 256,
+                         f"c{c}_looks": 7, f"c{c}_req_start": 100 + c, f"c{c}_tone_en": 3,
+                         f"c{c}_tone0_freq": words[0], f"c{c}_tone0_index": index,
+                         f"c{c}_tone1_freq": words[1], f"c{c}_tone1_index": index})
+    carriers = {0: (-251.3, rate), 1: (133.6, -rate)}
+    signals = {c: pair_lines(start, drift, amp, rng.uniform(0, 2 * np.pi, 3))
+               for c, (start, drift) in carriers.items()}
+    noise = amp * np.sqrt(dsp.R_ACQ / 1e6 / 2)
+    expect = [[c, start, drift] for c, (start, drift) in carriers.items()]
+    return settings, signals, noise, 14 * LOOK_CYCLES + 1_500_000, [], expect
+
+
 CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
          "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
-         "claimlines": case_claimlines, "edge": case_edge}
+         "claimlines": case_claimlines, "edge": case_edge, "pmpair": case_pmpair}
 SPACING = 32
 ACQ_START = 64
 
@@ -655,7 +696,7 @@ def write_case(case, out, seed):
     out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
-    settings, signals, noise, cycles, schedule = CASES[case](rng)
+    settings, signals, noise, cycles, schedule, *expect = CASES[case](rng)
     settings = dict(settings, cycles=cycles, acq_spacing=SPACING, acq_start=ACQ_START,
                     time_offset=(1 << 33) - 12345)
     per_chan = (cycles - ACQ_START) // (SPACING * 4) + 1
@@ -671,7 +712,8 @@ def write_case(case, out, seed):
     lines = [f"{t} {name} {int(v)}" for t, name, v in sorted(schedule, key=lambda e: e[0])]
     (out / "schedule.txt").write_text("".join(line + "\n" for line in lines))
     dsp.write_params(out, {"case": case, "seed": seed, "settings": settings,
-                           "schedule": [list(e) for e in schedule]})
+                           "schedule": [list(e) for e in schedule],
+                           "expect_detect": expect[0] if expect else []})
 
 
 # =============================================================================
@@ -824,7 +866,21 @@ def check_case(directory):
     looks = _rows(directory / "looks_out.txt", 2)
     for c in range(4):
         chk.equal(f"looks_o[{c}] at the end", int(looks[c, 1]), looks_after_reset[c])
+    _check_detections(chk, params.get("expect_detect", []), results, offset)
     return chk
+
+
+def _check_detections(chk, expect, results, offset):
+    """Detections against the carrier of the stimulus, for cases that give it."""
+    for c, start, drift in expect:
+        found = [r for r in results if int(r[1]) == c and int(r[2]) == ACQ_DETECT]
+        chk.above(f"channel {c} detections", len(found), 1)
+        for r in found:
+            sample = (int(r[5]) - offset - ACQ_START - SPACING * c) / (SPACING * dsp.NUM_CHAN)
+            carrier = start + drift * sample
+            seen = dsp.to_signed(int(r[3]), 48) / BIN_FREQ
+            chk.below(f"channel {c} detection at cycle {int(r[0])}: error against the "
+                      f"carrier at {carrier:.2f} bins", abs(seen - carrier), 1.0)
 
 
 def _grant_rise(grants, c, before):

@@ -11,7 +11,7 @@ acq_SRCS  := dv/unit/acq/tb_acq.sv
 # Cases from model vectors
 # ============================================================================
 
-ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge
+ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge pmpair
 
 acq_detect_SEED   := 31
 acq_fft_SEED      := 30
@@ -25,6 +25,7 @@ acq_pm_SEED       := 35
 acq_abandon_SEED  := 36
 acq_claimlines_SEED := 40
 acq_edge_SEED       := 41
+acq_pmpair_SEED     := 42
 
 define acq_test
 TESTS += acq_$(1)
