@@ -192,7 +192,11 @@ README until it has.
        the enabled tones whose expected power from the programmed indices is
        significant.
      - acq_pm (make test): two tones at 1.8 rad peak each, carrier
-       detected. Use case 2 not yet run.
+       detected. acq_pmpair (make test): tones of 100 and 30 kHz at 1.8 rad,
+       60 dB-Hz and 10 kHz/s with a ratio threshold of 3, both channels
+       detected within 0.3 bin of the carrier after the pair lines of orders
+       up to 3 were added to the skipped lines. Use case 2 with two tones
+       has 4 trials (make trials-uc2).
    * - DR15
      - Serious
      - A lock on the +f1+f2 cross-product gives a power pattern nearer the
@@ -206,9 +210,10 @@ README until it has.
        lines in TRACK and PULL_IN were each flagged with its code 15 to
        104 ms after the force and back on the carrier, on the RTL of the
        previous release before its acquisition and loop changes. On the
-       current RTL the single-tone channels are flagged and cleared, while
-       the two-tone channels were not detected in 450 ms, so this row is
-       open.
+       current RTL the two-tone channels are detected and forced. The
+       +f1-f2 force in PULL_IN is flagged with code 17 and cleared, while
+       the +f1+f2 force in TRACK is flagged with code 17 instead of 16 and
+       moved onto the 2f2 line, so this row is open.
    * - DR16
      - Moderate
      - In the 1 kHz loop at 40 dB-Hz the raw rate integrator carries about

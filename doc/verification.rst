@@ -205,6 +205,9 @@ acq_sweep       two sweeping carriers with interleaved looks, M = 8 with K = 1
 acq_pm          PM carrier whose nearest line is a sideband, two tones of 1.8
                 rad, a carrier in the guard band and a tone line beyond the
                 usable band, pattern test and recentre exact
+acq_pmpair      two channels with tones of 100 and 30 kHz at 1.8 rad, 60 dB-Hz,
+                10 kHz/s, ratio threshold 3, every result exact and each
+                detection within 1 bin of the carrier
 acq_abandon     pending dropped and enable lowered in mid-look, and a reset in
                 mid-look, no result for the abandoned looks, M-windows cleared
                 and looks_o counted from the reset

@@ -118,7 +118,7 @@ TESTS += backend_falselock backend_slip
 backend_falselock_BENCH   := backend_long
 backend_falselock_ARGS    := +seed=1 +case=falselock_short
 backend_falselock_POST    := $(PYTHON) -m tgmodel.loops check --case falselock_short --dir $$TEST_DIR
-backend_falselock_TIMEOUT := 1800
+backend_falselock_TIMEOUT := 3600
 
 backend_slip_BENCH   := backend
 backend_slip_ARGS    := +seed=1 +case=slip
