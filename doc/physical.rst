@@ -164,11 +164,11 @@ Unit         Cells     Area (um²)   Slack    Worst path start                  
 ============ ========= ============ ======== ============================================ ============================================
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
-tg_acq       187,391   3,530,853    -25.41   u_fit.chan_q[0]                              u_fit.estimate_q[46]
-tg_cloop     361,222   3,933,560    -126.06  chan_q[0]                                    u_disc.xw_im_q[191]
-tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127]
+tg_acq       181,510   3,496,109    -14.245  chan_q[0]                                    spacing_q[56]
+tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
+tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127], earlier RTL
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
-tg_rng       159,003   1,841,272    -1.630   u_polar.u_cordic.shift_x_q[1]                u_polar.u_cordic.y_q[35]
+tg_rng       159,415   1,848,179    -1.502   u_polar.u_cordic.shift_y_q[1]                u_polar.u_cordic.x_q[32]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
@@ -190,18 +190,93 @@ constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
 
+The trend fit of tg_acq was restructured after the previous run, whose worst
+path (-25.41 ns) ran from the fit's channel register through the M-window
+select to the estimate. The fit now reads its window through a registered
+one-hot select and a balanced OR, holds the reference entry in a register, and
+registers every operand before its adder or multiplier. Three 18 x 18
+multipliers serve both the window products and the squares of the sums, and
+each step of the divider makes one subtraction whose borrow gives the
+quotient bit. acq_detect, acq_fft, acq_sweep, acq_claimlines, acq_edge,
+acq_partner and backend_quick pass on the new fit, which takes a few cycles
+more per look, still within the bound of the specification. The other acq
+unit tests have not been run on it. The worst path of tg_acq now
+starts at the unit's own channel register (304 loads) and ends at the channel
+spacings, which subtract the nominal offset selected by that register. The
+worst endpoints inside the fit are the window entries, written on a push
+decoded from the same register, and the centred sums and the offset, whose
+adders take an operand shifted under the M register.
+
+The tg_sup figures were taken before its sideband test, pattern fit and
+detection extrapolation were restructured, and ``make synth UNIT=tg_sup`` on
+the present RTL had not finished when the release was cut. The sideband test
+now compares the held tone set with every channel's set and then selects the
+result by channel, where it first selected the whole tone set of its channel,
+so its channel register no longer drives a select of that width. Its phase,
+correlator and power registers are written through per-position enables, and
+the products of the block powers, the fit and the extrapolation are formed
+from partial products of at most 18 by 18 bits and summed with one adder per
+stage. The outputs and their timing at the ports are unchanged.
+
 Most failing paths start at a register that selects a channel or an operand
 for a time-shared datapath and drives one to four hundred loads. Synthesis
 times such a net unbuffered, as a single sg13g2_buf_4, so the figures above
 are pessimistic for those paths, and the flow merges registers that were
 duplicated in the RTL to split the load. About half of every netlist is
 sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
-channel register, which drives 2,337 loads because the discriminator reads
-every channel's state through one wide select, and tg_acq and tg_sup
-show the same pattern with 523 and 1,067 loads. Keeping such state in a
+channel register, which still drives 2,283 loads after the restructure of
+2.2.1, and tg_acq and tg_sup
+show the same pattern with 304 and 1,067 loads. Keeping such state in a
 register file read at one address is the fix. With the ABC area script tg_csr gave
 100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
 script stays.
+
+2.2.1 tg_cloop Restructure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the change below, tg_cloop gave 361,222 cells, 3,933,560 um² and
+-126.06 ns, with the worst path from chan_q[0] to u_disc.xw_im_q[191]. Each
+update copies the state of its channel into working registers through
+one registered channel select in its first cycle, works on those copies only
+and writes the results back through per-channel enables, so no channel
+select of the loop-branch path feeds arithmetic. The first-order filters of
+the discriminator are split into difference, shift and sum stages, the magnitude estimate and the saturating
+sums of the loop filter and smoother take one adder per stage, and the clamps
+test the bits above the result instead of comparing. The per-tick outputs of
+the backend_quick test matched those of the earlier RTL over the first 111 ms
+of the run, the part that both runs completed, and the test passes on the new
+RTL.
+
+The discriminator, which held the -126.06 ns path, was synthesized alone on
+the new RTL with ``make synth UNIT=tg_cloop_disc UNIT_FLIST="rtl/common/common.f
+rtl/cloop/cloop.f"``. The following table gives its figures.
+
+============================ ============== =====================
+Figure                       Value          Make target
+============================ ============== =====================
+cells after synthesis        92,967         make synth
+cell area after synthesis    1,125,559 um²  make synth
+setup slack, slow            -1.729         make synth
+setup slack, fast            +3.119         make synth
+============================ ============== =====================
+
+Its failing paths start at the input ports of the sample and the cycle
+count, which are registers inside tg_cloop and carry the 30 % input delay
+only when the discriminator is taken alone, or lie in the 18 x 18 products
+of the normalizing multiplier (-1.025 ns) and of the complex multiplier bank
+(-0.323 ns). No other register path fails.
+
+In the whole unit the worst path now consists of the channel register alone.
+chan_q[0] drives 2,283 loads from a sg13g2_dfrbpq_1 without a buffer. Of the
+116.8 ns arrival, 91.0 ns are spent on that net and 17.9 ns in the first
+multiplexer it drives, whose input slew is 130 ns, and the logic behind them
+(the select of the symbol rate and its comparison in u_symerr) takes 7.9 ns. 11,302 of the
+11,825 failing endpoints start at chan_q[0]. Of the others, the worst are
+chan_q[1] (-44.9 ns), the history read pointer u_hist.oldest_q (-4.70 ns),
+the symbol pipeline's channel register u_sym.chan_q (-2.78 ns), the 18 x 18
+products in u_sym and in the loop filter (-1.70 ns to -1.35 ns), the
+smoother sums from fs_new_q (-1.22 ns) and the arm normalizer of u_sym.u_ind
+(-1.08 ns).
 
 2.3 tg_chan
 -----------
