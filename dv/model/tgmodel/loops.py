@@ -119,6 +119,7 @@ def fit_gain(code, freq, measured):
 
 TRACK_COLUMNS = ["n", "error", "true_hz", "loop_hz", "state", "mode", "bw", "locks"]
 SUP_TRACK = 3
+HOLD_CODE = 0  # Bw10, the loop of the 35 dB-Hz hold
 
 
 def load_bench(directory):
@@ -212,11 +213,15 @@ def evaluate_rms(directory, checker, settle_fraction=0.5):
         params = load_plant(directory, f"ch{c}")
         code = info["chan"][c]["bw"]
         cn0 = carrier_cn0(params["cn0_db"], params)
+        if not checker.above(f"rms chan {c} logged samples in the window", len(track["n"]), 2):
+            continue
         locked = lock_time(track) is not None and np.all(track["state"] == SUP_TRACK)
         checker.true(f"rms chan {c} locked through the window", locked)
+        checker.equal(f"rms chan {c} fraction of the window at {BANDWIDTHS[code]:g} Hz",
+                      np.mean(track["bw"] == code), 1.0)
         error = unwrapped_error(track)
         errors.append(error - np.mean(error))
-    pooled = np.sqrt(np.mean(np.concatenate(errors) ** 2))
+    pooled = np.sqrt(np.mean(np.concatenate(errors) ** 2)) if errors else float("nan")
     bandwidth = BANDWIDTHS[code]
     theory = rms_phase_theory(cn0, bandwidth)
     snr = loop_snr_db(cn0, bandwidth)
@@ -242,12 +247,15 @@ def evaluate_hold(directory, checker, start_s=1.05):
         error = unwrapped_error(track)
         drift = np.max(np.abs(error - error[0])) / (2 * np.pi)
         in_track = np.mean(track["state"] == SUP_TRACK)
+        narrow = np.mean(track["bw"] == HOLD_CODE)
         slips = len(events_of(events, c, SRC_SUP, EV_SLIP, int(start_s * FS)))
         good = (checker.below(f"hold35 chan {c} phase excursion, cycles", drift, 0.5)
                 & checker.equal(f"hold35 chan {c} fraction of time in TRACK", in_track, 1.0)
+                & checker.equal(f"hold35 chan {c} fraction of time in the 10 Hz loop", narrow,
+                                1.0)
                 & checker.equal(f"hold35 chan {c} slip events", slips, 0))
-        print(f"    hold35 chan {c}: excursion {drift:.3f} cycles, TRACK {in_track:.3f} of the "
-              f"window, {slips} slip events")
+        print(f"    hold35 chan {c}: excursion {drift:.3f} cycles, TRACK {in_track:.3f} and "
+              f"10 Hz applied {narrow:.3f} of the window, {slips} slip events")
         if not good:
             misses.append(c)
     return misses
