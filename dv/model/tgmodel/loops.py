@@ -261,6 +261,27 @@ def evaluate_hold(directory, checker, start_s=1.05):
     return misses
 
 
+def evaluate_narrow_origin(directory, checker, chan_delay=52):
+    """Each narrowing commit must find the channel's configured bandwidth
+    applied, so that every commit narrows from the bandwidth it names."""
+    from tgmodel.usecases import load_case
+    info = load_bench(directory)
+    commits = {int(e[0]): int(e[1]) for e in load_case(directory).get("commit", [])}
+    misses = []
+    for c, cycle in sorted(commits.items()):
+        track = load_track(directory, c)
+        before = np.nonzero(track["n"] <= cycle - chan_delay)[0]
+        applied = int(track["bw"][before[-1]]) if len(before) else -1
+        code = info["chan"][c]["bw"]
+        seen = f"{BANDWIDTHS[applied]:g} Hz" if applied >= 0 else "nothing logged"
+        name = f"narrow seed {int(info['seed'])} chan {c}"
+        print(f"trials-narrow: {name}: {seen} applied at the commit, "
+              f"{BANDWIDTHS[code]:g} Hz configured")
+        if not checker.equal(f"{name}: applied bandwidth at the commit, code", applied, code):
+            misses.append(f"{name}: commit made at {seen}, not from {BANDWIDTHS[code]:g} Hz")
+    return misses
+
+
 def gain_spread(code, freq, measured, sigma):
     """Gain factors fitted to the measured error response moved by one
     standard deviation of its noise towards and away from zero."""
@@ -376,6 +397,8 @@ def trials(opts):
             continue
         outcome = cases[opts.case](directory, checker, per_run) \
             if opts.case in ("uc1", "quick") else cases[opts.case](directory, checker)
+        if opts.case == "narrow":
+            outcome += evaluate_narrow_origin(directory, checker)
         report(opts, directory, outcome, misses)
     total = runs * per_run
     if opts.case == "uc1":
