@@ -119,6 +119,7 @@ def fit_gain(code, freq, measured):
 
 TRACK_COLUMNS = ["n", "error", "true_hz", "loop_hz", "state", "mode", "bw", "locks"]
 SUP_TRACK = 3
+HOLD_CODE = 0  # Bw10, the loop of the 35 dB-Hz hold
 
 
 def load_bench(directory):
@@ -212,11 +213,15 @@ def evaluate_rms(directory, checker, settle_fraction=0.5):
         params = load_plant(directory, f"ch{c}")
         code = info["chan"][c]["bw"]
         cn0 = carrier_cn0(params["cn0_db"], params)
+        if not checker.above(f"rms chan {c} logged samples in the window", len(track["n"]), 2):
+            continue
         locked = lock_time(track) is not None and np.all(track["state"] == SUP_TRACK)
         checker.true(f"rms chan {c} locked through the window", locked)
+        checker.equal(f"rms chan {c} fraction of the window at {BANDWIDTHS[code]:g} Hz",
+                      np.mean(track["bw"] == code), 1.0)
         error = unwrapped_error(track)
         errors.append(error - np.mean(error))
-    pooled = np.sqrt(np.mean(np.concatenate(errors) ** 2))
+    pooled = np.sqrt(np.mean(np.concatenate(errors) ** 2)) if errors else float("nan")
     bandwidth = BANDWIDTHS[code]
     theory = rms_phase_theory(cn0, bandwidth)
     snr = loop_snr_db(cn0, bandwidth)
@@ -242,14 +247,38 @@ def evaluate_hold(directory, checker, start_s=1.05):
         error = unwrapped_error(track)
         drift = np.max(np.abs(error - error[0])) / (2 * np.pi)
         in_track = np.mean(track["state"] == SUP_TRACK)
+        narrow = np.mean(track["bw"] == HOLD_CODE)
         slips = len(events_of(events, c, SRC_SUP, EV_SLIP, int(start_s * FS)))
         good = (checker.below(f"hold35 chan {c} phase excursion, cycles", drift, 0.5)
                 & checker.equal(f"hold35 chan {c} fraction of time in TRACK", in_track, 1.0)
+                & checker.equal(f"hold35 chan {c} fraction of time in the 10 Hz loop", narrow,
+                                1.0)
                 & checker.equal(f"hold35 chan {c} slip events", slips, 0))
-        print(f"    hold35 chan {c}: excursion {drift:.3f} cycles, TRACK {in_track:.3f} of the "
-              f"window, {slips} slip events")
+        print(f"    hold35 chan {c}: excursion {drift:.3f} cycles, TRACK {in_track:.3f} and "
+              f"10 Hz applied {narrow:.3f} of the window, {slips} slip events")
         if not good:
             misses.append(c)
+    return misses
+
+
+def evaluate_narrow_origin(directory, checker, chan_delay=52):
+    """Each narrowing commit must find the channel's configured bandwidth
+    applied, so that every commit narrows from the bandwidth it names."""
+    from tgmodel.usecases import load_case
+    info = load_bench(directory)
+    commits = {int(e[0]): int(e[1]) for e in load_case(directory).get("commit", [])}
+    misses = []
+    for c, cycle in sorted(commits.items()):
+        track = load_track(directory, c)
+        before = np.nonzero(track["n"] <= cycle - chan_delay)[0]
+        applied = int(track["bw"][before[-1]]) if len(before) else -1
+        code = info["chan"][c]["bw"]
+        seen = f"{BANDWIDTHS[applied]:g} Hz" if applied >= 0 else "nothing logged"
+        name = f"narrow seed {int(info['seed'])} chan {c}"
+        print(f"trials-narrow: {name}: {seen} applied at the commit, "
+              f"{BANDWIDTHS[code]:g} Hz configured")
+        if not checker.equal(f"{name}: applied bandwidth at the commit, code", applied, code):
+            misses.append(f"{name}: commit made at {seen}, not from {BANDWIDTHS[code]:g} Hz")
     return misses
 
 
@@ -368,6 +397,8 @@ def trials(opts):
             continue
         outcome = cases[opts.case](directory, checker, per_run) \
             if opts.case in ("uc1", "quick") else cases[opts.case](directory, checker)
+        if opts.case == "narrow":
+            outcome += evaluate_narrow_origin(directory, checker)
         report(opts, directory, outcome, misses)
     total = runs * per_run
     if opts.case == "uc1":
