@@ -41,9 +41,18 @@ backend_uqpsk_arm_TIMEOUT := 900
 # Long runs, outside make test
 # ============================================================================
 
-SC_RUNS  ?= 1
-SC_JOBS  ?= 2
-SC_TRIAL := $(PYTHON) -m tgmodel.sc trials --bench $(BACKEND_BIN) --jobs $(SC_JOBS)
+# SC_ARGS adds plusargs to every run (a shorter +run_ms, for example), and the
+# lists below pick the modulations, the number of step runs and the first seed.
+# The step angles follow the seed, so seed 2 alone gives 50.6 to 84.4 degrees.
+SC_RUNS          ?= 1
+SC_JOBS          ?= 2
+SC_ARGS          ?=
+SC_TEMPLATE_MODS ?= bpsk qpsk uqpsk
+SC_FLL_MODS      ?= bpsk qpsk
+SC_STEP_RUNS     ?= 4
+SC_FIRST_SEED    ?= 1
+SC_TRIAL         := $(PYTHON) -m tgmodel.sc trials --bench $(BACKEND_BIN) --jobs $(SC_JOBS) \
+                    --first-seed $(SC_FIRST_SEED)
 
 .PHONY: trials-sc-line45 trials-sc-template trials-sc-ratio trials-sc-ber trials-sc-fll trials-sc-step \
         trials-sc-hold trials-sc-commit
@@ -52,44 +61,44 @@ SC_TRIAL := $(PYTHON) -m tgmodel.sc trials --bench $(BACKEND_BIN) --jobs $(SC_JO
 trials-sc-line45: $(BUILD)/trial/backend/stamp
 	@status=0; for mod in bpsk uqpsk; do \
 	  $(SC_TRIAL) --case $${mod}_line --runs $(SC_RUNS) --out $(BUILD)/trials/sc_line45 \
-	    --plusargs "+cn0_db=45 +run_ms=1000" --target trials-sc-line45 || status=1; \
+	    --plusargs "+cn0_db=45 +run_ms=1000 $(SC_ARGS)" --target trials-sc-line45 || status=1; \
 	done; exit $$status
 
 # template search at 1 ksym/s and 35 dB-Hz, each modulation, ended 0.8 s after TRACK
 trials-sc-template: $(BUILD)/trial/backend/stamp
-	@status=0; for mod in bpsk qpsk uqpsk; do \
+	@status=0; for mod in $(SC_TEMPLATE_MODS); do \
 	  $(SC_TRIAL) --case $${mod}_template --runs $(SC_RUNS) --out $(BUILD)/trials/sc_template \
-	    --target trials-sc-template || status=1; \
+	    --plusargs "$(SC_ARGS)" --target trials-sc-template || status=1; \
 	done; exit $$status
 
 # UQPSK Q symbols at rate ratios 1, 2 and 4 from every I boundary
 trials-sc-ratio: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_ratio --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ratio \
-	  --plusargs "+k_log2=0" --target trials-sc-ratio
+	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-ratio
 
 # BER of BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB
 trials-sc-ber: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case bpsk_ber --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ber \
-	  --plusargs "+k_log2=0" --target trials-sc-ber
+	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-ber
 
 # wide FLL gain of BPSK and QPSK at 35, 45 and 60 dB-Hz
 trials-sc-fll: $(BUILD)/trial/backend/stamp
-	@status=0; for mod in bpsk qpsk; do \
+	@status=0; for mod in $(SC_FLL_MODS); do \
 	  $(SC_TRIAL) --case $${mod}_fll --runs $(SC_RUNS) --out $(BUILD)/trials/sc_fll \
-	    --target trials-sc-fll || status=1; \
+	    --plusargs "$(SC_ARGS)" --target trials-sc-fll || status=1; \
 	done; exit $$status
 
 # UQPSK phase steps at 16 angles across 0 to 180 degrees
 trials-sc-step: $(BUILD)/trial/backend/stamp
-	$(SC_TRIAL) --case uqpsk_step --runs 4 --out $(BUILD)/trials/sc_step \
-	  --plusargs "+k_log2=0" --target trials-sc-step
+	$(SC_TRIAL) --case uqpsk_step --runs $(SC_STEP_RUNS) --out $(BUILD)/trials/sc_step \
+	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-step
 
 # QPSK held in track for 10 s at 35 dB-Hz and 1 ksym/s
 trials-sc-hold: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case qpsk_hold --runs $(SC_RUNS) --out $(BUILD)/trials/sc_hold \
-	  --target trials-sc-hold
+	  --plusargs "$(SC_ARGS)" --target trials-sc-hold
 
 # BPSK to QPSK commit and back in track
 trials-sc-commit: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case sc_commit --runs $(SC_RUNS) --out $(BUILD)/trials/sc_commit \
-	  --plusargs "+k_log2=0" --target trials-sc-commit
+	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-commit

@@ -589,6 +589,7 @@ def evaluate_commit(directory, checker):
         checker.below(f"{label}: phase excursion across the commits, cycles", step, 1.0 / 16)
         checker.true(f"{label}: run extends 100 ms past the last commit",
                      run_s > max(times) + 0.1)
+    return {}
 
 
 def evaluate_arm(directory, checker, settle_s=0.002):
