@@ -8,6 +8,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
+from scipy.optimize import brentq, minimize_scalar
 from scipy.signal import correlate
 from scipy.special import erfc, erfcinv, jv
 from scipy.stats import beta
@@ -391,7 +392,6 @@ def report_ber(points, checker, target):
     if len(table) < 2:
         checker.true(f"{target}: BER measured at two Eb/N0 values or more", False, f"{len(table)}")
         return
-    xs, ys = [], []
     for ebn0_db in sorted(table):
         errors, count = table[ebn0_db]
         low, high = binomial_interval(errors, count)
@@ -401,26 +401,34 @@ def report_ber(points, checker, target):
         # a rate clearly below theory means the plant's noise is wrong
         checker.above(f"{target}: upper 95 % bound against theory at {ebn0_db:.2f} dB", high,
                       theory)
-        if errors > 0:
-            xs.append(ebn0_db)
-            ys.append(np.log10(errors / count))
-    if len(xs) < 2:
-        checker.true(f"{target}: two BER points with errors", False, f"{len(xs)}")
+    if sum(table[x][0] for x in table) == 0:
+        checker.true(f"{target}: BER errors counted", False, "none")
         return
-    slope, intercept = np.polyfit(xs, ys, 1)
-    measured_db = (np.log10(BER_TARGET) - intercept) / slope
-    loss = measured_db - theory_db
 
-    # interval of the loss by redrawing every point's error count
-    rng = np.random.default_rng(1)
-    counts = np.array([table[x][1] for x in xs])
-    rates = np.array([table[x][0] for x in xs]) / counts
-    draws = []
-    for _ in range(2000):
-        errors = np.maximum(rng.binomial(counts, rates), 1)
-        s, i = np.polyfit(xs, np.log10(errors / counts), 1)
-        draws.append((np.log10(BER_TARGET) - i) / s - theory_db)
-    low, high = np.percentile(draws, [2.5, 97.5])
+    # The loss is the shift of the theoretical curve that fits every point's
+    # count best, so the curvature of the curve between the points adds no
+    # bias, and its 95 % interval is where the log-likelihood is within 1.92.
+    points = [(x, table[x][0], table[x][1]) for x in sorted(table)]
+
+    def cost(shift):
+        total = 0.0
+        for x, errors, count in points:
+            rate = float(np.clip(arm_error_rate(10 ** ((x - shift) / 10)), 1e-300, 1 - 1e-16))
+            total -= errors * np.log(rate) + (count - errors) * np.log1p(-rate)
+        return total
+
+    best = minimize_scalar(cost, bounds=(-3.0, 6.0), method="bounded",
+                           options={"xatol": 1e-4})
+    loss = float(best.x)
+    floor = cost(loss) + 1.92
+
+    def edge(limit):
+        if cost(limit) < floor:
+            return limit
+        return brentq(lambda shift: cost(shift) - floor, *sorted((loss, limit)))
+
+    low, high = edge(-3.0), edge(6.0)
+    measured_db = theory_db + loss
     print(f"{target}: BER 1e-3 at Eb/N0 {measured_db:.2f} dB against theory {theory_db:.2f} dB, "
           f"loss {loss:.2f} dB (95 % {low:.2f} to {high:.2f} dB, target within {BER_LOSS_DB} dB)")
     checker.below(f"{target}: Eb/N0 loss at BER 1e-3, dB", loss, BER_LOSS_DB)
