@@ -71,6 +71,12 @@ trials-sc-template: $(BUILD)/trial/backend/stamp
 	    --plusargs "$(SC_ARGS)" --target trials-sc-template || status=1; \
 	done; exit $$status
 
+# template-search looks of the reference model on model BPSK frames at 1 ksym/s,
+# K = 4 and the bench's ratio threshold, against the carrier and on noise alone
+.PHONY: sc-template-looks
+sc-template-looks:
+	$(PYTHON) -m tgmodel.sc template-looks --looks 60 --cn0 35 38 41 $(SC_LOOKS_ARGS)
+
 # UQPSK Q symbols at rate ratios 1, 2 and 4 from every I boundary
 trials-sc-ratio: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_ratio --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ratio \

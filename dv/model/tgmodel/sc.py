@@ -1064,6 +1064,68 @@ def evaluate_top(directory, checker):
     return {}
 
 
+# =============================================================================
+# Template looks on model frames
+# =============================================================================
+
+
+def template_looks(opts):
+    """Looks of the template search of the reference model on BPSK frames at
+    the acquisition rate with Doppler and rate, and on noise alone: ratio of
+    the peak to the second window, ratio-test passes and the look frequency
+    against the carrier at the look's middle."""
+    from tgmodel import acq
+    rng = np.random.default_rng(opts.seed)
+    rate_acq = FS / 16 / 8
+    frames = 1 << opts.k_log2
+    length = acq.N * frames
+    t = np.arange(length) / rate_acq
+    sym_word = int(round(opts.sym_rate / (FS / 16) * 2 ** 32))
+    width = min(1024, max(1, (sym_word + (1 << 15)) >> 16))
+    searched = list(range(-1405, 1406))
+    config = argparse.Namespace(sym_rate=sym_word, ratio_thr=opts.ratio_thr)
+    positions = np.fft.fftfreq(acq.N, 1 / acq.N).astype(int)
+
+    def look(cn0_db, with_signal):
+        offset = rng.uniform(-200e3, 200e3) if with_signal else 0.0
+        rate = 10e3 * rng.choice([-1.0, 1.0])
+        data = rng.choice([-1.0, 1.0], size=int(length / rate_acq * opts.sym_rate) + 2)
+        index = np.floor(t * opts.sym_rate + rng.uniform()).astype(int)
+        x = data[index] * np.exp(2j * np.pi * (offset * t + 0.5 * rate * t * t))
+        x = x * with_signal + np.sqrt(10 ** (-cn0_db / 10) * rate_acq / 2) * (
+            rng.standard_normal(length) + 1j * rng.standard_normal(length))
+        power = np.zeros(acq.N)
+        for k in range(frames):
+            power += np.abs(np.fft.fft(x[k * acq.N:(k + 1) * acq.N]) / acq.N) ** 2
+        words = np.round(power * 2 ** 30 / np.max(power)).astype(np.int64)
+        kind, found, _, _, passed = acq.template_search(words, config, searched)
+        sums = np.array([power[np.arange(j - width // 2, j - width // 2 + width) % acq.N].sum()
+                         for j in range(acq.N)])
+        inside = np.abs(positions) <= 1405
+        peak = int(np.argmax(np.where(inside, sums, -1.0)))
+        apart = inside & (np.abs(positions - positions[peak]) >= width)
+        middle = offset + rate * length / rate_acq / 2
+        error = None if found is None else found * rate_acq / acq.N - middle
+        return sums[peak] / np.max(sums[apart]), passed and kind == "look", error
+
+    print(f"template looks: {opts.sym_rate:g} sym/s, window {width} bins, K = {frames}, "
+          f"ratio_thr {opts.ratio_thr / 256:g}, {opts.looks} looks per C/N0, seed {opts.seed}")
+    for cn0_db in opts.cn0:
+        found = [look(cn0_db, 1.0) for _ in range(opts.looks)]
+        ratios = np.array([r for r, _, _ in found])
+        errors = np.array([e for _, _, e in found if e is not None and abs(e) < opts.sym_rate])
+        print(f"  {cn0_db:g} dB-Hz: ratio 5/50/95 % {np.percentile(ratios, 5):.3f} "
+              f"{np.median(ratios):.3f} {np.percentile(ratios, 95):.3f}, ratio test passed "
+              f"{sum(1 for _, ok, _ in found if ok)} of {opts.looks}, look frequency against "
+              f"the carrier {np.mean(errors):+.0f} Hz mean and "
+              f"{np.sqrt(np.mean(errors ** 2)):.0f} Hz rms, beyond Rs/4 in "
+              f"{int(np.sum(np.abs(errors) > opts.sym_rate / 4))} of {len(errors)}")
+    noise = np.array([look(opts.cn0[0], 0.0)[0] for _ in range(opts.looks)])
+    print(f"  noise alone: ratio 50/95 % {np.median(noise):.3f} {np.percentile(noise, 95):.3f}, "
+          f"largest {np.max(noise):.3f}")
+    return 0
+
+
 EVALUATORS = {
     "bpsk_line": evaluate_lock, "qpsk_line": evaluate_lock, "uqpsk_line": evaluate_lock,
     "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
@@ -1131,7 +1193,18 @@ def main(argv=None):
     run.add_argument("--first-seed", type=int, default=1)
     run.add_argument("--plusargs", default="")
     run.add_argument("--target", default="trials")
+    looks = sub.add_parser("template-looks",
+                           help="template-search looks of the reference model on model frames")
+    looks.add_argument("--cn0", type=float, nargs="+", default=[35.0, 38.0, 41.0])
+    looks.add_argument("--sym-rate", type=float, default=1e3)
+    looks.add_argument("--k-log2", type=int, default=2)
+    looks.add_argument("--ratio-thr", type=int, default=0x300)
+    looks.add_argument("--looks", type=int, default=60)
+    looks.add_argument("--seed", type=int, default=1)
     opts = parser.parse_args(argv)
+
+    if opts.command == "template-looks":
+        return template_looks(opts)
 
     if opts.command == "top":
         checker = Checker("top telemetry")
