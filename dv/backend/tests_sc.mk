@@ -77,6 +77,12 @@ trials-sc-template: $(BUILD)/trial/backend/stamp
 sc-template-looks:
 	$(PYTHON) -m tgmodel.sc template-looks --looks 60 --cn0 35 38 41 $(SC_LOOKS_ARGS)
 
+# noise of the symbol frequency error E against the freq_lock levels, on model
+# symbols at Es/N0 5, 5.9 and 15.9 dB with the E filter shifts of 1 and 256 ksym/s
+.PHONY: sc-freq-lock-noise
+sc-freq-lock-noise:
+	$(PYTHON) -m tgmodel.sc freq-lock-noise
+
 # UQPSK Q symbols at rate ratios 1, 2 and 4 from every I boundary
 trials-sc-ratio: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_ratio --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ratio \

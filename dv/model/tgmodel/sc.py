@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 from scipy.optimize import brentq, minimize_scalar
-from scipy.signal import correlate
+from scipy.signal import correlate, lfilter
 from scipy.special import erfc, erfcinv, jv
 from scipy.stats import beta
 
@@ -1126,6 +1126,35 @@ def template_looks(opts):
     return 0
 
 
+def freq_lock_noise(opts):
+    """Frequency error E of the symbol indicators on model symbols at zero
+    phase and frequency error, formed as the specification states (lag
+    products of z = y^P, lag filter with shift 8, E filter with shift f), and
+    the share of symbols at which abs(E) exceeds the set and hold levels."""
+    rng = np.random.default_rng(opts.seed)
+    count = opts.symbols
+    print(f"freq_lock noise: {count} model symbols per point, seed {opts.seed}")
+    for name, es_n0_db, shift in ((m, e, f) for m in opts.modulation for e in opts.es_n0
+                                  for f in opts.shift):
+        if name == "qpsk":
+            data = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+        else:
+            data = rng.choice([-1.0, 1.0], count) + 0j
+        noise = np.sqrt(0.5 / 10 ** (es_n0_db / 10))
+        y = data + noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        z = -y ** 4 if name == "qpsk" else y ** 2
+        lag = z[1:] * np.conj(z[:-1])
+        gain = 2.0 ** -8
+        lag_filtered = lfilter([gain], [1, gain - 1], lag)
+        gain = 2.0 ** -shift
+        error = lfilter([gain], [1, gain - 1], np.imag(lag_filtered) / np.abs(lag_filtered))
+        error = error[2 ** 14:]
+        print(f"  {name.upper()} Es/N0 {es_n0_db:g} dB, f = {shift}: E {np.std(error):.4f} rms, "
+              f"beyond 2^-5 at {np.mean(np.abs(error) > 2 ** -5):.3f} and beyond 2^-4 at "
+              f"{np.mean(np.abs(error) > 2 ** -4):.3f} of the symbols")
+    return 0
+
+
 EVALUATORS = {
     "bpsk_line": evaluate_lock, "qpsk_line": evaluate_lock, "uqpsk_line": evaluate_lock,
     "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
@@ -1201,10 +1230,20 @@ def main(argv=None):
     looks.add_argument("--ratio-thr", type=int, default=0x300)
     looks.add_argument("--looks", type=int, default=60)
     looks.add_argument("--seed", type=int, default=1)
+    noise = sub.add_parser("freq-lock-noise",
+                           help="noise of the frequency error E on model symbols")
+    noise.add_argument("--modulation", nargs="+", default=["bpsk", "qpsk"],
+                       choices=["bpsk", "qpsk"])
+    noise.add_argument("--es-n0", type=float, nargs="+", default=[5.0, 5.9, 15.9])
+    noise.add_argument("--shift", type=int, nargs="+", default=[4, 12])
+    noise.add_argument("--symbols", type=int, default=400000)
+    noise.add_argument("--seed", type=int, default=1)
     opts = parser.parse_args(argv)
 
     if opts.command == "template-looks":
         return template_looks(opts)
+    if opts.command == "freq-lock-noise":
+        return freq_lock_noise(opts)
 
     if opts.command == "top":
         checker = Checker("top telemetry")
