@@ -1160,7 +1160,8 @@ EVALUATORS = {
     "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
     "uqpsk_template": evaluate_lock, "uqpsk_ratio": evaluate_lock, "bpsk_ber": evaluate_ber,
     "bpsk_fll": evaluate_fll, "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step,
-    "qpsk_hold": evaluate_hold, "sc_commit": evaluate_commit, "uqpsk_arm": evaluate_arm, "meas_tones": evaluate_meas_tones,
+    "qpsk_hold": evaluate_hold, "sc_commit": evaluate_commit, "uqpsk_arm": evaluate_arm,
+    "meas_tones": evaluate_meas_tones,
     "meas_events": evaluate_meas_events,
 }
 
