@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import re
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -566,6 +567,18 @@ def evaluate_commit(directory, checker):
     case = load_case(directory)
     run_s = run_seconds(directory)
     events = load_events(directory)
+
+    # the bench's own record of each switch against the case file
+    applied = sorted((int(c), int(m), int(n)) for c, m, n in re.findall(
+        r"chan (\d+): modulation (\d+) from cycle (\d+)", Path(directory, "log").read_text()))
+    scheduled = sorted((c, m, int(round(when * FS))) for c, when, m in case["switch"])
+    late_switches = [f"chan {a[0]} at {a[2]} for {b[2]}" for a, b in zip(applied, scheduled)
+                     if a[:2] != b[:2] or abs(a[2] - b[2]) > 1]
+    checker.true("modulation switches applied at their scheduled cycles",
+                 len(applied) == len(scheduled) and not late_switches,
+                 f"{len(applied)} of {len(scheduled)} applied, off schedule: "
+                 f"{', '.join(late_switches) or 'none'}")
+
     for c in range(NUM_CHAN):
         label = f"seed {int(info['seed'])} chan {c}"
         times = [when for chan, when, _ in case["switch"] if chan == c]
@@ -575,15 +588,17 @@ def evaluate_commit(directory, checker):
         checker.true(f"{label}: TRACK in COSTAS from before the first commit to the end",
                      entry is not None and entry < first - 0.05,
                      "never" if entry is None else f"entry {entry * 1e3:.1f} ms")
-        if entry is None:
-            continue
 
+        # events from 50 ms before the first commit, so that a lock loss
+        # followed by a return to TRACK is counted
         mine = events[events[:, 2] == c]
-        late = mine[mine[:, 0] >= entry * FS]
-        checker.equal(f"{label}: lock-loss and slip events after track entry",
+        late = mine[mine[:, 0] >= (first - 0.05) * FS]
+        checker.equal(f"{label}: lock-loss and slip events from 50 ms before the first commit",
                       int(np.sum(np.isin(late[:, 3], (EV_LOCK_LOSS, EV_SLIP)))), 0)
         checker.equal(f"{label}: commit events", int(np.sum(late[:, 3] == EV_COMMIT)),
                       len(times))
+        if entry is None:
+            continue
 
         part = window(track, "n", (first - 0.05) * FS)
         error = unwrapped_error(part) / (2 * np.pi)
