@@ -3,12 +3,14 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import re
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
-from scipy.signal import correlate
+from scipy.optimize import brentq, minimize_scalar
+from scipy.signal import correlate, lfilter
 from scipy.special import erfc, erfcinv, jv
 from scipy.stats import beta
 
@@ -391,7 +393,6 @@ def report_ber(points, checker, target):
     if len(table) < 2:
         checker.true(f"{target}: BER measured at two Eb/N0 values or more", False, f"{len(table)}")
         return
-    xs, ys = [], []
     for ebn0_db in sorted(table):
         errors, count = table[ebn0_db]
         low, high = binomial_interval(errors, count)
@@ -401,26 +402,34 @@ def report_ber(points, checker, target):
         # a rate clearly below theory means the plant's noise is wrong
         checker.above(f"{target}: upper 95 % bound against theory at {ebn0_db:.2f} dB", high,
                       theory)
-        if errors > 0:
-            xs.append(ebn0_db)
-            ys.append(np.log10(errors / count))
-    if len(xs) < 2:
-        checker.true(f"{target}: two BER points with errors", False, f"{len(xs)}")
+    if sum(table[x][0] for x in table) == 0:
+        checker.true(f"{target}: BER errors counted", False, "none")
         return
-    slope, intercept = np.polyfit(xs, ys, 1)
-    measured_db = (np.log10(BER_TARGET) - intercept) / slope
-    loss = measured_db - theory_db
 
-    # interval of the loss by redrawing every point's error count
-    rng = np.random.default_rng(1)
-    counts = np.array([table[x][1] for x in xs])
-    rates = np.array([table[x][0] for x in xs]) / counts
-    draws = []
-    for _ in range(2000):
-        errors = np.maximum(rng.binomial(counts, rates), 1)
-        s, i = np.polyfit(xs, np.log10(errors / counts), 1)
-        draws.append((np.log10(BER_TARGET) - i) / s - theory_db)
-    low, high = np.percentile(draws, [2.5, 97.5])
+    # The loss is the shift of the theoretical curve that fits every point's
+    # count best, so the curvature of the curve between the points adds no
+    # bias, and its 95 % interval is where the log-likelihood is within 1.92.
+    points = [(x, table[x][0], table[x][1]) for x in sorted(table)]
+
+    def cost(shift):
+        total = 0.0
+        for x, errors, count in points:
+            rate = float(np.clip(arm_error_rate(10 ** ((x - shift) / 10)), 1e-300, 1 - 1e-16))
+            total -= errors * np.log(rate) + (count - errors) * np.log1p(-rate)
+        return total
+
+    best = minimize_scalar(cost, bounds=(-3.0, 6.0), method="bounded",
+                           options={"xatol": 1e-4})
+    loss = float(best.x)
+    floor = cost(loss) + 1.92
+
+    def edge(limit):
+        if cost(limit) < floor:
+            return limit
+        return brentq(lambda shift: cost(shift) - floor, *sorted((loss, limit)))
+
+    low, high = edge(-3.0), edge(6.0)
+    measured_db = theory_db + loss
     print(f"{target}: BER 1e-3 at Eb/N0 {measured_db:.2f} dB against theory {theory_db:.2f} dB, "
           f"loss {loss:.2f} dB (95 % {low:.2f} to {high:.2f} dB, target within {BER_LOSS_DB} dB)")
     checker.below(f"{target}: Eb/N0 loss at BER 1e-3, dB", loss, BER_LOSS_DB)
@@ -558,6 +567,18 @@ def evaluate_commit(directory, checker):
     case = load_case(directory)
     run_s = run_seconds(directory)
     events = load_events(directory)
+
+    # the bench's own record of each switch against the case file
+    applied = sorted((int(c), int(m), int(n)) for c, m, n in re.findall(
+        r"chan (\d+): modulation (\d+) from cycle (\d+)", Path(directory, "log").read_text()))
+    scheduled = sorted((c, m, int(round(when * FS))) for c, when, m in case["switch"])
+    late_switches = [f"chan {a[0]} at {a[2]} for {b[2]}" for a, b in zip(applied, scheduled)
+                     if a[:2] != b[:2] or abs(a[2] - b[2]) > 1]
+    checker.true("modulation switches applied at their scheduled cycles",
+                 len(applied) == len(scheduled) and not late_switches,
+                 f"{len(applied)} of {len(scheduled)} applied, off schedule: "
+                 f"{', '.join(late_switches) or 'none'}")
+
     for c in range(NUM_CHAN):
         label = f"seed {int(info['seed'])} chan {c}"
         times = [when for chan, when, _ in case["switch"] if chan == c]
@@ -567,15 +588,17 @@ def evaluate_commit(directory, checker):
         checker.true(f"{label}: TRACK in COSTAS from before the first commit to the end",
                      entry is not None and entry < first - 0.05,
                      "never" if entry is None else f"entry {entry * 1e3:.1f} ms")
-        if entry is None:
-            continue
 
+        # events from 50 ms before the first commit, so that a lock loss
+        # followed by a return to TRACK is counted
         mine = events[events[:, 2] == c]
-        late = mine[mine[:, 0] >= entry * FS]
-        checker.equal(f"{label}: lock-loss and slip events after track entry",
+        late = mine[mine[:, 0] >= (first - 0.05) * FS]
+        checker.equal(f"{label}: lock-loss and slip events from 50 ms before the first commit",
                       int(np.sum(np.isin(late[:, 3], (EV_LOCK_LOSS, EV_SLIP)))), 0)
         checker.equal(f"{label}: commit events", int(np.sum(late[:, 3] == EV_COMMIT)),
                       len(times))
+        if entry is None:
+            continue
 
         part = window(track, "n", (first - 0.05) * FS)
         error = unwrapped_error(part) / (2 * np.pi)
@@ -589,6 +612,7 @@ def evaluate_commit(directory, checker):
         checker.below(f"{label}: phase excursion across the commits, cycles", step, 1.0 / 16)
         checker.true(f"{label}: run extends 100 ms past the last commit",
                      run_s > max(times) + 0.1)
+    return {}
 
 
 def evaluate_arm(directory, checker, settle_s=0.002):
@@ -1055,12 +1079,104 @@ def evaluate_top(directory, checker):
     return {}
 
 
+# =============================================================================
+# Template looks on model frames
+# =============================================================================
+
+
+def template_looks(opts):
+    """Looks of the template search of the reference model on BPSK frames at
+    the acquisition rate with Doppler and rate, and on noise alone: ratio of
+    the peak to the second window, ratio-test passes and the look frequency
+    against the carrier at the look's middle."""
+    from tgmodel import acq
+    rng = np.random.default_rng(opts.seed)
+    rate_acq = FS / 16 / 8
+    frames = 1 << opts.k_log2
+    length = acq.N * frames
+    t = np.arange(length) / rate_acq
+    sym_word = int(round(opts.sym_rate / (FS / 16) * 2 ** 32))
+    width = min(1024, max(1, (sym_word + (1 << 15)) >> 16))
+    searched = list(range(-1405, 1406))
+    config = argparse.Namespace(sym_rate=sym_word, ratio_thr=opts.ratio_thr)
+    positions = np.fft.fftfreq(acq.N, 1 / acq.N).astype(int)
+
+    def look(cn0_db, with_signal):
+        offset = rng.uniform(-200e3, 200e3) if with_signal else 0.0
+        rate = 10e3 * rng.choice([-1.0, 1.0])
+        data = rng.choice([-1.0, 1.0], size=int(length / rate_acq * opts.sym_rate) + 2)
+        index = np.floor(t * opts.sym_rate + rng.uniform()).astype(int)
+        x = data[index] * np.exp(2j * np.pi * (offset * t + 0.5 * rate * t * t))
+        x = x * with_signal + np.sqrt(10 ** (-cn0_db / 10) * rate_acq / 2) * (
+            rng.standard_normal(length) + 1j * rng.standard_normal(length))
+        power = np.zeros(acq.N)
+        for k in range(frames):
+            power += np.abs(np.fft.fft(x[k * acq.N:(k + 1) * acq.N]) / acq.N) ** 2
+        words = np.round(power * 2 ** 30 / np.max(power)).astype(np.int64)
+        kind, found, _, _, passed = acq.template_search(words, config, searched)
+        sums = np.array([power[np.arange(j - width // 2, j - width // 2 + width) % acq.N].sum()
+                         for j in range(acq.N)])
+        inside = np.abs(positions) <= 1405
+        peak = int(np.argmax(np.where(inside, sums, -1.0)))
+        apart = inside & (np.abs(positions - positions[peak]) >= width)
+        middle = offset + rate * length / rate_acq / 2
+        error = None if found is None else found * rate_acq / acq.N - middle
+        return sums[peak] / np.max(sums[apart]), passed and kind == "look", error
+
+    print(f"template looks: {opts.sym_rate:g} sym/s, window {width} bins, K = {frames}, "
+          f"ratio_thr {opts.ratio_thr / 256:g}, {opts.looks} looks per C/N0, seed {opts.seed}")
+    for cn0_db in opts.cn0:
+        found = [look(cn0_db, 1.0) for _ in range(opts.looks)]
+        ratios = np.array([r for r, _, _ in found])
+        errors = np.array([e for _, _, e in found if e is not None and abs(e) < opts.sym_rate])
+        print(f"  {cn0_db:g} dB-Hz: ratio 5/50/95 % {np.percentile(ratios, 5):.3f} "
+              f"{np.median(ratios):.3f} {np.percentile(ratios, 95):.3f}, ratio test passed "
+              f"{sum(1 for _, ok, _ in found if ok)} of {opts.looks}, look frequency against "
+              f"the carrier {np.mean(errors):+.0f} Hz mean and "
+              f"{np.sqrt(np.mean(errors ** 2)):.0f} Hz rms, beyond Rs/4 in "
+              f"{int(np.sum(np.abs(errors) > opts.sym_rate / 4))} of {len(errors)}")
+    noise = np.array([look(opts.cn0[0], 0.0)[0] for _ in range(opts.looks)])
+    print(f"  noise alone: ratio 50/95 % {np.median(noise):.3f} {np.percentile(noise, 95):.3f}, "
+          f"largest {np.max(noise):.3f}")
+    return 0
+
+
+def freq_lock_noise(opts):
+    """Frequency error E of the symbol indicators on model symbols at zero
+    phase and frequency error, formed as the specification states (lag
+    products of z = y^P, lag filter with shift 8, E filter with shift f), and
+    the share of symbols at which abs(E) exceeds the set and hold levels."""
+    rng = np.random.default_rng(opts.seed)
+    count = opts.symbols
+    print(f"freq_lock noise: {count} model symbols per point, seed {opts.seed}")
+    for name, es_n0_db, shift in ((m, e, f) for m in opts.modulation for e in opts.es_n0
+                                  for f in opts.shift):
+        if name == "qpsk":
+            data = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+        else:
+            data = rng.choice([-1.0, 1.0], count) + 0j
+        noise = np.sqrt(0.5 / 10 ** (es_n0_db / 10))
+        y = data + noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        z = -y ** 4 if name == "qpsk" else y ** 2
+        lag = z[1:] * np.conj(z[:-1])
+        gain = 2.0 ** -8
+        lag_filtered = lfilter([gain], [1, gain - 1], lag)
+        gain = 2.0 ** -shift
+        error = lfilter([gain], [1, gain - 1], np.imag(lag_filtered) / np.abs(lag_filtered))
+        error = error[2 ** 14:]
+        print(f"  {name.upper()} Es/N0 {es_n0_db:g} dB, f = {shift}: E {np.std(error):.4f} rms, "
+              f"beyond 2^-5 at {np.mean(np.abs(error) > 2 ** -5):.3f} and beyond 2^-4 at "
+              f"{np.mean(np.abs(error) > 2 ** -4):.3f} of the symbols")
+    return 0
+
+
 EVALUATORS = {
     "bpsk_line": evaluate_lock, "qpsk_line": evaluate_lock, "uqpsk_line": evaluate_lock,
     "bpsk_template": evaluate_lock, "qpsk_template": evaluate_lock,
-    "uqpsk_template": evaluate_lock, "uqpsk_ratio": evaluate_lock, "bpsk_ber": evaluate_ber, "bpsk_fll": evaluate_fll,
-    "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step, "qpsk_hold": evaluate_hold,
-    "sc_commit": evaluate_commit, "uqpsk_arm": evaluate_arm, "meas_tones": evaluate_meas_tones,
+    "uqpsk_template": evaluate_lock, "uqpsk_ratio": evaluate_lock, "bpsk_ber": evaluate_ber,
+    "bpsk_fll": evaluate_fll, "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step,
+    "qpsk_hold": evaluate_hold, "sc_commit": evaluate_commit, "uqpsk_arm": evaluate_arm,
+    "meas_tones": evaluate_meas_tones,
     "meas_events": evaluate_meas_events,
 }
 
@@ -1122,7 +1238,28 @@ def main(argv=None):
     run.add_argument("--first-seed", type=int, default=1)
     run.add_argument("--plusargs", default="")
     run.add_argument("--target", default="trials")
+    looks = sub.add_parser("template-looks",
+                           help="template-search looks of the reference model on model frames")
+    looks.add_argument("--cn0", type=float, nargs="+", default=[35.0, 38.0, 41.0])
+    looks.add_argument("--sym-rate", type=float, default=1e3)
+    looks.add_argument("--k-log2", type=int, default=2)
+    looks.add_argument("--ratio-thr", type=int, default=0x300)
+    looks.add_argument("--looks", type=int, default=60)
+    looks.add_argument("--seed", type=int, default=1)
+    noise = sub.add_parser("freq-lock-noise",
+                           help="noise of the frequency error E on model symbols")
+    noise.add_argument("--modulation", nargs="+", default=["bpsk", "qpsk"],
+                       choices=["bpsk", "qpsk"])
+    noise.add_argument("--es-n0", type=float, nargs="+", default=[5.0, 5.9, 15.9])
+    noise.add_argument("--shift", type=int, nargs="+", default=[4, 12])
+    noise.add_argument("--symbols", type=int, default=400000)
+    noise.add_argument("--seed", type=int, default=1)
     opts = parser.parse_args(argv)
+
+    if opts.command == "template-looks":
+        return template_looks(opts)
+    if opts.command == "freq-lock-noise":
+        return freq_lock_noise(opts)
 
     if opts.command == "top":
         checker = Checker("top telemetry")
