@@ -83,7 +83,7 @@ are listed under known issues with the target that measures them.
 | tg_chan channel stream against the model | within 3 LSB | 2 LSB | `make test` (chan_filter) |
 | tg_chan branch outputs against the model | bit-exact | bit-exact | `make test` (chan_filter, chan_branch) |
 | tg_chan phase at the stated group delay | within 0.88 mrad | 2.2e-5 rad or less | `make test` (chan_branch) |
-| tg_acq FFT, periodogram, decisions, claim erasure beside the candidate pass, band-edge recentres | equal to the model | equal in 12 of 12 cases | `make test` (acq_*) |
+| tg_acq FFT, periodogram, decisions, claim erasure beside the candidate pass, band-edge recentres, two tones at 1.8 rad with pair lines to order 3 | equal to the model | equal in 13 of 13 cases | `make test` (acq_*) |
 | tg_demod timing lock, BPSK at 1, 16 and 256 ksym/s, QPSK, UQPSK, symbol-clock offset 1e-4 | by the 512th symbol | at the 256th symbol in every case | `make test` (demod_*) |
 | tg_demod symbol errors after timing lock, 10 dB Es/N0 and above | within the theoretical rate at 1 dB less Es/N0 | 0 errors on every branch | `make test` (demod_*) |
 | tg_demod UQPSK Q boundary at ratios 1, 2 and 4, every start offset | Q data correct after alignment | 0 errors, reported offset equal to the plant's in 12 of 12 | `make test` (demod_uqpsk) |
@@ -92,14 +92,14 @@ are listed under known issues with the target that measures them.
 | tg_demod PSK subcarrier, 16 ksym/s | lock and correct data | lock at 16.0 ms, 0 errors | `make test` (demod_subc) |
 | UQPSK Q boundary under noise, Q-arm Es/N0 -4.5 dB per I symbol, ratios 2 to 8 | offset steady after alignment | unchanged over 400,000 I symbols on 4 of 4 channels, every Q symbol equal to its mean | `make test` (demod_qarm_noise) |
 | tg_chan power law past its limits, x² and x⁴ | branch outputs equal to the model | equal, 4,400 to 6,700 samples per channel at the limit | `make test` (chan_power) |
-| tg_out event and soft-symbol queues full, staging full, reset in traffic | every record word for word, drops counted exactly, sequence gaps equal to the counter | as specified; 8,485 events and 437 measurement records dropped and counted | `make test` (out_events, out_symbols, out_meas, out_reset) |
+| tg_out event and soft-symbol queues full, staging full, 2-word records, reset in traffic | every record word for word, drops counted exactly, sequence gaps equal to the counter | as specified; 8,485 events and 437 measurement records dropped and counted | `make test` (out_events, out_symbols, out_meas, out_meas_short, out_reset) |
 | DDS word through the registers, every channel select and five scales | equal to the specification's formula | 63 of 63 words | `make test` (regs_dds) |
 | Back end, four channels at 50 dB-Hz, offsets to 194 kHz, ±10 kHz/s | phase lock within 160 ms | 60 to 130 ms | `make test` (backend_quick) |
 | Back end, tone phase in TRACK | within 0.044 cycles | 0.0112 cycles or less | `make test` (backend_quick) |
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 2 of 4: the single-tone channels flagged with codes 1 and 2, 15 and 17 ms after the force, carrier lock 20 and 30 ms after it; the two-tone channels never detected, so never forced (miss) | `make test` (backend_falselock) |
+| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force and back on the carrier; the +f1+f2 force in TRACK flagged with code 17 for 16 and not back on the carrier when the run ends (miss) | `make run-test T=backend_falselock` (run stopped at 340 ms) |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2, at 210 and 310 ms | `make trials-uc1 N=2` |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
@@ -130,7 +130,7 @@ are listed under known issues with the target that measures them.
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
-| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
+| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -14.2, tg_sup -46.6 (earlier RTL), tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
@@ -189,18 +189,22 @@ reported without failing `make test` or `make mutants`.
   average over 256 updates per position, so after a slip of the I count the
   offset follows with a time constant of 256 x 2^n I symbols (2 s at
   1 ksym/s and a ratio of 8), which has not been measured.
-- backend_falselock: the two channels with two tones (100 and 30 kHz at
-  1.8 rad, 60 dB-Hz) are never detected, in 31 looks to 450 ms, so their
-  cross-product forces never happen, while the single-tone channels are
-  flagged with the right code 15 and 17 ms after the force and hold carrier
-  lock 20 and 30 ms after it. The check of this case used to accept a run
-  in which any one channel was forced, so the test passed with half of its
-  cases missing. It now requires every channel to be forced and fails.
-  acq_pm detects two tones at 1.8 rad on model frames, so the difference
-  between that case and the back-end run is not understood yet (the
-  ±3f1±f2 lines, which are not erased, are one candidate). Use case 2 with
-  two tones is affected in the same way. Planted faults M21 to M23 in the
-  sideband fit wait on this test.
+- backend_falselock: the two-tone channels (100 and 30 kHz at 1.8 rad,
+  60 dB-Hz) are now detected, at 95 and 102 ms, since the second-peak pass
+  also skips the pair lines of orders up to 3 (f1±3f2 and 3f1±f2 lay 6 dB
+  under the carrier and won the second peak). The +f1-f2 force in PULL_IN
+  is flagged with code 17 and cleared 90 ms after it. The +f1+f2 force in
+  TRACK is flagged with code 17 instead of 16, so the NCO is stepped onto
+  the 2f2 line and then onto +f2, and the run ends on that line at 340 ms
+  without carrier lock. Use case 2 with two tones has not been rerun with
+  the change. Planted faults M22, M23 and M38 in the sideband fit wait on
+  this test.
+- The sideband test of tg_sup (a_no_sample_while_busy) fails when a test
+  is abandoned in the cycles after it took a sample and the next test's
+  channel delivers a sample while the earlier tone steps are still
+  running. It was found by a random comparison of the unit against its
+  earlier version outside the repository, where both fail it at the same
+  cycle, and no test in the suite reaches it.
 - The sideband test keeps the carrier when its pattern alone explains 15/16
   of the measured power, so that a carrier lock at 1.4 rad is no longer
   moved onto a sideband. top_index14 now passes (no false-lock event, lock
@@ -242,50 +246,50 @@ reported without failing `make test` or `make mutants`.
   sideband lands on the NCO, because the bench cannot load the loop; a force
   in PULL_IN lands 4 ms after entry.
 - The DDS word in the 10 Hz loop has not been run to its settling time
-  (`make backend-dds`, 1.7 s). In the 2 kHz loops a bias of about +0.2 LSB
-  remains, attributed to the Q0.32 scale word and not measured apart.
+  (`make backend-dds`, 1.7 s). In the 2 kHz loops the word lies about +0.2 LSB
+  above the true IF. The bench's DDS scale word for its 400 MHz reference,
+  1,002,159,036, is 0.267 above 2^32 f_s/f_ref, which gives +0.200 LSB at
+  70 MHz by the specification's formula (computed, not measured apart).
 - Group delay (`make top-delay`) has 5 of its 16 points. The -36 dB AGC runs
   and the second Doppler sign at +36 dB have not been run.
-- A 2-word measurement record, which the interface allows, stops tg_out on
-  the arbiter's length assertions (out_meas_short). tg_meas sends only
-  23-word records, so the top level does not reach it.
 - tg_acq_search holds 613 lines of logic after the erasure walk moved to
   tg_acq_erase, a little above the guide of about 600.
 - A few helper functions are still written more than once: the restart
   gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
   different count widths) and width-specific saturation functions in
-  tg_cloop_symerr, tg_sup_fit and the tg_demod modules. The one-hot
-  channel-and-slot decode behind the duplicated select registers of
-  tg_rng_corr, tg_rng and tg_rng_polar is written out at each copy.
+  tg_cloop_symerr, tg_sup_fit and the tg_demod modules.
 - Timing after synthesis (doc/physical.rst 2.2) is missed by six of ten
-  units: tg_chan (-0.952 ns, 228,408 cells, a first half-band product whose
-  two operand registers synthesis merged; the same path gave -0.34 ns in
-  the run before on the same RTL), tg_rng (-1.63 ns, the CORDIC rotation and the
-  chain's presence check before the range register), tg_demod (-6.77 ns,
-  rotation channel register to the residual-loop block sums), tg_acq
-  (-25.4 ns), tg_sup (-46.6 ns) and tg_cloop (-126.1 ns). The failing paths
-  of the last three start at channel and operand select registers with
-  hundreds to thousands of loads (2,337 in tg_cloop), which synthesis times
-  unbuffered; per-channel state read through one wide select needs to move
-  into register files read at one address. tg_acq and tg_sup pass the flow's memory check only with
-  SYNTH_MEMORY_MAX_BITS raised. tg_core and tg_top have not been
-  synthesized. tg_chan is still far above the 100,000 cells that four
+  units, each after its second attempt: tg_chan (-0.952 ns, 228,408 cells,
+  a first half-band product whose two operand registers synthesis merged;
+  the same path gave -0.34 ns in the run before on the same RTL), tg_rng
+  (-1.50 ns, inside the CORDIC rotation), tg_demod (-6.77 ns, rotation
+  channel register to the residual-loop block sums), tg_acq (-14.2 ns, was
+  -25.4), tg_sup (-46.6 ns on the RTL before its restructure) and tg_cloop
+  (-106.5 ns, was -126.1). In tg_acq and tg_cloop the logic behind the
+  worst paths is now short, and the slack is lost on the unit's channel
+  register, which drives 304 and 2,283 loads and which synthesis times
+  unbuffered (91 ns of the 116.8 ns arrival in tg_cloop). Copies of that
+  register per group of loads, kept apart with a keep attribute, are the
+  next step. The symbol path of tg_cloop (tg_cloop_sym, tg_cloop_symind,
+  tg_cloop_snr) still selects channel state before arithmetic. tg_acq and
+  tg_sup pass the flow's memory check only with SYNTH_MEMORY_MAX_BITS
+  raised. tg_chan is still far above the 100,000 cells that four
   time-shared channels need.
 - Layout is complete for tg_front only. A second tg_csr layout was started
   for this release (doc/physical.rst 2.4). KLayout DRC and LVS sign-off and
   gate-level simulation of the routed netlists have not been run.
-- Planted faults M1, M11, M18, M20 to M23 and M32 survive their tests, far
-  more than the two waivers allowed. M9 is proven equivalent with Yosys
+- Planted faults M1, M11, M20, M22, M23 and M32 survive their tests, more
+  than the two waivers allowed. M9 is proven equivalent with Yosys
   (equiv_induct on the tg_chan power-law instance) and chan_power reaches the
   saturation it changes. M1 (samples valid every cycle) and M20 (saturation
   with > or >=) are believed equivalent but not proven. M11 showed no output
   difference beside its original over 800,000 random register transfers,
-  and equiv_induct stayed undecided. M18 leaves the wide-FLL cross product
-  one tick old where the slow power normalizer reads it, and the filter reads
-  the current value, so backend_quick sees no difference. M21 to M23 need
-  the forced false-lock case to end, and M32 a test that drives its probe
-  condition. M34 moved with its line onto the registered epoch tag of the
-  tone correlator, the same fault.
+  and equiv_induct stayed undecided. M22 and M23 need the forced false-lock
+  case to end, and M32 a test that drives its probe condition. The lines of
+  M18 (tg_cloop_disc) and M21 (tg_sup_fit) are gone with the restructures
+  of those units, so they left the table, and M37 (tg_cloop) and M38
+  (tg_sup_fit) were drawn in their place. M34 moved with its line onto the
+  registered epoch tag of the tone correlator, the same fault.
 - `make test` keeps coverage and unique X. Its back-end and top benches run
   at about 10 and 9 ms of signal per CPU minute, and coverage costs about
   40 % of that, so `make test` stays far above the half-hour aim. The
