@@ -55,9 +55,12 @@ function automatic void sc_channel(int c, tb_random rng, mod_e modulation, real 
   cfg[c].acq.line_min_rate = per_ch_word(ScCrossover);
   cfg[c].loop.bw           = sym_rate >= ScCrossover ? Bw100 : Bw30;
 
+  // the template peak stands about 1.6 times the second peak at 35 dB-Hz
+  if (sym_rate < ScCrossover) cfg[c].acq.ratio_thr = 16'h0180;
+
   // symbol clock coherent with a 2.2 GHz carrier
-  signal[c].sym_aid        = 1.0 / 2.2e9;
-  signal[c].sym_phase0     = rng.uniform();
+  signal[c].sym_aid    = 1.0 / 2.2e9;
+  signal[c].sym_phase0 = rng.uniform();
 
   // Q 10 dB below I at half the I rate, starting on either I boundary
   if (modulation == ModUqpsk) begin
@@ -76,10 +79,17 @@ endfunction
 
 function automatic void sc_switch_at(int c, real time_s, mod_e modulation);
   sc_switch_t entry;
+  int         position;
   entry.chan       = ChanW'(c);
   entry.cycle      = 64'(longint'(time_s * Fs));
   entry.modulation = modulation;
-  sc_switches.push_back(entry);
+
+  // kept in time order, because the cases add each channel's switches together
+  position         = 0;
+  while (position < sc_switches.size() && sc_switches[position].cycle <= entry.cycle) begin
+    position++;
+  end
+  sc_switches.insert(position, entry);
   $fdisplay(sc_case_fd, "switch %0d %.17g %0d", c, time_s, modulation);
 endfunction
 
