@@ -158,11 +158,42 @@ reported without failing `make test` or `make mutants`.
   70 dB-Hz. `make trials-sc-line45` keeps the 45 dB-Hz case and has not been
   run. The return from COAST at line rates, with the reduced FLL gains, and
   freq_lock at 1 ksym/s and 5 dB Es/N0 have not been tested.
-- Use case 4 at 1 ksym/s and 35 dB-Hz (`make trials-sc-template`), the BER
-  figure (`make trials-sc-ber`), the FLL gain (`trials-sc-fll`, DR17), the
-  UQPSK handovers (`trials-sc-step`, DR18), the QPSK hold (`trials-sc-hold`,
-  DR21), the modulation commit (`trials-sc-commit`, DR22) and the top-level
-  BPSK run (`make top-bpsk`) have not been run.
+- Use case 4 at 1 ksym/s and 35 dB-Hz (`make trials-sc-template`) is a
+  miss: a BPSK run stayed in SEARCH on 4 of 4 channels for 466 ms and was
+  stopped. On model frames (`make sc-template-looks`, 60 looks per point)
+  the template peak stands 1.29, 1.59 and 1.99 times the second peak at the
+  5, 50 and 95 % points at 35 dB-Hz, so no look passed the bench's ratio
+  threshold of 3.0. The bench now programs 1.5 below the line-search
+  crossover (noise alone gave at most 1.126), which has not been run. The
+  flat template of the specification also leaves 333, 244 and 194 Hz rms
+  per look at 35, 38 and 41 dB-Hz against Rs/4 (250 Hz). The sinc²-weighted
+  template with an interpolated peak that the design review asks for (DR20)
+  is not built. QPSK and UQPSK template searches have not been run.
+- The BPSK to QPSK commit in TRACK (DR22, `make trials-sc-commit`) is a
+  miss: at 256 ksym/s and 60 dB-Hz channels 0 and 1 lost lock 7.8 and
+  12 ms into QPSK with freq_lock low while the phase held within 0.001
+  cycles, and came back to TRACK at 628 ms. Channels 2 and 3 kept TRACK
+  with a phase excursion of 0.0048 cycles. The symbol frequency error E of
+  QPSK at 5.9 dB Es/N0 is 0.075 rms in the model (`make
+  sc-freq-lock-noise`) and above the hold level of 2^-4 in 43 % of
+  symbols, which would also fail the QPSK hold of DR21, so the freq_lock
+  levels of tg_cloop need a rule for QPSK below about 10 dB Es/N0. In the
+  same run channel 0 reported no commit event for either switch, while
+  channels 1 to 3 reported theirs 3 cycles after each switch. The run was
+  made before the bench kept its switches in time order, so channels 1 to 3
+  switched at 600 to 620 ms instead of 460 to 480 ms.
+- In the UQPSK phase-step trial (DR18, `make trials-sc-step
+  SC_STEP_RUNS=1 SC_FIRST_SEED=2`, one run of four angles from 50.6 to
+  84.4°) no end phase was at 90° (every one within 0.6° of the 0/180°
+  grid), but channels 2 and 3 left TRACK 6 ms after their steps and were
+  back at 558 and 560 ms, after the 100 ms end window had opened, so the
+  check fails. The case needs a run of about 750 ms.
+- The FLL gain (`trials-sc-fll`, DR17, about 5 hours per modulation here),
+  the BER figure (`trials-sc-ber`), `make top-bpsk` and
+  `trials-sc-line45` have not been run. The QPSK hold (`trials-sc-hold`,
+  DR21) needs 13.5 s of signal, more than a day on this bench. The FLL
+  check compares against the 60 dB-Hz channels, so a gain error common to
+  every C/N0 would pass it.
 - A PM to BPSK commit in TRACK (DR5) lost phase and frequency lock 5.7 ms
   after the switch, because the symbol filters start empty and the
   supervisor counted their low indicators. A switch from PLL to COSTAS now
