@@ -109,6 +109,9 @@ are listed under known issues with the target that measures them.
 | Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed | `make test` (backend_qpsk_line) |
 | Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, TRACK at 151 to 244 ms, Q error rates 0.126 to 0.138 against 0.117 in theory, every check passed | `make test` (backend_uqpsk_line) |
 | UQPSK Q arm at ratios 1 to 8 | Q count equal to the I count over 2^n, Q value after its I value | equal, 5 cycles after | `make test` (backend_uqpsk_arm) |
+| UQPSK phase steps of 50.6 to 84.4° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, every end phase within 0.6° of the 0/180° grid; 2 of 4 channels left TRACK and were back 8 and 10 ms after the end window opened (check fails) | `make trials-sc-step SC_STEP_RUNS=1 SC_FIRST_SEED=2` |
+| BPSK to QPSK commit and back in TRACK, 256 ksym/s, 60 dB-Hz (DR22) | no phase step or lock loss | 2 of 4 kept TRACK, phase excursion 0.0048 cycles; 2 lost lock 7.8 and 12 ms into QPSK (miss) | `make trials-sc-commit` |
+| Template search, BPSK at 1 ksym/s, 35 dB-Hz | lock from ±250 kHz at 10 kHz/s | 0 of 4 detected in 466 ms, run stopped (miss) | `make trials-sc-template` |
 | Soft-symbol records from the ADC port, PM with an 8 ksym/s subcarrier | header, count, timestamp and data against the plant | 0 errors in 608 symbols, record age 30.8 to 31.3 symbols | `make test` (top_subc) |
 | Tone-phase deviation against theory at 45, 55 and 65 dB-Hz | within 1 dB | +0.40, -0.06 and -0.58 dB | `make backend-tonedev` |
 | Absent or inconsistent minor tone | ambiguity flag and no range | flag and no range in every record | `make backend-ambig` |
