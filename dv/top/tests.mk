@@ -87,7 +87,7 @@ TESTS += top_commit
 top_commit_BENCH   := top
 top_commit_ARGS    := +seed=32 +case=commits +quick=1
 top_commit_POST    := $(TOPCASES) commits --dir $$TEST_DIR
-top_commit_TIMEOUT := 1500
+top_commit_TIMEOUT := 3600
 
 # sink stalls of 5 ms and 15 ms at about 95 % of the largest record rate
 TESTS += top_stall

@@ -120,13 +120,13 @@ are listed under known issues with the target that measures them.
 | Use case 5 at equal power, two channels 3 kHz apart | all four locked within 2 s | locked 142 ms after the start | `make top-uc5` (run cut at 170 ms) |
 | Tone-set and bandwidth commits in TRACK | no phase step | 0.0010 and 0.0034 cycles against 0.105 | `make top-commits` |
 | Modulation commits in COAST | COAST and HOLD kept, NCO phase continuous | kept, within 0.0006 cycles | `make top-commits` |
-| Modulation commits PM to BPSK and back in TRACK (DR5), short form | no phase step or lock loss | no event, phase steps 0.0066 and 0.0090 cycles against 0.065 | `make test` (top_commit, which fails on its tone-presence check) |
+| Modulation commits PM to BPSK and back in TRACK (DR5), short form | no phase step or lock loss, tone set applied | no event, phase steps 0.0066, 0.0090 and 0.0084 cycles against 0.065, tone 1 present in 2 of 2 records | `make test` (top_commit) |
 | Index raised from 1.0 to 1.4 rad while locked, short form | no false-lock flag, lock kept, tone phase within bound | no flag, lock kept, 0.0100 cycles against 0.044 | `make test` (top_index14) |
 | Sink stall of 5 ms at 93 % of the largest record rate | no record lost | none lost, FIFO at 1,816 rows | `make test` (top_stall) |
 | Sink stall of 15 ms | drops counted exactly | 1,140 dropped, sequence gaps 1,140 | `make test` (top_stall) |
 | Band edges with recentring (DR4) | every channel acquired | 3 of 4, one recentre each | `make backend-edge` (run to 330 ms) |
 | 50 ms fade with the rate continuing, 100 Hz, 300 Hz and 1 kHz loops | regained from memory within 100 ms in 95 of 100 | 4 of 4, TRACK 32 to 42 ms after the fade | `make trials-fade N=4` |
-| Group delay, ADC input to tone phase, 60 dB-Hz | constant within ±2 ns | -0.57 to +1.47 ns at 5 of 16 points | `make test` (top_delay), `make top-delay` |
+| Group delay, ADC input to tone phase, 60 dB-Hz, four IFs, ±245 kHz, AGC words 313 to 3996 | constant within ±2 ns | -0.77 to +0.40 ns at 16 of 16 points, half-spread 0.59 ns | `make top-delay` (one point in `make test`, top_delay) |
 | Register access, errors, commits, interrupts, stream, reset | against the register model | pass | `make test` (regs_*) |
 | Acquisition queue wait bound | at most 3 grants to others | proved, unbounded | `make formal` (acq_queue) |
 | Supervisor leaves TRACK after lock falls | within lock_count updates | proved, k-induction depth 4 | `make formal` (sup_exit) |
@@ -197,18 +197,14 @@ reported without failing `make test` or `make mutants`.
   DR21) needs 13.5 s of signal, more than a day on this bench. The FLL
   check compares against the 60 dB-Hz channels, so a gain error common to
   every C/N0 would pass it.
-- A PM to BPSK commit in TRACK (DR5) lost phase and frequency lock 5.7 ms
-  after the switch, because the symbol filters start empty and the
+- A PM to BPSK commit in TRACK (DR5) used to lose phase and frequency lock
+  5.7 ms after the switch, because the symbol filters start empty and the
   supervisor counted their low indicators. A switch from PLL to COSTAS now
   restarts the symbol path and the status keeps the carrier-path
-  indicators until the symbol filters are full. In top_commit the commits
-  to BPSK and back in TRACK now keep TRACK and phase lock with no event,
-  with phase steps of 0.0066 and 0.0090 cycles against 0.065. The test
-  still fails, on its own design: its short form ends 9.6 ms after the
-  tone-set commit, before any record that the tone-presence check reads, so
-  that check finds 0 of 0. The long form (`make top-commits`) has not been
-  run with the change. Whether the symbol amplitude is right for the new
-  input when the handover ends has not been measured.
+  indicators until the symbol filters are full, and top_commit passes. The
+  long form (`make top-commits`) has not been run with the change. Whether
+  the symbol amplitude is right for the new input when the handover ends
+  has not been measured.
 - The symbol FLL_WIDE error saturates at ±16 rad (29 kHz), so below the
   line-search crossover and above about 58 ksym/s the outer part of its ±Rs/2
   range pulls in at a limited rate. The timing-lock indicator needs a symbol
@@ -284,8 +280,11 @@ reported without failing `make test` or `make mutants`.
   above the true IF. The bench's DDS scale word for its 400 MHz reference,
   1,002,159,036, is 0.267 above 2^32 f_s/f_ref, which gives +0.200 LSB at
   70 MHz by the specification's formula (computed, not measured apart).
-- Group delay (`make top-delay`) has 5 of its 16 points. The -36 dB AGC runs
-  and the second Doppler sign at +36 dB have not been run.
+- In the group-delay sweep (`make top-delay`) the VGA model scales noise
+  and signal together, so the -36 and +36 dB runs give almost the same ADC
+  samples and agree within 0.001 ns. The level axis shows that the AGC
+  reaches both ends of its range, and the sweep gives 8 independent delay
+  figures, not 16.
 - tg_acq_search holds 613 lines of logic after the erasure walk moved to
   tg_acq_erase, a little above the guide of about 600.
 - A few helper functions are still written more than once: the restart
