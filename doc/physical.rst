@@ -166,7 +166,7 @@ tg_front     14,456    193,717      +2.097   see 2.1                            
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
 tg_acq       181,510   3,496,109    -14.245  chan_q[0]                                    spacing_q[56]
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
-tg_sup       208,086   2,196,013    -46.62   u_sbt.chan_q[0]                              u_sbt.phase_q[127], earlier RTL
+tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
 tg_rng       159,415   1,848,179    -1.502   u_polar.u_cordic.shift_y_q[1]                u_polar.u_cordic.x_q[32]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
@@ -207,16 +207,21 @@ worst endpoints inside the fit are the window entries, written on a push
 decoded from the same register, and the centred sums and the offset, whose
 adders take an operand shifted under the M register.
 
-The tg_sup figures were taken before its sideband test, pattern fit and
-detection extrapolation were restructured, and ``make synth UNIT=tg_sup`` on
-the present RTL had not finished when the release was cut. The sideband test
+The sideband test, pattern fit and detection extrapolation of tg_sup were
+restructured after the previous run, which gave 208,086 cells and
+-46.62 ns from u_sbt.chan_q[0] to u_sbt.phase_q[127]. The sideband test
 now compares the held tone set with every channel's set and then selects the
 result by channel, where it first selected the whole tone set of its channel,
 so its channel register no longer drives a select of that width. Its phase,
 correlator and power registers are written through per-position enables, and
 the products of the block powers, the fit and the extrapolation are formed
 from partial products of at most 18 by 18 bits and summed with one adder per
-stage. The outputs and their timing at the ports are unchanged.
+stage. The outputs and their timing at the ports are unchanged. The worst
+path now starts at the register that names the next channel to test
+(u_sbt.next_q, 2,178 loads), which selects the whole tone set of that
+channel into the held copy, so the slack hardly moved. Capturing the tone
+set through per-channel enables from a one-hot copy of that register is the
+next step.
 
 Most failing paths start at a register that selects a channel or an operand
 for a time-shared datapath and drives one to four hundred loads. Synthesis
