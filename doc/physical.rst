@@ -230,9 +230,10 @@ are pessimistic for those paths, and the flow merges registers that were
 duplicated in the RTL to split the load. About half of every netlist is
 sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
 channel register, which still drives 2,283 loads after the restructure of
-2.2.1, and tg_acq and tg_sup
-show the same pattern with 304 and 1,067 loads. Keeping such state in a
-register file read at one address is the fix. With the ABC area script tg_csr gave
+2.2.1, and tg_acq and tg_sup show the same pattern with 304 and 2,178
+loads. Keeping such state in a register file read at one address, and
+copies of the select register per group of loads that the flow keeps apart,
+is the fix. With the ABC area script tg_csr gave
 100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
 script stays.
 
