@@ -798,9 +798,10 @@ backend-uc1          one uc1 run of four channels, seed 1
 trials-uc1 N=100     100 uc1 runs of one channel (``+chans=1``), each ended 100 ms after
                      TRACK with phase lock is held; prints the lock count against 95 of 100
                      and every miss
-trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s;
+trials-rms           one rms run per bandwidth code, 6 s, 3 s, 1.5 s, 1 s, 0.8 s and 0.8 s,
+                     with the case's bandwidth applied throughout the window;
                      RMS_CODES selects the codes and RMS_RUN_MS the run lengths
-trials-hold35        one hold35 run of four channels
+trials-hold35        one hold35 run of four channels, the 10 Hz loop applied throughout
 trials-gain          one gain run of four channels
 backend-dds          DDS word at 60 dB-Hz in the 10 Hz loop and without noise in the 2 kHz
                      loop, each word within one LSB of the plant's true carrier from the
@@ -814,7 +815,8 @@ backend-edge         carriers in the guard band and at +-250 kHz with 100 and 20
 backend-sweep        an uplink sweep that reverses during acquisition
 backend-index14      modulation index raised to 1.4 rad while locked, no state change
 trials-narrow N=40   narrowing commits from 300 Hz and 100 Hz to 10 Hz at 38 dB-Hz and
-                     10 kHz/s, TRACK throughout, no slip, phase excursion under 0.5 cycle
+                     10 kHz/s, each made from the configured bandwidth, TRACK throughout,
+                     no slip, phase excursion under 0.5 cycle
 ==================== ===========================================================================
 
 The targets of use case 2, fades and slips are listed in 5.7.

@@ -101,7 +101,7 @@ are listed under known issues with the target that measures them.
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
 | Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force and back on the carrier; the +f1+f2 force in TRACK flagged with code 17 for 16 and not back on the carrier when the run ends (miss) | `make run-test T=backend_falselock` (run stopped at 340 ms) |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
-| Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2, at 210 and 310 ms | `make trials-uc1 N=2` |
+| Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 4 of 4, at 220, 310, 360 and 380 ms | `make trials-uc1 N=4` |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
 | One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
@@ -115,7 +115,8 @@ are listed under known issues with the target that measures them.
 | Soft-symbol records from the ADC port, PM with an 8 ksym/s subcarrier | header, count, timestamp and data against the plant | 0 errors in 608 symbols, record age 30.8 to 31.3 symbols | `make test` (top_subc) |
 | Tone-phase deviation against theory at 45, 55 and 65 dB-Hz | within 1 dB | +0.40, -0.06 and -0.58 dB | `make backend-tonedev` |
 | Absent or inconsistent minor tone | ambiguity flag and no range | flag and no range in every record | `make backend-ambig` |
-| DDS word in the 2 kHz loop without noise, static and at 10 kHz/s | within 1 LSB of the true carrier | within 0.83 LSB, 0.21 and 0.35 LSB rms | `make backend-dds TRIALS_ARGS=+run_ms=200` |
+| DDS word in the 10 Hz loop at 60 dB-Hz, static and at 10 kHz/s, from the settling time | within 1 LSB of the true carrier | within 0.41 and 0.81 LSB, 0.41 and 0.35 LSB rms | `make backend-dds` |
+| DDS word in the 2 kHz loop without noise, static and at 10 kHz/s | within 1 LSB of the true carrier | within 0.83 LSB, 0.18 and 0.35 LSB rms | `make backend-dds` |
 | Range of three tones with the uplink reference, 66 dB-Hz (DR11) | constant within 6 sigma + 0.01 cycles | within 0.002 cycles over seven epochs, spread 0.0037 | `make test` (top_range) |
 | Use case 5 at equal power, two channels 3 kHz apart | all four locked within 2 s | locked 142 ms after the start | `make top-uc5` (run cut at 170 ms) |
 | Tone-set and bandwidth commits in TRACK | no phase step | 0.0010 and 0.0034 cycles against 0.105 | `make top-commits` |
@@ -138,8 +139,9 @@ are listed under known issues with the target that measures them.
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
 
-The use case 1 and rms trials ran on the RTL before the claim-erasure,
-recentre and sideband-fit changes of this release. The tone-deviation,
+The use case 1 and DDS trials ran on the RTL before the tg_cloop, tg_sup
+and tg_acq restructures and the pair-line erasure of this release, and
+the rms trial on the RTL of the release before. The tone-deviation,
 ambiguity and fade figures were measured on the RTL before tg_rng was
 time-shared. The new tg_rng was compared bit for bit with the old
 one, apart from its latency, on a bench outside the repository (160 results
@@ -243,9 +245,16 @@ reported without failing `make test` or `make mutants`.
   40 dB-Hz about 60 % of first-sideband locks go unflagged, and with two
   tones at 1.8 rad and 45 dB-Hz the fit moves a carrier lock in about 22 % of
   tests.
-- Use case 1 (`make trials-uc1`) has 2 trials against the 100 of the
-  acceptance, both locked (210 and 310 ms), on the RTL before the
-  acquisition and sideband-fit changes of this release.
+- Use case 1 (`make trials-uc1`) has 4 trials against the 100 of the
+  acceptance, all locked (220 to 380 ms). In one (seed 1003) detection came
+  at 255 ms and the wide FLL wandered up to 1 kHz from the carrier and
+  switched between FLL_WIDE and FLL_NARROW five times before PLL at 367 ms,
+  so lock came 20 ms inside the limit.
+- `trials-narrow` commits 30 ms after TRACK, before the loop's own step
+  from 300 to 100 Hz, so the channels meant to narrow from 100 Hz narrow
+  from 300 Hz. Its check of the bandwidth at the commit fails until the
+  bench times the commit from the configured bandwidth (found by reading
+  the timings of another run, not by a narrow run).
 - Band edges (DR4): a recentre now reports the carrier, not the candidate,
   and test positions outside the band are left out of the pattern test. The
   reference model gives one recentre in 40 of 40 runs of the four edge
@@ -275,11 +284,12 @@ reported without failing `make test` or `make mutants`.
 - The forced false locks of the back-end bench move the plant so that a
   sideband lands on the NCO, because the bench cannot load the loop; a force
   in PULL_IN lands 4 ms after entry.
-- The DDS word in the 10 Hz loop has not been run to its settling time
-  (`make backend-dds`, 1.7 s). In the 2 kHz loops the word lies about +0.2 LSB
-  above the true IF. The bench's DDS scale word for its 400 MHz reference,
-  1,002,159,036, is 0.267 above 2^32 f_s/f_ref, which gives +0.200 LSB at
-  70 MHz by the specification's formula (computed, not measured apart).
+- The DDS word in the 10 Hz loop is within 1 LSB only from the settling
+  time. In the 300 ms after the last narrowing step it is up to 5 LSB off.
+  In every loop the word lies about +0.2 LSB above the true IF: the bench's
+  DDS scale word for its 400 MHz reference, 1,002,159,036, is 0.267 above
+  2^32 f_s/f_ref, which gives +0.200 LSB at 70 MHz by the specification's
+  formula (computed, not measured apart).
 - In the group-delay sweep (`make top-delay`) the VGA model scales noise
   and signal together, so the -36 and +36 dB runs give almost the same ADC
   samples and agree within 0.001 ns. The level axis shows that the AGC
