@@ -148,7 +148,10 @@ one, apart from its latency, on a bench outside the repository (160 results
 per seed, nine seeds), and these runs have not been repeated. The use case 2,
 slip and false-lock figures were measured on a back-end bench built before the
 tg_chan rebuild, the acquisition changes and the new tg_rng, and the top-level
-commit, stall and range figures before the acquisition changes.
+stall and range figures before the acquisition changes. The group-delay
+sweep, the suppressed-carrier trials and the top_commit figures came from
+the RTL before this release's restructures, and `make test` ran them
+again where it holds them.
 
 ## Known issues
 
@@ -270,10 +273,11 @@ reported without failing `make test` or `make mutants`.
   because the back-end bench simulates 6 to 18 ms per minute on a loaded
   machine: `trials-rms` (run only in the 2 kHz loop; a 1 kHz run cut to
   250 ms failed its own check because its window began before TRACK),
-  `trials-hold35`, `trials-gain`, `trials-narrow` (DR6), `backend-sweep`,
-  `backend-index14`, the four-loop `trials-fade`, `trials-uc2` (4 of 200),
-  `trials-falselock` (2 of 100), `make top-corners`, `top-range` with its
-  300 ms hold and `top-uc1`. The fade figure has 4 trials of an earlier case
+  `trials-hold35`, `trials-gain`, `trials-narrow` (DR6), `backend-edge`
+  after the recentre change, `backend-sweep`, `backend-index14`, the
+  four-loop `trials-fade`, `trials-uc2` (4 of 200), `trials-falselock`
+  (2 of 100), `make top-corners`, `top-commits`, `top-uc5-imbalance`,
+  `top-range` with its 300 ms hold and `top-uc1`. The fade figure has 4 trials of an earlier case
   against the 100 of the acceptance. The trial bench (no coverage, X fast)
   runs about 1.75 times faster and gives output files identical to the test
   bench, but its runs are not checked with unique X.
