@@ -328,7 +328,39 @@ this release gave the same figures up to global routing, and detailed routing
 had completed 20 % of its first pass with no violations when the release was
 cut, so the routed figures are still unknown.
 
-2.5 Gate-Level Check
+2.5 tg_meas Layout
+------------------
+
+``make pnr UNIT=tg_meas CORE_UTILIZATION=20`` was run on the RTL from before
+this release's tg_cloop, tg_sup and tg_acq changes, which leave tg_meas
+untouched. At the default 35 % the pin placer stopped, because the unit's
+7,356 ports need a die perimeter of 7,062 um and the core gave 5,685 um, so
+the utilization was lowered to 20 %. The run had reached global routing when
+the release was cut, so the routed figures are not known. The following
+table gives the figures of the finished stages, from the flow's logs and
+reports.
+
+=============================== ============== =====================
+Figure                          Value          Stage
+=============================== ============== =====================
+core area                       3.35 mm²       floorplan (20 %)
+hold buffers inserted           5,664          clock tree synthesis
+cell area                       711,580 um²    clock tree synthesis
+worst setup slack               +0.01 ns       clock tree synthesis
+setup TNS                       0.00 ns        clock tree synthesis
+=============================== ============== =====================
+
+2.6 Full-Size Synthesis
+-----------------------
+
+``make synth UNIT=tg_top SYNTH_MEMORY_MAX_BITS=65536`` was started on the RTL
+from before this release's tg_cloop, tg_sup and tg_acq changes. The flat
+netlist was still in the ABC mapping step after more than three hours, with
+3.7 GB of memory, and the run was stopped, so tg_core and tg_top have no
+figures. The unit figures of 2.2 add up to about 1.6 million cells, nearly
+half of them sg13g2_buf_1 from the mapping.
+
+2.7 Gate-Level Check
 --------------------
 
 ``make gls UNIT=tg_front`` runs the netlist with the AGC loop on and the
@@ -342,8 +374,8 @@ power_db for the first eight AGC blocks.
 3 Not Run
 =========
 
-The following were not run: layout of every unit other than tg_front and
-tg_csr, synthesis of tg_core and tg_top, KLayout DRC and LVS sign-off of the
+The following were not run: layout of every unit other than tg_front,
+tg_csr and tg_meas, synthesis of tg_core and tg_top to the end, KLayout DRC and LVS sign-off of the
 GDS, and gate-level simulation of the routed netlists. A layout of tg_out was
 started on the RTL from before its event-queue change and stopped in
 floorplan, where repair_timing could not close -12.1 ns. Synthesis timing with

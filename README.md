@@ -322,10 +322,17 @@ reported without failing `make test` or `make mutants`.
   tg_cloop_snr) still selects channel state before arithmetic. tg_acq and
   tg_sup pass the flow's memory check only with SYNTH_MEMORY_MAX_BITS
   raised. tg_chan is still far above the 100,000 cells that four
-  time-shared channels need.
-- Layout is complete for tg_front only. A second tg_csr layout was started
-  for this release (doc/physical.rst 2.4). KLayout DRC and LVS sign-off and
-  gate-level simulation of the routed netlists have not been run.
+  time-shared channels need. `make synth UNIT=tg_top` was still mapping
+  the flat netlist after more than three hours and was stopped, so the
+  full-size design and tg_core have no synthesis figures (doc/physical.rst
+  2.6).
+- Layout is complete for tg_front only. The tg_csr layout stopped in
+  detailed routing (doc/physical.rst 2.4). A tg_meas layout, with the
+  utilization lowered to 20 % to place its 7,356 pins, passed clock tree
+  synthesis with +0.01 ns setup slack and 5,664 hold buffers and was in
+  global routing when the release was cut (2.5). KLayout DRC and LVS
+  sign-off and gate-level simulation of the routed netlists have not been
+  run.
 - Planted faults M1, M11, M20, M22, M23 and M32 survive their tests, more
   than the two waivers allowed. M9 is proven equivalent with Yosys
   (equiv_induct on the tg_chan power-law instance) and chan_power reaches the
