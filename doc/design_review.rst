@@ -114,8 +114,10 @@ README until it has.
      - make backend-dds (200 ms): within 0.83 LSB at worst (0.21 and
        0.35 LSB rms) in the 2 kHz loop, static and at 10 kHz/s, after the
        frequency is read once the loop has written it, smoothed per channel
-       and ramped from the middle of the NCO word. The 10 Hz loop not yet
-       run to its settling time.
+       and ramped from the middle of the NCO word. make backend-dds (1.7 s):
+       in the 10 Hz loop at 60 dB-Hz within 0.41 and 0.81 LSB from the
+       settling time, static and at 10 kHz/s, on the RTL before the tg_cloop
+       restructure.
    * - DR8
      - Serious
      - An x² line search at R_CH leaves a 35 dB-Hz BPSK carrier about
@@ -244,8 +246,11 @@ README until it has.
        lock indicator reads the same at both points.
      - The plain product I·Q, whose mean ((P_I - P_Q)/2)·sin 2φ has no
        stable point at 90°, normalized like the PLL discriminator.
-     - Not yet run. UQPSK with Q 10 dB below I at 20 dB Es/N0, handovers
-       started across 0 to 180°, none ending at 90°.
+     - make trials-sc-step (one run of four angles from 50.6 to 84.4°):
+       UQPSK with Q 10 dB below I at 20 dB Es/N0, no end phase at 90°, every
+       one within 0.6° of the 0/180° grid. Two channels left TRACK after
+       their steps and came back after the end window opened, so the
+       check fails and the case needs a longer run. Open.
    * - DR19
      - Serious
      - With the UQPSK Q rate at the I rate over 2^n, a Q symbol can start at
@@ -268,8 +273,11 @@ README until it has.
        The wide FLL runs on successive half-symbol integrals (about ±Rs/2,
        independent of data and timing phase) while timing is acquired, and
        y^P is kept for the narrow FLL.
-     - Not yet run. Use case 4 from ±250 kHz at 10 kHz/s at 1 ksym/s and
-       35 dB-Hz and at 256 ksym/s, residual frequency of each search.
+     - The sinc²-weighted template is not built; the specification and the
+       model use a flat template. make trials-sc-template: BPSK at 1 ksym/s
+       and 35 dB-Hz stayed in SEARCH for 466 ms on 4 of 4 channels, and make
+       sc-template-looks gives a median peak ratio of 1.59 and 333 Hz rms
+       per look. The 256 ksym/s line search passes (DR13). Open.
    * - DR21
      - Serious
      - The lock indicator (I² - Q²)/(I² + Q²) of y^P reads cos 2Pφ. For QPSK
@@ -286,8 +294,10 @@ README until it has.
        integrators, so the loop runs to the 45° boundary and loses lock.
      - One sign convention, Q·sign(I) - I·sign(Q) for QPSK, and every form
        normalized to the same slope.
-     - Not yet run. BPSK to QPSK commit and back in TRACK, no phase step and
-       no lock loss.
+     - make trials-sc-commit: BPSK to QPSK commit and back in TRACK at
+       256 ksym/s and 60 dB-Hz. Two of four channels kept TRACK with a phase
+       excursion of 0.0048 cycles, and two lost lock 7.8 and 12 ms into QPSK
+       with freq_lock low while the phase held. Open.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered
