@@ -333,18 +333,21 @@ reported without failing `make test` or `make mutants`.
   global routing when the release was cut (2.5). KLayout DRC and LVS
   sign-off and gate-level simulation of the routed netlists have not been
   run.
-- Planted faults M1, M11, M20, M22, M23 and M32 survive their tests, more
-  than the two waivers allowed. M9 is proven equivalent with Yosys
-  (equiv_induct on the tg_chan power-law instance) and chan_power reaches the
-  saturation it changes. M1 (samples valid every cycle) and M20 (saturation
-  with > or >=) are believed equivalent but not proven. M11 showed no output
-  difference beside its original over 800,000 random register transfers,
-  and equiv_induct stayed undecided. M22 and M23 need the forced false-lock
-  case to end, and M32 a test that drives its probe condition. The lines of
-  M18 (tg_cloop_disc) and M21 (tg_sup_fit) are gone with the restructures
-  of those units, so they left the table, and M37 (tg_cloop) and M38
-  (tg_sup_fit) were drawn in their place. M34 moved with its line onto the
-  registered epoch tag of the tone correlator, the same fault.
+- Planted faults M1, M11, M20, M22, M23, M32, M37 and M38 survive their
+  tests, more than the two waivers allowed. M9 is proven equivalent with
+  Yosys (equiv_induct on the tg_chan power-law instance) and chan_power
+  reaches the saturation it changes. M1 (samples valid every cycle) and M20
+  (saturation with > or >=) are believed equivalent but not proven. M11
+  showed no output difference beside its original over 800,000 random
+  register transfers, and equiv_induct stayed undecided. M22, M23 and M38
+  need the forced false-lock case to end, and M32 a test that drives its
+  probe condition. M37 makes a narrowing step read the dwell count of the
+  channel served before, and no test in `make test` checks the step times
+  of a narrowing. The lines of M18 (tg_cloop_disc) and M21 (tg_sup_fit) are
+  gone with the restructures of those units, so they left the table, and
+  M37 (tg_cloop) and M38 (tg_sup_fit) were drawn in their place. M34 moved
+  with its line onto the registered epoch tag of the tone correlator, the
+  same fault.
 - `make test` keeps coverage and unique X. Its back-end and top benches run
   at about 10 and 9 ms of signal per CPU minute, and coverage costs about
   40 % of that, so `make test` stays far above the half-hour aim. The
