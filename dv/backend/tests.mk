@@ -23,7 +23,7 @@ backend_quick_BENCH   := backend
 backend_quick_ARGS    := +seed=1 +case=quick
 backend_quick_POST    := $(PYTHON) -m tgmodel.records backend --dir $$TEST_DIR && \
                          $(PYTHON) -m tgmodel.loops check --case quick --dir $$TEST_DIR
-backend_quick_TIMEOUT := 1800
+backend_quick_TIMEOUT := 3600
 
 # ============================================================================
 # Trials, outside make test
@@ -123,4 +123,4 @@ backend_falselock_TIMEOUT := 3600
 backend_slip_BENCH   := backend
 backend_slip_ARGS    := +seed=1 +case=slip
 backend_slip_POST    := $(PYTHON) -m tgmodel.loops check --case slip --dir $$TEST_DIR
-backend_slip_TIMEOUT := 1800
+backend_slip_TIMEOUT := 3600

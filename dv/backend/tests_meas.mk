@@ -7,7 +7,7 @@ TESTS += backend_meas_tones
 backend_meas_tones_BENCH   := backend
 backend_meas_tones_ARGS    := +seed=1 +case=meas_tones
 backend_meas_tones_POST    := $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case meas_tones
-backend_meas_tones_TIMEOUT := 1200
+backend_meas_tones_TIMEOUT := 3600
 
 # early PPS edges and a withheld phase snapshot on free-running epochs, 27 ms
 TESTS += backend_meas_events

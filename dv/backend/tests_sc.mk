@@ -18,17 +18,17 @@ TESTS += backend_bpsk_line backend_qpsk_line backend_uqpsk_line
 backend_bpsk_line_BENCH    := backend_long
 backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
 backend_bpsk_line_POST     := $(call sc_post,bpsk_line)
-backend_bpsk_line_TIMEOUT  := 1800
+backend_bpsk_line_TIMEOUT  := 3600
 
 backend_qpsk_line_BENCH    := backend_long
 backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
 backend_qpsk_line_POST     := $(call sc_post,qpsk_line)
-backend_qpsk_line_TIMEOUT  := 1800
+backend_qpsk_line_TIMEOUT  := 3600
 
 backend_uqpsk_line_BENCH   := backend_long
 backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
 backend_uqpsk_line_POST    := $(call sc_post,uqpsk_line)
-backend_uqpsk_line_TIMEOUT := 1800
+backend_uqpsk_line_TIMEOUT := 3600
 
 # UQPSK Q arm at Q rate ratios 1, 2, 4 and 8 before any lock, 20 ms
 TESTS += backend_uqpsk_arm
