@@ -13,6 +13,8 @@ localparam real PairIndex = 1.8;
 localparam real ToneAHz = 100.0e3;
 localparam real ToneBHz = 30.0e3;
 localparam int unsigned ShortSbtTicks = 2304;  // 25 ms per sideband test
+localparam real LineToleranceHz = 1500.0;  // half the spacing of the closest lines
+localparam real ClearLimitS = 1.0;  // force to carrier, use case 2
 
 // forced line: NCO offset sum n_k f_k from the carrier, in the NCO's sense
 int bad_force_n[NumChan][MaxTone];
@@ -22,6 +24,8 @@ longint bad_force_enter[NumChan];
 bit bad_force_due[NumChan];
 bit bad_force_done[NumChan];
 longint bad_force_flagged[NumChan];  // cycle of the first false lock after the force
+longint bad_force_cycle[NumChan];
+longint bad_carrier_since[NumChan];  // TRACK with phase lock on the carrier line
 int bad_false_locks0[NumChan];
 
 // one cycle of baseband phase over a triangular frequency pulse
@@ -91,6 +95,15 @@ function automatic int bad_code(int c);
         (bad_force_n[c][second] > 0 ? 0 : 1);
   end
   return code;
+endfunction
+
+// NCO frequency less the true carrier, in the sense of the tracking log
+function automatic real bad_nco_offset_hz(int c);
+  real loop_hz;
+  real true_hz;
+  loop_hz = real'($signed(chan_status[c].loop.freq)) / 256.0 * RateBb / TwoP40;
+  true_hz = -(signal[c].nominal - IfRef + plant[c].doppler);
+  return loop_hz - true_hz;
 endfunction
 
 function automatic real bad_offset_hz(int c);
@@ -262,6 +275,7 @@ function automatic void bad_apply_force(int c);
   signal[c].rate_value.push_back(plant[c].doppler_rate);
   signal[c].step_time = plant[c].t + 1.5 * step_s;
   signal[c].step_rad  = TwoPi * phase;
+  bad_force_cycle[c]  = now;
 
   pm_note($sformatf(
           "force %0d %.17g %0d %0d %.17g %0d %.17g",
@@ -340,10 +354,22 @@ endfunction
 function automatic bit bad_channel_done(int c);
   longint from;
   if (!cfg[c].enable) return 1'b1;
+
+  // forced channel past its limit
+  if (bad_force_after_s[c] >= 0.0 && bad_force_done[c] &&
+      now - bad_force_cycle[c] >= longint'(ClearLimitS * Fs))
+    return 1'b1;
+
   if (bad_locked_since[c] < 0) return 1'b0;
   from = bad_locked_since[c];
+
+  // A lock on another line also shows phase lock, so a forced channel only
+  // counts once it holds the carrier line after its first flag.
   if (bad_force_after_s[c] >= 0.0) begin
-    if (bad_force_flagged[c] < 0 || bad_locked_since[c] < bad_force_flagged[c]) return 1'b0;
+    if (bad_force_flagged[c] < 0 || bad_carrier_since[c] < 0 ||
+        bad_carrier_since[c] < bad_force_flagged[c])
+      return 1'b0;
+    from = bad_carrier_since[c];
   end
   if (bad_slip_after_s[c] >= 0.0) begin
     if (!bad_slip_done[c]) return 1'b0;
@@ -357,13 +383,16 @@ function automatic bit bad_channel_done(int c);
 endfunction
 
 always @(negedge clk) begin
-  bit all_done;
+  bit  all_done;
+  real nco_offset;
   if (!rst_n) begin
     for (int c = 0; c < NumChan; c++) begin
       bad_force_enter[c]   = -1;
       bad_force_due[c]     = 1'b0;
       bad_force_done[c]    = 1'b0;
       bad_force_flagged[c] = -1;
+      bad_force_cycle[c]   = -1;
+      bad_carrier_since[c] = -1;
       bad_false_locks0[c]  = 0;
       bad_slip_enter[c]    = -1;
       bad_slip_due[c]      = 1'b0;
@@ -413,6 +442,13 @@ always @(negedge clk) begin
         if (bad_locked_since[c] < 0) bad_locked_since[c] = now;
       end else begin
         bad_locked_since[c] = -1;
+      end
+      if (bad_locked_since[c] >= 0) nco_offset = bad_nco_offset_hz(c);
+      if (bad_locked_since[c] >= 0 && nco_offset <= LineToleranceHz &&
+          nco_offset >= -LineToleranceHz) begin
+        if (bad_carrier_since[c] < 0) bad_carrier_since[c] = now;
+      end else begin
+        bad_carrier_since[c] = -1;
       end
       if (!bad_channel_done(c)) all_done = 1'b0;
     end

@@ -31,10 +31,13 @@ def summary(opts, outcomes, misses, channels):
         cleared = sum(o["flagged"] and o["cleared"] for o in outcomes)
         coded = sum(o["first_code"] == o["code"] for o in outcomes)
         placed = sum(o["on_line"] for o in outcomes)
+        undecided = sum(not o["decided"] for o in outcomes)
+        alarms = sum(o["carrier_flags"] for o in outcomes)
         print(f"{opts.target}: forced false lock flagged and cleared to the carrier within "
-              f"1 s in {cleared} of {total} (target at least 98 %); first flag with the "
-              f"forced line's code in {coded} of {total}; NCO on the forced line after the "
-              f"force in {placed} of {total}")
+              f"1 s in {cleared} of {total} (target at least 98 %), undecided when the run "
+              f"ended in {undecided}; first flag with the forced line's code in {coded} of "
+              f"{total}; NCO on the forced line after the force in {placed} of {total}; "
+              f"{alarms} flags with the NCO on the carrier")
     elif opts.case == "fade":
         print(f"{opts.target}: lock regained from memory within 100 ms in "
               f"{total - len(misses)} of {total} trials (target at least 95 of 100)")
