@@ -589,38 +589,43 @@ def evaluate_uc2(directory, checker):
 
 
 def line_path(track, lines, min_s=2e-3):
-    """Lines the NCO sits on, as (start, stop, code), from 1 ms medians of its
-    offset from the carrier. Stays shorter than min_s are dropped and code None
-    marks an offset on no line."""
+    """Lines the NCO sits on, as (start, stop, code, offset), from 1 ms medians
+    of its offset from the carrier. Stays shorter than min_s are dropped and
+    code None marks an offset on no hypothesis line."""
     t = seconds(track)
     if len(t) == 0:
         return []
     offset = track["loop_hz"] - track["true_hz"]
     edges = np.arange(t[0], t[-1] + 1e-3, 1e-3)
     index = np.searchsorted(t, edges)
-    blocks = [(float(t[a]), float(t[b - 1]), classify(float(np.median(offset[a:b])), lines))
-              for a, b in zip(index[:-1], index[1:]) if b > a]
+    medians = [(float(t[a]), float(t[b - 1]), float(np.median(offset[a:b])))
+               for a, b in zip(index[:-1], index[1:]) if b > a]
+    blocks = [(a, b, classify(o, lines), o) for a, b, o in medians]
     path = []
-    for a, b, code in blocks:
-        if path and path[-1][2] == code:
-            path[-1] = (path[-1][0], b, code)
+    for a, b, code, o in blocks:
+        same = path and path[-1][2] == code and (code is not None
+                                                 or abs(path[-1][3] - o) <= LINE_TOLERANCE_HZ)
+        if same:
+            path[-1] = (path[-1][0], b, code, path[-1][3])
         else:
-            path.append((a, b, code))
+            path.append((a, b, code, o))
     path = [p for p in path if p[1] - p[0] >= min_s]
     merged = []
-    for a, b, code in path:
-        if merged and merged[-1][2] == code:
-            merged[-1] = (merged[-1][0], b, code)
+    for a, b, code, o in path:
+        if merged and merged[-1][2] == code and (code is not None
+                                                 or abs(merged[-1][3] - o) <= LINE_TOLERANCE_HZ):
+            merged[-1] = (merged[-1][0], b, code, merged[-1][3])
         else:
-            merged.append((a, b, code))
+            merged.append((a, b, code, o))
     return merged
 
 
-def describe_path(path, start):
+def describe_path(path):
     parts = []
-    for a, b, code in path:
-        where = "carrier" if code == 0 else f"line {code}" if code is not None else "no line"
-        parts.append(f"{where} {(a - start) * 1e3:.0f}-{(b - start) * 1e3:.0f} ms")
+    for a, b, code, offset in path:
+        where = "carrier" if code == 0 else f"line {code}" if code is not None \
+            else f"{offset / 1e3:+.2f} kHz"
+        parts.append(f"{where} {a * 1e3:.0f}-{b * 1e3:.0f} ms")
     return ", ".join(parts) if parts else "no path"
 
 
@@ -677,7 +682,7 @@ def falselock_outcomes(directory, limit_s=1.0):
         path = line_path(after, lines)
         back = None
         if cleared and path and path[-1][2] == 0:
-            back = path[-1][0]
+            back = max(periods[-1][0], path[-1][0])
         tones = plant_tones(params)
         text = (f"forced in {'TRACK' if state == SUP_TRACK else 'PULL_IN'} onto line {code} "
                 f"({offset / 1e3:+g} kHz) at {start * 1e3:.1f} ms, NCO at {seen / 1e3:+.2f} kHz "
@@ -686,11 +691,11 @@ def falselock_outcomes(directory, limit_s=1.0):
                  else "never flagged") +
                 f", codes {codes} at " +
                 "[" + ", ".join(f"{(f - start) * 1e3:.0f}" for f in flag_times) + "] ms" +
-                f", {len(losses)} lock losses, lines {describe_path(path, start)}, " +
+                f", {len(losses)} lock losses, NCO on {describe_path(path)}, " +
                 describe_periods(periods, lines) +
                 (f", carrier lock {(found - start) * 1e3:.0f} ms after the force"
                  if found is not None else ", no carrier lock at the end") +
-                (f", on the carrier from {(back - start) * 1e3:.0f} ms after the force"
+                (f", TRACK on the carrier from {(back - start) * 1e3:.0f} ms after the force"
                  if back is not None else "") +
                 f", run ends {(end_s - start) * 1e3:.0f} ms after the force" +
                 ("" if decided else f", undecided before the {limit_s:g} s limit"))
