@@ -986,14 +986,19 @@ falselock       Channels 0 and 2 carry one tone of 0.8 to 1.4 rad (uniform) and 
                 PULL_IN entry. Doppler offset uniform in +-60 kHz at 10 kHz/s moving
                 inwards, 100 Hz loop, K = 2, register reset values (a sideband test of
                 100 ms), up to 1.5 s, ended 60 ms after every channel holds TRACK after
-                its flag. Each force must raise EvFalseLock with the hypothesis code of
-                the forced line and count it, and a carrier lock must hold from within 1 s
-                of the force to the end, with the last TRACK period on the carrier
+                its flag. Each force must raise EvFalseLock with a code other than the
+                carrier's and count it, no flag may come while the NCO is on the
+                carrier, and a carrier lock must hold from within 1 s of the force to the
+                end, with the last TRACK period on the carrier. The code of the first
+                flag and the lines the NCO visits are printed, not checked, because a
+                mirrored cross-product is a permitted choice (tg_sup specification, 3.5.6)
 falselock_short make test (backend_falselock): as falselock at 60 dB-Hz with K = 1 and a
                 sideband test window of 2304 ticks (25 ms). Channel 0 is forced onto the
                 upper sideband at 1.0 rad, 1 onto the lower sideband at 1.4 rad and 2 onto
                 +f_A +f_B, each 10 ms after TRACK, and 3 onto +f_A -f_B 4 ms after its
-                PULL_IN entry. Up to 450 ms
+                PULL_IN entry. The run ends once every forced channel holds TRACK with
+                phase lock on the carrier after its flag, or at 450 ms; a channel
+                undecided at 450 ms fails
 slip            make test (backend_slip): 1 kHz loop at 60 dB-Hz, one 1.0 rad tone,
                 Doppler offset uniform in +-60 kHz at 10 kHz/s moving inwards, K = 1.
                 20 ms after the first TRACK entry the baseband phase advances by exactly

@@ -326,9 +326,10 @@ test at every index from 0.2 to 1.4 rad while the lines are well above the noise
 the same power at every position, which moves the measured powers towards the flat carrier pattern near
 1.4 rad. A false lock there can then go unflagged at low C/N0, but a carrier lock is not moved.
 
-At a peak index near 1.8 rad J_0 and J_2 are nearly equal, so two cross-products that differ only in
-the sign of one tone give similar patterns at low C/N0. A wrong choice among them moves the NCO onto
-another line of the set, and the next test moves it on to the carrier.
+At a peak index near 1.8 rad J_0 and J_2 are nearly equal, so two hypotheses that differ only in the
+sign of one tone give similar patterns, and the positions +-f_k of that tone read swapped powers. A
+wrong choice among them steps the NCO onto another line, which need not be in the hypothesis set (the
+2f_k line, when +f_j +f_k is read as +f_j -f_k), and later tests must bring it to the carrier.
 
 If the fit is not the carrier, the lock is false. The supervisor raises EvFalseLock with the
 hypothesis code as its argument, counts it, steps the NCO by -o_h (``cmd.step``, step_freq = -sum n_k

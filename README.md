@@ -99,7 +99,7 @@ are listed under known issues with the target that measures them.
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force and back on the carrier; the +f1+f2 force in TRACK flagged with code 17 for 16 and not back on the carrier when the run ends (miss) | `make run-test T=backend_falselock` (run stopped at 340 ms) |
+| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN, 60 dB-Hz | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force, TRACK on the carrier 44, 121 and 137 ms after it; the +f1+f2 force in TRACK flagged with codes 17, 3 and 4, alternating between 2f2 and +f2, off the carrier when the 450 ms limit ends the run 305 ms after the force (undecided, miss) | `make run-test T=backend_falselock` |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 4 of 4, at 220, 310, 360 and 380 ms | `make trials-uc1 N=4` |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
@@ -224,16 +224,23 @@ reported without failing `make test` or `make mutants`.
   average over 256 updates per position, so after a slip of the I count the
   offset follows with a time constant of 256 x 2^n I symbols (2 s at
   1 ksym/s and a ratio of 8), which has not been measured.
-- backend_falselock: the two-tone channels (100 and 30 kHz at 1.8 rad,
-  60 dB-Hz) are now detected, at 95 and 102 ms, since the second-peak pass
-  also skips the pair lines of orders up to 3 (f1±3f2 and 3f1±f2 lay 6 dB
-  under the carrier and won the second peak). The +f1-f2 force in PULL_IN
-  is flagged with code 17 and cleared 90 ms after it. The +f1+f2 force in
-  TRACK is flagged with code 17 instead of 16, so the NCO is stepped onto
-  the 2f2 line and then onto +f2, and the run ends on that line at 340 ms
-  without carrier lock. Use case 2 with two tones has not been rerun with
-  the change. Planted faults M22, M23 and M38 in the sideband fit wait on
-  this test.
+- backend_falselock: the +f1+f2 force in TRACK on channel 2 (tones of 100
+  and 30 kHz at 1.8 rad, 60 dB-Hz) is flagged with code 17 (+f1-f2), which
+  steps the NCO onto the 2f2 line. The next test chooses the upper sideband
+  of the 30 kHz tone (code 3) and steps to +f2, and the test after it the
+  lower sideband (code 4), which steps back to 2f2. The NCO alternates
+  between the two lines and is off the carrier when the 450 ms limit ends
+  the run, 305 ms after the force, so the 1 s limit of use case 2 is
+  undecided there. Both wrong choices flip the sign of the 30 kHz tone,
+  whose positions ±f2 read swapped powers when J_0 and J_2 are close, and
+  they happen at 60 dB-Hz, not only at low C/N0. The sideband test needs a
+  way to tell the sign of such a tone (for example positions at ±2f_k) and
+  a hypothesis for the 2f_k lines. The other three forces were flagged and
+  back in TRACK on the carrier 44 to 137 ms after the force. The check now
+  follows the requirement (flagged with any code other than the carrier's
+  and cleared within 1 s) instead of asking for the forced line's code. Use
+  case 2 with two tones has not been rerun. Planted faults M22, M23 and M38
+  in the sideband fit wait on this test.
 - The sideband test of tg_sup (a_no_sample_while_busy) fails when a test
   is abandoned in the cycles after it took a sample and the next test's
   channel delivers a sample while the earlier tone steps are still
