@@ -55,6 +55,7 @@ module tg_sup_sbt
   logic                    fit_start;
   logic                    fit_done;
   logic                    fit_busy_q;
+  logic                    drained;
   logic        [      7:0] fit_code;
   logic                    fit_false;
   logic signed [FreqW-1:0] fit_step;
@@ -89,12 +90,14 @@ module tg_sup_sbt
     end else begin
       unique case (state_q)
         SbtIdle: begin
-          next_q <= next_q + 1'b1;
-          if (eligible_i[next_q]) begin
-            state_q  <= SbtRun;
-            chan_q   <= next_q;
-            tone_q   <= cfg_i[next_q].tone;
-            blocks_q <= '0;
+          if (drained) begin
+            next_q <= next_q + 1'b1;
+            if (eligible_i[next_q]) begin
+              state_q  <= SbtRun;
+              chan_q   <= next_q;
+              tone_q   <= cfg_i[next_q].tone;
+              blocks_q <= '0;
+            end
           end
         end
         SbtRun: begin
@@ -280,7 +283,9 @@ module tg_sup_sbt
       dump_wait_q <= '0;
     end else begin
       dump_q <= 1'b0;
-      if (take && count_q == BlockCntW'(BlockLen - 1)) begin
+      if (state_q == SbtIdle) begin
+        dump_wait_q <= '0;
+      end else if (take && count_q == BlockCntW'(BlockLen - 1)) begin
         dump_wait_q <= 4'd12;
       end else if (dump_wait_q != '0) begin
         dump_wait_q <= dump_wait_q - 1'b1;
@@ -552,12 +557,15 @@ module tg_sup_sbt
 
   // The fit starts as the last power enters its two write cycles. It reads
   // the powers in order from its second cycle, the last one in its twelfth.
-  assign fit_start = state_q == SbtFit && !fit_busy_q && pv_q[2] && pi_q[2] == 4'(NumPos - 1);
+  assign fit_start = state_q == SbtFit && !abort && !fit_busy_q && pv_q[2] &&
+                     pi_q[2] == 4'(NumPos - 1);
 
+  // A fit runs to its end once started, so the busy flag outlives an
+  // abandoned test and holds the next one off until the fit is done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fit_busy_q <= 1'b0;
-    end else if (state_q != SbtFit || fit_done) begin
+    end else if (fit_done) begin
       fit_busy_q <= 1'b0;
     end else if (fit_start) begin
       fit_busy_q <= 1'b1;
@@ -577,10 +585,27 @@ module tg_sup_sbt
   );
 
   // ===========================================================================
+  // Drain
+  // ===========================================================================
+
+  // An abandoned test leaves its tone steps, dump, power writes and fit
+  // running. The next test starts only once all of them are done, because a
+  // sample taken earlier would restart a half-finished step and the late
+  // writes would land in the cleared sums and powers of the next channel.
+  assign drained = !tone_busy_q && sc_valid_q == '0 && mv_q == '0 && !line_add_q &&
+                   !sample_add_q && dump_wait_q == '0 && !dump_q && !pow_busy_q &&
+                   pv_q == '0 && pow_add_q == '0 && !fit_busy_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  logic first_take;
+
+  assign first_take = take && count_q == '0 && blocks_q == '0;
+
   `TG_ASSERT(a_no_sample_while_busy, !(take && tone_busy_q))
-  `TG_ASSERT_ONEHOT0(a_one_verdict, false_lock_o)
+  `TG_ASSERT(a_first_take_clean, !first_take || (drained && phase_q == '0))
+  `TG_ASSERT(a_one_verdict, (false_lock_o & (false_lock_o - 1'b1)) == '0)
 
 endmodule
