@@ -333,7 +333,10 @@ another line of the set, and the next test moves it on to the carrier.
 If the fit is not the carrier, the lock is false. The supervisor raises EvFalseLock with the
 hypothesis code as its argument, counts it, steps the NCO by -o_h (``cmd.step``, step_freq = -sum n_k
 (f_k << 13) in frequency units) and re-enters PULL_IN at FLL_NARROW. A test whose channel left TRACK
-or changed its configuration before the end is discarded.
+or changed its configuration before the end is discarded. Its pending block dump is dropped, but the
+tone steps, power writes and fit that it has begun run to their end. The next test starts only after
+all of them are done, so that no sample, sum or power of the discarded test reaches the next channel.
+The wait is at most the fit time.
 
 The hypothesis codes are listed below. Codes run in this order over the enabled tones, skipping
 disabled ones.

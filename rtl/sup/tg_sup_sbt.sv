@@ -588,10 +588,11 @@ module tg_sup_sbt
   // Drain
   // ===========================================================================
 
-  // An abandoned test leaves its tone steps, dump, power writes and fit
-  // running. The next test starts only once all of them are done, because a
-  // sample taken earlier would restart a half-finished step and the late
-  // writes would land in the cleared sums and powers of the next channel.
+  // An abandoned test leaves its tone steps, power writes and fit running,
+  // and only its pending dump is dropped. The next test starts once all of
+  // them are done, because a sample taken earlier would restart a
+  // half-finished step and the late writes would land in the cleared sums
+  // and powers of the next channel.
   assign drained = !tone_busy_q && sc_valid_q == '0 && mv_q == '0 && !line_add_q &&
                    !sample_add_q && dump_wait_q == '0 && !dump_q && !pow_busy_q &&
                    pv_q == '0 && pow_add_q == '0 && !fit_busy_q;
@@ -600,12 +601,28 @@ module tg_sup_sbt
   // Assertions
   // ===========================================================================
 
-  logic first_take;
-
-  assign first_take = take && count_q == '0 && blocks_q == '0;
-
   `TG_ASSERT(a_no_sample_while_busy, !(take && tone_busy_q))
-  `TG_ASSERT(a_first_take_clean, !first_take || (drained && phase_q == '0))
   `TG_ASSERT(a_one_verdict, (false_lock_o & (false_lock_o - 1'b1)) == '0)
+  `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
+  `TG_ASSERT(a_tone_seq_range, !tone_busy_q || tone_seq_q < 3'(NumTone))
+  `TG_ASSERT(a_pow_idx_range, !pow_busy_q || pow_idx_q < 4'(NumPos))
+  `TG_ASSERT(a_dump_wait_range, dump_wait_q <= 4'd12)
+
+`ifndef SYNTHESIS
+  // nothing of an earlier test is in flight from a start to its first sample
+  logic fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+    end else if (state_q == SbtIdle) begin
+      fresh_q <= 1'b1;
+    end else if (take) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
+  `TG_ASSERT(a_fresh_test_drained, !(fresh_q && state_q != SbtIdle) || drained)
+`endif
 
 endmodule
