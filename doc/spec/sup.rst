@@ -442,3 +442,9 @@ first cycle only. The harness leaves ``demod_i``, ``band_step_i`` and ``band_cen
 and the proof treats them as free inputs like the others. The assertions that depend on the
 acquisition and event handshakes, and the mode assertions, are left to simulation, because the proof
 drives those inputs freely.
+
+``tg_sup_sbt`` asserts that no sample is taken while the tone steps of the sample before run, and that
+nothing of a discarded test is in flight when the next test starts. The proof in ``formal/sup_sbt``
+takes ``tg_sup_sbt`` alone, with the channel stream in the slot timing of tg_chan and every other input
+free, and the pattern fit and the sine generator replaced by free outputs. It proves both properties
+by k-induction of depth 20.

@@ -54,7 +54,7 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 | `make elab` | Yosys (read_slang) elaboration of both builds, failing on latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every registered test, prints `N passed, N failed` |
 | `make run-test T=name` | one test |
-| `make formal` | SymbiYosys proofs (acquisition queue bound, supervisor TRACK exit) |
+| `make formal` | SymbiYosys proofs (acquisition queue bound, supervisor TRACK exit, sideband test engine) |
 | `make coverage` | line, branch and cover-point coverage of the last `make test`, merged with verilator_coverage and lcov |
 | `make mutants` | the planted-fault table `dv/mutants.tsv`, each fault applied to a copy |
 | `make trials-uc1 N=100`, `trials-rms`, `trials-hold35`, `trials-gain`, `trials-fade`, `trials-narrow`, `trials-uc2`, `trials-falselock`, `trials-slip` | PM trials on the back-end bench, outside `make test` |
@@ -131,6 +131,7 @@ are listed under known issues with the target that measures them.
 | Register access, errors, commits, interrupts, stream, reset | against the register model | pass | `make test` (regs_*) |
 | Acquisition queue wait bound | at most 3 grants to others | proved, unbounded | `make formal` (acq_queue) |
 | Supervisor leaves TRACK after lock falls | within lock_count updates | proved, k-induction depth 4 | `make formal` (sup_exit) |
+| Sideband test engine takes no sample while its tone steps run, and nothing of a discarded test reaches the next | for every input the stream timing allows | proved, k-induction depth 20 | `make formal` (sup_sbt) |
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
@@ -241,12 +242,6 @@ reported without failing `make test` or `make mutants`.
   and cleared within 1 s) instead of asking for the forced line's code. Use
   case 2 with two tones has not been rerun. Planted faults M22, M23 and M38
   in the sideband fit wait on this test.
-- The sideband test of tg_sup (a_no_sample_while_busy) fails when a test
-  is abandoned in the cycles after it took a sample and the next test's
-  channel delivers a sample while the earlier tone steps are still
-  running. It was found by a random comparison of the unit against its
-  earlier version outside the repository, where both fail it at the same
-  cycle, and no test in the suite reaches it.
 - The sideband test keeps the carrier when its pattern alone explains 15/16
   of the measured power, so that a carrier lock at 1.4 rad is no longer
   moved onto a sideband. top_index14 now passes (no false-lock event, lock
