@@ -14,6 +14,9 @@ localparam int unsigned ScStatusFields = 5;  // per channel
 localparam real ScLockWithin = 0.4;  // line search, s
 localparam real ScLineHold = 0.07;  // settling and 40 ms of symbols, s
 localparam real ScTemplateHold = 0.8;
+localparam real ScStepAt = 0.45;  // UQPSK phase step, s
+localparam real ScStepHold = 0.125;  // settling, the 100 ms end window and a margin, s
+localparam real ScStepReturnBy = 0.8;  // latest TRACK return after the step, s
 localparam longint ScSoftGrace = 256;  // cycles after a mode change
 
 typedef struct packed {
@@ -29,6 +32,7 @@ int               sc_case_fd;
 sc_switch_t       sc_switches          [      $];
 real              sc_stop_hold_s = 0.0;
 longint           sc_cap_cycles = -1;
+longint           sc_hold_from = 0;
 longint           sc_good_from         [NumChan];
 logic       [3:0] sc_soft_mode         [NumChan];
 longint           sc_mode_changed      [NumChan];
@@ -194,14 +198,16 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     // phase steps across 0 to 180 degrees in UQPSK track at Es/N0 20 dB
     "uqpsk_step": begin
-      run_ms = 650.0;
+      run_ms         = 1.0e3 * (ScStepReturnBy + ScStepHold);
+      sc_stop_hold_s = ScStepHold;
+      sc_hold_from   = longint'(ScStepAt * Fs);
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModUqpsk, ScHighRate, sc_cn0_for(20.0, ScHighRate));
         trial               = int'(seed) - 1;
         angle               = 180.0 * (real'(NumChan * trial + c) + 0.5) / 16.0;
         angle               = angle - 180.0 * $floor(angle / 180.0);
-        signal[c].step_time = 0.45;
+        signal[c].step_time = ScStepAt;
         signal[c].step_rad  = angle * Pi / 180.0;
       end
     end
@@ -245,6 +251,9 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     $fdisplay(sc_case_fd, "stop_hold %.17g", sc_stop_hold_s);
     if (name inside {"bpsk_line", "qpsk_line", "uqpsk_line"} && !$test$plusargs("run_ms")) begin
       $fdisplay(sc_case_fd, "lock_within %.17g", ScLockWithin);
+    end
+    if (name == "uqpsk_step" && !$test$plusargs("run_ms")) begin
+      $fdisplay(sc_case_fd, "return_by %.17g", ScStepReturnBy);
     end
   end
 
@@ -313,7 +322,9 @@ end
 // The run ends at the next report wake-up of the main loop, which falls when
 // now reaches ReportCycles - 1 modulo ReportCycles, once every enabled
 // channel has held TRACK in COSTAS (PLL with phase lock in PM) for the hold
-// time, or once the lock limit has passed with a channel outside it.
+// time, or once the lock limit has passed with a channel outside it. In the
+// phase-step case the hold is counted from the step at the earliest, so a
+// channel that left TRACK after its step is judged only after its return.
 always @(posedge clk) begin
   longint latest;
   bit     all_good;
@@ -322,7 +333,7 @@ always @(posedge clk) begin
     for (int k = 0; k < NumChan; k++) sc_good_from[k] = 0;
   end else if (sc_stop_hold_s > 0.0 && now >= 0) begin
     if (sc_cap_cycles < 0) sc_cap_cycles = run_cycles;
-    latest   = 0;
+    latest   = sc_hold_from;
     all_good = 1'b1;
     for (int k = 0; k < NumChan; k++) begin
       if (cfg[k].enable) begin

@@ -488,32 +488,75 @@ def evaluate_fll(directory, checker):
     return ratios
 
 
-def evaluate_step(directory, checker):
-    """UQPSK phase steps: every channel ends on the 0 or 180 degree point."""
+def evaluate_step(directory, checker, window_s=0.1):
+    """UQPSK phase steps: every channel ends on the 0 or 180 degree point,
+    judged after its last return to TRACK in COSTAS."""
     info = load_bench(directory)
     case = load_case(directory)
     run_s = run_seconds(directory)
+    return_by = case.get("return_by")
     outcomes = {}
     for c in range(NUM_CHAN):
         track = load_track(directory, c)
         step = case["chan"][c]
-        label = f"seed {int(info['seed'])} chan {c} step {np.degrees(step['step_rad']):.1f} deg"
+        angle = np.degrees(step["step_rad"])
+        label = f"seed {int(info['seed'])} chan {c} step {angle:.1f} deg"
+        before = checker.failed
         costas = np.nonzero(track["mode"] == LOOP_COSTAS)[0]
         if len(costas):
             first, _ = folded_phase(track["error"][costas[0]:costas[0] + 1], 2)
             print(f"    {label}: first COSTAS tick at {track['n'][costas[0]] / FS * 1e3:.1f} ms "
                   f"with phase {first * 360:+.1f} deg on the 180 degree grid")
-        before = window(track, "n", (step["step_time"] - 0.05) * FS, step["step_time"] * FS)
-        in_track = len(before["n"]) > 0 and np.all(before["state"] == SUP_TRACK)
+        ahead = window(track, "n", (step["step_time"] - 0.05) * FS, step["step_time"] * FS)
+        in_track = len(ahead["n"]) > 0 and np.all(ahead["state"] == SUP_TRACK)
         checker.true(f"{label}: in TRACK before the step", in_track)
-        end = window(track, "n", (run_s - 0.1) * FS)
+
+        # loss and return after the step
+        after = window(track, "n", step["step_time"] * FS)
+        good = (after["state"] == SUP_TRACK) & (after["mode"] == LOOP_COSTAS)
+        out = np.nonzero(~good)[0]
+        loss = after["n"][out[0]] / FS if len(out) else None
+        entry = track_entry(track)
+        back = None if loss is None or entry is None or entry < loss else entry
+        outcome = {"angle": angle, "step": step["step_time"], "loss": loss, "back": back,
+                   "phase": None, "pass": False}
+        outcomes[c] = outcome
+        print(f"    {label}: step at {step['step_time'] * 1e3:.1f} ms, "
+              + ("TRACK in COSTAS held" if loss is None else
+                 f"left TRACK in COSTAS at {loss * 1e3:.1f} ms, "
+                 + ("not back" if back is None else f"back at {back * 1e3:.1f} ms")))
+        if not checker.true(f"{label}: TRACK in COSTAS at the end of the run",
+                            entry is not None and good[-1]):
+            continue
+        if loss is not None and return_by is not None:
+            checker.below(f"{label}: return to TRACK in COSTAS after the step, s", back,
+                          return_by)
+
+        # end window opens after the return has settled
+        opens = run_s - window_s
+        settled = entry + SETTLE_S
+        if not checker.true(f"{label}: end window opens {SETTLE_S * 1e3:.0f} ms after the "
+                            f"last TRACK entry", settled <= opens,
+                            f"entry {entry * 1e3:.1f} ms, window from {opens * 1e3:.1f} ms"):
+            continue
+        end = window(track, "n", opens * FS)
         mean, coherence = folded_phase(end["error"], 2)
-        outcomes[c] = mean * 360
-        checker.true(f"{label}: TRACK in the last 100 ms",
+        outcome["phase"] = mean * 360
+        checker.true(f"{label}: TRACK in the last {window_s * 1e3:.0f} ms",
                      len(end["n"]) > 0 and np.all(end["state"] == SUP_TRACK))
         checker.below(f"{label}: end phase on the 180 degree grid, deg", abs(mean * 360), 22.5)
         checker.above(f"{label}: coherence at the end", coherence, 0.5)
+        outcome["pass"] = checker.failed == before
     return outcomes
+
+
+def step_line(c, outcome):
+    def ms(value):
+        return "none" if value is None else f"{value * 1e3:.1f} ms"
+    phase = "-" if outcome["phase"] is None else f"{outcome['phase']:+.1f} deg"
+    return (f"chan {c} step {outcome['angle']:.1f} deg at {ms(outcome['step'])}, TRACK lost "
+            f"{ms(outcome['loss'])}, back {ms(outcome['back'])}, end phase {phase} on the 180 "
+            f"degree grid, {'pass' if outcome['pass'] else 'fail'}")
 
 
 def evaluate_hold(directory, checker, hold_s=10.0):
@@ -1207,8 +1250,8 @@ def trials(opts):
                       f"{ratio:.3f} (target within 15 % of 1)")
     elif opts.case == "uqpsk_step":
         for run in outcomes:
-            for c, phase in sorted(run.items()):
-                print(f"{opts.target}: chan {c} end phase {phase:+.1f} deg on the 180 degree grid")
+            for c, outcome in sorted(run.items()):
+                print(f"{opts.target}: {step_line(c, outcome)}")
     elif "residuals" in (outcomes[0] if outcomes else {}):
         residuals = np.array([r for run in outcomes for r in run["residuals"]])
         if len(residuals):
