@@ -101,8 +101,9 @@ trials-sc-fll: $(BUILD)/trial/backend/stamp
 	done; exit $$status
 
 # UQPSK phase steps at 16 angles across 0 to 180 degrees at 450 ms. Each run
-# ends 125 ms after the step, or after the last channel's return to TRACK if
-# later, and a channel still outside TRACK at 800 ms fails.
+# ends at the first 25 ms report point that falls 125 ms after the step, or
+# after the last channel's return to TRACK if later, and a channel still
+# outside TRACK at 800 ms fails.
 trials-sc-step: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_step --runs $(SC_STEP_RUNS) --out $(BUILD)/trials/sc_step \
 	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-step
