@@ -247,10 +247,10 @@ README until it has.
      - The plain product I·Q, whose mean ((P_I - P_Q)/2)·sin 2φ has no
        stable point at 90°, normalized like the PLL discriminator.
      - make trials-sc-step (one run of four angles from 50.6 to 84.4°):
-       UQPSK with Q 10 dB below I at 20 dB Es/N0, no end phase at 90°, every
-       one within 0.6° of the 0/180° grid. Two channels left TRACK after
-       their steps and came back after the end window opened, so the
-       check fails and the case needs a longer run. Open.
+       UQPSK with Q 10 dB below I at 20 dB Es/N0, no end phase at 90°,
+       every one within 0.2° of the 0/180° grid, the check passes. The
+       channels stepped by 73.1 and 84.4° left TRACK for about 102 ms and
+       were judged after their return. 12 of the 16 angles not yet run.
    * - DR19
      - Serious
      - With the UQPSK Q rate at the I rate over 2^n, a Q symbol can start at

@@ -109,7 +109,7 @@ are listed under known issues with the target that measures them.
 | Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed | `make test` (backend_qpsk_line) |
 | Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, TRACK at 151 to 244 ms, Q error rates 0.126 to 0.138 against 0.117 in theory, every check passed | `make test` (backend_uqpsk_line) |
 | UQPSK Q arm at ratios 1 to 8 | Q count equal to the I count over 2^n, Q value after its I value | equal, 5 cycles after | `make test` (backend_uqpsk_arm) |
-| UQPSK phase steps of 50.6 to 84.4° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, every end phase within 0.6° of the 0/180° grid; 2 of 4 channels left TRACK and were back 8 and 10 ms after the end window opened (check fails) | `make trials-sc-step SC_STEP_RUNS=1 SC_FIRST_SEED=2` |
+| UQPSK phase steps of 50.6 to 84.4° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, end phases 0.13, 0.12, 0.20 and 0.01° from the 0/180° grid; the 73.1 and 84.4° channels left TRACK for COAST 6.1 ms after the step, were back at 558.2 and 560.3 ms and were judged after their return | `make trials-sc-step SC_STEP_RUNS=1 SC_FIRST_SEED=2` |
 | BPSK to QPSK commit and back in TRACK, 256 ksym/s, 60 dB-Hz (DR22) | no phase step or lock loss | 2 of 4 kept TRACK, phase excursion 0.0048 cycles; 2 lost lock 7.8 and 12 ms into QPSK (miss) | `make trials-sc-commit` |
 | Template search, BPSK at 1 ksym/s, 35 dB-Hz | lock from ±250 kHz at 10 kHz/s | 0 of 4 detected in 466 ms, run stopped (miss) | `make trials-sc-template` |
 | Soft-symbol records from the ADC port, PM with an 8 ksym/s subcarrier | header, count, timestamp and data against the plant | 0 errors in 608 symbols, record age 30.8 to 31.3 symbols | `make test` (top_subc) |
@@ -192,11 +192,12 @@ reported without failing `make test` or `make mutants`.
   made before the bench kept its switches in time order, so channels 1 to 3
   switched at 600 to 620 ms instead of 460 to 480 ms.
 - In the UQPSK phase-step trial (DR18, `make trials-sc-step
-  SC_STEP_RUNS=1 SC_FIRST_SEED=2`, one run of four angles from 50.6 to
-  84.4°) no end phase was at 90° (every one within 0.6° of the 0/180°
-  grid), but channels 2 and 3 left TRACK 6 ms after their steps and were
-  back at 558 and 560 ms, after the 100 ms end window had opened, so the
-  check fails. The case needs a run of about 750 ms.
+  SC_STEP_RUNS=1 SC_FIRST_SEED=2`) the channels stepped by 73.1 and 84.4°
+  leave TRACK for COAST 6.1 ms after the step and return about 102 ms
+  later. They end on the 0/180° grid and the check passes. Only 4 of the
+  16 angles of the target have been run, none closer to 90° than 84.4°. A
+  channel that left TRACK more than 125 ms after its step, once the others
+  had held, would not keep the run open.
 - The FLL gain (`trials-sc-fll`, DR17, about 5 hours per modulation here),
   the BER figure (`trials-sc-ber`), `make top-bpsk` and
   `trials-sc-line45` have not been run. The QPSK hold (`trials-sc-hold`,
