@@ -869,7 +869,10 @@ trials-sc-ber         BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB, BER with Clopper-
 trials-sc-fll         wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
                       gain within 15 % of the value at 60 dB-Hz
 trials-sc-step        UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
-                      degrees, none ends at 90 degrees
+                      degrees at 450 ms, none ends at 90 degrees. A run ends once every
+                      channel has held TRACK in COSTAS for 125 ms after the later of
+                      its step and its last return, at most at 800 ms, and each end
+                      phase is judged over the last 100 ms
 trials-sc-hold        QPSK at 35 dB-Hz and 1 ksym/s held in TRACK for 13.5 s, lock metric
                       locked and in a 30 dB fade
 trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event and a phase
