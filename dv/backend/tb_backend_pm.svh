@@ -10,13 +10,13 @@ localparam real DdsClock = 400.0e6;
 localparam int unsigned SidebandTestTicks = 2304;  // 72 blocks, 25 ms per test
 
 real pm_dds_dwell_s;  // dds_chan rotation period, 0 keeps channel 0
-real pm_commit_after_s;  // bandwidth commit after the first TRACK entry
+real pm_commit_hold_s;  // time in TRACK at the configured bandwidth before the commit
 loop_bw_e pm_commit_bw;
 real pm_index_time_s[NumChan];  // programmed tone index change, -1 none
 real pm_index_rad[NumChan];
 int pm_case_fd;
 int pm_dds_fd;
-longint pm_track_cycle[NumChan];
+longint pm_ready_cycle[NumChan];
 bit pm_committed[NumChan];
 bit pm_index_done[NumChan];
 
@@ -62,10 +62,10 @@ endfunction
 
 // settings of the built-in cases, and the case file of every run
 function automatic void pm_defaults();
-  pm_dds_dwell_s    = 0.0;
-  pm_commit_after_s = -1.0;
-  pm_commit_bw      = Bw10;
-  pm_dds_fd         = 0;
+  pm_dds_dwell_s   = 0.0;
+  pm_commit_hold_s = -1.0;
+  pm_commit_bw     = Bw10;
+  pm_dds_fd        = 0;
   for (int c = 0; c < NumChan; c++) begin
     pm_index_time_s[c] = -1.0;
     pm_index_rad[c]    = 0.0;
@@ -143,12 +143,13 @@ function automatic bit configure_pm(string name, tb_random rng, inout real run_m
       end
     end
 
-    // bandwidth commit to 10 Hz 30 ms after TRACK, from 300 Hz and from 100 Hz
+    // bandwidth commit to 10 Hz from 300 Hz and from 100 Hz, each 30 ms after the
+    // loop has applied the configured bandwidth in TRACK
     "narrow": begin
-      run_ms            = 1100.0;
-      case_k_log2       = 1;
-      pm_commit_after_s = 0.03;
-      pm_commit_bw      = Bw10;
+      run_ms           = 1100.0;
+      case_k_log2      = 1;
+      pm_commit_hold_s = 0.03;
+      pm_commit_bw     = Bw10;
       for (int c = 0; c < NumChan; c++) begin
         pm_doppler(rng, c, 100.0e3, 10.0e3);
         signal[c].cn0_db = 38.0;
@@ -228,7 +229,7 @@ end
 always @(negedge clk) begin
   if (!rst_n) begin
     for (int c = 0; c < NumChan; c++) begin
-      pm_track_cycle[c] = -1;
+      pm_ready_cycle[c] = -1;
       pm_committed[c]   = 1'b0;
       pm_index_done[c]  = 1'b0;
     end
@@ -240,12 +241,15 @@ always @(negedge clk) begin
     end
 
     for (int c = 0; c < NumChan; c++) begin
-      // bandwidth commit a set time after the first TRACK entry
-      if (pm_commit_after_s >= 0.0 && !pm_committed[c]) begin
-        if (pm_track_cycle[c] < 0 && chan_status[c].state == SupTrack) begin
-          pm_track_cycle[c] = now;
-        end else if (pm_track_cycle[c] >= 0 &&
-                     now - pm_track_cycle[c] >= longint'(pm_commit_after_s * Fs)) begin
+      // Time the commit from the applied bandwidth in the status, because the
+      // loop enters PLL at 300 Hz and reaches a narrower configured bandwidth
+      // only at its own step. The hold starts again whenever it is lost.
+      if (pm_commit_hold_s >= 0.0 && !pm_committed[c]) begin
+        if (chan_status[c].state != SupTrack || chan_status[c].loop.bw != cfg[c].loop.bw) begin
+          pm_ready_cycle[c] = -1;
+        end else if (pm_ready_cycle[c] < 0) begin
+          pm_ready_cycle[c] = now;
+        end else if (now - pm_ready_cycle[c] >= longint'(pm_commit_hold_s * Fs)) begin
           cfg[c].loop.bw  = pm_commit_bw;
           pm_committed[c] = 1'b1;
           pm_note($sformatf("commit %0d %0d %0d", c, now + 1, pm_commit_bw));

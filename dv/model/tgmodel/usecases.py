@@ -371,8 +371,9 @@ def evaluate_narrow(directory, checker, observe_s=0.2):
         track = load_track(directory, c)
         bandwidth = BANDWIDTHS[info["chan"][c]["bw"]]
         name = f"narrow {bandwidth:g} Hz to 10 Hz, {label(directory, c, params)}"
-        if not checker.true(f"{name}: commit made 30 ms after TRACK", c in commits):
-            misses.append(f"{name}: never in TRACK, no commit")
+        if not checker.true(f"{name}: commit made 30 ms into TRACK at the configured bandwidth",
+                            c in commits):
+            misses.append(f"{name}: no commit, configured bandwidth never held in TRACK")
             continue
         start = (commits[c] - CHAN_DELAY) / FS
         after = window(track, start)
