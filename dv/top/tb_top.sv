@@ -33,6 +33,7 @@ module tb_top;
   localparam logic [15:0] SetMode = 16'h0000;
   localparam logic [15:0] SetNominalLo = 16'h0004;
   localparam logic [15:0] SetNominalHi = 16'h0008;
+  localparam logic [15:0] SetAcqCtrl = 16'h000C;
   localparam logic [15:0] SetToneFreq = 16'h0060;
   localparam logic [15:0] SetToneAid = 16'h0064;
   localparam logic [15:0] SetToneLevel = 16'h0068;
@@ -44,6 +45,7 @@ module tb_top;
   localparam int unsigned MaxPlant = NumChan;
   localparam real NoiseRms = 0.1;  // before the VGAs
   localparam real DdsRef = 400.0e6;
+  localparam logic [31:0] AcqCtrlWeak = 32'h0002_057D;  // 1405 bins, four frames per look
 
   // ===========================================================================
   // Clock, reset and design
@@ -575,6 +577,13 @@ module tb_top;
       "range": begin
         run_range(count_lo, count_index, start_cycle, locked_at);
         run_cycles = cycle;
+      end
+      "uc1": begin
+        // four frames per look, as in the back-end use case 1 trials
+        configure_channel(0, Bw100, 5'b00001, 1'b0);
+        master.write(set_addr(ShadowBase, 0, SetAcqCtrl), AcqCtrlWeak);
+        start_all(4'b0001, start_cycle);
+        master.read_check(set_addr(ActiveBase, 0, SetAcqCtrl), AcqCtrlWeak);
       end
       default: begin
         configure_channel(0, Bw100);
