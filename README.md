@@ -256,11 +256,20 @@ reported without failing `make test` or `make mutants`.
   at 255 ms and the wide FLL wandered up to 1 kHz from the carrier and
   switched between FLL_WIDE and FLL_NARROW five times before PLL at 367 ms,
   so lock came 20 ms inside the limit.
-- `trials-narrow` commits 30 ms after TRACK, before the loop's own step
-  from 300 to 100 Hz, so the channels meant to narrow from 100 Hz narrow
-  from 300 Hz. Its check of the bandwidth at the commit fails until the
-  bench times the commit from the configured bandwidth (found by reading
-  the timings of another run, not by a narrow run).
+- `trials-narrow` now times each commit from the bandwidth in the
+  channel status: a channel commits 30 ms after its configured bandwidth
+  (300 or 100 Hz) has been applied in TRACK, so the 100 Hz channels wait
+  for the loop's own step from 300 Hz. The trial bench builds with the
+  change, but `trials-narrow` has not been run.
+- `make top-uc1` (seed 7, carrier +208.5 kHz at -10 kHz/s, 38 dB-Hz) stayed
+  in SEARCH to the end of its 450 ms run without phase lock (0 of 36
+  records locked). The bench had left ACQ_CTRL at its reset value of one
+  frame per look, while the use case 1 trials search with four. The bench
+  now sets four frames per look for this case, and the trial has not been
+  rerun (one run takes about 73 minutes here). In that run the records'
+  phase-lock bit was set in 11 of 36 records while the channel was in
+  SEARCH, and the specification does not say what the bit shows before
+  PULL_IN.
 - Band edges (DR4): a recentre now reports the carrier, not the candidate,
   and test positions outside the band are left out of the pattern test. The
   reference model gives one recentre in 40 of 40 runs of the four edge
@@ -280,7 +289,7 @@ reported without failing `make test` or `make mutants`.
   after the recentre change, `backend-sweep`, `backend-index14`, the
   four-loop `trials-fade`, `trials-uc2` (4 of 200), `trials-falselock`
   (2 of 100), `make top-corners`, `top-commits`, `top-uc5-imbalance`,
-  `top-range` with its 300 ms hold and `top-uc1`. The fade figure has 4 trials of an earlier case
+  `top-range` with its 300 ms hold and `top-uc1` after the bench change to four frames per look. The fade figure has 4 trials of an earlier case
   against the 100 of the acceptance. The trial bench (no coverage, X fast)
   runs about 1.75 times faster and gives output files identical to the test
   bench, but its runs are not checked with unique X.
