@@ -300,14 +300,23 @@ module tg_cloop_symind
     logic lock_full;
     logic lag_full;
     logic ferr_full;
-    logic ferr_near;
+    logic ferr_set;
+    logic ferr_hold;
+    logic fmetric_pass;
+    logic freq_keep;
 
     // filters at full length
-    assign flag_we   = valid16_i && chan16_i == ChanW'(c);
+    assign flag_we = valid16_i && chan16_i == ChanW'(c);
     assign lock_full = lock_fill_i[c] >= FillW'(2 ** (LockShift - 1));
-    assign lag_full  = lag_fill_i[c] >= FillW'(2 ** (LagShift - 1));
+    assign lag_full = lag_fill_i[c] >= FillW'(2 ** (LagShift - 1));
     assign ferr_full = ferr_fill_q[c] >= FerrFillW'(1 << (fshift16_q - 4'd1));
-    assign ferr_near = ferr_abs16_q <= (freq_lock_o[c] ? FreqHold : FreqSet);
+    assign ferr_set = ferr_abs16_q <= FreqSet;
+    assign ferr_hold = ferr_abs16_q <= FreqHold;
+    assign fmetric_pass = fmetric_d_q[16] >= $signed(flock_thr_i[c]);
+
+    // Phase lock alone holds freq_lock. In QPSK near 5 dB Es/N0 the noise of
+    // E and of the cos metric crosses their levels in a large share of symbols.
+    assign freq_keep = freq_lock_o[c] && (phase_lock_o[c] || (fmetric_pass && ferr_hold));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -327,9 +336,7 @@ module tg_cloop_symind
         lock_metric_o[c] <= metric16;
         ready_o[c] <= lock_full && lag_full && ferr_full;
         phase_lock_o[c] <= lock_full && metric16 >= lock_hold;
-        freq_lock_o[c] <= lag_full && ferr_full && ferr_near && fmetric_d_q[16] >= $signed(
-            flock_thr_i[c]
-        );
+        freq_lock_o[c] <= lag_full && ferr_full && ((fmetric_pass && ferr_set) || freq_keep);
         // (1 - m) / 2 in BPSK and UQPSK, (1 - m) / 8 in QPSK, Q4.12
         phase_var_o[c] <= (mod16_i == ModQpsk) ? var_full >> 5 : var_full >> 3;
       end
