@@ -514,10 +514,15 @@ as a running mean at a load. freq_lock is set at a symbol when all of the follow
 
 * the lag filter has taken 128 lag products and E has taken 2^(f - 1) symbols,
 * the cos metric is at least ``cfg.loop.flock_thr``,
-* abs(E) <= 2^-5, or abs(E) <= 2^-4 while freq_lock is already set.
+* abs(E) <= 2^-5.
+
+Once set, freq_lock is held at every symbol while phase_lock is set, or while the cos metric is at
+least ``cfg.loop.flock_thr`` and abs(E) <= 2^-4. A restart of the symbol path clears it. While
+phase_lock is low, for example for the first 256 symbols after the lock filter starts again, only the
+second condition holds it.
 
 The threshold on E is a frequency threshold that scales with the symbol rate, abs(df) <= Rs / (64 pi
-P), and twice that for the hold. The following table gives the values.
+P) for the set and twice that for the hold on E. The following table gives the values.
 
 ============ ============ ================ ================
 Rate         Modulation   Set below        Held below
@@ -528,13 +533,44 @@ Rate         Modulation   Set below        Held below
 1 ksym/s     BPSK, UQPSK  2.5 Hz           5.0 Hz
 ============ ============ ================ ================
 
-From the noise of the lag products, E is estimated to carry about 0.009 rms (180 Hz) at 256 ksym/s
-and an Es/N0 of 6 dB in BPSK, so the set level is 3.5 standard deviations and the hold level 7 from a
-zero error. At 1 ksym/s the lag filter dominates and E is estimated at about 0.03 rms at an Es/N0 of
-5 dB, close to the set level, so freq_lock is slow to set there. These noise figures are estimates and
-have not been measured. Because E is a sine, it also passes near df = k Rs / P.
-The cos metric rejects the odd multiples, and the FLLs of 3.4.10.1 keep the correct sign only up to
-Rs / (2P), so the narrow FLL never settles at an even multiple from the residual of a search.
+The hold through phase_lock is needed because the noise of E and of the cos metric grows with P. The
+following table gives both at zero phase and frequency error, with the share of symbols at which each
+hold condition fails. The figures come from 4 x 10^5 model symbols per point (``make
+sc-freq-lock-noise``) with lock_thr and flock_thr at 0.5 and the UQPSK Q arm 10 dB below I. The
+shift f = 4 applies at 1 ksym/s (35 dB-Hz is 5 dB Es/N0) and f = 12 at 256 ksym/s (60 dB-Hz is
+5.9 dB).
+
+=========== ======== ==== ======== =============== ================ ========== ===============
+Modulation  Es/N0    f    E rms    abs(E) > 2^-4   cos < flock_thr  Hold on E  Hold with
+                                                                    fails      phase_lock fails
+=========== ======== ==== ======== =============== ================ ========== ===============
+BPSK        5 dB     4    0.043    0.152           0                0.152      none
+BPSK        5.9 dB   12   0.0077   0               0                0          none
+QPSK        5 dB     4    0.43     0.887           0.076            0.888      none
+QPSK        5.9 dB   12   0.071    0.421           0.010            0.427      none
+UQPSK       5 dB     4    0.081    0.425           0                0.426      none
+UQPSK       5.9 dB   12   0.016    0               0                0          none
+=========== ======== ==== ======== =============== ================ ========== ===============
+
+Shares are of the symbols, and none means no symbol of the run. The hold on E alone fails at a large
+share of the symbols in QPSK at both rates and in BPSK and UQPSK at 1 ksym/s, while the hold with
+phase_lock did not fail at any symbol. The lock metric has a standard deviation of about 0.09 in QPSK at
+5 dB, which puts its hold level of 0.375 about 7 standard deviations below the locked mean of 1.0.
+
+The hold through phase_lock does not keep a frequency error that COSTAS cannot close. With the loop
+open and a frequency error of P df Ts between 0.0005 and 0.04 (the cycles by which z turns per
+symbol), phase_lock fell within 311 to 820 symbols in every model run, which covered all three
+modulations at 5, 5.9 and 15.9 dB. The set level of E corresponds to P df Ts = 0.005, so phase_lock
+is the tighter frequency test. After phase_lock has fallen, freq_lock follows the hold on E.
+
+In QPSK near 5 dB the set condition refuses a frequency error only in the mean. At P df Ts = 0.04
+(E = 0.25, eight times the set level) abs(E) and the cos metric pass the set at 8.0 % of the symbols
+with f = 12 and 4.7 % with f = 4. Such a freq_lock is held only by the hold on E, because phase_lock
+does not stay set at that error, and that hold fails at most symbols at this noise.
+
+Because E is a sine, it also passes near df = k Rs / P. The cos metric rejects the odd multiples, and
+the FLLs of 3.4.10.1 keep the correct sign only up to Rs / (2P), so the narrow FLL never settles at an
+even multiple from the residual of a search.
 
 3.4.10.6 Slips and Modulation Changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

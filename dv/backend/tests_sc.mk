@@ -77,8 +77,10 @@ trials-sc-template: $(BUILD)/trial/backend/stamp
 sc-template-looks:
 	$(PYTHON) -m tgmodel.sc template-looks --looks 60 --cn0 35 38 41 $(SC_LOOKS_ARGS)
 
-# noise of the symbol frequency error E against the freq_lock levels, on model
-# symbols at Es/N0 5, 5.9 and 15.9 dB with the E filter shifts of 1 and 256 ksym/s
+# noise of the symbol frequency error E, the cos metric and the lock metric
+# against the freq_lock hold terms, on model symbols at Es/N0 5, 5.9 and 15.9 dB
+# with the E filter shifts of 1 and 256 ksym/s, and the release of freq_lock
+# when the carrier turns away with the loop open
 .PHONY: sc-freq-lock-noise
 sc-freq-lock-noise:
 	$(PYTHON) -m tgmodel.sc freq-lock-noise

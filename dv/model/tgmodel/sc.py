@@ -39,6 +39,8 @@ BER_TARGET = 1e-3
 BER_LOSS_DB = 0.5
 FLL_GAIN_TOLERANCE = 0.15  # symbol FLLs from Es/N0 5 dB
 FADE_S = 12.0              # qpsk_hold fade of channel 3
+SYM_LAG_SHIFT = 8          # lag filter of the symbol indicators
+SYM_LOCK_SHIFT = 9         # lock filter of the symbol indicators
 
 # =============================================================================
 # Theory
@@ -1141,32 +1143,96 @@ def template_looks(opts):
     return 0
 
 
+def indicator_symbols(rng, name, es_n0_db, count, ratio_db, step):
+    """Model symbols of one modulation at unit energy, with the carrier turning
+    by step cycles per symbol, and the data-free z of each."""
+    if name == "qpsk":
+        data = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+    elif name == "uqpsk":
+        share_q = 1 / (1 + 10 ** (ratio_db / 10))
+        data = (np.sqrt(1 - share_q) * rng.choice([-1.0, 1.0], count)
+                + 1j * np.sqrt(share_q) * rng.choice([-1.0, 1.0], count))
+    else:
+        data = rng.choice([-1.0, 1.0], count) + 0j
+    noise = np.sqrt(0.5 / 10 ** (es_n0_db / 10))
+    y = data + noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    y = y * np.exp(2j * np.pi * step * np.arange(count))
+    return -y ** 4 if name == "qpsk" else y ** 2
+
+
+def indicator_terms(z, shift):
+    """Frequency error E, cos metric and lock metric L of the symbol
+    indicators, with the input limits of the symbol filters."""
+    lag = z[1:] * np.conj(z[:-1])
+    lag = np.clip(lag.real, -256, 256) + 1j * np.clip(lag.imag, -256, 256)
+    gain = 2.0 ** -SYM_LAG_SHIFT
+    lag_filtered = lfilter([gain], [1, gain - 1], lag)
+    cos_metric = np.real(lag_filtered) / np.abs(lag_filtered)
+    gain = 2.0 ** -shift
+    error = lfilter([gain], [1, gain - 1], np.imag(lag_filtered) / np.abs(lag_filtered))
+    gain = 2.0 ** -SYM_LOCK_SHIFT
+    lock = lfilter([gain], [1, gain - 1], np.clip(np.real(z[1:]), -128, 128))
+    return error, cos_metric, lock
+
+
 def freq_lock_noise(opts):
     """Frequency error E of the symbol indicators on model symbols at zero
     phase and frequency error, formed as the specification states (lag
-    products of z = y^P, lag filter with shift 8, E filter with shift f), and
-    the share of symbols at which abs(E) exceeds the set and hold levels."""
+    products of z = y^P, lag filter with shift 8, E filter with shift f), the
+    share of symbols at which abs(E) exceeds the set and hold levels, and the
+    share at which each hold term of freq_lock fails."""
     rng = np.random.default_rng(opts.seed)
     count = opts.symbols
-    print(f"freq_lock noise: {count} model symbols per point, seed {opts.seed}")
+    warm = 2 ** 15
+    lock_hold = opts.lock_thr - opts.lock_thr / 4
+    print(f"freq_lock noise: {count} model symbols per point, seed {opts.seed}, cos metric "
+          f"threshold {opts.flock_thr:g}, lock metric hold level {lock_hold:g}, UQPSK Q arm "
+          f"{opts.ratio_db:g} dB below I")
     for name, es_n0_db, shift in ((m, e, f) for m in opts.modulation for e in opts.es_n0
                                   for f in opts.shift):
-        if name == "qpsk":
-            data = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
-        else:
-            data = rng.choice([-1.0, 1.0], count) + 0j
-        noise = np.sqrt(0.5 / 10 ** (es_n0_db / 10))
-        y = data + noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
-        z = -y ** 4 if name == "qpsk" else y ** 2
-        lag = z[1:] * np.conj(z[:-1])
-        gain = 2.0 ** -8
-        lag_filtered = lfilter([gain], [1, gain - 1], lag)
-        gain = 2.0 ** -shift
-        error = lfilter([gain], [1, gain - 1], np.imag(lag_filtered) / np.abs(lag_filtered))
-        error = error[2 ** 14:]
+        z = indicator_symbols(rng, name, es_n0_db, count + warm, opts.ratio_db, 0.0)
+        error, cos_metric, lock = (term[warm:] for term in indicator_terms(z, shift))
+        near = np.abs(error) <= 2 ** -4
+        old_hold = near & (cos_metric >= opts.flock_thr)
+        phase_hold = lock >= lock_hold
         print(f"  {name.upper()} Es/N0 {es_n0_db:g} dB, f = {shift}: E {np.std(error):.4f} rms, "
               f"beyond 2^-5 at {np.mean(np.abs(error) > 2 ** -5):.3f} and beyond 2^-4 at "
-              f"{np.mean(np.abs(error) > 2 ** -4):.3f} of the symbols")
+              f"{np.mean(~near):.3f} of the symbols, cos metric below threshold at "
+              f"{np.mean(cos_metric < opts.flock_thr):.4f}, E and cos hold fails at "
+              f"{np.mean(~old_hold):.4f}, L mean {np.mean(lock):.3f} and {np.std(lock):.3f} rms, "
+              f"below hold at {np.mean(~phase_hold):.2g}, hold with phase lock fails at "
+              f"{np.mean(~(old_hold | phase_hold)):.2g}")
+
+    # Release after the carrier moves away: the filters start from their lock
+    # state and the carrier then turns by a fixed step, the loop being open.
+    print(f"freq_lock release with an open loop, {opts.release_symbols} symbols after lock, "
+          f"phase_lock latched until the lock metric first falls below its hold level")
+    for name, es_n0_db, shift in ((m, e, f) for m in opts.modulation for e in opts.es_n0
+                                  for f in opts.shift):
+        power = 4 if name == "qpsk" else 2
+        for step in opts.step:
+            locked = indicator_symbols(rng, name, es_n0_db, warm, opts.ratio_db, 0.0)
+            turning = indicator_symbols(rng, name, es_n0_db, opts.release_symbols,
+                                        opts.ratio_db, step / power)
+            error, cos_metric, lock = (term[warm:] for term in
+                                       indicator_terms(np.concatenate([locked, turning]), shift))
+            old_hold = (np.abs(error) <= 2 ** -4) & (cos_metric >= opts.flock_thr)
+            phase_hold = lock >= lock_hold
+            phase_fails = np.flatnonzero(~phase_hold)
+            phase_end = phase_fails[0] if len(phase_fails) else len(lock)
+            phase_lock = np.arange(len(lock)) < phase_end
+            set_pass = (np.abs(error) <= 2 ** -5) & (cos_metric >= opts.flock_thr)
+            settled = 2 ** (shift + 2)
+
+            def first_fail(hold):
+                fails = np.flatnonzero(~hold)
+                return str(fails[0]) if len(fails) else f"none in {len(hold)}"
+
+            print(f"  {name.upper()} Es/N0 {es_n0_db:g} dB, f = {shift}, P df Ts = {step:g} "
+                  f"(E {np.sin(2 * np.pi * step):.4f}): phase_lock falls after {phase_end} "
+                  f"symbols, E and cos hold fails after {first_fail(old_hold)}, hold with "
+                  f"phase lock fails after {first_fail(old_hold | phase_lock)}, set passes at "
+                  f"{np.mean(set_pass[settled:]):.3f} of the symbols once E has settled")
     return 0
 
 
@@ -1248,11 +1314,17 @@ def main(argv=None):
     looks.add_argument("--seed", type=int, default=1)
     noise = sub.add_parser("freq-lock-noise",
                            help="noise of the frequency error E on model symbols")
-    noise.add_argument("--modulation", nargs="+", default=["bpsk", "qpsk"],
-                       choices=["bpsk", "qpsk"])
+    noise.add_argument("--modulation", nargs="+", default=["bpsk", "qpsk", "uqpsk"],
+                       choices=["bpsk", "qpsk", "uqpsk"])
     noise.add_argument("--es-n0", type=float, nargs="+", default=[5.0, 5.9, 15.9])
     noise.add_argument("--shift", type=int, nargs="+", default=[4, 12])
     noise.add_argument("--symbols", type=int, default=400000)
+    noise.add_argument("--ratio-db", type=float, default=10.0)
+    noise.add_argument("--lock-thr", type=float, default=0.5)
+    noise.add_argument("--flock-thr", type=float, default=0.5)
+    noise.add_argument("--step", type=float, nargs="+",
+                       default=[0.0005, 0.001, 0.005, 0.01, 0.02, 0.04])
+    noise.add_argument("--release-symbols", type=int, default=2 ** 16)
     noise.add_argument("--seed", type=int, default=1)
     opts = parser.parse_args(argv)
 
