@@ -286,7 +286,10 @@ README until it has.
      - Indicator cos Pφ from a separately filtered Re(y^P) over S^P. It reads
        0.41 at the same point and -0.82 in the UQPSK 90° state.
      - Not yet run. QPSK held in TRACK for 10 s at 35 dB-Hz and 1 ksym/s,
-       indicator measured locked and unlocked.
+       indicator measured locked and unlocked. freq_lock is also held
+       while phase_lock is set. On model symbols (make
+       sc-freq-lock-noise) that hold failed at none of 4x10^5 in QPSK at
+       5 dB Es/N0 and 1 ksym/s, where the hold on E alone failed at 89 %.
    * - DR22
      - Moderate
      - The QPSK error I·sign(Q) - Q·sign(I) is -√2·sin φ while the BPSK error
@@ -297,7 +300,10 @@ README until it has.
      - make trials-sc-commit: BPSK to QPSK commit and back in TRACK at
        256 ksym/s and 60 dB-Hz. Two of four channels kept TRACK with a phase
        excursion of 0.0048 cycles, and two lost lock 7.8 and 12 ms into QPSK
-       with freq_lock low while the phase held. Open.
+       with freq_lock low while the phase held. freq_lock is now also
+       held while phase_lock is set (model: the hold on E alone failed at
+       43 % of QPSK symbols at 5.9 dB Es/N0, the new hold at none). Not
+       rerun with that rule. Open.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered

@@ -183,14 +183,23 @@ reported without failing `make test` or `make mutants`.
   12 ms into QPSK with freq_lock low while the phase held within 0.001
   cycles, and came back to TRACK at 628 ms. Channels 2 and 3 kept TRACK
   with a phase excursion of 0.0048 cycles. The symbol frequency error E of
-  QPSK at 5.9 dB Es/N0 is 0.075 rms in the model (`make
-  sc-freq-lock-noise`) and above the hold level of 2^-4 in 43 % of
-  symbols, which would also fail the QPSK hold of DR21, so the freq_lock
-  levels of tg_cloop need a rule for QPSK below about 10 dB Es/N0. In the
+  QPSK at 5.9 dB Es/N0 is 0.071 rms in the model (`make
+  sc-freq-lock-noise`), so the hold on E and the cos metric failed at 43 %
+  of symbols. freq_lock is now also held while phase_lock is set, and on
+  model symbols the hold then failed at none of 4x10^5 in BPSK, QPSK or
+  UQPSK at 5 and 5.9 dB Es/N0 (the old hold failed at 15 to 89 % at
+  1 ksym/s). `make trials-sc-commit` and the QPSK hold of DR21 have not
+  been run with the new rule. The line tests backend_bpsk_line and
+  backend_qpsk_line passed on it when run outside the test runner. In the
   same run channel 0 reported no commit event for either switch, while
   channels 1 to 3 reported theirs 3 cycles after each switch. The run was
   made before the bench kept its switches in time order, so channels 1 to 3
   switched at 600 to 620 ms instead of 460 to 480 ms.
+- In QPSK near 5 dB Es/N0 the freq_lock set test refuses a frequency
+  error only in its mean: at eight times the set level (P df Ts = 0.04) it
+  passes at 8 % of symbols (`make sc-freq-lock-noise`). Such a freq_lock is
+  held then only by the hold on E, which fails at most symbols at that
+  noise, until phase_lock sets.
 - In the UQPSK phase-step trial (DR18, `make trials-sc-step
   SC_STEP_RUNS=1 SC_FIRST_SEED=2`) the channels stepped by 73.1 and 84.4°
   leave TRACK for COAST 6.1 ms after the step and return about 102 ms
