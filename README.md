@@ -191,7 +191,7 @@ reported without failing `make test` or `make mutants`.
   1 ksym/s). `make trials-sc-commit` and the QPSK hold of DR21 have not
   been run with the new rule. The line tests backend_bpsk_line and
   backend_qpsk_line passed on it when run outside the test runner. In the
-  same run channel 0 reported no commit event for either switch, while
+  earlier commit run channel 0 reported no commit event for either switch, while
   channels 1 to 3 reported theirs 3 cycles after each switch. The run was
   made before the bench kept its switches in time order, so channels 1 to 3
   switched at 600 to 620 ms instead of 460 to 480 ms.
