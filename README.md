@@ -101,7 +101,7 @@ are listed under known issues with the target that measures them.
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
 | Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN, 60 dB-Hz | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force, TRACK on the carrier 44, 121 and 137 ms after it; the +f1+f2 force in TRACK flagged with codes 17, 3 and 4, alternating between 2f2 and +f2, off the carrier when the 450 ms limit ends the run 305 ms after the force (undecided, miss) | `make run-test T=backend_falselock` |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
-| Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 4 of 4, at 220, 310, 360 and 380 ms | `make trials-uc1 N=4` |
+| Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2 finished on this release's RTL, at 260 and 300 ms (seeds 1000 and 1001; 1002 and 1003 stopped unfinished); 4 of 4 on the RTL before the restructures, at 220, 310, 360 and 380 ms | `make trials-uc1 N=4` |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
 | One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
@@ -140,8 +140,8 @@ are listed under known issues with the target that measures them.
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
 
-The use case 1 and DDS trials ran on the RTL before the tg_cloop, tg_sup
-and tg_acq restructures and the pair-line erasure of this release, and
+The DDS trials, and the use case 1 trials apart from seeds 1000 and 1001,
+ran on the RTL before the tg_cloop, tg_sup and tg_acq restructures and the pair-line erasure of this release, and
 the rms trial on the RTL of the release before. The tone-deviation,
 ambiguity and fade figures were measured on the RTL before tg_rng was
 time-shared. The new tg_rng was compared bit for bit with the old
@@ -260,11 +260,15 @@ reported without failing `make test` or `make mutants`.
   40 dB-Hz about 60 % of first-sideband locks go unflagged, and with two
   tones at 1.8 rad and 45 dB-Hz the fit moves a carrier lock in about 22 % of
   tests.
-- Use case 1 (`make trials-uc1`) has 4 trials against the 100 of the
-  acceptance, all locked (220 to 380 ms). In one (seed 1003) detection came
-  at 255 ms and the wide FLL wandered up to 1 kHz from the carrier and
-  switched between FLL_WIDE and FLL_NARROW five times before PLL at 367 ms,
-  so lock came 20 ms inside the limit.
+- Use case 1 (`make trials-uc1`) has 2 finished trials on this release's
+  RTL against the 100 of the acceptance, both locked (260 and 300 ms,
+  detection at 232 and 278 ms, one pass each through FLL_WIDE, FLL_NARROW
+  and PLL). Seeds 1002 and 1003 were stopped in SEARCH before detection,
+  at 120 and 67 ms of signal. On the RTL before the restructures seed 1003
+  had detection at 255 ms, and the wide FLL wandered up to 1 kHz from the
+  carrier and switched between FLL_WIDE and FLL_NARROW five times before
+  PLL at 367 ms, so lock came 20 ms inside the limit. It is not known
+  whether it still locks in time.
 - `trials-narrow` now times each commit from the bandwidth in the
   channel status: a channel commits 30 ms after its configured bandwidth
   (300 or 100 Hz) has been applied in TRACK, so the 100 Hz channels wait
