@@ -133,15 +133,8 @@ module tg_acq_search
   logic signed [    PosW-1:0]           strong_q;
   logic signed [    PosW-1:0]           pm_carrier;
 
-  logic        [ 4*NumTone:1]           pm_valid_q;
-
-  logic        [    PgmW-1:0]           left_q;
-  logic        [    PgmW-1:0]           centre_q;
-  logic                                 centre_allowed_q;
-  logic        [FftLog2N-1:0]           centre_bin_q;
-  logic        [    PgmW-1:0]           run_max_q;
-  logic        [    PgmW-1:0]           second_q;
-  logic        [ 4*NumTone:1][PgmW-1:0] pm_power_q;
+  logic        [ 4*NumTone:1]           pm_valid;
+  logic        [ 4*NumTone:1][PgmW-1:0] pm_power;
 
   logic                                 found_q;
   logic                                 recentre_q;
@@ -150,19 +143,14 @@ module tg_acq_search
   logic signed [    PosW-1:0]           carrier_q;
   logic        [    PgmW-1:0]           peak_q;
   logic                                 done_q;
-  logic        [         2:0]           ratio_step_q;
-  logic        [        47:0]           ratio_lhs_q;
-  logic        [        47:0]           ratio_rhs_q;
-  logic        [        31:0]           ratio_low_q;
-  logic        [        31:0]           ratio_high_q;
 
   // sub-bin fraction of the candidate, 1/16 bin
   logic        [         1:0]           frac_step_q;
   logic                                 frac_valid_q;
   logic                                 frac_start;
   logic                                 frac_done;
-  logic        [    PgmW-1:0]           near_lo_q;
-  logic        [    PgmW-1:0]           near_hi_q;
+  logic        [    PgmW-1:0]           near_lo;
+  logic        [    PgmW-1:0]           near_hi;
   logic signed [         4:0]           fraction;
   logic signed [    PosW+3:0]           carrier_fine_q;
   logic                                 near_issue;
@@ -174,8 +162,8 @@ module tg_acq_search
       .rst_ni    (rst_ni),
       .start_i   (frac_start),
       .peak_i    (peak_q),
-      .lower_i   (near_lo_q),
-      .upper_i   (near_hi_q),
+      .lower_i   (near_lo),
+      .upper_i   (near_hi),
       .done_o    (frac_done),
       .fraction_o(fraction)
   );
@@ -228,6 +216,10 @@ module tg_acq_search
   logic                stream_issue;
   logic                reads_idle;
   logic                choose_found;
+  logic                local_max;
+  logic [    PgmW-1:0] centre;
+  logic [FftLog2N-1:0] centre_bin;
+  logic [    PgmW-1:0] line_max;
 
   logic                probe_issue;
   logic [FftLog2N-1:0] probe_pos;
@@ -286,15 +278,14 @@ module tg_acq_search
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .clear_i((state_q == SrchIdle) && start_i),
-      .peak_i       ((state_q == SrchPass1) && tag_out.valid && tag_out.judge && centre_allowed_q
-                     && (centre_q > left_q) && (centre_q >= pgm_rdata_i) && (centre_q != '0)),
-      .power_i(centre_q),
-      .bin_i(centre_bin_q),
+      .peak_i((state_q == SrchPass1) && local_max),
+      .power_i(centre),
+      .bin_i(centre_bin),
       .mark_i((state_q == SrchPartner) && tag_out.valid && tag_out.last_of_three),
       .mark_cand_i(tag_out.slot[3:2]),
       .mark_chan_i(tag_out.slot[1:0]),
       .mark_plus_i(tag_out.side),
-      .mark_power_i((pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q),
+      .mark_power_i(line_max),
       .probe_cand_i(probe_cand),
       .probe_valid_o(probe_cand_valid),
       .probe_bin_o(probe_cand_bin),
@@ -381,6 +372,49 @@ module tg_acq_search
       .second_o      (tsecond)
   );
 
+  // ===========================================================================
+  // Returning words and ratio test
+  // ===========================================================================
+
+  logic ratio_last;
+  logic ratio_above;
+
+  tg_acq_returns #(
+      .PgmW(PgmW)
+  ) u_returns (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .valid_i                (tag_out.valid),
+      .bin_i                  (tag_out.bin),
+      .allowed_i              (tag_out.allowed),
+      .judge_i                (tag_out.judge),
+      .first_of_three_i       (tag_out.first_of_three),
+      .last_of_three_i        (tag_out.last_of_three),
+      .beside_i               (tag_out.beside),
+      .side_i                 (tag_out.side),
+      .slot_i                 (tag_out.slot),
+      .rdata_i                (pgm_rdata_i),
+      .choose_i               (state_q == SrchChoose),
+      .pm_read_i              (state_q == SrchPmRead),
+      .pass2_i                (state_q == SrchPass2),
+      .pass2_first_i          (stream_q == '0),
+      .template_second_i      ((state_q == SrchTpass2) && !tissue),
+      .template_second_power_i(tsecond),
+      .ratio_i                (state_q == SrchRatio),
+      .peak_i                 (peak_q),
+      .ratio_thr_i            (cfg_i[chan_q].acq.ratio_thr),
+      .ratio_last_o           (ratio_last),
+      .ratio_above_o          (ratio_above),
+      .local_max_o            (local_max),
+      .centre_o               (centre),
+      .centre_bin_o           (centre_bin),
+      .line_max_o             (line_max),
+      .near_lo_o              (near_lo),
+      .near_hi_o              (near_hi),
+      .pm_power_o             (pm_power),
+      .pm_valid_o             (pm_valid)
+  );
+
   always_comb begin
     tag_d = '0;
     if (stream_issue) begin
@@ -445,7 +479,6 @@ module tg_acq_search
       carrier_step_q <= '0;
       outside_q      <= 1'b0;
       strong_q       <= '0;
-      pm_valid_q     <= '0;
       template_q     <= 1'b0;
       frac_step_q    <= '0;
       frac_valid_q   <= 1'b0;
@@ -454,11 +487,9 @@ module tg_acq_search
       recentre_q     <= 1'b0;
       ratio_ok_q     <= 1'b0;
       done_q         <= 1'b0;
-      ratio_step_q   <= '0;
       candidate_q    <= '0;
       carrier_q      <= '0;
       peak_q         <= '0;
-      run_max_q      <= '0;
     end else begin
       tag_q  <= {tag_q[ReadLat-2:0], tag_d};
       done_q <= 1'b0;
@@ -488,12 +519,7 @@ module tg_acq_search
           if (stream_issue) begin
             stream_q <= stream_q + 1'b1;
           end else if (reads_idle && !tag_out.valid) begin
-            if (state_q == SrchPass1) begin
-              state_q <= SrchPartner;
-            end else begin
-              state_q      <= SrchRatio;
-              ratio_step_q <= '0;
-            end
+            state_q <= (state_q == SrchPass1) ? SrchPartner : SrchRatio;
           end
         end
 
@@ -570,12 +596,7 @@ module tg_acq_search
 
         SrchTpass1, SrchTpass2: begin
           if (!tissue && reads_idle && !tag_out.valid && !teval) begin
-            if (state_q == SrchTpass1) begin
-              state_q <= SrchTchoose;
-            end else begin
-              state_q      <= SrchRatio;
-              ratio_step_q <= '0;
-            end
+            state_q <= (state_q == SrchTpass1) ? SrchTchoose : SrchRatio;
           end
         end
 
@@ -593,9 +614,8 @@ module tg_acq_search
         end
 
         SrchRatio: begin
-          ratio_step_q <= ratio_step_q + 1'b1;
-          if (ratio_step_q == 3'd3) begin
-            ratio_ok_q <= ratio_lhs_q > ratio_rhs_q;
+          if (ratio_last) begin
+            ratio_ok_q <= ratio_above;
             state_q    <= SrchDone;
           end
         end
@@ -606,22 +626,11 @@ module tg_acq_search
         end
       endcase
 
-      // returning words
-      if (tag_out.valid && tag_out.first_of_three) begin
-        run_max_q <= pgm_rdata_i;
-      end else if (tag_out.valid && (pgm_rdata_i > run_max_q)) begin
-        run_max_q <= pgm_rdata_i;
-      end
-      if (state_q == SrchChoose) begin
-        pm_valid_q <= '0;
-      end else if (tag_out.valid && tag_out.last_of_three && (state_q == SrchPmRead)) begin
-        pm_valid_q[tag_out.slot] <= 1'b1;
-      end
       if ((state_q == SrchPmRead) && probe_outside) begin
         outside_q <= 1'b1;
       end
       if (tag_out.valid && tag_out.last_of_three && (state_q == SrchCarrier)) begin
-        peak_q <= (pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q;
+        peak_q <= line_max;
       end
     end
   end
@@ -659,58 +668,13 @@ module tg_acq_search
   end
 
   // ===========================================================================
-  // Datapath registers
+  // Fine carrier
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
-    if (tag_out.valid) begin
-      left_q           <= centre_q;
-      centre_q         <= pgm_rdata_i;
-      centre_allowed_q <= tag_out.allowed;
-      centre_bin_q     <= tag_out.bin;
-    end
-    if (state_q == SrchPass2) begin
-      if (stream_q == '0) begin
-        second_q <= '0;
-      end else if (tag_out.valid && tag_out.judge && centre_allowed_q
-                   && (centre_q > second_q)) begin
-        second_q <= centre_q;
-      end
-    end
-    if (state_q == SrchChoose) begin
-      pm_power_q <= '0;
-    end
-    if (tag_out.valid && tag_out.beside) begin
-      if (tag_out.side) begin
-        near_hi_q <= pgm_rdata_i;
-      end else begin
-        near_lo_q <= pgm_rdata_i;
-      end
-    end
     if (state_q == SrchDone) begin
       carrier_fine_q <= ((PosW + 4)'(carrier_q) <<< 4) + (frac_valid_q ? (PosW + 4)'(fraction) : '0);
     end
-
-    if ((state_q == SrchTpass2) && !tissue) begin
-      second_q <= tsecond;
-    end
-    if (tag_out.valid && tag_out.last_of_three && (state_q == SrchPmRead)) begin
-      pm_power_q[tag_out.slot] <= (pgm_rdata_i > run_max_q) ? pgm_rdata_i : run_max_q;
-    end
-
-    // ratio: 256 P_peak against thr (two halves) times P_second
-    unique case (ratio_step_q)
-      3'd0: begin
-        ratio_low_q  <= second_q[15:0] * cfg_i[chan_q].acq.ratio_thr;
-        ratio_high_q <= second_q[31:16] * cfg_i[chan_q].acq.ratio_thr;
-      end
-      3'd1: begin
-        ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};
-        ratio_lhs_q <= {8'd0, peak_q, 8'd0};
-      end
-      default: begin
-      end
-    endcase
   end
 
   // ===========================================================================
@@ -718,8 +682,8 @@ module tg_acq_search
   // ===========================================================================
 
   assign pm_start_o     = (state_q == SrchPmRead) && probe_end && reads_idle && !tag_out.valid;
-  assign pm_power_o     = {pm_power_q, peak_q};
-  assign pm_valid_o     = {pm_valid_q, 1'b1};
+  assign pm_power_o     = {pm_power, peak_q};
+  assign pm_valid_o     = {pm_valid, 1'b1};
   assign done_o         = done_q;
   assign found_o        = found_q;
   assign recentre_o     = recentre_q;

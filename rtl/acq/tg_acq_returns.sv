@@ -1,0 +1,189 @@
+// -----------------------------------------------------------------------------
+// tg_acq_returns.sv : returned periodogram words and the ratio test
+// -----------------------------------------------------------------------------
+
+module tg_acq_returns
+  import tg_pkg::*;
+#(
+    parameter int unsigned PgmW = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tag and word of the returning read
+    input logic                valid_i,
+    input logic [FftLog2N-1:0] bin_i,
+    input logic                allowed_i,
+    input logic                judge_i,
+    input logic                first_of_three_i,
+    input logic                last_of_three_i,
+    input logic                beside_i,
+    input logic                side_i,
+    input logic [         4:0] slot_i,
+    input logic [    PgmW-1:0] rdata_i,
+
+    // sequencer
+    input logic            choose_i,
+    input logic            pm_read_i,
+    input logic            pass2_i,
+    input logic            pass2_first_i,
+    input logic            template_second_i,
+    input logic [PgmW-1:0] template_second_power_i,
+
+    // peak to second peak
+    input  logic            ratio_i,
+    input  logic [PgmW-1:0] peak_i,
+    input  logic [    15:0] ratio_thr_i,
+    output logic            ratio_last_o,
+    output logic            ratio_above_o,
+
+    output logic                          local_max_o,
+    output logic [    PgmW-1:0]           centre_o,
+    output logic [FftLog2N-1:0]           centre_bin_o,
+    output logic [    PgmW-1:0]           line_max_o,
+    output logic [    PgmW-1:0]           near_lo_o,
+    output logic [    PgmW-1:0]           near_hi_o,
+    output logic [ 4*NumTone:1][PgmW-1:0] pm_power_o,
+    output logic [ 4*NumTone:1]           pm_valid_o
+);
+
+  `include "tg_assert.svh"
+
+  logic [    PgmW-1:0]           left_q;
+  logic [    PgmW-1:0]           centre_q;
+  logic                          centre_allowed_q;
+  logic [FftLog2N-1:0]           centre_bin_q;
+  logic [    PgmW-1:0]           run_max_q;
+  logic [    PgmW-1:0]           second_q;
+  logic [    PgmW-1:0]           near_lo_q;
+  logic [    PgmW-1:0]           near_hi_q;
+  logic [ 4*NumTone:1][PgmW-1:0] pm_power_q;
+  logic [ 4*NumTone:1]           pm_valid_q;
+  logic [         2:0]           ratio_step_q;
+  logic [        31:0]           ratio_low_q;
+  logic [        31:0]           ratio_high_q;
+  logic [        47:0]           ratio_lhs_q;
+  logic [        47:0]           ratio_rhs_q;
+  logic [    PgmW-1:0]           line_max;
+  logic                          line_end;
+
+  assign line_max = (rdata_i > run_max_q) ? rdata_i : run_max_q;
+  assign line_end = valid_i && last_of_three_i && pm_read_i;
+
+  // ===========================================================================
+  // Line maxima and pattern slots
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_max_q  <= '0;
+      pm_valid_q <= '0;
+    end else begin
+      if (valid_i && first_of_three_i) begin
+        run_max_q <= rdata_i;
+      end else if (valid_i && (rdata_i > run_max_q)) begin
+        run_max_q <= rdata_i;
+      end
+      if (choose_i) begin
+        pm_valid_q <= '0;
+      end else if (line_end) begin
+        pm_valid_q[slot_i] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stream window, neighbours and second peak
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      left_q           <= centre_q;
+      centre_q         <= rdata_i;
+      centre_allowed_q <= allowed_i;
+      centre_bin_q     <= bin_i;
+    end
+
+    if (pass2_i) begin
+      if (pass2_first_i) begin
+        second_q <= '0;
+      end else if (valid_i && judge_i && centre_allowed_q && (centre_q > second_q)) begin
+        second_q <= centre_q;
+      end
+    end
+    if (template_second_i) begin
+      second_q <= template_second_power_i;
+    end
+
+    if (valid_i && beside_i) begin
+      if (side_i) begin
+        near_hi_q <= rdata_i;
+      end else begin
+        near_lo_q <= rdata_i;
+      end
+    end
+
+    if (choose_i) begin
+      pm_power_q <= '0;
+    end
+    if (line_end) begin
+      pm_power_q[slot_i] <= line_max;
+    end
+  end
+
+  // ===========================================================================
+  // Ratio test
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_step_q <= '0;
+    end else if (ratio_i) begin
+      ratio_step_q <= ratio_step_q + 1'b1;
+    end else begin
+      ratio_step_q <= '0;
+    end
+  end
+
+  // 256 P_peak against the threshold times P_second, in two halves
+  always_ff @(posedge clk_i) begin
+    unique case (ratio_step_q)
+      3'd0: begin
+        ratio_low_q  <= second_q[15:0] * ratio_thr_i;
+        ratio_high_q <= second_q[31:16] * ratio_thr_i;
+      end
+      3'd1: begin
+        ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};
+        ratio_lhs_q <= {8'd0, peak_i, 8'd0};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign local_max_o  = valid_i && judge_i && centre_allowed_q && (centre_q > left_q)
+                      && (centre_q >= rdata_i) && (centre_q != '0);
+  assign centre_o = centre_q;
+  assign centre_bin_o = centre_bin_q;
+  assign line_max_o = line_max;
+  assign near_lo_o = near_lo_q;
+  assign near_hi_o = near_hi_q;
+  assign pm_power_o = pm_power_q;
+  assign pm_valid_o = pm_valid_q;
+
+  assign ratio_last_o = ratio_i && (ratio_step_q == 3'd3);
+  assign ratio_above_o = ratio_lhs_q > ratio_rhs_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TG_ASSERT_IMPL(SlotInRange_A, line_end, (slot_i != '0) && (slot_i <= 5'(4 * NumTone)))
+  `TG_ASSERT_IMPL(BesideAlone_A, valid_i && beside_i, !first_of_three_i && !last_of_three_i)
+  `TG_ASSERT_KNOWN(PmValidKnown_A, pm_valid_q)
+
+endmodule
