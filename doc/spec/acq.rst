@@ -561,6 +561,13 @@ The unit is built from the modules below.
    * - ``tg_acq_seqmul``, ``tg_acq_seqdiv``
      - shift-add multiplier and restoring divider of the trend
 
+The channel register of ``tg_acq`` is duplicated into eleven registers that
+are loaded together on every grant. The first drives the look control and the
+results, and each of the others one group of channel selects (the capture
+fields, the symbol rate, the line limit and search width, the spacings, the
+trend inputs, and one tone each). They carry a keep attribute, so synthesis
+does not merge them.
+
 3.3.14 Reset
 ------------
 

@@ -32,6 +32,15 @@ module tg_acq
   localparam int unsigned FrameW = 4;
   localparam int unsigned FitTimeW = 49;
 
+  // copies of the channel register
+  localparam int unsigned CopyCapture = 0;
+  localparam int unsigned CopyRate = 1;
+  localparam int unsigned CopyLimit = 2;
+  localparam int unsigned CopySpacing = 3;
+  localparam int unsigned CopyFit = 4;
+  localparam int unsigned CopyTone = 5;
+  localparam int unsigned NumCopy = CopyTone + NumTone;
+
   typedef enum logic [2:0] {
     LookIdle,
     LookCapture,
@@ -76,49 +85,50 @@ module tg_acq
   // Look control
   // ===========================================================================
 
-  logic        [         1:0]       setup_step_q;
-  look_state_e                      state_q;
-  logic        [   ChanW-1:0]       chan_q;
-  logic        [  FrameW-1:0]       frames_q;
-  logic        [  FrameW-1:0]       frame_q;
-  logic        [FftLog2N-1:0]       sample_q;
-  logic                             started_q;
-  logic                             abandon_q;
-  logic signed [NcoFreqW-1:0]       centre_q;
-  logic        [         1:0]       power_shift_q;
-  logic        [FitTimeW-1:0]       start_time_q;
-  logic        [   TimeW-1:0]       end_time_q;
-  logic                             fft_bank_q;
-  logic                             search_start_q;
-  logic                             fit_push_q;
-  logic signed [NcoFreqW-1:0]       look_freq_q;
-  logic                             look_flag_q;
-  logic                             result_valid_q;
-  acq_kind_e                        result_kind_q;
-  logic signed [   FreqW-1:0]       result_freq_q;
-  logic signed [   RateW-1:0]       result_rate_q;
-  logic        [ NumChan-1:0]       window_clear;
-  logic        [ NumChan-1:0]       disabled_q;
-  logic                             clear_look_q;
-  logic        [ NumChan-1:0][15:0] looks_q;
+  logic        [         1:0]            setup_step_q;
+  look_state_e                           state_q;
+  logic        [   ChanW-1:0]            chan_q;
+  logic        [ NumCopy-1:0][ChanW-1:0] chan_copy_q;
+  logic        [  FrameW-1:0]            frames_q;
+  logic        [  FrameW-1:0]            frame_q;
+  logic        [FftLog2N-1:0]            sample_q;
+  logic                                  started_q;
+  logic                                  abandon_q;
+  logic signed [NcoFreqW-1:0]            centre_q;
+  logic        [         1:0]            power_shift_q;
+  logic        [FitTimeW-1:0]            start_time_q;
+  logic        [   TimeW-1:0]            end_time_q;
+  logic                                  fft_bank_q;
+  logic                                  search_start_q;
+  logic                                  fit_push_q;
+  logic signed [NcoFreqW-1:0]            look_freq_q;
+  logic                                  look_flag_q;
+  logic                                  result_valid_q;
+  acq_kind_e                             result_kind_q;
+  logic signed [   FreqW-1:0]            result_freq_q;
+  logic signed [   RateW-1:0]            result_rate_q;
+  logic        [ NumChan-1:0]            window_clear;
+  logic        [ NumChan-1:0]            disabled_q;
+  logic                                  clear_look_q;
+  logic        [ NumChan-1:0][     15:0] looks_q;
 
-  logic                             sample_hit;
-  logic                             frame_end;
-  logic                             fft_start;
-  logic                             fft_busy;
-  logic                             fft_done;
-  logic                             search_done;
-  logic                             search_found;
-  logic                             search_recentre;
-  logic signed [    PosW-1:0]       search_recentre_pos;
-  logic                             search_ratio_ok;
-  logic signed [    PosW-1:0]       search_carrier;
-  logic signed [    PosW+3:0]       search_carrier_fine;
-  logic                             fit_done;
-  logic                             fit_detect;
-  logic signed [   FreqW-1:0]       fit_freq;
-  logic signed [   RateW-1:0]       fit_rate;
-  logic                             lost;
+  logic                                  sample_hit;
+  logic                                  frame_end;
+  logic                                  fft_start;
+  logic                                  fft_busy;
+  logic                                  fft_done;
+  logic                                  search_done;
+  logic                                  search_found;
+  logic                                  search_recentre;
+  logic signed [    PosW-1:0]            search_recentre_pos;
+  logic                                  search_ratio_ok;
+  logic signed [    PosW-1:0]            search_carrier;
+  logic signed [    PosW+3:0]            search_carrier_fine;
+  logic                                  fit_done;
+  logic                                  fit_detect;
+  logic signed [   FreqW-1:0]            fit_freq;
+  logic signed [   RateW-1:0]            fit_rate;
+  logic                                  lost;
 
   assign sample_hit = (state_q == LookCapture) && acq_i.valid && (acq_i.chan == chan_q)
                     && !abandon_q;
@@ -142,7 +152,6 @@ module tg_acq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= LookIdle;
-      chan_q         <= '0;
       frames_q       <= '0;
       frame_q        <= '0;
       sample_q       <= '0;
@@ -184,11 +193,6 @@ module tg_acq
             started_q <= 1'b0;
             frame_q   <= '0;
             sample_q  <= '0;
-            for (int c = 0; c < NumChan; c++) begin
-              if (grant[c]) begin
-                chan_q <= ChanW'(c);
-              end
-            end
           end
         end
 
@@ -199,10 +203,10 @@ module tg_acq
             sample_q <= sample_q + 1'b1;
             if (!started_q) begin
               started_q    <= 1'b1;
-              frames_q     <= FrameW'(1) << cfg_i[chan_q].acq.k_log2;
-              centre_q     <= req_i[chan_q].centre;
+              frames_q     <= FrameW'(1) << cfg_i[chan_copy_q[CopyCapture]].acq.k_log2;
+              centre_q     <= req_i[chan_copy_q[CopyCapture]].centre;
               start_time_q <= time_i[FitTimeW-1:0];
-              unique case (req_i[chan_q].power_law)
+              unique case (req_i[chan_copy_q[CopyCapture]].power_law)
                 PowerX2: power_shift_q <= 2'd1;
                 PowerX4: power_shift_q <= 2'd2;
                 default: power_shift_q <= 2'd0;
@@ -283,6 +287,45 @@ module tg_acq
           end
         end
       endcase
+    end
+  end
+
+  // ===========================================================================
+  // Channel register and its copies
+  // ===========================================================================
+
+  logic [ChanW-1:0] grant_chan;
+  logic             chan_load;
+
+  always_comb begin
+    grant_chan = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (grant[c]) begin
+        grant_chan = ChanW'(c);
+      end
+    end
+  end
+
+  assign chan_load = (state_q == LookIdle) && grant_start && (grant != '0);
+
+  // keep: each register drives its own group of selects, which a merged one would drive together
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_q <= '0;
+    end else if (chan_load) begin
+      chan_q <= grant_chan;
+    end
+  end
+
+  for (genvar i = 0; i < NumCopy; i++) begin : gen_chan_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chan_copy_q[i] <= '0;
+      end else if (chan_load) begin
+        chan_copy_q[i] <= grant_chan;
+      end
     end
   end
 
@@ -471,12 +514,14 @@ module tg_acq
   logic [          3:0] width_log_q;
   logic [SymRateW-16:0] width_raw;
 
-  assign width_raw = (SymRateW - 15)'(({1'b0, cfg_i[chan_q].demod.sym_rate} + 33'd32768) >> 16);
+  assign width_raw = (SymRateW - 15)'(({1'b0, cfg_i[chan_copy_q[CopyRate]].demod.sym_rate} + 33'd32768)
+                                     >> 16);
 
   always_ff @(posedge clk_i) begin
     if ((state_q == LookSetup) && (setup_step_q == 2'd0)) begin
-      template_mode_q <= (cfg_i[chan_q].modulation != ModPm) && (power_shift_q == '0)
-          && (cfg_i[chan_q].demod.sym_rate < cfg_i[chan_q].acq.line_min_rate);
+      template_mode_q <= (cfg_i[chan_copy_q[CopyRate]].modulation != ModPm) && (power_shift_q == '0)
+          && (cfg_i[chan_copy_q[CopyRate]].demod.sym_rate
+              < cfg_i[chan_copy_q[CopyLimit]].acq.line_min_rate);
       if (width_raw == '0) begin
         width_q <= TemplateW'(1);
       end else if (width_raw > (SymRateW - 15)'(WidthMax)) begin
@@ -497,11 +542,11 @@ module tg_acq
 
   always_ff @(posedge clk_i) begin
     if ((state_q == LookSetup) && (setup_step_q == 2'd0)) begin
-      window_wide_q <= (PosW + 2)'(cfg_i[chan_q].acq.search_bins) << power_shift_q;
+      window_wide_q <= (PosW + 2)'(cfg_i[chan_copy_q[CopyLimit]].acq.search_bins) << power_shift_q;
       for (int c = 0; c < NumChan; c++) begin
         nominal_off_q[c] <= nco_offset(cfg_i[c].nominal, centre_q);
         claim_off_q[c]   <= nco_offset(claim_i[c].freq, centre_q);
-        claim_valid_q[c] <= claim_i[c].valid && (ChanW'(c) != chan_q);
+        claim_valid_q[c] <= claim_i[c].valid && (ChanW'(c) != chan_copy_q[CopySpacing]);
         for (int t = 0; t < NumTone; t++) begin
           claim_tone_q[c][t] <= tone_bins(cfg_i[c].tone.freq[t]);
           claim_tone_valid_q[c][t] <= (cfg_i[c].modulation == ModPm) && (power_shift_q == '0)
@@ -509,15 +554,15 @@ module tg_acq
         end
       end
       for (int t = 0; t < NumTone; t++) begin
-        tone_q[t] <= tone_bins(cfg_i[chan_q].tone.freq[t]);
-        tone_valid_q[t] <= (cfg_i[chan_q].modulation == ModPm) && (power_shift_q == '0)
-            && cfg_i[chan_q].tone.enable[t];
+        tone_q[t] <= tone_bins(cfg_i[chan_copy_q[CopyTone+t]].tone.freq[t]);
+        tone_valid_q[t] <= (cfg_i[chan_copy_q[CopyTone+t]].modulation == ModPm)
+            && (power_shift_q == '0) && cfg_i[chan_copy_q[CopyTone+t]].tone.enable[t];
       end
     end
 
     if ((state_q == LookSetup) && (setup_step_q == 2'd1)) begin
       for (int c = 0; c < NumChan; c++) begin
-        spacing_q[c] <= nominal_off_q[c] - nominal_off_q[chan_q];
+        spacing_q[c] <= nominal_off_q[c] - nominal_off_q[chan_copy_q[CopySpacing]];
         for (int t = 0; t < NumTone; t++) begin
           claim_tone_valid_q[c][t] <= claim_tone_valid_q[c][t] && (claim_tone_q[c][t] != '0);
         end
@@ -528,12 +573,12 @@ module tg_acq
     end
 
     if ((state_q == LookSetup) && (setup_step_q == 2'd2)) begin
-      nominal_q <= scale_clamp(nominal_off_q[chan_q], power_shift_q);
+      nominal_q <= scale_clamp(nominal_off_q[chan_copy_q[CopySpacing]], power_shift_q);
       window_q  <= (window_wide_q > (PosW + 2)'((1 << (PosW - 1)) - 1))
                  ? PosW'((1 << (PosW - 1)) - 1) : PosW'(window_wide_q);
       for (int c = 0; c < NumChan; c++) begin
         partner_q[c] <= spacing_pos[c];
-        partner_valid_q[c] <= (ChanW'(c) != chan_q) && cfg_i[c].enable
+        partner_valid_q[c] <= (ChanW'(c) != chan_copy_q[CopySpacing]) && cfg_i[c].enable
             && (spacing_pos[c] != '0) && (abs_pos(
             spacing_pos[c]
         ) <= PosW'(PartnerMax));
@@ -552,6 +597,13 @@ module tg_acq
   logic        [4*NumTone:0]             pm_valid;
   logic signed [   PosW-1:0]             pm_offset;
   logic        [NumTone-1:0][ 3:0][14:0] bessel;
+  logic        [NumTone-1:0][15:0]       tone_index;
+
+  always_comb begin
+    for (int t = 0; t < NumTone; t++) begin
+      tone_index[t] = cfg_i[chan_copy_q[CopyTone+t]].tone.index[t];
+    end
+  end
 
   tg_acq_search #(
       .PosW     (PosW),
@@ -604,7 +656,7 @@ module tg_acq
       .start_i      (pm_start),
       .tone_valid_i (tone_valid_q),
       .tone_i       (tone_q),
-      .index_i      (cfg_i[chan_q].tone.index),
+      .index_i      (tone_index),
       .power_i      (pm_power),
       .power_valid_i(pm_valid),
       .done_o       (pm_done),
@@ -619,13 +671,13 @@ module tg_acq
       .rst_ni      (rst_ni),
       .clear_i     (window_clear),
       .push_i      (fit_push_q),
-      .chan_i      (chan_q),
+      .chan_i      (chan_copy_q[CopyFit]),
       .freq_i      (look_freq_q),
       .start_time_i(start_time_q),
       .end_time_i  (end_time_q[FitTimeW-1:0]),
       .flag_i      (look_flag_q),
-      .m8_i        (cfg_i[chan_q].acq.m8),
-      .var_thr_i   (cfg_i[chan_q].acq.var_thr),
+      .m8_i        (cfg_i[chan_copy_q[CopyFit]].acq.m8),
+      .var_thr_i   (cfg_i[chan_copy_q[CopyFit]].acq.var_thr),
       .claim_i     (claim_i),
       .done_o      (fit_done),
       .detect_o    (fit_detect),
@@ -677,6 +729,7 @@ module tg_acq
   `TG_ASSERT_IMPL(CaptureOtherBank_A, sample_hit && fft_busy, frame_q[0] != fft_bank_q)
   `TG_ASSERT_IMPL(ResultOnGrant_A, result_valid_q, grant[chan_q])
   `TG_ASSERT_IMPL(SearchAfterFft_A, search_start_q, !fft_busy)
+  `TG_ASSERT(ChanCopies_A, chan_copy_q == {NumCopy{chan_q}})
   `TG_ASSERT_ONEHOT0(GrantOneHot_A, grant)
   `TG_ASSERT_KNOWN(ResultValidKnown_A, result_o.valid)
   `TG_COVER(AllWaiting_C, &waiting)
