@@ -164,7 +164,7 @@ Unit         Cells     Area (um²)   Slack    Worst path start                  
 ============ ========= ============ ======== ============================================ ============================================
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
-tg_acq       181,510   3,496,109    -14.245  chan_q[0]                                    spacing_q[56]
+tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                                u_pm.prod_q[29]
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
 tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
@@ -200,12 +200,19 @@ each step of the divider makes one subtraction whose borrow gives the
 quotient bit. acq_detect, acq_fft, acq_sweep, acq_claimlines, acq_edge,
 acq_partner and backend_quick pass on the new fit, which takes a few cycles
 more per look, still within the bound of the specification. The other acq
-unit tests have not been run on it. The worst path of tg_acq now
-starts at the unit's own channel register (304 loads) and ends at the channel
-spacings, which subtract the nominal offset selected by that register. The
-worst endpoints inside the fit are the window entries, written on a push
-decoded from the same register, and the centred sums and the offset, whose
-adders take an operand shifted under the M register.
+unit tests have not been run on it. In that run the worst path of tg_acq
+(181,510 cells and -14.245 ns) started at the unit's own channel register
+(304 loads) and ended at the channel spacings, which subtract the nominal
+offset selected by that register.
+
+The channel register of tg_acq has since been duplicated into eleven
+registers, one for the look control and results and one for each group of
+channel selects, each kept apart by a keep attribute. In the netlist the
+copies drive between about 24 and 47 loads each. The worst path now starts
+at the pattern test's position register (u_pm.pos_q, 173 loads) and ends at
+its product register. That figure was taken on the RTL that also moved the
+returned-word registers and the ratio test of tg_acq_search into
+tg_acq_returns, which changes no cycle.
 
 The sideband test, pattern fit and detection extrapolation of tg_sup were
 restructured after the previous run, which gave 208,086 cells and
@@ -230,10 +237,9 @@ are pessimistic for those paths, and the flow merges registers that were
 duplicated in the RTL to split the load. About half of every netlist is
 sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
 channel register, which still drives 2,283 loads after the restructure of
-2.2.1, and tg_acq and tg_sup show the same pattern with 304 and 2,178
-loads. Keeping such state in a register file read at one address, and
-copies of the select register per group of loads that the flow keeps apart,
-is the fix. With the ABC area script tg_csr gave
+2.2.1, and tg_sup shows the same pattern with 2,178 loads. Keeping such
+state in a register file read at one address, and copies of the select
+register per group of loads that the flow keeps apart, is the fix. With the ABC area script tg_csr gave
 100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
 script stays.
 
