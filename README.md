@@ -135,7 +135,7 @@ are listed under known issues with the target that measures them.
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
-| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -14.2, tg_sup -45.8, tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
+| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -9.77, tg_sup -45.8, tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
@@ -324,8 +324,10 @@ reported without failing `make test` or `make mutants`.
   samples and agree within 0.001 ns. The level axis shows that the AGC
   reaches both ends of its range, and the sweep gives 8 independent delay
   figures, not 16.
-- tg_acq_search holds 613 lines of logic after the erasure walk moved to
-  tg_acq_erase, a little above the guide of about 600.
+- tg_acq holds 626 lines of logic since its channel register was split
+  into eleven kept copies, above the guide of about 600 (tg_acq_search now
+  holds 576 and the new tg_acq_returns 143). The search setup is the next
+  block to move out.
 - A few helper functions are still written more than once: the restart
   gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
   different count widths) and width-specific saturation functions in
@@ -335,15 +337,17 @@ reported without failing `make test` or `make mutants`.
   a first half-band product whose two operand registers synthesis merged;
   the same path gave -0.34 ns in the run before on the same RTL), tg_rng
   (-1.50 ns, inside the CORDIC rotation), tg_demod (-6.77 ns, rotation
-  channel register to the residual-loop block sums), tg_acq (-14.2 ns, was
-  -25.4), tg_sup (-45.8 ns, was -46.6) and tg_cloop (-106.5 ns, was
-  -126.1). In tg_acq and tg_cloop the logic behind the
-  worst paths is now short, and the slack is lost on the unit's channel
-  register, which drives 304 and 2,283 loads (in tg_sup the register
-  naming the next channel of the sideband test, 2,178 loads) and which synthesis times
-  unbuffered (91 ns of the 116.8 ns arrival in tg_cloop). Copies of that
-  register per group of loads, kept apart with a keep attribute, are the
-  next step. The symbol path of tg_cloop (tg_cloop_sym, tg_cloop_symind,
+  channel register to the residual-loop block sums), tg_acq (-9.77 ns, was
+  -25.4 and then -14.2), tg_sup (-45.8 ns, was -46.6) and tg_cloop (-106.5
+  ns, was -126.1). In tg_cloop the logic behind the worst path is short,
+  and the slack is lost on the unit's channel register, which drives 2,283
+  loads (in tg_sup the register naming the next channel of the sideband
+  test, 2,178 loads) and which synthesis times unbuffered (91 ns of the
+  116.8 ns arrival in tg_cloop). In tg_acq that register now has ten kept
+  copies of 24 to 47 loads each, and the worst path runs from the pattern
+  test's position register (173 loads) to its product. Copies of the select
+  register per group of loads are the next step in tg_cloop and tg_sup,
+  and in tg_acq for the position register. The symbol path of tg_cloop (tg_cloop_sym, tg_cloop_symind,
   tg_cloop_snr) still selects channel state before arithmetic. tg_acq and
   tg_sup pass the flow's memory check only with SYNTH_MEMORY_MAX_BITS
   raised. tg_chan is still far above the 100,000 cells that four
