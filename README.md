@@ -252,6 +252,11 @@ reported without failing `make test` or `make mutants`.
   and cleared within 1 s) instead of asking for the forced line's code. Use
   case 2 with two tones has not been rerun. Planted faults M22, M23 and M38
   in the sideband fit wait on this test.
+- A sideband test discarded while its steps, power writes or fit are
+  still running now holds the next test off until they end. No simulation
+  test reaches that path, and only the proof `make formal` (sup_sbt)
+  covers it. The tg_sup synthesis figures in doc/physical.rst were taken
+  before this change.
 - The sideband test keeps the carrier when its pattern alone explains 15/16
   of the measured power, so that a carrier lock at 1.4 rad is no longer
   moved onto a sideband. top_index14 now passes (no false-lock event, lock
