@@ -228,7 +228,8 @@ path now starts at the register that names the next channel to test
 (u_sbt.next_q, 2,178 loads), which selects the whole tone set of that
 channel into the held copy, so the slack hardly moved. Capturing the tone
 set through per-channel enables from a one-hot copy of that register is the
-next step.
+next step. The drain of a discarded sideband test, added after this run,
+has not been synthesized.
 
 Most failing paths start at a register that selects a channel or an operand
 for a time-shared datapath and drives one to four hundred loads. Synthesis
@@ -342,7 +343,11 @@ this release's tg_cloop, tg_sup and tg_acq changes, which leave tg_meas
 untouched. At the default 35 % the pin placer stopped, because the unit's
 7,356 ports need a die perimeter of 7,062 um and the core gave 5,685 um, so
 the utilization was lowered to 20 %. The run had reached global routing when
-the release was cut, so the routed figures are not known. The following
+the release was cut, so the routed figures are not known. A second run on the
+RTL of this release reached global routing after 1 h 40 min on two cores, with
+the same 5,664 hold buffers and +0.01 ns setup slack at clock tree synthesis,
+and was stopped there to
+free the machine for the release checks. The following
 table gives the figures of the finished stages, from the flow's logs and
 reports.
 
