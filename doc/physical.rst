@@ -229,7 +229,9 @@ path now starts at the register that names the next channel to test
 channel into the held copy, so the slack hardly moved. Capturing the tone
 set through per-channel enables from a one-hot copy of that register is the
 next step. The drain of a discarded sideband test, added after this run,
-has not been synthesized.
+has not been synthesized. Nor has the freq_lock hold through phase lock in
+tg_cloop_symind, one more term in each channel's flag, which came after the
+tg_cloop run of the table.
 
 Most failing paths start at a register that selects a channel or an operand
 for a time-shared datapath and drives one to four hundred loads. Synthesis
