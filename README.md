@@ -329,10 +329,12 @@ reported without failing `make test` or `make mutants`.
   samples and agree within 0.001 ns. The level axis shows that the AGC
   reaches both ends of its range, and the sweep gives 8 independent delay
   figures, not 16.
-- tg_acq holds 626 lines of logic since its channel register was split
-  into eleven kept copies, above the guide of about 600 (tg_acq_search now
-  holds 576 and the new tg_acq_returns 143). The search setup is the next
-  block to move out.
+- Four modules hold more than the guide of about 600 lines of logic:
+  tg_sup_fit (754), tg_sup_chan (679), tg_cloop (675) and tg_acq (626,
+  since its channel register was split into eleven kept copies). The
+  restructures of this release grew the first three, and they have not
+  been split yet. tg_acq_search now holds 576 lines and the new
+  tg_acq_returns 143.
 - A few helper functions are still written more than once: the restart
   gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
   different count widths) and width-specific saturation functions in
