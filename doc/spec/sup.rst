@@ -300,8 +300,9 @@ The measured powers w_p are compared with the expected pattern of every hypothes
 lock on the line at offset o_h = sum n_k f_k from the carrier, with n = 0 (carrier), n = +-e_k (either
 first sideband of tone k) and n = +-e_j +-e_k for j < k (every two-tone cross-product). Its expected power
 at position p is E_hp = prod_k J_{n_k + d_kp}(m_k)^2, where d_kp is +-1 for the tone of position p and
-m_k is the programmed peak index. J^2 comes from a constant table of J_0, J_1 and J_2 (Q0.16) over 0 to
-8 rad in steps of 1/32 rad, addressed by bits 15:8 of the Q3.13 index. With P positions, the fit score is
+m_k is the programmed peak index. J^2 comes from a constant table of J_0^2, J_1^2 and J_2^2 (Q0.16) over
+0 to 8 rad in steps of 1/32 rad, each entry taken at the middle of its step, addressed by bits 15:8 of
+the Q3.13 index. With P positions, the fit score is
 
     S_h = (P sum_p w_p E_hp - sum_p w_p sum_p E_hp)^2 / (P sum_p E_hp^2 - (sum_p E_hp)^2),
 

@@ -243,10 +243,19 @@ reported without failing `make test` or `make mutants`.
   between the two lines and is off the carrier when the 450 ms limit ends
   the run, 305 ms after the force, so the 1 s limit of use case 2 is
   undecided there. Both wrong choices flip the sign of the 30 kHz tone,
-  whose positions ±f2 read swapped powers when J_0 and J_2 are close, and
-  they happen at 60 dB-Hz, not only at low C/N0. The sideband test needs a
-  way to tell the sign of such a tone (for example positions at ±2f_k) and
-  a hypothesis for the 2f_k lines. The other three forces were flagged and
+  whose positions ±f2 read swapped powers when J_0 and J_2 are close. A
+  fit written from the specification outside the repository (Python, not
+  a make target) picks 16 on +f1+f2 and 3 on +f2 without noise, and with
+  noise and leakage between lines picks the mirror on +f2 in about 13 % of
+  25 ms tests at 60 dB-Hz, so the repeated code 4 is not explained by
+  noise. The four observed codes match a ±f2 power imbalance of at least
+  0.85 dB at the fit's input, which has not been located. The same fit
+  shows the specified test barely separating the two sidebands of such a
+  tone (the mirror scores 0.9987 of the true line on +f2), choosing the
+  mirror in about half the tests at 45 dB-Hz, and calling a 2f2 lock a
+  carrier lock in 15 to 22 % of tests at 60 dB-Hz. Positions at ±2f_k
+  (J_1 against J_3) with hypotheses for the 2f_k lines separate every case
+  above at 60 dB-Hz in that computation. The other three forces were flagged and
   back in TRACK on the carrier 44 to 137 ms after the force. The check now
   follows the requirement (flagged with any code other than the carrier's
   and cleared within 1 s) instead of asking for the forced line's code. Use
