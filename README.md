@@ -137,7 +137,7 @@ are listed under known issues with the target that measures them.
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -9.77, tg_sup -45.8, tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.3 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.5 % of lines, 91.1 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
 
 The DDS trials, and the use case 1 trials apart from seeds 1000 and 1001,
@@ -288,15 +288,19 @@ reported without failing `make test` or `make mutants`.
   (300 or 100 Hz) has been applied in TRACK, so the 100 Hz channels wait
   for the loop's own step from 300 Hz. The trial bench builds with the
   change, but `trials-narrow` has not been run.
-- `make top-uc1` (seed 7, carrier +208.5 kHz at -10 kHz/s, 38 dB-Hz) stayed
-  in SEARCH to the end of its 450 ms run without phase lock (0 of 36
-  records locked). The bench had left ACQ_CTRL at its reset value of one
-  frame per look, while the use case 1 trials search with four. The bench
-  now sets four frames per look for this case, and the trial has not been
-  rerun (one run takes about 73 minutes here). In that run the records'
-  phase-lock bit was set in 11 of 36 records while the channel was in
-  SEARCH, and the specification does not say what the bit shows before
-  PULL_IN.
+- `make top-uc1` (seed 7, carrier +208.5 kHz at -10 kHz/s, 38 dB-Hz, one
+  1.0 rad tone) fails: the channel stays in SEARCH to the end of its 450 ms
+  run, the DDS word stays at the nominal 70 MHz and no record shows TRACK
+  with phase lock (0 of 36), while record format, sequence numbers, epoch
+  spacing and the AGC word pass. The first run searched with the reset
+  value of one frame per look. The bench now sets four frames per look, as
+  the use case 1 trials of the back-end bench do, and a second run gave the
+  same result, so the cause lies elsewhere (signal level at the
+  acquisition branch after the AGC, or the search settings of the top
+  bench against those of the back-end bench) and has not been found. In the
+  first run the records' phase-lock bit was set in 11 of 36 records while
+  the channel was in SEARCH, and the specification does not say what the
+  bit shows before PULL_IN.
 - Band edges (DR4): a recentre now reports the carrier, not the candidate,
   and test positions outside the band are left out of the pattern test. The
   reference model gives one recentre in 40 of 40 runs of the four edge
@@ -316,7 +320,7 @@ reported without failing `make test` or `make mutants`.
   after the recentre change, `backend-sweep`, `backend-index14`, the
   four-loop `trials-fade`, `trials-uc2` (4 of 200), `trials-falselock`
   (2 of 100), `make top-corners`, `top-commits`, `top-uc5-imbalance`,
-  `top-range` with its 300 ms hold and `top-uc1` after the bench change to four frames per look. The fade figure has 4 trials of an earlier case
+  `top-range` with its 300 ms hold. The fade figure has 4 trials of an earlier case
   against the 100 of the acceptance. The trial bench (no coverage, X fast)
   runs about 1.75 times faster and gives output files identical to the test
   bench, but its runs are not checked with unique X.
