@@ -102,6 +102,7 @@ are listed under known issues with the target that measures them.
 | Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN, 60 dB-Hz | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force, TRACK on the carrier 44, 121 and 137 ms after it; the +f1+f2 force in TRACK flagged with codes 17, 3 and 4, alternating between 2f2 and +f2, off the carrier when the 450 ms limit ends the run 305 ms after the force (undecided, miss) | `make run-test T=backend_falselock` |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2 finished on this release's RTL, at 260 and 300 ms (seeds 1000 and 1001; 1002 and 1003 stopped unfinished); 4 of 4 on the RTL before the restructures, at 220, 310, 360 and 380 ms | `make trials-uc1 N=4` |
+| Use case 1 from the ADC port, 38 dB-Hz, +208.5 kHz, -10 kHz/s, 1.0 rad tone, four frames per look | phase lock within 400 ms | no lock, in SEARCH to the end of the 450 ms run (miss) | `make top-uc1` |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
 | One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
