@@ -403,11 +403,8 @@ reported without failing `make test` or `make mutants`.
   40 % of that, so `make test` stays far above the half-hour aim. The
   longest back-end tests (the three line tests and backend_falselock) run
   on a bench without coverage, and `make coverage` leaves them out by name.
-  The release run of `.ci/run` on a clean clone took 103 minutes on 8 cores
-  that were also running a layout and a synthesis for its first half hour:
-  lint and elab clean, `make test` 66 passed and 2 failed (top_commit and
-  out_meas_short, both listed), coverage passed, `make formal` 2 of 2 and
-  `make mutants` 21 of 30 killed with every survivor listed. After that run
-  only the check of the forced false-lock case (which now fails
-  backend_falselock, listed), the known-failure list and documents
-  changed.
+  The release run of `.ci/run` on a clean clone took 92 minutes on 8
+  cores: lint and elab clean, `make test` 68 passed and 1 failed
+  (backend_falselock, listed), coverage passed, `make formal` 3 of 3 and
+  `make mutants` 21 of 30 killed with every survivor listed. After that
+  run only documents and the comment of one known-failure line changed.
