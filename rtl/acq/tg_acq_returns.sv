@@ -147,18 +147,20 @@ module tg_acq_returns
 
   // 256 P_peak against the threshold times P_second, in two halves
   always_ff @(posedge clk_i) begin
-    unique case (ratio_step_q)
-      3'd0: begin
-        ratio_low_q  <= second_q[15:0] * ratio_thr_i;
-        ratio_high_q <= second_q[31:16] * ratio_thr_i;
-      end
-      3'd1: begin
-        ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};
-        ratio_lhs_q <= {8'd0, peak_i, 8'd0};
-      end
-      default: begin
-      end
-    endcase
+    if (ratio_i) begin
+      unique case (ratio_step_q)
+        3'd0: begin
+          ratio_low_q  <= second_q[15:0] * ratio_thr_i;
+          ratio_high_q <= second_q[31:16] * ratio_thr_i;
+        end
+        3'd1: begin
+          ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};
+          ratio_lhs_q <= {8'd0, peak_i, 8'd0};
+        end
+        default: begin
+        end
+      endcase
+    end
   end
 
   // ===========================================================================
