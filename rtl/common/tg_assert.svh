@@ -35,9 +35,11 @@
     ((cond_) && $past(cond_)) |-> $stable(sig_)) \
     else $error("%m: %s", `"name_`");
 
-// at most one bit set
+// at most one bit set, written without $onehot0, which the formal front end
+// does not read
 `define TG_ASSERT_ONEHOT0(name_, sig_, clk_ = clk_i, rst_n_ = rst_ni) \
-  name_: assert property (@(posedge clk_) disable iff (!(rst_n_)) $onehot0(sig_)) \
+  name_: assert property (@(posedge clk_) disable iff (!(rst_n_)) \
+    (((sig_) & ((sig_) - 1'b1)) == '0)) \
     else $error("%m: %s", `"name_`");
 
 // elaboration-time parameter check

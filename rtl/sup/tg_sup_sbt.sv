@@ -602,7 +602,7 @@ module tg_sup_sbt
   // ===========================================================================
 
   `TG_ASSERT(a_no_sample_while_busy, !(take && tone_busy_q))
-  `TG_ASSERT(a_one_verdict, (false_lock_o & (false_lock_o - 1'b1)) == '0)
+  `TG_ASSERT_ONEHOT0(a_one_verdict, false_lock_o)
   `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
   `TG_ASSERT(a_tone_seq_range, !tone_busy_q || tone_seq_q < 3'(NumTone))
   `TG_ASSERT(a_pow_idx_range, !pow_busy_q || pow_idx_q < 4'(NumPos))
