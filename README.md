@@ -407,4 +407,9 @@ reported without failing `make test` or `make mutants`.
   cores: lint and elab clean, `make test` 68 passed and 1 failed
   (backend_falselock, listed), coverage passed, `make formal` 3 of 3 and
   `make mutants` 21 of 30 killed with every survivor listed. After that
-  run only documents and the comment of one known-failure line changed.
+  run documents and the comment of one known-failure line changed, the
+  ratio products of tg_acq_returns were gated to the ratio state and the
+  at-most-one-bit assertion macro was rewritten without $onehot0. For these
+  two, lint, elab, `make formal` (3 of 3) and 53 unit, register and short
+  back-end tests were rerun and passed, and the long back-end and top
+  tests were not.
