@@ -1,0 +1,180 @@
+// -----------------------------------------------------------------------------
+// tb_sup_fit.sv : tg_sup_fit unit testbench
+// -----------------------------------------------------------------------------
+
+module tb_sup_fit;
+  import tg_pkg::*;
+  import tb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam real ClockPeriod = 10.714;
+  localparam int unsigned NumPos = 2 * NumTone + 1;
+  localparam int unsigned PowW = 48;
+  localparam int unsigned FitCycles = 40_000;
+  localparam int unsigned MaxLate = 3;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   start;
+  tone_cfg_t                              tone;
+  logic             [NumPos-1:0][PowW-1:0] pow;
+  logic                                   done;
+  logic                                   false_lock;
+  logic             [        7:0]          code;
+  logic signed      [  FreqW-1:0]          step;
+
+  tg_sup_fit u_dut (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(start),
+      .tone_i (tone),
+      .pow_i  (pow),
+      .done_o (done),
+      .false_o(false_lock),
+      .code_o (code),
+      .step_o (step)
+  );
+
+  tb_watchdog #(.MaxCycles(64'd200_000_000)) u_watchdog (.clk(clk));
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2.0) clk = ~clk;
+
+  `include "tb_case_files.svh"
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  tb_random rng;
+
+  longint case_enable[$];
+  longint case_field [$];
+
+  task automatic read_cases();
+    int     fd;
+    longint value;
+    int     count;
+    fd = $fopen({test_dir, "/fit_in.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fit_in.txt", test_dir);
+    count = 0;
+    while ($fscanf(fd, "%d", value) == 1) begin
+      if (count % (1 + 2 * NumTone + NumPos) == 0) case_enable.push_back(value);
+      else case_field.push_back(value);
+      count++;
+    end
+    $fclose(fd);
+    if (count != case_enable.size() * (1 + 2 * NumTone + NumPos)) begin
+      $fatal(1, "fit_in.txt: %0d values do not fill whole cases", count);
+    end
+  endtask
+
+  // random fields first, so that only the enables, frequencies and indices
+  // of the case are defined
+  function automatic void load_case(int number);
+    int base;
+    base = number * (2 * NumTone + NumPos);
+    for (int w = 0; w < $bits(tone_cfg_t) / 32 + 1; w++) begin
+      tone = (tone << 32) | tone_cfg_t'(rng.next64());
+    end
+    tone.enable = NumTone'(case_enable[number]);
+    for (int k = 0; k < NumTone; k++) begin
+      tone.freq[k]  = ToneFreqW'(case_field[base+2*k]);
+      tone.index[k] = 16'(case_field[base+2*k+1]);
+    end
+    for (int p = 0; p < NumPos; p++) begin
+      pow[p] = PowW'(case_field[base+2*NumTone+p]);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  int out_fd;
+  int late;
+
+  task automatic run_case(int number);
+    longint started;
+    bit     low_seen;
+    bit     finished;
+    load_case(number);
+    start    = 1'b1;
+    @(negedge clk);
+    start    = 1'b0;
+    started  = cycle;
+    low_seen = 1'b0;
+    finished = 1'b0;
+    while (!finished && cycle - started <= longint'(FitCycles)) begin
+      if (done === 1'b1 && low_seen) begin
+        finished = 1'b1;
+      end else begin
+        if (done === 1'b0) low_seen = 1'b1;
+        @(negedge clk);
+      end
+    end
+    if (!finished) begin
+      tb_error($sformatf("case %0d: no done within %0d cycles of the start", number, FitCycles));
+      late++;
+      return;
+    end
+    tb_check(!$isunknown({false_lock, code, step}), $sformatf("case %0d: unknown verdict", number));
+    $fwrite(out_fd, "%0d %0d %0d %0d %0d\n", number, false_lock, code, $unsigned(step),
+            cycle - started);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) cycle <= cycle + 1;
+  end
+
+  initial begin
+    int gap;
+    test_dir = tb_test_dir();
+    rng      = new(tb_seed(61));
+    read_settings();
+    read_cases();
+    cycle = 0;
+    late  = 0;
+    start = rng.next64() & 1;
+    tone  = tone_cfg_t'(rng.next64());
+    pow   = '0;
+    rst_n = 1'b0;
+
+    // reset with random inputs, no done from the second edge on
+    repeat (2) @(negedge clk);
+    for (int k = 0; k < 8; k++) begin
+      start = rng.next64() & 1;
+      pow   = {NumPos{PowW'(rng.next64())}};
+      tb_check(done !== 1'b1, "done high in reset");
+      @(negedge clk);
+    end
+    start = 1'b0;
+    rst_n = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      tb_check(done !== 1'b1, "done high before the first start");
+    end
+
+    out_fd = $fopen({test_dir, "/fit_out.txt"}, "w");
+    for (int n = 0; n < case_enable.size() && late < MaxLate; n++) begin
+      run_case(n);
+      gap = rng.below(8);
+      repeat (gap) @(negedge clk);
+      pow = {NumPos{PowW'(rng.next64())}};
+      @(negedge clk);
+    end
+    $fclose(out_fd);
+
+    tb_info($sformatf("%0d cases, %0d checks, %0d errors", case_enable.size(), tb_checks,
+                      tb_errors));
+    if (tb_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,218 @@
+// -----------------------------------------------------------------------------
+// tb_sup_sbt.sv : tg_sup_sbt testbench on a synthetic channel stream
+// -----------------------------------------------------------------------------
+
+// ===========================================================================
+// Shared state of the bench and the fit probe
+// ===========================================================================
+
+package tb_sup_sbt_pkg;
+  longint sent = 0;
+  longint cycle = 0;
+  int     start_fd = 0;
+endpackage
+
+// Records the powers that reach the pattern fit. It is bound to the fit's
+// module, so that the bench reads them without naming the engine's instance.
+module tb_sup_sbt_probe
+  import tg_pkg::*;
+#(
+    parameter int unsigned NumPos = 2 * NumTone + 1,
+    parameter int unsigned PowW   = 48
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        start_i,
+    input logic [NumPos-1:0][PowW-1:0] pow_i
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && start_i === 1'b1 && tb_sup_sbt_pkg::start_fd != 0) begin
+      $fwrite(tb_sup_sbt_pkg::start_fd, "%0d %0d", tb_sup_sbt_pkg::cycle, tb_sup_sbt_pkg::sent);
+      for (int p = 0; p < NumPos; p++) $fwrite(tb_sup_sbt_pkg::start_fd, " %0d", pow_i[p]);
+      $fwrite(tb_sup_sbt_pkg::start_fd, "\n");
+    end
+  end
+
+endmodule
+
+bind tg_sup_fit tb_sup_sbt_probe #(
+    .NumPos(NumPos),
+    .PowW  (PowW)
+) u_probe (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(start_i),
+    .pow_i  (pow_i)
+);
+
+module tb_sup_sbt;
+  import tg_pkg::*;
+  import tb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam real ClockPeriod = 10.714;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                                  clk;
+  logic                                  rst_n;
+  cs_sample_t                            cs;
+  chan_cfg_t   [NumChan-1:0]             cfg;
+  logic        [NumChan-1:0]             eligible;
+  logic        [NumChan-1:0]             false_lock;
+  logic        [        7:0]             fit_code;
+  logic signed [  FreqW-1:0]             fit_step;
+
+  tg_sup_sbt u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cs_i        (cs),
+      .cfg_i       (cfg),
+      .eligible_i  (eligible),
+      .false_lock_o(false_lock),
+      .fit_code_o  (fit_code),
+      .fit_step_o  (fit_step)
+  );
+
+  tb_watchdog #(.MaxCycles(64'd40_000_000)) u_watchdog (.clk(clk));
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2.0) clk = ~clk;
+
+  `include "tb_case_files.svh"
+
+  // ===========================================================================
+  // Stream and configuration
+  // ===========================================================================
+
+  tb_random rng;
+
+  int     stream_re[$];
+  int     stream_im[$];
+  int     chan_sel;
+
+  task automatic read_stream();
+    int fd;
+    int re;
+    int im;
+    fd = $fopen({test_dir, "/cs_in.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/cs_in.txt", test_dir);
+    while ($fscanf(fd, "%d %d", re, im) == 2) begin
+      stream_re.push_back(re);
+      stream_im.push_back(im);
+    end
+    $fclose(fd);
+    if (stream_re.size() != get("samples", -1)) begin
+      $fatal(1, "cs_in.txt holds %0d samples, settings %0d", stream_re.size(), get("samples", -1));
+    end
+  endtask
+
+  function automatic void load_cfg();
+    for (int c = 0; c < NumChan; c++) begin
+      for (int w = 0; w < $bits(chan_cfg_t) / 32 + 1; w++) begin
+        cfg[c] = (cfg[c] << 32) | chan_cfg_t'(rng.next64());
+      end
+      cfg[c].enable          = 1'b1;
+      cfg[c].modulation      = ModPm;
+      cfg[c].loop.sbt_window = 16'(get("sbt_window", 0));
+      cfg[c].tone.enable     = NumTone'(get("tone_en", 0));
+      for (int k = 0; k < NumTone; k++) begin
+        cfg[c].tone.freq[k]  = ToneFreqW'(get($sformatf("tone%0d_freq", k), 0));
+        cfg[c].tone.index[k] = 16'(get($sformatf("tone%0d_index", k), 0));
+      end
+    end
+  endfunction
+
+  // one sample every fourth cycle, channel c in slot c of the 16-cycle frame;
+  // the other channels carry noise, which the test must never take
+  task automatic drive_stream(longint t);
+    cs = '0;
+    if (t % 4 != 0) return;
+    cs.valid = 1'b1;
+    cs.chan  = ChanW'((t / 4) % NumChan);
+    cs.epoch = rng.below(64) == 0;
+    if (int'(cs.chan) == chan_sel) begin
+      cs.re = CsW'(stream_re[tb_sup_sbt_pkg::sent]);
+      cs.im = CsW'(stream_im[tb_sup_sbt_pkg::sent]);
+      tb_sup_sbt_pkg::sent++;
+    end else begin
+      cs.re = CsW'(rng.next64());
+      cs.im = CsW'(rng.next64());
+    end
+  endtask
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  int                 false_fd;
+  logic [NumChan-1:0] false_prev;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int c = 0; c < NumChan; c++) begin
+        if (false_lock[c] === 1'b1 && false_prev[c] !== 1'b1) begin
+          $fwrite(false_fd, "%0d %0d %0d %0d\n", cycle, c, fit_code, $unsigned(fit_step));
+        end
+      end
+      tb_check(!$isunknown(false_lock), "false_lock_o unknown");
+      false_prev <= false_lock;
+    end
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    test_dir = tb_test_dir();
+    rng      = new(tb_seed(64));
+    read_settings();
+    read_stream();
+    chan_sel   = int'(get("chan", 2));
+    cycle      = 0;
+    cs         = '0;
+    eligible   = '0;
+    false_prev = '0;
+    load_cfg();
+    tb_sup_sbt_pkg::start_fd = $fopen({test_dir, "/fit_start.txt"}, "w");
+    false_fd = $fopen({test_dir, "/false_out.txt"}, "w");
+
+    // reset with the stream running, no false lock from the second edge on
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    for (int k = 0; k < 16; k++) begin
+      cs.valid = 1'b1;
+      cs.re    = CsW'(rng.next64());
+      cs.im    = CsW'(rng.next64());
+      tb_check(false_lock === '0, "false lock in reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+
+    // the channel is eligible from its first sample to the end of the stream
+    while (tb_sup_sbt_pkg::sent < stream_re.size()) begin
+      drive_stream(cycle);
+      if (int'(cs.chan) == chan_sel && cs.valid) eligible[chan_sel] = 1'b1;
+      @(negedge clk);
+      cycle++;
+      tb_sup_sbt_pkg::cycle = cycle;
+    end
+    cs = '0;
+    repeat (50_000) @(negedge clk);
+    $fclose(tb_sup_sbt_pkg::start_fd);
+    tb_sup_sbt_pkg::start_fd = 0;
+    $fclose(false_fd);
+
+    tb_info($sformatf("%0d samples, %0d checks, %0d errors", stream_re.size(), tb_checks,
+                      tb_errors));
+    if (tb_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
