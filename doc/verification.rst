@@ -321,6 +321,72 @@ out_reset       six resets in mid-traffic with stalls or a held sink, status
                 with the accounting above
 =============== =================================================================
 
+2.6 tg_sup Sideband Test
+------------------------
+
+The sideband test of tg_sup has two benches in ``dv/unit/sup``. The model
+``tgmodel.sbfit`` holds the fit of the sideband test section of the
+specification in exact integers. It forms the J^2 table at the middle of each
+1/32 rad step, the patterns E_hp as products of table entries, the scores by
+cross-multiplication and the carrier test against 15/16, and it gives the
+hypothesis codes and the step -sum n_k (f_k << 13). The specification leaves
+the widths of the scaled powers, patterns and score mantissas open, so a
+verdict is compared against the set of outcomes that a first-order error
+allows. The error is 2^-15 of full scale for each scaled power and pattern
+value, one 2^-16 LSB for each table entry and product, and 2^-12 for each score
+comparison. A case in which more than one outcome is allowed is a tie, and any
+of them passes. At least half of the cases of every test must be decided. The
+bench of tg_sup_fit drives ``pow_i`` with pow_i[0] at the carrier position,
+pow_i[1 + 2k] at +f_k and pow_i[2 + 2k] at -f_k, and holds ``pow_i`` and
+``tone_i`` from the start until ``done_o``. The fields of ``tone_i`` that the
+fit does not use are random. Every fit must end within 40,000 cycles of its
+start, and the bench ends at the first that does not. The step is checked
+whenever ``false_o`` is high.
+
+The bench of tg_sup_sbt drives the channel stream in the slot timing of
+tg_chan (one channel-sample every four cycles, channel c in slot c) from a
+PM stream computed by the model, with the NCO on the chosen line. A probe bound
+to tg_sup_fit records the powers and the tone set at every fit start. The model
+correlates the same samples at every position over blocks of 2048 and sums W
+block powers. It takes the block start that fits best within 320 samples before
+the fit start, and every power relative to the sum of the powers must agree
+within 0.1 dB. Each flag must follow a test of its own channel that was not
+discarded, with a code that the fit of the model powers allows. Every test of a
+channel that stayed eligible and whose model fit is a sure false lock must be
+flagged. A carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream
+near the -22 dBFS rms of tg_chan's output.
+
+The following table lists the tests.
+
+========================= =============================================================
+Test                      Stimulus and checks
+========================= =============================================================
+sup_fit_patterns          noise-free line powers for a lock on every hypothesis of one
+                          tone at 0.8, 1.0 and 1.4 rad, of tones at 100 and 30 kHz with
+                          1.8 rad each, and of three tones (1, 2 and 4) at 0.7, 1.2 and
+                          0.5 rad, and for the lines 2f_k and +-f_j +-2f_k of the pair,
+                          each with its largest word near 2^47 and near 2^30
+sup_fit_noise             400 random sets of one to five enabled tones at 0.2 to 2.0 rad
+                          and random frequencies, locked on a random hypothesis or the
+                          carrier, 1 to 80 blocks of complex Gaussian noise at a line
+                          SNR of 0 to 35 dB, largest word 2^12 to 2^47
+sup_fit_scale             all words zero, one word at 1 or at 2^48 - 1, equal small
+                          words, and line patterns with their largest word near 2^0,
+                          2^3, 2^8 and 2^48
+sup_fit_unused            100 sets as sup_fit_noise with at least one tone disabled and
+                          random words at every disabled position, which the verdict
+                          must not depend on
+sup_sbt_falselock         channel 2 of backend_falselock alone: tones of 100 and 30 kHz
+                          at 1.8 rad, NCO on +f1 +f2, 25 ms tests (W = 72), no noise,
+                          three tests, each flagged with code 16
+sup_sbt_falselock_noise   as sup_sbt_falselock at 60 dB-Hz
+sup_sbt_rotate            all four channels of backend_falselock eligible at 60 dB-Hz,
+                          first sidebands at 1.0 and 1.4 rad and +f1 +f2 and +f1 -f2
+                          at 1.8 rad, eight tests in round robin
+sup_sbt_discard           as sup_sbt_rotate with channels 2 and 3 leaving TRACK at
+                          random for 2,000 to 60,000 samples, ten tests
+========================= =============================================================
+
 3 Plant and outside models
 ==========================
 

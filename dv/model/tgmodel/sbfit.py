@@ -417,51 +417,116 @@ def check_fit(directory):
 # Channel stream of the sideband test
 # =============================================================================
 
-SBT_CASES = {
-    # tg_sup_sbt on channel 2 of backend_falselock: tones of 100 and 30 kHz at
-    # 1.8 rad, NCO on the +f1+f2 line, 25 ms tests
-    "falselock": {"cn0_db": None, "amplitude": 6000.0},
-    "falselock_noise": {"cn0_db": 60.0, "amplitude": 2048.0},
-}
-SBT_CHAN = 2
-SBT_WINDOW = 2304
-SBT_TESTS = 3
+def _channel(tones, lock, amplitude, cn0_db, eligible=True):
+    return {"tones": tones, "lock": lock, "amplitude": amplitude, "cn0_db": cn0_db,
+            "eligible": eligible}
+
+
+def _single(rad):
+    return tone_set(1, [TONE_A_HZ], [rad])
 
 
 def sbt_tones():
     return tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX])
 
 
-def write_sbt_case(name, out, seed):
-    out = Path(out)
-    out.mkdir(parents=True, exist_ok=True)
-    spec = SBT_CASES[name]
-    rng = np.random.default_rng(seed)
-    tones = sbt_tones()
-    blocks = max(1, SBT_WINDOW >> 5)
-    count = (SBT_TESTS * blocks + 4) * BLOCK
+def sbt_channels(name):
+    """Channel setups of a case: the channel of backend_falselock with the
+    +f1+f2 line on the NCO alone, or every channel of that test eligible. A
+    carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream near the
+    -22 dBFS rms of tg_chan's output."""
+    idle = _channel(sbt_tones(), {}, 0.0, None, eligible=False)
+    if name == "falselock":
+        pair = _channel(sbt_tones(), {0: 1, 1: 1}, 6000.0, None)
+        return [idle, idle, pair, idle]
+    if name == "falselock_noise":
+        pair = _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0)
+        return [idle, idle, pair, idle]
+    return [_channel(_single(1.0), {0: 1}, 1000.0, 60.0),
+            _channel(_single(1.4), {0: -1}, 1000.0, 60.0),
+            _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0),
+            _channel(sbt_tones(), {0: 1, 1: -1}, 1000.0, 60.0)]
+
+
+SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard")
+SBT_WINDOW = 2304
+
+
+def sbt_tests(name):
+    return {"rotate": 8, "discard": 10}.get(name, 3)
+
+
+def eligibility(name, frames, rng):
+    """Frames at which channels 2 and 3 leave and re-enter TRACK, as
+    (frame, channel, eligible), in frame order."""
+    changes = []
+    if name != "discard":
+        return changes
+    for c in (2, 3):
+        frame = int(rng.integers(20000, 200000))
+        while frame < frames - 20000:
+            low = int(rng.integers(2000, 60000))
+            changes += [(frame, c, 0), (frame + low, c, 1)]
+            frame += low + int(rng.integers(60000, 400000))
+    return sorted(changes)
+
+
+def eligible_over(changes, channel, first, last):
+    """Whether the channel stays eligible from frame first to frame last."""
+    state = True
+    for frame, c, value in changes:
+        if c != channel:
+            continue
+        if frame <= first:
+            state = bool(value)
+        elif frame <= last and not value:
+            return False
+    return state
+
+
+def pm_stream(spec, count, rng):
+    """Channel stream of a PM carrier whose NCO sits on the lock line."""
+    tones = spec["tones"]
     n = np.arange(count, dtype=float)
-    lock = {0: 1, 1: 1}
-    offset = sum(v * tones["freq"][k] for k, v in lock.items()) / 2.0 ** 32
+    offset = sum(v * tones["freq"][k] for k, v in spec["lock"].items()) / 2.0 ** 32
     phase = -2 * np.pi * offset * n + 2 * np.pi * rng.random()
     for k in enabled(tones):
         f = tones["freq"][k] / 2.0 ** 32
-        phase += PAIR_INDEX * np.sin(2 * np.pi * f * n + 2 * np.pi * rng.random())
+        phase += tones["index"][k] / 8192.0 * np.sin(2 * np.pi * f * n + 2 * np.pi * rng.random())
     amp = spec["amplitude"]
     x = amp * np.exp(1j * phase)
     if spec["cn0_db"] is not None:
         sigma = amp * math.sqrt(dsp.R_CH / 10.0 ** (spec["cn0_db"] / 10.0) / 2.0)
         x = x + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
-    re = dsp.saturate(dsp.round_half_up(x.real), 16)
-    im = dsp.saturate(dsp.round_half_up(x.imag), 16)
-    dsp.write_samples(out / "cs_in.txt", [re, im])
-    settings = {"samples": count, "chan": SBT_CHAN, "tone_en": tones["enable"],
-                "sbt_window": SBT_WINDOW, "tests": SBT_TESTS}
-    for k in range(NUM_TONE):
-        settings[f"tone{k}_freq"] = tones["freq"][k]
-        settings[f"tone{k}_index"] = tones["index"][k]
+    if not spec["eligible"]:
+        x = 3000.0 * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    return (dsp.saturate(dsp.round_half_up(x.real), 16),
+            dsp.saturate(dsp.round_half_up(x.imag), 16))
+
+
+def write_sbt_case(name, out, seed):
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    channels = sbt_channels(name)
+    blocks = max(1, SBT_WINDOW >> 5)
+    count = (sbt_tests(name) * blocks + 4) * BLOCK
+    columns = []
+    for spec in channels:
+        columns += list(pm_stream(spec, count, rng))
+    dsp.write_samples(out / "cs_in.txt", columns)
+    changes = eligibility(name, count, rng)
+    Path(out / "schedule.txt").write_text(
+        "".join(f"{frame} c{c}_eligible {value}\n" for frame, c, value in changes))
+    settings = {"samples": count, "sbt_window": SBT_WINDOW}
+    for c, spec in enumerate(channels):
+        settings[f"c{c}_eligible"] = int(spec["eligible"])
+        settings[f"c{c}_tone_en"] = spec["tones"]["enable"]
+        for k in range(NUM_TONE):
+            settings[f"c{c}_tone{k}_freq"] = spec["tones"]["freq"][k]
+            settings[f"c{c}_tone{k}_index"] = spec["tones"]["index"][k]
     dsp.write_plusargs(out, settings)
-    dsp.write_params(out, {"bench": "sbt", "case": name, "seed": seed, "lock": [1, 1]})
+    dsp.write_params(out, {"bench": "sbt", "case": name, "seed": seed})
 
 
 def position_products(x, tones):
@@ -480,62 +545,123 @@ def block_powers(sums, first, blocks):
     return np.array([float(np.sum(np.abs(np.diff(s[edges])) ** 2)) for s in sums])
 
 
+def _match(sums, tones, seen, sample, blocks, total):
+    """Block start within a short range before the fit start that fits the
+    seen powers best, as the largest error in dB of the relative powers."""
+    best = None
+    for first in range(max(0, sample - blocks * BLOCK - 320),
+                       max(1, sample - blocks * BLOCK + 1)):
+        if first + blocks * BLOCK > total:
+            break
+        model = block_powers(sums, first, blocks)
+        err = 10 * np.log10(np.maximum(seen, 1) / seen.sum() * model.sum() / model)
+        cost = float(np.max(np.abs(err)))
+        if best is None or cost < best[0]:
+            best = (cost, first, model, err)
+    return best
+
+
 def check_sbt(directory):
     checker = dsp.Checker("sbt")
     directory = Path(directory)
-    tones = sbt_tones()
+    name = dsp.read_params(directory)["case"]
+    channels = sbt_channels(name)
     blocks = max(1, SBT_WINDOW >> 5)
-    cs = dsp.read_samples(directory / "cs_in.txt", 2)
-    x = cs[:, 0].astype(float) + 1j * cs[:, 1].astype(float)
-    sums = position_products(x, tones)
-    starts = dsp.read_samples(directory / "fit_start.txt", 2 + NUM_POS) \
-        if (directory / "fit_start.txt").exists() else np.zeros((0, 2 + NUM_POS))
+    cs = dsp.read_samples(directory / "cs_in.txt", 2 * len(channels))
+    sums = {}
+    for c, spec in enumerate(channels):
+        if spec["eligible"]:
+            x = cs[:, 2 * c].astype(float) + 1j * cs[:, 2 * c + 1].astype(float)
+            sums[c] = position_products(x, spec["tones"])
+    starts = dsp.read_samples(directory / "fit_start.txt", 3 + NUM_POS) \
+        if (directory / "fit_start.txt").exists() else np.zeros((0, 3 + NUM_POS))
     flags = dsp.read_samples(directory / "false_out.txt", 4) \
         if (directory / "false_out.txt").exists() else np.zeros((0, 4))
-    checker.above("fit starts recorded", len(starts), SBT_TESTS - 1)
-    used = [index for index, _, _ in positions(tones)]
-    names = ["0"] + [f"{'+' if s > 0 else '-'}f{t + 1}" for _, t, s in positions(tones)[1:]]
-    expect_model = None
+    tests = sbt_tests(name)
+    changes = _read_changes(directory)
+    checker.above("fit starts recorded", len(starts), tests - 1)
+    fits = []
     for number, row in enumerate(starts):
-        sample = int(row[1])
-        words = [int(v) for v in row[2:]]
-        seen = np.array([words[i] for i in used], dtype=float)
-        # the last sample before the start is known only to a few samples,
-        # so the block start is fitted over a short range
+        cycle, sample, enable = (int(v) for v in row[:3])
+        words = [int(v) for v in row[3:]]
         best = None
-        for first in range(max(0, sample - blocks * BLOCK - 320),
-                           max(1, sample - blocks * BLOCK + 1)):
-            if first + blocks * BLOCK > len(x):
-                break
-            model = block_powers(sums, first, blocks)
-            err = 10 * np.log10(np.maximum(seen, 1) / seen.sum() * model.sum() / model)
-            cost = float(np.max(np.abs(err)))
-            if best is None or cost < best[0]:
-                best = (cost, first, model, err)
+        for c in sums:
+            tones = channels[c]["tones"]
+            if tones["enable"] != enable:
+                continue
+            used = [index for index, _, _ in positions(tones)]
+            seen = np.array([words[i] for i in used], dtype=float)
+            found = _match(sums[c], tones, seen, sample, blocks, len(cs))
+            if found is not None and (best is None or found[0] < best[0][0]):
+                best = (found, c)
         if best is None:
-            checker.true(f"test {number}: samples for the model", False)
+            checker.true(f"test {number}: a channel and samples for the model", False)
             continue
-        cost, first, model, err = best
-        print(f"  test {number}: first sample {first}, powers relative to their sum, dB")
-        for name, s, m, e in zip(names, seen / seen.sum(), model / model.sum(), err):
-            print(f"    {name:4s} seen {10 * np.log10(max(s, 1e-30)):8.3f} "
-                  f"model {10 * np.log10(m):8.3f} diff {e:+.3f}")
-        for name, e in zip(names, err):
-            checker.within(f"test {number} position {name} power, dB", float(e), 0.0, 0.1)
-        expect_model = fit(tones, [int(v) for v in _scatter(model, used)])
-        expect_seen = fit(tones, words)
-        checker.equal(f"test {number} fit of the model powers", _name(expect_model["code"]),
-                      "16")
-        print(f"  test {number}: the specification's fit of the powers seen gives "
-              f"{_name(expect_seen['code'])}")
+        (cost, first, model, err), c = best
+        tones = channels[c]["tones"]
+        used = [index for index, _, _ in positions(tones)]
+        seen = np.array([words[i] for i in used], dtype=float)
+        valid = eligible_over(changes, c, first, sample)
+        if cost > 0.1:
+            # a discarded test may still run its fit on the blocks it has
+            dropped = [d for d in sums if channels[d]["tones"]["enable"] == enable
+                       and not eligible_over(changes, d, sample - blocks * BLOCK - 320, sample)]
+            if checker.true(f"test {number} at cycle {cycle}: powers of no whole test, "
+                            f"so of a discarded one", bool(dropped),
+                            f"closest channel {c}, {cost:.3f} dB"):
+                fits.append((cycle, None, None))
+            continue
+        names = ["0"] + [f"{'+' if s > 0 else '-'}f{t + 1}" for _, t, s in positions(tones)[1:]]
+        print(f"  test {number}: channel {c}, first sample {first}, fit start cycle {cycle}, "
+              f"{'valid' if valid else 'discarded'}, powers relative to their sum, dB")
+        for label, s_p, m_p, e in zip(names, seen / seen.sum(), model / model.sum(), err):
+            print(f"    {label:4s} seen {10 * np.log10(max(s_p, 1e-30)):8.3f} "
+                  f"model {10 * np.log10(m_p):8.3f} diff {e:+.3f}")
+        for label, e in zip(names, err):
+            checker.within(f"test {number} channel {c} position {label} power, dB",
+                           float(e), 0.0, 0.1)
+        unused = [words[i] for i in range(NUM_POS) if i not in used]
+        print(f"  test {number}: words of the unused positions {unused}, largest used "
+              f"{int(seen.max())}")
+        expect = fit(tones, _scatter(model, used))
+        print(f"  test {number}: fit of the model powers {_name(expect['code'])} "
+              f"(allowed {' '.join(sorted(_name(a) for a in expect['allowed']))}), "
+              f"of the powers seen {_name(fit(tones, words)['code'])}")
+        fits.append((cycle, c if valid else None, expect))
+
+    # a flag belongs to the last fit started before it
+    flagged = set()
     for row in flags:
         cycle, chan, code, step = (int(v) for v in row)
-        checker.equal(f"false lock at cycle {cycle} channel", chan, SBT_CHAN)
-        checker.equal(f"false lock at cycle {cycle} code", _name(code), "16")
-        checker.equal(f"false lock at cycle {cycle} step", dsp.to_signed(step, FREQ_W),
-                      step_word(tones, {0: 1, 1: 1}))
-    checker.above("false locks flagged", len(flags), SBT_TESTS - 1)
+        owner = [i for i, f in enumerate(fits) if f[0] < cycle]
+        label = f"false lock at cycle {cycle} channel {chan}"
+        if not owner:
+            checker.true(f"{label}: after a fit", False)
+            continue
+        index = owner[-1]
+        _, c, expect = fits[index]
+        if not checker.true(f"{label}: from a valid test of the channel", c == chan,
+                            f"last fit of channel {c}"):
+            continue
+        flagged.add(index)
+        checker.true(f"{label} code", code in expect["allowed"],
+                     f"seen {code} expected {_name(expect['code'])}")
+        if code in expect["steps"]:
+            checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["steps"][code])
+    for index, (cycle, c, expect) in enumerate(fits):
+        if c is not None and None not in expect["allowed"]:
+            checker.true(f"fit at cycle {cycle} of channel {c} flagged", index in flagged)
     return checker
+
+
+def _read_changes(directory):
+    path = Path(directory) / "schedule.txt"
+    changes = []
+    for line in path.read_text().split("\n") if path.exists() else []:
+        if line.strip():
+            frame, name, value = line.split()
+            changes.append((int(frame), int(name[1]), int(value)))
+    return changes
 
 
 def _scatter(values, used):
@@ -556,7 +682,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     vec = sub.add_parser("vectors")
     vec.add_argument("--case", required=True,
-                     choices=sorted(FIT_CASES) + sorted(f"sbt_{c}" for c in SBT_CASES))
+                     choices=sorted(FIT_CASES) + [f"sbt_{c}" for c in SBT_CASES])
     vec.add_argument("--out", required=True)
     vec.add_argument("--seed", type=int, default=1)
     chk = sub.add_parser("check")

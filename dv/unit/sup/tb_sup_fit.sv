@@ -12,7 +12,7 @@ module tb_sup_fit;
   localparam int unsigned NumPos = 2 * NumTone + 1;
   localparam int unsigned PowW = 48;
   localparam int unsigned FitCycles = 40_000;
-  localparam int unsigned MaxLate = 3;
+  localparam int unsigned MaxLate = 1;
 
   // ===========================================================================
   // Design under test

@@ -23,12 +23,14 @@ module tb_sup_sbt_probe
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        start_i,
+    input tone_cfg_t                   tone_i,
     input logic [NumPos-1:0][PowW-1:0] pow_i
 );
 
   always @(posedge clk_i) begin
     if (rst_ni === 1'b1 && start_i === 1'b1 && tb_sup_sbt_pkg::start_fd != 0) begin
-      $fwrite(tb_sup_sbt_pkg::start_fd, "%0d %0d", tb_sup_sbt_pkg::cycle, tb_sup_sbt_pkg::sent);
+      $fwrite(tb_sup_sbt_pkg::start_fd, "%0d %0d %0d", tb_sup_sbt_pkg::cycle, tb_sup_sbt_pkg::sent,
+              tone_i.enable);
       for (int p = 0; p < NumPos; p++) $fwrite(tb_sup_sbt_pkg::start_fd, " %0d", pow_i[p]);
       $fwrite(tb_sup_sbt_pkg::start_fd, "\n");
     end
@@ -43,6 +45,7 @@ bind tg_sup_fit tb_sup_sbt_probe #(
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .start_i(start_i),
+    .tone_i (tone_i),
     .pow_i  (pow_i)
 );
 
@@ -91,25 +94,31 @@ module tb_sup_sbt;
 
   tb_random rng;
 
-  int     stream_re[$];
-  int     stream_im[$];
-  int     chan_sel;
+  int stream_re[NumChan][$];
+  int stream_im[NumChan][$];
 
   task automatic read_stream();
     int fd;
     int re;
     int im;
+    int count;
     fd = $fopen({test_dir, "/cs_in.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/cs_in.txt", test_dir);
+    count = 0;
     while ($fscanf(fd, "%d %d", re, im) == 2) begin
-      stream_re.push_back(re);
-      stream_im.push_back(im);
+      stream_re[count%NumChan].push_back(re);
+      stream_im[count%NumChan].push_back(im);
+      count++;
     end
     $fclose(fd);
-    if (stream_re.size() != get("samples", -1)) begin
-      $fatal(1, "cs_in.txt holds %0d samples, settings %0d", stream_re.size(), get("samples", -1));
+    if (count != NumChan * get("samples", -1)) begin
+      $fatal(1, "cs_in.txt holds %0d samples, settings %0d per channel", count, get("samples", -1));
     end
   endtask
+
+  function automatic longint chan_get(int c, string name, longint fallback);
+    return get($sformatf("c%0d_%s", c, name), fallback);
+  endfunction
 
   function automatic void load_cfg();
     for (int c = 0; c < NumChan; c++) begin
@@ -119,30 +128,28 @@ module tb_sup_sbt;
       cfg[c].enable          = 1'b1;
       cfg[c].modulation      = ModPm;
       cfg[c].loop.sbt_window = 16'(get("sbt_window", 0));
-      cfg[c].tone.enable     = NumTone'(get("tone_en", 0));
+      cfg[c].tone.enable     = NumTone'(chan_get(c, "tone_en", 0));
       for (int k = 0; k < NumTone; k++) begin
-        cfg[c].tone.freq[k]  = ToneFreqW'(get($sformatf("tone%0d_freq", k), 0));
-        cfg[c].tone.index[k] = 16'(get($sformatf("tone%0d_index", k), 0));
+        if (cfg[c].tone.enable[k]) begin
+          cfg[c].tone.freq[k]  = ToneFreqW'(chan_get(c, $sformatf("tone%0d_freq", k), 0));
+          cfg[c].tone.index[k] = 16'(chan_get(c, $sformatf("tone%0d_index", k), 0));
+        end
       end
     end
   endfunction
 
-  // one sample every fourth cycle, channel c in slot c of the 16-cycle frame;
-  // the other channels carry noise, which the test must never take
+  // one sample every fourth cycle, channel c in slot c of the 16-cycle frame
   task automatic drive_stream(longint t);
+    int c;
     cs = '0;
     if (t % 4 != 0) return;
+    c        = int'((t / 4) % NumChan);
     cs.valid = 1'b1;
-    cs.chan  = ChanW'((t / 4) % NumChan);
+    cs.chan  = ChanW'(c);
     cs.epoch = rng.below(64) == 0;
-    if (int'(cs.chan) == chan_sel) begin
-      cs.re = CsW'(stream_re[tb_sup_sbt_pkg::sent]);
-      cs.im = CsW'(stream_im[tb_sup_sbt_pkg::sent]);
-      tb_sup_sbt_pkg::sent++;
-    end else begin
-      cs.re = CsW'(rng.next64());
-      cs.im = CsW'(rng.next64());
-    end
+    cs.re    = CsW'(stream_re[c][tb_sup_sbt_pkg::sent]);
+    cs.im    = CsW'(stream_im[c][tb_sup_sbt_pkg::sent]);
+    if (c == NumChan - 1) tb_sup_sbt_pkg::sent++;
   endtask
 
   // ===========================================================================
@@ -172,8 +179,8 @@ module tb_sup_sbt;
     test_dir = tb_test_dir();
     rng      = new(tb_seed(64));
     read_settings();
+    read_schedule();
     read_stream();
-    chan_sel   = int'(get("chan", 2));
     cycle      = 0;
     cs         = '0;
     eligible   = '0;
@@ -194,10 +201,16 @@ module tb_sup_sbt;
     end
     rst_n = 1'b1;
 
-    // the channel is eligible from its first sample to the end of the stream
-    while (tb_sup_sbt_pkg::sent < stream_re.size()) begin
+    // each channel is eligible from its first sample to the end of the
+    // stream, less the frames of the schedule (first column a frame number)
+    for (int c = 0; c < NumChan; c++) eligible[c] = chan_get(c, "eligible", 0) != 0;
+    while (tb_sup_sbt_pkg::sent < get("samples", 0)) begin
+      while (sched_cycle.size() > 0 && sched_cycle[0] <= tb_sup_sbt_pkg::sent &&
+             cycle % 16 == 0) begin
+        eligible[int'(sched_name[0].substr(1, 1).atoi())] = sched_value[0] != 0;
+        next_entry();
+      end
       drive_stream(cycle);
-      if (int'(cs.chan) == chan_sel && cs.valid) eligible[chan_sel] = 1'b1;
       @(negedge clk);
       cycle++;
       tb_sup_sbt_pkg::cycle = cycle;
@@ -208,7 +221,7 @@ module tb_sup_sbt;
     tb_sup_sbt_pkg::start_fd = 0;
     $fclose(false_fd);
 
-    tb_info($sformatf("%0d samples, %0d checks, %0d errors", stream_re.size(), tb_checks,
+    tb_info($sformatf("%0d frames, %0d checks, %0d errors", get("samples", 0), tb_checks,
                       tb_errors));
     if (tb_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

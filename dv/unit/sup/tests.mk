@@ -37,10 +37,12 @@ $(foreach case,$(SUP_FIT_CASES),$(eval $(call sup_fit_test,$(case))))
 # Sideband test powers on a synthetic channel stream
 # ============================================================================
 
-SUP_SBT_CASES := falselock falselock_noise
+SUP_SBT_CASES := falselock falselock_noise rotate discard
 
 sup_sbt_falselock_SEED       := 64
 sup_sbt_falselock_noise_SEED := 65
+sup_sbt_rotate_SEED          := 67
+sup_sbt_discard_SEED         := 68
 
 define sup_sbt_test
 TESTS += sup_sbt_$(1)
