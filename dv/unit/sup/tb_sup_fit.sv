@@ -18,15 +18,15 @@ module tb_sup_fit;
   // Design under test
   // ===========================================================================
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   start;
-  tone_cfg_t                              tone;
-  logic             [NumPos-1:0][PowW-1:0] pow;
-  logic                                   done;
-  logic                                   false_lock;
-  logic             [        7:0]          code;
-  logic signed      [  FreqW-1:0]          step;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               start;
+  tone_cfg_t                          tone;
+  logic        [NumPos-1:0][PowW-1:0] pow;
+  logic                               done;
+  logic                               false_lock;
+  logic        [       7:0]           code;
+  logic signed [ FreqW-1:0]           step;
 
   tg_sup_fit u_dut (
       .clk_i  (clk),
@@ -53,8 +53,8 @@ module tb_sup_fit;
 
   tb_random rng;
 
-  longint case_enable[$];
-  longint case_field [$];
+  longint   case_enable[$];
+  longint   case_field [$];
 
   task automatic read_cases();
     int     fd;
@@ -63,7 +63,9 @@ module tb_sup_fit;
     fd = $fopen({test_dir, "/fit_in.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/fit_in.txt", test_dir);
     count = 0;
-    while ($fscanf(fd, "%d", value) == 1) begin
+    while ($fscanf(
+        fd, "%d", value
+    ) == 1) begin
       if (count % (1 + 2 * NumTone + NumPos) == 0) case_enable.push_back(value);
       else case_field.push_back(value);
       count++;
@@ -104,7 +106,7 @@ module tb_sup_fit;
     bit     low_seen;
     bit     finished;
     load_case(number);
-    start    = 1'b1;
+    start = 1'b1;
     @(negedge clk);
     start    = 1'b0;
     started  = cycle;
@@ -170,8 +172,8 @@ module tb_sup_fit;
     end
     $fclose(out_fd);
 
-    tb_info($sformatf("%0d cases, %0d checks, %0d errors", case_enable.size(), tb_checks,
-                      tb_errors));
+    tb_info($sformatf("%0d cases, %0d checks, %0d errors", case_enable.size(), tb_checks, tb_errors
+            ));
     if (tb_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

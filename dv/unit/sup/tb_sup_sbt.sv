@@ -9,7 +9,7 @@
 package tb_sup_sbt_pkg;
   longint sent = 0;
   longint cycle = 0;
-  int     start_fd = 0;
+  int start_fd = 0;
 endpackage
 
 // Records the powers that reach the pattern fit. It is bound to the fit's
@@ -20,11 +20,11 @@ module tb_sup_sbt_probe
     parameter int unsigned NumPos = 2 * NumTone + 1,
     parameter int unsigned PowW   = 48
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        start_i,
-    input tone_cfg_t                   tone_i,
-    input logic [NumPos-1:0][PowW-1:0] pow_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             start_i,
+    input tone_cfg_t                        tone_i,
+    input logic      [NumPos-1:0][PowW-1:0] pow_i
 );
 
   always @(posedge clk_i) begin
@@ -61,14 +61,14 @@ module tb_sup_sbt;
   // Design under test
   // ===========================================================================
 
-  logic                                  clk;
-  logic                                  rst_n;
-  cs_sample_t                            cs;
-  chan_cfg_t   [NumChan-1:0]             cfg;
-  logic        [NumChan-1:0]             eligible;
-  logic        [NumChan-1:0]             false_lock;
-  logic        [        7:0]             fit_code;
-  logic signed [  FreqW-1:0]             fit_step;
+  logic                      clk;
+  logic                      rst_n;
+  cs_sample_t                cs;
+  chan_cfg_t   [NumChan-1:0] cfg;
+  logic        [NumChan-1:0] eligible;
+  logic        [NumChan-1:0] false_lock;
+  logic        [        7:0] fit_code;
+  logic signed [  FreqW-1:0] fit_step;
 
   tg_sup_sbt u_dut (
       .clk_i       (clk),
@@ -105,7 +105,9 @@ module tb_sup_sbt;
     fd = $fopen({test_dir, "/cs_in.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/cs_in.txt", test_dir);
     count = 0;
-    while ($fscanf(fd, "%d %d", re, im) == 2) begin
+    while ($fscanf(
+        fd, "%d %d", re, im
+    ) == 2) begin
       stream_re[count%NumChan].push_back(re);
       stream_im[count%NumChan].push_back(im);
       count++;
@@ -204,7 +206,9 @@ module tb_sup_sbt;
     // each channel is eligible from its first sample to the end of the
     // stream, less the frames of the schedule (first column a frame number)
     for (int c = 0; c < NumChan; c++) eligible[c] = chan_get(c, "eligible", 0) != 0;
-    while (tb_sup_sbt_pkg::sent < get("samples", 0)) begin
+    while (tb_sup_sbt_pkg::sent < get(
+        "samples", 0
+    )) begin
       while (sched_cycle.size() > 0 && sched_cycle[0] <= tb_sup_sbt_pkg::sent &&
              cycle % 16 == 0) begin
         eligible[int'(sched_name[0].substr(1, 1).atoi())] = sched_value[0] != 0;
@@ -221,8 +225,8 @@ module tb_sup_sbt;
     tb_sup_sbt_pkg::start_fd = 0;
     $fclose(false_fd);
 
-    tb_info($sformatf("%0d frames, %0d checks, %0d errors", get("samples", 0), tb_checks,
-                      tb_errors));
+    tb_info($sformatf("%0d frames, %0d checks, %0d errors", get("samples", 0), tb_checks, tb_errors
+            ));
     if (tb_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
