@@ -351,9 +351,11 @@ correlates the same samples at every position over blocks of 2048 and sums W
 block powers. It takes the block start that fits best within 320 samples before
 the fit start, and every power relative to the sum of the powers must agree
 within 0.1 dB. Each flag must follow a test of its own channel that was not
-discarded, with a code that the fit of the model powers allows. Every test of a
-channel that stayed eligible and whose model fit is a sure false lock must be
-flagged. A carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream
+discarded, with a code that the fit of the model powers allows. A test is
+discarded when its channel leaves TRACK between its first sample and its
+verdict, so no flag may follow it. Every test of a channel that stayed eligible
+until 40,000 cycles after its fit start, and whose model fit is a sure false
+lock, must be flagged. A carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream
 near the -22 dBFS rms of tg_chan's output.
 
 The following table lists the tests.
@@ -383,8 +385,10 @@ sup_sbt_falselock_noise   as sup_sbt_falselock at 60 dB-Hz
 sup_sbt_rotate            all four channels of backend_falselock eligible at 60 dB-Hz,
                           first sidebands at 1.0 and 1.4 rad and +f1 +f2 and +f1 -f2
                           at 1.8 rad, eight tests in round robin
-sup_sbt_discard           as sup_sbt_rotate with channels 2 and 3 leaving TRACK at
-                          random for 2,000 to 60,000 samples, ten tests
+sup_sbt_discard           as sup_sbt_rotate with channel 3 at 1.7 rad, channels 2 and 3
+                          leaving TRACK at random for 2,000 to 60,000 samples, and the
+                          channel of half the fits leaving TRACK within 600 cycles of
+                          the fit start for 1,000 to 5,000 samples, ten tests
 ========================= =============================================================
 
 3 Plant and outside models

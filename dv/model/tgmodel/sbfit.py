@@ -442,10 +442,13 @@ def sbt_channels(name):
     if name == "falselock_noise":
         pair = _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0)
         return [idle, idle, pair, idle]
+    # the discard case tells the channels of a fit apart by their tone sets
+    third = sbt_tones() if name != "discard" else \
+        tone_set(3, [TONE_A_HZ, TONE_B_HZ], [1.7, 1.7])
     return [_channel(_single(1.0), {0: 1}, 1000.0, 60.0),
             _channel(_single(1.4), {0: -1}, 1000.0, 60.0),
             _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0),
-            _channel(sbt_tones(), {0: 1, 1: -1}, 1000.0, 60.0)]
+            _channel(third, {0: 1, 1: -1}, 1000.0, 60.0)]
 
 
 SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard")
@@ -472,14 +475,15 @@ def eligibility(name, frames, rng):
 
 
 def eligible_over(changes, channel, first, last):
-    """Whether the channel stays eligible from frame first to frame last."""
-    state = True
-    for frame, c, value in changes:
+    """Whether the channel stays eligible from cycle first to cycle last,
+    with changes as (cycle, channel, eligible) in cycle order."""
+    state = False
+    for cycle, c, value in changes:
         if c != channel:
             continue
-        if frame <= first:
+        if cycle <= first:
             state = bool(value)
-        elif frame <= last and not value:
+        elif cycle <= last and not value:
             return False
     return state
 
@@ -518,7 +522,8 @@ def write_sbt_case(name, out, seed):
     changes = eligibility(name, count, rng)
     Path(out / "schedule.txt").write_text(
         "".join(f"{frame} c{c}_eligible {value}\n" for frame, c, value in changes))
-    settings = {"samples": count, "sbt_window": SBT_WINDOW}
+    settings = {"samples": count, "sbt_window": SBT_WINDOW,
+                "react_drop": 500 if name == "discard" else 0}
     for c, spec in enumerate(channels):
         settings[f"c{c}_eligible"] = int(spec["eligible"])
         settings[f"c{c}_tone_en"] = spec["tones"]["enable"]
@@ -579,6 +584,9 @@ def check_sbt(directory):
         if (directory / "false_out.txt").exists() else np.zeros((0, 4))
     tests = sbt_tests(name)
     changes = _read_changes(directory)
+    if not checker.true("eligible_out.txt present", changes is not None):
+        return checker
+    span = 16 * blocks * BLOCK
     checker.above("fit starts recorded", len(starts), tests - 1)
     fits = []
     for number, row in enumerate(starts):
@@ -601,15 +609,16 @@ def check_sbt(directory):
         tones = channels[c]["tones"]
         used = [index for index, _, _ in positions(tones)]
         seen = np.array([words[i] for i in used], dtype=float)
-        valid = eligible_over(changes, c, first, sample)
+        start = 16 * first + 4 * c
+        valid = eligible_over(changes, c, start, cycle)
         if cost > 0.1:
             # a discarded test may still run its fit on the blocks it has
             dropped = [d for d in sums if channels[d]["tones"]["enable"] == enable
-                       and not eligible_over(changes, d, sample - blocks * BLOCK - 320, sample)]
+                       and not eligible_over(changes, d, cycle - span - 16 * 320, cycle)]
             if checker.true(f"test {number} at cycle {cycle}: powers of no whole test, "
                             f"so of a discarded one", bool(dropped),
                             f"closest channel {c}, {cost:.3f} dB"):
-                fits.append((cycle, None, None))
+                fits.append((cycle, None, None, 0))
             continue
         names = ["0"] + [f"{'+' if s > 0 else '-'}f{t + 1}" for _, t, s in positions(tones)[1:]]
         print(f"  test {number}: channel {c}, first sample {first}, fit start cycle {cycle}, "
@@ -627,7 +636,7 @@ def check_sbt(directory):
         print(f"  test {number}: fit of the model powers {_name(expect['code'])} "
               f"(allowed {' '.join(sorted(_name(a) for a in expect['allowed']))}), "
               f"of the powers seen {_name(fit(tones, words)['code'])}")
-        fits.append((cycle, c if valid else None, expect))
+        fits.append((cycle, c if valid else None, expect, start))
 
     # a flag belongs to the last fit started before it
     flagged = set()
@@ -639,29 +648,32 @@ def check_sbt(directory):
             checker.true(f"{label}: after a fit", False)
             continue
         index = owner[-1]
-        _, c, expect = fits[index]
+        _, c, expect, start = fits[index]
         if not checker.true(f"{label}: from a valid test of the channel", c == chan,
                             f"last fit of channel {c}"):
+            continue
+        # a test whose channel left TRACK before its verdict is discarded
+        if not checker.true(f"{label}: channel eligible from the test start to the flag",
+                            eligible_over(changes, c, start, cycle - 2)):
             continue
         flagged.add(index)
         checker.true(f"{label} code", code in expect["allowed"],
                      f"seen {code} expected {_name(expect['code'])}")
         if code in expect["steps"]:
             checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["steps"][code])
-    for index, (cycle, c, expect) in enumerate(fits):
-        if c is not None and None not in expect["allowed"]:
+    for index, (cycle, c, expect, start) in enumerate(fits):
+        if c is not None and None not in expect["allowed"] and \
+                eligible_over(changes, c, start, cycle + 40000):
             checker.true(f"fit at cycle {cycle} of channel {c} flagged", index in flagged)
     return checker
 
 
 def _read_changes(directory):
-    path = Path(directory) / "schedule.txt"
-    changes = []
-    for line in path.read_text().split("\n") if path.exists() else []:
-        if line.strip():
-            frame, name, value = line.split()
-            changes.append((int(frame), int(name[1]), int(value)))
-    return changes
+    path = Path(directory) / "eligible_out.txt"
+    if not path.exists():
+        return None
+    rows = dsp.read_samples(path, 4) if path.read_text().strip() else np.zeros((0, 4))
+    return [(int(cycle), int(c), int(value)) for cycle, _, c, value in rows]
 
 
 def _scatter(values, used):

@@ -7,9 +7,12 @@
 // ===========================================================================
 
 package tb_sup_sbt_pkg;
+  import tg_pkg::*;
   longint sent = 0;
   longint cycle = 0;
   int start_fd = 0;
+  int fit_starts = 0;
+  tone_cfg_t fit_tone;
 endpackage
 
 // Records the powers that reach the pattern fit. It is bound to the fit's
@@ -33,6 +36,8 @@ module tb_sup_sbt_probe
               tone_i.enable);
       for (int p = 0; p < NumPos; p++) $fwrite(tb_sup_sbt_pkg::start_fd, " %0d", pow_i[p]);
       $fwrite(tb_sup_sbt_pkg::start_fd, "\n");
+      tb_sup_sbt_pkg::fit_tone = tone_i;
+      tb_sup_sbt_pkg::fit_starts++;
     end
   end
 
@@ -155,6 +160,66 @@ module tb_sup_sbt;
   endtask
 
   // ===========================================================================
+  // Eligibility
+  // ===========================================================================
+
+  int     elig_fd;
+  int     starts_seen;
+  longint drop_at     [$];
+  int     drop_chan   [$];
+  int     drop_value  [$];
+
+  task automatic set_eligible(int c, bit value);
+    if (eligible[c] == value) return;
+    eligible[c] = value;
+    $fwrite(elig_fd, "%0d %0d %0d %0d\n", cycle, tb_sup_sbt_pkg::sent, c, value);
+  endtask
+
+  function automatic int fit_channel();
+    for (int c = 0; c < NumChan; c++) begin
+      if (cfg[c].tone.enable != tb_sup_sbt_pkg::fit_tone.enable) continue;
+      for (int k = 0; k < NumTone; k++) begin
+        if (cfg[c].tone.enable[k] && (cfg[c].tone.freq[k] != tb_sup_sbt_pkg::fit_tone.freq[k] ||
+                                      cfg[c].tone.index[k] != tb_sup_sbt_pkg::fit_tone.index[k]))
+          return -1;
+      end
+      return c;
+    end
+    return -1;
+  endfunction
+
+  // With react_drop per mille, the channel of a fit just started leaves
+  // TRACK within 600 cycles, mostly while its fit runs, for 1000 to 5000
+  // frames. The tone sets of the channels must differ for this.
+  task automatic react_to_fit();
+    int c;
+    int frames;
+    if (tb_sup_sbt_pkg::fit_starts == starts_seen) return;
+    starts_seen = tb_sup_sbt_pkg::fit_starts;
+    c = fit_channel();
+    if (c < 0 || rng.below(1000) >= get("react_drop", 0)) return;
+    frames = 1000 + rng.below(4000);
+    drop_at.push_back(cycle + rng.below(600));
+    drop_chan.push_back(c);
+    drop_value.push_back(0);
+    drop_at.push_back(drop_at[$] + 16 * frames);
+    drop_chan.push_back(c);
+    drop_value.push_back(1);
+  endtask
+
+  task automatic apply_drops();
+    for (int i = 0; i < drop_at.size(); i++) begin
+      if (drop_at[i] <= cycle) begin
+        set_eligible(drop_chan[i], drop_value[i] != 0);
+        drop_at.delete(i);
+        drop_chan.delete(i);
+        drop_value.delete(i);
+        i--;
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -190,6 +255,8 @@ module tb_sup_sbt;
     load_cfg();
     tb_sup_sbt_pkg::start_fd = $fopen({test_dir, "/fit_start.txt"}, "w");
     false_fd = $fopen({test_dir, "/false_out.txt"}, "w");
+    elig_fd = $fopen({test_dir, "/eligible_out.txt"}, "w");
+    starts_seen = 0;
 
     // reset with the stream running, no false lock from the second edge on
     rst_n = 1'b0;
@@ -205,25 +272,33 @@ module tb_sup_sbt;
 
     // each channel is eligible from its first sample to the end of the
     // stream, less the frames of the schedule (first column a frame number)
-    for (int c = 0; c < NumChan; c++) eligible[c] = chan_get(c, "eligible", 0) != 0;
+    for (int c = 0; c < NumChan; c++) set_eligible(c, chan_get(c, "eligible", 0) != 0);
     while (tb_sup_sbt_pkg::sent < get(
         "samples", 0
     )) begin
       while (sched_cycle.size() > 0 && sched_cycle[0] <= tb_sup_sbt_pkg::sent &&
              cycle % 16 == 0) begin
-        eligible[int'(sched_name[0].substr(1, 1).atoi())] = sched_value[0] != 0;
+        set_eligible(sched_name[0].substr(1, 1).atoi(), sched_value[0] != 0);
         next_entry();
       end
+      react_to_fit();
+      apply_drops();
       drive_stream(cycle);
       @(negedge clk);
       cycle++;
       tb_sup_sbt_pkg::cycle = cycle;
     end
     cs = '0;
-    repeat (50_000) @(negedge clk);
+    repeat (50_000) begin
+      @(negedge clk);
+      cycle++;
+      tb_sup_sbt_pkg::cycle = cycle;
+      apply_drops();
+    end
     $fclose(tb_sup_sbt_pkg::start_fd);
     tb_sup_sbt_pkg::start_fd = 0;
     $fclose(false_fd);
+    $fclose(elig_fd);
 
     tb_info($sformatf("%0d frames, %0d checks, %0d errors", get("samples", 0), tb_checks, tb_errors
             ));
