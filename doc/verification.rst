@@ -394,9 +394,10 @@ sup_sbt_discard           as sup_sbt_rotate with channel 3 at 1.7 rad, channels 
 sup_fit_unused fails and stands in the known issues. The verdict of tg_sup_fit
 depends on the words at the positions of disabled tones, and tg_sup_sbt writes
 the powers at the disabled tones' frequency words there. Every other test above
-passes, and on the case of backend_falselock the powers of tg_sup_sbt agree with
-the model within 0.001 dB and every flag has code 16, so the ±f2 imbalance of
-that test does not arise in these two modules on a stationary stream. The
+passes. On the case of backend_falselock the powers of tg_sup_sbt agree with the
+model within 0.001 dB and every flag has code 16 (``make run-test
+T=sup_sbt_falselock`` and ``T=sup_sbt_falselock_noise``), so the +-f2 imbalance
+of that test does not arise in these two modules on a stationary stream. The
 planted faults M22, M23, M38 and M42 in tg_sup_fit are killed by
 sup_fit_patterns.
 
