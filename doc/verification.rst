@@ -336,9 +336,10 @@ allows. The error is 2^-15 of full scale for each scaled power and pattern
 value, one 2^-16 LSB for each table entry and product, and 2^-12 for each score
 comparison. A case in which more than one outcome is allowed is a tie, and any
 of them passes. At least half of the cases of every test must be decided. The
-bench of tg_sup_fit drives ``pow_i`` with pow_i[0] at the carrier position,
-pow_i[1 + 2k] at +f_k and pow_i[2 + 2k] at -f_k, and holds ``pow_i`` and
-``tone_i`` from the start until ``done_o``. The fields of ``tone_i`` that the
+specification does not give the order of the positions on ``pow_i``, so the
+bench of tg_sup_fit takes the order of the hypothesis codes, with pow_i[0] at
+the carrier position, pow_i[1 + 2k] at +f_k and pow_i[2 + 2k] at -f_k. It
+holds ``pow_i`` and ``tone_i`` from the start until ``done_o``. The fields of ``tone_i`` that the
 fit does not use are random. Every fit must end within 40,000 cycles of its
 start, and the bench ends at the first that does not. The step is checked
 whenever ``false_o`` is high.
@@ -351,12 +352,13 @@ correlates the same samples at every position over blocks of 2048 and sums W
 block powers. It takes the block start that fits best within 320 samples before
 the fit start, and every power relative to the sum of the powers must agree
 within 0.1 dB. Each flag must follow a test of its own channel that was not
-discarded, with a code that the fit of the model powers allows. A test is
-discarded when its channel leaves TRACK between its first sample and its
-verdict, so no flag may follow it. Every test of a channel that stayed eligible
-until 40,000 cycles after its fit start, and whose model fit is a sure false
-lock, must be flagged. A carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream
-near the -22 dBFS rms of tg_chan's output.
+discarded, with a code that the fit of the model powers allows. The bench
+reads "before the end" as before the verdict, so no flag may follow a test
+whose channel left TRACK between its first sample and its flag. Every test of a
+channel that stayed eligible until 40,000 cycles after its fit start, and whose
+model fit is a sure false lock, must be flagged. A carrier amplitude of 1000
+with noise at 60 dB-Hz puts the stream near the -22 dBFS rms of tg_chan's
+output.
 
 The following table lists the tests.
 
