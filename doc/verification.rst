@@ -339,10 +339,10 @@ of them passes. At least half of the cases of every test must be decided. The
 specification does not give the order of the positions on ``pow_i``, so the
 bench of tg_sup_fit takes the order of the hypothesis codes, with pow_i[0] at
 the carrier position, pow_i[1 + 2k] at +f_k and pow_i[2 + 2k] at -f_k. It
-holds ``pow_i`` and ``tone_i`` from the start until ``done_o``. The fields of ``tone_i`` that the
-fit does not use are random. Every fit must end within 40,000 cycles of its
-start, and the bench ends at the first that does not. The step is checked
-whenever ``false_o`` is high.
+holds ``pow_i`` and ``tone_i`` from the start until ``done_o``, and the fields
+of ``tone_i`` that the fit does not use are random. Every fit must end within
+40,000 cycles of its start, and the bench ends at the first that does not. The
+step is checked whenever ``false_o`` is high.
 
 The bench of tg_sup_sbt drives the channel stream in the slot timing of
 tg_chan (one channel-sample every four cycles, channel c in slot c) from a
