@@ -393,10 +393,7 @@ sup_sbt_discard           as sup_sbt_rotate with channel 3 at 1.7 rad, channels 
                           the fit start for 1,000 to 5,000 samples, ten tests
 ========================= =============================================================
 
-sup_fit_unused fails and stands in the known issues. The verdict of tg_sup_fit
-depends on the words at the positions of disabled tones, and tg_sup_sbt writes
-the powers at the disabled tones' frequency words there. Every other test above
-passes. On the case of backend_falselock the powers of tg_sup_sbt agree with the
+Every test above passes. On the case of backend_falselock the powers of tg_sup_sbt agree with the
 model within 0.001 dB and every flag has code 16 (``make run-test
 T=sup_sbt_falselock`` and ``T=sup_sbt_falselock_noise``), so the +-f2 imbalance
 of that test does not arise in these two modules on a stationary stream. The
