@@ -1,0 +1,714 @@
+# -----------------------------------------------------------------------------
+# sbfit.py : sideband test powers and pattern fit of tg_sup
+# -----------------------------------------------------------------------------
+
+import argparse
+import math
+from pathlib import Path
+
+import numpy as np
+from scipy.special import jv
+
+from tgmodel import dsp
+
+NUM_TONE = 5
+NUM_POS = 2 * NUM_TONE + 1
+POW_W = 48
+FREQ_W = 48
+BLOCK = 2048
+TONE_A_HZ = 100.0e3
+TONE_B_HZ = 30.0e3
+PAIR_INDEX = 1.8
+
+# first-order error allowed for the fixed-point forms, which the specification
+# leaves open: 2^-15 of full scale for each scaled power and pattern value, one
+# 2^-16 LSB per Bessel factor and product, and 2^-12 on each score comparison
+POW_EPS = 2.0 ** -15
+LSB = 2.0 ** -16
+SCORE_EPS = 2.0 ** -12
+
+# =============================================================================
+# Hypotheses and patterns
+# =============================================================================
+
+PAIRS = [(j, k) for j in range(NUM_TONE) for k in range(j + 1, NUM_TONE)]
+
+
+def tone_word(hertz):
+    return int(math.floor(hertz / dsp.R_CH * 2.0 ** 32 + 0.5)) & 0xFFFFFFFF
+
+
+def index_word(rad):
+    return int(math.floor(rad * 8192.0 + 0.5))
+
+
+def bessel_sq(order, index_q313):
+    """J_order^2 from the table, Q0.16, at the middle of the 1/32 rad step."""
+    point = ((index_q313 >> 8) & 0xFF) + 0.5
+    return min(65535, int(math.floor(65536.0 * jv(order, point / 32.0) ** 2 + 0.5)))
+
+
+def enabled(tones):
+    return [k for k in range(NUM_TONE) if tones["enable"] >> k & 1]
+
+
+def positions(tones):
+    """(pow_i index, tone, sign) of every used position, carrier first."""
+    used = [(0, None, 0)]
+    for k in enabled(tones):
+        used += [(1 + 2 * k, k, 1), (2 + 2 * k, k, -1)]
+    return used
+
+
+def hypotheses(tones):
+    """(code, n) over the enabled tones, in code order."""
+    on = enabled(tones)
+    result = [(0, {})]
+    for k in on:
+        result += [(1 + 2 * k, {k: 1}), (2 + 2 * k, {k: -1})]
+    for i, (j, k) in enumerate(PAIRS):
+        if j in on and k in on:
+            for s, (a, b) in enumerate(((1, 1), (1, -1), (-1, 1), (-1, -1))):
+                result.append((16 + 4 * i + s, {j: a, k: b}))
+    return result
+
+
+def pattern(tones, n):
+    """Expected powers E_hp as exact integers (16 fraction bits per factor)."""
+    on = enabled(tones)
+    values = []
+    for _, tone, sign in positions(tones):
+        value = 1
+        for k in on:
+            order = abs(n.get(k, 0) + (sign if tone == k else 0))
+            value *= bessel_sq(order, tones["index"][k])
+        values.append(value)
+    return values, len(on)
+
+
+def step_word(tones, n):
+    total = 0
+    for k, value in n.items():
+        total -= value * (tones["freq"][k] << 13)
+    return dsp.to_signed(total, FREQ_W)
+
+
+# =============================================================================
+# Fit
+# =============================================================================
+
+
+def _score_terms(w, e):
+    p = len(w)
+    num = p * sum(a * b for a, b in zip(w, e)) - sum(w) * sum(e)
+    den = p * sum(b * b for b in e) - sum(e) ** 2
+    return num, den
+
+
+def _score_interval(w, e, factors):
+    """Score of one pattern with its first-order bound, in float."""
+    p = len(w)
+    wmax = max(w) or 1
+    emax = max(e) or 1
+    wn = [v / wmax for v in w]
+    en = [v / emax for v in e]
+    scale = 2.0 ** (16 * factors)
+    de = POW_EPS + (2 * factors - 1) * LSB * scale / emax
+    sw = sum(wn)
+    se = sum(en)
+    num = p * sum(a * b for a, b in zip(wn, en)) - sw * se
+    den = p * sum(b * b for b in en) - se * se
+    d_num = sum(abs(p * b - se) for b in en) * POW_EPS + sum(abs(p * a - sw) for a in wn) * de
+    d_den = sum(2 * abs(p * b - se) for b in en) * de
+    return num, d_num, den, d_den
+
+
+def _carrier_interval(w, e, factors):
+    """Carrier share (sum w E)^2 / (sum E^2 sum w^2) and its relative bound."""
+    wmax = max(w) or 1
+    emax = max(e) or 1
+    wn = [v / wmax for v in w]
+    en = [v / emax for v in e]
+    de = POW_EPS + (2 * factors - 1) * LSB * 2.0 ** (16 * factors) / emax
+    a = sum(x * y for x, y in zip(wn, en))
+    b = sum(y * y for y in en)
+    c = sum(x * x for x in wn)
+    if a <= 0 or c <= 0:
+        return 0.0, 0.0
+    d_a = sum(en) * POW_EPS + sum(wn) * de
+    d_b = 2 * sum(en) * de
+    d_c = 2 * sum(wn) * POW_EPS
+    return a * a / (b * c), 2 * d_a / a + d_b / b + d_c / c + SCORE_EPS
+
+
+def fit(tones, pow_words):
+    """Verdict of the specification's fit with exact integers.
+
+    Returns a dict with the verdict (false lock or not), the code and step of
+    the fit, and the set of outcomes that the fixed-point bound allows, each
+    outcome being a code or None for no false lock.
+    """
+    used = positions(tones)
+    w = [int(pow_words[index]) for index, _, _ in used]
+    hyps = hypotheses(tones)
+
+    # carrier pattern scaled alone
+    e0, factors = pattern(tones, {})
+    a = sum(x * y for x, y in zip(w, e0))
+    carrier_holds = 16 * a * a >= 15 * sum(y * y for y in e0) * sum(x * x for x in w)
+    share, d_share = _carrier_interval(w, e0, factors)
+    if share > 0:
+        carrier_sure = math.log(share / (15 / 16)) > d_share
+        carrier_open = abs(math.log(share / (15 / 16))) <= d_share
+    else:
+        carrier_sure = carrier_holds
+        carrier_open = False
+
+    # scores by cross-multiplication
+    best = None
+    intervals = []
+    for code, n in hyps:
+        e, _ = pattern(tones, n)
+        num, den = _score_terms(w, e)
+        f_num, f_dnum, f_den, f_dden = _score_interval(w, e, factors)
+        intervals.append((code, f_num, f_dnum, f_den, f_dden))
+        if num <= 0:
+            continue
+        if best is None or num * num * best[2] > best[1] * best[1] * den:
+            best = (code, num, den, n)
+
+    # outcomes within the bound
+    lows = []
+    for code, num, d_num, den, d_den in intervals:
+        if num - d_num > 0 and den - d_den > 0:
+            lows.append((num - d_num) ** 2 / (den + d_den) * (1 - SCORE_EPS))
+    floor = max(lows) if lows else 0.0
+    allowed = set()
+    if carrier_holds or carrier_open:
+        allowed.add(None)
+    if not carrier_sure:
+        if not lows:
+            allowed.add(None)
+        for code, num, d_num, den, d_den in intervals:
+            if num + d_num <= 0:
+                continue
+            high = math.inf if den - d_den <= 0 else \
+                (num + d_num) ** 2 / (den - d_den) * (1 + SCORE_EPS)
+            if high >= floor:
+                allowed.add(None if code == 0 else code)
+
+    false_lock = not carrier_holds and best is not None and best[0] != 0
+    code = best[0] if false_lock else None
+    step = step_word(tones, best[3]) if false_lock else 0
+    hyp_n = dict(hyps)
+    steps = {c: step_word(tones, hyp_n[c]) for c in allowed if c is not None}
+    return {"false": false_lock, "code": code, "step": step, "allowed": allowed,
+            "steps": steps, "carrier": carrier_holds}
+
+
+# =============================================================================
+# Line powers
+# =============================================================================
+
+
+def line_amplitude(tones, line, tone, sign):
+    """Amplitude of the line at offset sum line_k f_k + sign f_tone, true Bessel."""
+    value = 1.0
+    for k in enabled(tones):
+        order = line.get(k, 0) + (sign if tone == k else 0)
+        value *= jv(order, tones["index"][k] / 8192.0)
+    return value
+
+
+def line_powers(tones, line):
+    return [line_amplitude(tones, line, tone, sign) ** 2 for _, tone, sign in positions(tones)]
+
+
+def to_words(tones, powers, rng, top_bits, junk):
+    """Power words with the largest near 2^top_bits, and junk in unused positions."""
+    words = [0] * NUM_POS
+    peak = max(powers) or 1.0
+    scale = (2.0 ** top_bits) * (0.5 + 0.5 * rng.random()) / peak
+    for (index, _, _), value in zip(positions(tones), powers):
+        words[index] = min((1 << POW_W) - 1, int(value * scale))
+    used = {index for index, _, _ in positions(tones)}
+    for index in range(NUM_POS):
+        if index not in used and junk:
+            words[index] = int(rng.integers(0, 1 << POW_W))
+    return words
+
+
+def tone_set(enable, freqs_hz, indices_rad):
+    tones = {"enable": 0, "freq": [0] * NUM_TONE, "index": [0] * NUM_TONE}
+    for k, (hertz, rad) in enumerate(zip(freqs_hz, indices_rad)):
+        if enable >> k & 1:
+            tones["enable"] |= 1 << k
+            tones["freq"][k] = tone_word(hertz)
+            tones["index"][k] = index_word(rad)
+    return tones
+
+
+# =============================================================================
+# Fit cases
+# =============================================================================
+
+
+def _lock_lines(tones):
+    return [n for _, n in hypotheses(tones)]
+
+
+def case_patterns(rng):
+    """Noise-free line powers for a lock on every hypothesis line of the
+    single tones of 0.8, 1.0 and 1.4 rad, the tone pair of 1.8 rad and a
+    three-tone set, and for the lines 2 f_k and +-f_j +-2 f_k of the pair."""
+    cases = []
+    sets = [tone_set(1, [TONE_A_HZ], [0.8]), tone_set(1, [TONE_A_HZ], [1.0]),
+            tone_set(1, [TONE_A_HZ], [1.4]),
+            tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX]),
+            tone_set(0b10110, [0, 8.0e3, 40.0e3, 0, 160.0e3], [0, 0.7, 1.2, 0, 0.5])]
+    for tones in sets:
+        lines = _lock_lines(tones)
+        if tones["enable"] == 3:
+            lines += [{0: 2}, {1: 2}, {1: -2}, {0: 1, 1: 2}, {0: 1, 1: -2}, {0: -1, 1: 2}]
+        for line in lines:
+            for top in (47, 30):
+                powers = line_powers(tones, line)
+                cases.append((tones, to_words(tones, powers, rng, top, junk=False), line))
+    return cases
+
+
+def noisy_powers(tones, line, rng, blocks, snr):
+    """Block powers of the positions for a line lock, summed over blocks, with
+    complex Gaussian noise of unit power per block and a line power of snr
+    times the pattern."""
+    total = []
+    for _, tone, sign in positions(tones):
+        amp = line_amplitude(tones, line, tone, sign) * math.sqrt(snr)
+        noise = (rng.standard_normal(blocks) + 1j * rng.standard_normal(blocks)) / math.sqrt(2)
+        phase = np.exp(2j * np.pi * rng.random(blocks))
+        total.append(float(np.sum(np.abs(amp * phase + noise) ** 2)))
+    return total
+
+
+def random_tones(rng):
+    count = int(rng.integers(1, NUM_TONE + 1))
+    enable = 0
+    for k in rng.permutation(NUM_TONE)[:count]:
+        enable |= 1 << int(k)
+    freqs = [float(rng.uniform(2.0e3, 1.0e6)) for _ in range(NUM_TONE)]
+    indices = [float(rng.uniform(0.2, 2.0)) for _ in range(NUM_TONE)]
+    return tone_set(enable, freqs, indices)
+
+
+def case_noise(rng, count=400, junk=False):
+    """Random tone sets and line locks with block noise, 1 to 80 blocks."""
+    cases = []
+    for _ in range(count):
+        tones = random_tones(rng)
+        if junk and tones["enable"] == (1 << NUM_TONE) - 1:
+            tones["enable"] &= ~(1 << int(rng.integers(NUM_TONE)))
+        lines = _lock_lines(tones)
+        line = lines[int(rng.integers(len(lines)))] if rng.random() < 0.8 else {}
+        blocks = int(rng.integers(1, 81))
+        snr = 10.0 ** rng.uniform(0.0, 3.5)
+        powers = noisy_powers(tones, line, rng, blocks, snr)
+        top = int(rng.integers(12, POW_W))
+        cases.append((tones, to_words(tones, powers, rng, top, junk=junk), line))
+    return cases
+
+
+def case_scale(rng):
+    """Extreme power words: all zero, one position set, full scale, small
+    words and equal words, over the tone pair and single tones."""
+    cases = []
+    pair = tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX])
+    single = tone_set(1, [TONE_A_HZ], [1.0])
+    for tones in (pair, single, random_tones(rng)):
+        used = [index for index, _, _ in positions(tones)]
+        words = [0] * NUM_POS
+        cases.append((tones, list(words), None))
+        for index in used:
+            words = [0] * NUM_POS
+            words[index] = (1 << POW_W) - 1
+            cases.append((tones, words, None))
+            words = [0] * NUM_POS
+            words[index] = 1
+            cases.append((tones, words, None))
+        cases.append((tones, [5 if i in used else 0 for i in range(NUM_POS)], None))
+        for line in _lock_lines(tones):
+            powers = line_powers(tones, line)
+            for top in (0, 3, 8, 48):
+                words = to_words(tones, powers, rng, top, junk=False)
+                if top == 48:
+                    words = [min(v, (1 << POW_W) - 1) for v in words]
+                cases.append((tones, words, line))
+    return cases
+
+
+def case_unused(rng):
+    """As the noise case, 100 sets with random words in every unused position."""
+    return case_noise(rng, 100, junk=True)
+
+
+FIT_CASES = {"patterns": case_patterns, "noise": case_noise, "scale": case_scale,
+             "unused": case_unused}
+
+
+def write_fit_case(name, out, seed):
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    cases = FIT_CASES[name](rng)
+    with open(out / "fit_in.txt", "w") as handle:
+        for tones, words, _ in cases:
+            fields = [tones["enable"]]
+            for k in range(NUM_TONE):
+                fields += [tones["freq"][k], tones["index"][k]]
+            fields += words
+            handle.write(" ".join(str(v) for v in fields) + "\n")
+    dsp.write_plusargs(out, {"cases": len(cases), "seed": seed})
+    dsp.write_params(out, {"bench": "fit", "case": name, "seed": seed})
+
+
+def read_fit_cases(directory):
+    rows = dsp.read_samples(Path(directory) / "fit_in.txt", 1 + 2 * NUM_TONE + NUM_POS)
+    cases = []
+    for row in rows:
+        row = [int(v) for v in row]
+        tones = {"enable": row[0], "freq": row[1:11:2], "index": row[2:11:2]}
+        cases.append((tones, row[11:]))
+    return cases
+
+
+def _name(code):
+    return "none" if code is None else str(code)
+
+
+def check_fit(directory):
+    checker = dsp.Checker("sbfit")
+    cases = read_fit_cases(directory)
+    path = Path(directory) / "fit_out.txt"
+    if not path.exists():
+        checker.true("fit_out.txt present", False)
+        return checker
+    seen = dsp.read_samples(path, 5)
+    checker.equal("verdicts recorded", len(seen), len(cases))
+    decided = 0
+    for row in seen[:len(cases)]:
+        number, false_lock, code, step, cycles = (int(v) for v in row)
+        tones, words = cases[number]
+        expect = fit(tones, words)
+        outcome = code if false_lock else None
+        label = f"case {number} enable {tones['enable']:#x}"
+        if len(expect["allowed"]) == 1:
+            decided += 1
+        allowed = " ".join(sorted(_name(c) for c in expect["allowed"]))
+        if not checker.true(f"{label} verdict", outcome in expect["allowed"],
+                            f"seen {_name(outcome)} expected {_name(expect['code'])} "
+                            f"(allowed {allowed})"):
+            continue
+        if false_lock:
+            checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["steps"][code])
+    checker.above("cases decided by the bound", decided, len(cases) // 2)
+    return checker
+
+
+# =============================================================================
+# Channel stream of the sideband test
+# =============================================================================
+
+def _channel(tones, lock, amplitude, cn0_db, eligible=True):
+    return {"tones": tones, "lock": lock, "amplitude": amplitude, "cn0_db": cn0_db,
+            "eligible": eligible}
+
+
+def _single(rad):
+    return tone_set(1, [TONE_A_HZ], [rad])
+
+
+def sbt_tones():
+    return tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX])
+
+
+def sbt_channels(name):
+    """Channel setups of a case: the channel of backend_falselock with the
+    +f1+f2 line on the NCO alone, or every channel of that test eligible. A
+    carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream near the
+    -22 dBFS rms of tg_chan's output."""
+    idle = _channel(sbt_tones(), {}, 0.0, None, eligible=False)
+    if name == "falselock":
+        pair = _channel(sbt_tones(), {0: 1, 1: 1}, 6000.0, None)
+        return [idle, idle, pair, idle]
+    if name == "falselock_noise":
+        pair = _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0)
+        return [idle, idle, pair, idle]
+    # the discard case tells the channels of a fit apart by their tone sets
+    third = sbt_tones() if name != "discard" else \
+        tone_set(3, [TONE_A_HZ, TONE_B_HZ], [1.7, 1.7])
+    return [_channel(_single(1.0), {0: 1}, 1000.0, 60.0),
+            _channel(_single(1.4), {0: -1}, 1000.0, 60.0),
+            _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0),
+            _channel(third, {0: 1, 1: -1}, 1000.0, 60.0)]
+
+
+SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard")
+SBT_WINDOW = 2304
+
+
+def sbt_tests(name):
+    return {"rotate": 8, "discard": 10}.get(name, 3)
+
+
+def eligibility(name, frames, rng):
+    """Frames at which channels 2 and 3 leave and re-enter TRACK, as
+    (frame, channel, eligible), in frame order."""
+    changes = []
+    if name != "discard":
+        return changes
+    for c in (2, 3):
+        frame = int(rng.integers(20000, 200000))
+        while frame < frames - 20000:
+            low = int(rng.integers(2000, 60000))
+            changes += [(frame, c, 0), (frame + low, c, 1)]
+            frame += low + int(rng.integers(60000, 400000))
+    return sorted(changes)
+
+
+def eligible_over(changes, channel, first, last):
+    """Whether the channel stays eligible from cycle first to cycle last,
+    with changes as (cycle, channel, eligible) in cycle order."""
+    state = False
+    for cycle, c, value in changes:
+        if c != channel:
+            continue
+        if cycle <= first:
+            state = bool(value)
+        elif cycle <= last and not value:
+            return False
+    return state
+
+
+def pm_stream(spec, count, rng):
+    """Channel stream of a PM carrier whose NCO sits on the lock line."""
+    tones = spec["tones"]
+    n = np.arange(count, dtype=float)
+    offset = sum(v * tones["freq"][k] for k, v in spec["lock"].items()) / 2.0 ** 32
+    phase = -2 * np.pi * offset * n + 2 * np.pi * rng.random()
+    for k in enabled(tones):
+        f = tones["freq"][k] / 2.0 ** 32
+        phase += tones["index"][k] / 8192.0 * np.sin(2 * np.pi * f * n + 2 * np.pi * rng.random())
+    amp = spec["amplitude"]
+    x = amp * np.exp(1j * phase)
+    if spec["cn0_db"] is not None:
+        sigma = amp * math.sqrt(dsp.R_CH / 10.0 ** (spec["cn0_db"] / 10.0) / 2.0)
+        x = x + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    if not spec["eligible"]:
+        x = 3000.0 * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    return (dsp.saturate(dsp.round_half_up(x.real), 16),
+            dsp.saturate(dsp.round_half_up(x.imag), 16))
+
+
+def write_sbt_case(name, out, seed):
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    channels = sbt_channels(name)
+    blocks = max(1, SBT_WINDOW >> 5)
+    count = (sbt_tests(name) * blocks + 4) * BLOCK
+    columns = []
+    for spec in channels:
+        columns += list(pm_stream(spec, count, rng))
+    dsp.write_samples(out / "cs_in.txt", columns)
+    changes = eligibility(name, count, rng)
+    Path(out / "schedule.txt").write_text(
+        "".join(f"{frame} c{c}_eligible {value}\n" for frame, c, value in changes))
+    settings = {"samples": count, "sbt_window": SBT_WINDOW,
+                "react_drop": 500 if name == "discard" else 0}
+    for c, spec in enumerate(channels):
+        settings[f"c{c}_eligible"] = int(spec["eligible"])
+        settings[f"c{c}_tone_en"] = spec["tones"]["enable"]
+        for k in range(NUM_TONE):
+            settings[f"c{c}_tone{k}_freq"] = spec["tones"]["freq"][k]
+            settings[f"c{c}_tone{k}_index"] = spec["tones"]["index"][k]
+    dsp.write_plusargs(out, settings)
+    dsp.write_params(out, {"bench": "sbt", "case": name, "seed": seed})
+
+
+def position_products(x, tones):
+    """Running sums of the stream turned to DC at every position."""
+    n = np.arange(len(x))
+    sums = []
+    for _, tone, sign in positions(tones):
+        f = 0.0 if tone is None else sign * tones["freq"][tone] / 2.0 ** 32
+        sums.append(np.concatenate(([0], np.cumsum(x * np.exp(-2j * np.pi * f * n)))))
+    return sums
+
+
+def block_powers(sums, first, blocks):
+    """Sum of block powers at every position for blocks from sample first."""
+    edges = first + BLOCK * np.arange(blocks + 1)
+    return np.array([float(np.sum(np.abs(np.diff(s[edges])) ** 2)) for s in sums])
+
+
+def _match(sums, tones, seen, sample, blocks, total):
+    """Block start within a short range before the fit start that fits the
+    seen powers best, as the largest error in dB of the relative powers."""
+    best = None
+    for first in range(max(0, sample - blocks * BLOCK - 320),
+                       max(1, sample - blocks * BLOCK + 1)):
+        if first + blocks * BLOCK > total:
+            break
+        model = block_powers(sums, first, blocks)
+        err = 10 * np.log10(np.maximum(seen, 1) / seen.sum() * model.sum() / model)
+        cost = float(np.max(np.abs(err)))
+        if best is None or cost < best[0]:
+            best = (cost, first, model, err)
+    return best
+
+
+def check_sbt(directory):
+    checker = dsp.Checker("sbt")
+    directory = Path(directory)
+    name = dsp.read_params(directory)["case"]
+    channels = sbt_channels(name)
+    blocks = max(1, SBT_WINDOW >> 5)
+    cs = dsp.read_samples(directory / "cs_in.txt", 2 * len(channels))
+    sums = {}
+    for c, spec in enumerate(channels):
+        if spec["eligible"]:
+            x = cs[:, 2 * c].astype(float) + 1j * cs[:, 2 * c + 1].astype(float)
+            sums[c] = position_products(x, spec["tones"])
+    starts = dsp.read_samples(directory / "fit_start.txt", 3 + NUM_POS) \
+        if (directory / "fit_start.txt").exists() else np.zeros((0, 3 + NUM_POS))
+    flags = dsp.read_samples(directory / "false_out.txt", 4) \
+        if (directory / "false_out.txt").exists() else np.zeros((0, 4))
+    tests = sbt_tests(name)
+    changes = _read_changes(directory)
+    if not checker.true("eligible_out.txt present", changes is not None):
+        return checker
+    span = 16 * blocks * BLOCK
+    checker.above("fit starts recorded", len(starts), tests - 1)
+    fits = []
+    for number, row in enumerate(starts):
+        cycle, sample, enable = (int(v) for v in row[:3])
+        words = [int(v) for v in row[3:]]
+        best = None
+        for c in sums:
+            tones = channels[c]["tones"]
+            if tones["enable"] != enable:
+                continue
+            used = [index for index, _, _ in positions(tones)]
+            seen = np.array([words[i] for i in used], dtype=float)
+            found = _match(sums[c], tones, seen, sample, blocks, len(cs))
+            if found is not None and (best is None or found[0] < best[0][0]):
+                best = (found, c)
+        if best is None:
+            checker.true(f"test {number}: a channel and samples for the model", False)
+            continue
+        (cost, first, model, err), c = best
+        tones = channels[c]["tones"]
+        used = [index for index, _, _ in positions(tones)]
+        seen = np.array([words[i] for i in used], dtype=float)
+        start = 16 * first + 4 * c
+        valid = eligible_over(changes, c, start, cycle)
+        if cost > 0.1:
+            # a discarded test may still run its fit on the blocks it has
+            dropped = [d for d in sums if channels[d]["tones"]["enable"] == enable
+                       and not eligible_over(changes, d, cycle - span - 16 * 320, cycle)]
+            if checker.true(f"test {number} at cycle {cycle}: powers of no whole test, "
+                            f"so of a discarded one", bool(dropped),
+                            f"closest channel {c}, {cost:.3f} dB"):
+                fits.append((cycle, None, None, 0))
+            continue
+        names = ["0"] + [f"{'+' if s > 0 else '-'}f{t + 1}" for _, t, s in positions(tones)[1:]]
+        print(f"  test {number}: channel {c}, first sample {first}, fit start cycle {cycle}, "
+              f"{'valid' if valid else 'discarded'}, powers relative to their sum, dB")
+        for label, s_p, m_p, e in zip(names, seen / seen.sum(), model / model.sum(), err):
+            print(f"    {label:4s} seen {10 * np.log10(max(s_p, 1e-30)):8.3f} "
+                  f"model {10 * np.log10(m_p):8.3f} diff {e:+.3f}")
+        for label, e in zip(names, err):
+            checker.within(f"test {number} channel {c} position {label} power, dB",
+                           float(e), 0.0, 0.1)
+        unused = [words[i] for i in range(NUM_POS) if i not in used]
+        print(f"  test {number}: words of the unused positions {unused}, largest used "
+              f"{int(seen.max())}")
+        expect = fit(tones, _scatter(model, used))
+        print(f"  test {number}: fit of the model powers {_name(expect['code'])} "
+              f"(allowed {' '.join(sorted(_name(a) for a in expect['allowed']))}), "
+              f"of the powers seen {_name(fit(tones, words)['code'])}")
+        fits.append((cycle, c if valid else None, expect, start))
+
+    # a flag belongs to the last fit started before it
+    flagged = set()
+    for row in flags:
+        cycle, chan, code, step = (int(v) for v in row)
+        owner = [i for i, f in enumerate(fits) if f[0] < cycle]
+        label = f"false lock at cycle {cycle} channel {chan}"
+        if not owner:
+            checker.true(f"{label}: after a fit", False)
+            continue
+        index = owner[-1]
+        _, c, expect, start = fits[index]
+        if not checker.true(f"{label}: from a valid test of the channel", c == chan,
+                            f"last fit of channel {c}"):
+            continue
+        # a test whose channel left TRACK before its verdict is discarded
+        if not checker.true(f"{label}: channel eligible from the test start to the flag",
+                            eligible_over(changes, c, start, cycle - 2)):
+            continue
+        flagged.add(index)
+        checker.true(f"{label} code", code in expect["allowed"],
+                     f"seen {code} expected {_name(expect['code'])}")
+        if code in expect["steps"]:
+            checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["steps"][code])
+    for index, (cycle, c, expect, start) in enumerate(fits):
+        if c is not None and None not in expect["allowed"] and \
+                eligible_over(changes, c, start, cycle + 40000):
+            checker.true(f"fit at cycle {cycle} of channel {c} flagged", index in flagged)
+    return checker
+
+
+def _read_changes(directory):
+    path = Path(directory) / "eligible_out.txt"
+    if not path.exists():
+        return None
+    rows = dsp.read_samples(path, 4) if path.read_text().strip() else np.zeros((0, 4))
+    return [(int(cycle), int(c), int(value)) for cycle, _, c, value in rows]
+
+
+def _scatter(values, used):
+    words = [0] * NUM_POS
+    peak = max(values)
+    for index, value in zip(used, values):
+        words[index] = int(value / peak * 2.0 ** 46)
+    return words
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser(prog="tgmodel.sbfit")
+    sub = parser.add_subparsers(dest="command", required=True)
+    vec = sub.add_parser("vectors")
+    vec.add_argument("--case", required=True,
+                     choices=sorted(FIT_CASES) + [f"sbt_{c}" for c in SBT_CASES])
+    vec.add_argument("--out", required=True)
+    vec.add_argument("--seed", type=int, default=1)
+    chk = sub.add_parser("check")
+    chk.add_argument("--dir", required=True)
+    opts = parser.parse_args()
+    if opts.command == "vectors":
+        if opts.case.startswith("sbt_"):
+            write_sbt_case(opts.case[4:], opts.out, opts.seed)
+        else:
+            write_fit_case(opts.case, opts.out, opts.seed)
+    else:
+        params = dsp.read_params(opts.dir)
+        dsp.exit_with(check_sbt(opts.dir) if params["bench"] == "sbt" else check_fit(opts.dir))
+
+
+if __name__ == "__main__":
+    main()
