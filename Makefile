@@ -148,8 +148,10 @@ formal:
 # Mutants
 # ============================================================================
 
+# MUTANTS names rows to run alone (make mutants MUTANTS="M1 M9")
 mutants:
-	$(PYTHON) dv/scripts/run_mutants.py dv/mutants.tsv
+	YOSYS=$(YOSYS) $(PYTHON) dv/scripts/run_mutants.py dv/mutants.tsv --jobs $(JOBS) \
+	  $(if $(MUTANTS),--only $(MUTANTS))
 
 clean:
 	rm -rf $(BUILD)

@@ -1267,3 +1267,105 @@ backend_quick, 20 ms   trial  19.3     5.4       17-20
 top_smoke, 10 ms       test   8.7      6.2       19-17
 top_smoke, 10 ms       trial  15.2     11.9      18-19
 ====================== ====== ======== ========= =======
+
+9 Planted Faults
+================
+
+The planted-fault table ``dv/mutants.tsv`` holds one fault per row, given by
+its file and line, the original text and the faulty text, and the test that
+must catch it. ``make mutants`` copies ``rtl``, ``dv``, ``syn`` and the
+Makefile to ``build/mutants/<id>`` for every row, replaces the line in the
+copy and runs the row's test there with ``make run-test``, built without
+coverage. A line that has moved is found by its text, and a row whose text is
+no longer present exactly once is gone. ``MUTANTS`` selects rows to run alone
+(``make mutants MUTANTS="M1 M9"``), and ``JOBS`` sets the number of rows run at
+once.
+
+9.1 Outcomes
+------------
+
+A test that fails on the copy kills the fault, and the testbench's cycle
+watchdog counts as a failure. A copy that does not build is not a kill, and
+neither is a run stopped by the wall-clock limit of one hour, which counts as a
+survivor. Every survivor either gets a test that kills it or is proved
+equivalent by a tool. At most two rows of the whole table may be waived
+instead, each listed as ``mutant:<id>`` in ``dv/known_failures.txt`` with its
+reason. The following table lists the outcomes that ``make mutants`` prints,
+one line per row.
+
+============ ===================================================== ===========
+Outcome      Meaning                                               Fails CI
+============ ===================================================== ===========
+killed       the test failed on the copy                           no
+proven       the equivalence proof of the row passed               no
+waived       survived, listed in ``dv/known_failures.txt``         no
+survived     survived and not listed, or the proof did not pass    yes
+no-build     the copy did not build                                yes
+gone         the file or the original line is no longer present    yes
+============ ===================================================== ===========
+
+At the end the counts of each outcome are printed, followed by the line
+``N waived, limit 2``. When more than two rows are waived, a further line says
+so and names them. That line does not fail CI, because every waived row stands
+in the known-issues list already.
+
+9.2 Equivalence Proofs
+----------------------
+
+A row that is proved rather than tested names its proof in the test column as
+``proof:<name>``. The proof is the Yosys script
+``formal/mutants/<name>/<name>.ys``, which runs in a folder that holds the
+original tree as ``gold`` and the faulty copy as ``gate``. Each side is read
+with ``read_slang``, flattened and renamed, and ``equiv_make`` matches the two
+by register and signal name. ``equiv_simple`` then proves every matched point
+from its combinational cone, and ``equiv_status -assert`` ends the script with
+an error unless every point is proven. Both copies therefore start from the
+same state, with any value in the registers that have no reset, and the proof
+holds for any input sequence, reset included. A proof is proven only when the
+script ends without error and reports the equivalence as proven within 300 s.
+A missing tool, a crash, a time-out or an unproven point makes the row a
+survivor.
+
+The following table lists the proofs, run by ``make mutants``.
+
+===== ================== ================ ========================================
+Row   Proof              Module           Method
+===== ================== ================ ========================================
+M1    front_agc_block    tg_front_agc     matching, then induction of depth 8
+M9    chan_power_bound   tg_chan_power    matching, combinational (TagW = 3)
+M11   csr_tone_index     tg_csr_chan      matching, combinational
+M20   symerr_amp_sat     tg_cloop_symerr  matching, combinational
+===== ================== ================ ========================================
+
+The set write of M11 is a function of ``tg_csr_pkg`` and is called only by
+tg_csr_chan, so that module is the smallest that holds it. Its tone group has
+three bits and starts at 3, so the tone index never exceeds 4 and both limits
+admit every write. The bound of M9 is the same value at both widths, and at
+0xFFFF the saturated and the plain amplitude of M20 are equal.
+
+M1 differs in state. With the fault, the block sum and its block size are also
+loaded when the block counter sits at its last value without a valid sample.
+These registers, the stages of tg_front_log2 that carry the sum and the
+multiplier that scales it are listed in ``front_agc_block.unmatched`` and left
+out of the matching, because they can differ between the copies. The power
+output is loaded only when the valid bit of the same block reaches it, seven
+cycles after the block sum, and ``equiv_induct -seq 8`` proves that the
+matched points of two copies that agree for eight cycles agree in the next.
+That step holds for any value of the unmatched registers. The first eight
+cycles after the common start are not checked by the tool (a bounded check of
+them from a common state, run with ``sat -seq 9``, did not finish in 300 s).
+The copies agree in those cycles as well, because a load made by the fault
+leaves the block valid bit low in the next cycle, so the power output never
+takes it. That argument is made by hand.
+
+Each proof was also run once against a copy with a fault that changes the
+outputs, to show that it can fail. The following table lists those runs.
+
+===== ================================================ ==========================
+Row   Control fault                                    Result
+===== ================================================ ==========================
+M1    block sum loaded at ``square_valid && first``    16 points unproven
+M9    bound lowered to 2^15 - 100                      28 points unproven
+M11   tone limit ``k < NumTone - 1``                   192 points unproven
+M20   saturation from 0xFF00                           32 points unproven
+===== ================================================ ==========================

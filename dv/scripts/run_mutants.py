@@ -1,24 +1,44 @@
 #!/usr/bin/env python3
 # -----------------------------------------------------------------------------
-# run_mutants.py : apply each table mutant to a copy and run its test
+# run_mutants.py : apply each table mutant to a copy, run its test or proof
 # -----------------------------------------------------------------------------
 
+import argparse
 import concurrent.futures
 import csv
 import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 from summary import known_failures
 
 ROOT = Path.cwd()
 WORK = ROOT / "build" / "mutants"
+PROOFS = ROOT / "formal" / "mutants"
 TIMEOUT = 3600
+PROOF_TIMEOUT = 300
+PROOF_PREFIX = "proof:"
+WAIVER_LIMIT = 2
+
+# outcome, count label
+COUNTS = [
+    ("killed", "killed"),
+    ("proven", "proven equivalent"),
+    ("waived", "survived and listed (waived)"),
+    ("survived", "survived and not listed"),
+    ("no-build", "not built"),
+    ("gone", "gone"),
+]
 
 
-def run_one(row):
+# =============================================================================
+# Copy and fault
+# =============================================================================
+
+def make_copy(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -32,18 +52,25 @@ def run_one(row):
 
     target = copy / row["file"]
     if not target.exists():
-        return row, "gone", "file no longer exists"
+        return None, "file no longer exists"
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
         # the line may have moved, it is gone only when its text is
         matches = [i for i, text in enumerate(lines) if text == row["old"]]
         if len(matches) != 1:
-            return row, "gone", "line no longer present once"
+            return None, "line no longer present once"
         index = matches[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
+    return copy, ""
 
+
+# =============================================================================
+# Test
+# =============================================================================
+
+def run_test(row, copy):
     # mutant benches are built without coverage, which only slows them
     env = dict(os.environ, JOBS="1", VL_JOBS="1", VL_COVERAGE="")
     try:
@@ -51,19 +78,77 @@ def run_one(row):
                        cwd=copy, env=env, stdout=subprocess.DEVNULL,
                        stderr=subprocess.DEVNULL, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
-        return row, "no-kill", "wall-clock time-out"
+        return "survived", "wall-clock time-out, no kill"
     status_file = copy / "build" / "tests" / row["test"] / "status"
     status = status_file.read_text().strip() if status_file.exists() else "FAIL no status"
     if status.startswith("PASS"):
-        return row, "survived", status
+        return "survived", status
     if "did not build" in status:
-        return row, "no-build", status
+        return "no-build", status
     if "wall-clock" in status:
-        return row, "no-kill", status
-    return row, "killed", status
+        return "survived", status + ", no kill"
+    return "killed", status
 
+
+# =============================================================================
+# Equivalence proof
+# =============================================================================
+
+def run_proof(row, copy):
+    # The proof script reads the original under gold/ and the copy under gate/.
+    name = row["test"][len(PROOF_PREFIX):]
+    source = PROOFS / name
+    if not name or not source.is_dir():
+        return "survived", f"proof {name or '(no name)'} not found under formal/mutants"
+    script = f"{name}.ys"
+    if not (source / script).exists():
+        return "survived", f"proof {name} has no {script}"
+
+    work = copy / "proof"
+    shutil.copytree(source, work)
+    (work / "gold").symlink_to(ROOT)
+    (work / "gate").symlink_to(copy)
+    log = work / "proof.log"
+    yosys = os.environ.get("YOSYS", "yosys")
+    start = time.monotonic()
+    try:
+        result = subprocess.run([yosys, "-q", "-l", str(log), script], cwd=work,
+                                stdout=subprocess.DEVNULL, stderr=subprocess.PIPE,
+                                text=True, timeout=PROOF_TIMEOUT)
+    except FileNotFoundError:
+        return "survived", f"proof {name} not run, {yosys} not found"
+    except subprocess.TimeoutExpired:
+        return "survived", f"proof {name} undecided, time-out after {PROOF_TIMEOUT} s"
+    seconds = time.monotonic() - start
+    text = log.read_text() if log.exists() else ""
+
+    # equiv_status -assert ends the script with an error unless every point is proven
+    if result.returncode == 0 and "Equivalence successfully proven!" in text:
+        return "proven", f"proof {name} passed in {seconds:.0f} s"
+    errors = [line for line in (text + result.stderr).splitlines() if "ERROR" in line]
+    reason = errors[-1].strip() if errors else f"exit code {result.returncode}"
+    return "survived", f"proof {name} failed in {seconds:.0f} s: {reason}"
+
+
+def run_one(row):
+    copy, detail = make_copy(row)
+    if copy is None:
+        return row, "gone", detail
+    if row["test"].startswith(PROOF_PREFIX):
+        outcome, detail = run_proof(row, copy)
+    else:
+        outcome, detail = run_test(row, copy)
+    return row, outcome, detail
+
+
+# =============================================================================
+# Table
+# =============================================================================
 
 def test_time(row):
+    # proofs take about a minute, so they start among the long tests
+    if row["test"].startswith(PROOF_PREFIX):
+        return 60.0
     status = ROOT / "build" / "tests" / row["test"] / "status"
     try:
         return float(status.read_text().split()[1].rstrip("s"))
@@ -72,31 +157,54 @@ def test_time(row):
 
 
 def main():
-    table = Path(sys.argv[1])
-    with table.open() as handle:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", nargs="*", default=[], help="row ids to run")
+    args = parser.parse_args()
+
+    with Path(args.table).open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+    if args.only:
+        unknown = sorted(set(args.only) - {row["id"] for row in rows})
+        if unknown:
+            print("not in the mutant table: " + " ".join(unknown))
+            return 1
+        rows = [row for row in rows if row["id"] in args.only]
     if not rows:
         print("mutant table is empty")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
-    workers = max(1, os.cpu_count() or 2)
+
+    known = known_failures()
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         # longest tests first, by their time in the last make test
         for row, outcome, detail in pool.map(run_one, sorted(rows, key=test_time, reverse=True)):
+            if outcome == "survived" and f"mutant:{row['id']}" in known:
+                outcome = "waived"
             results.append((row, outcome))
             print(f"{row['id']:5s} {row['unit']:6s} {row['kind']:8s} {outcome:9s} "
                   f"{row['file']}:{row['line']} {row['test']} : {detail}")
 
-    known = known_failures()
-    killed = sum(1 for _, outcome in results if outcome == "killed")
-    bad = [row["id"] for row, outcome in results
-           if outcome != "killed" and f"mutant:{row['id']}" not in known]
-    print(f"{killed} killed, {len(results) - killed} not killed")
-    if bad:
-        print("not killed and not listed: " + " ".join(bad))
-        return 1
-    return 0
+    # counts
+    counts = {outcome: [] for outcome, _ in COUNTS}
+    for row, outcome in results:
+        counts[outcome].append(row["id"])
+    print(", ".join(f"{len(counts[outcome])} {label}" for outcome, label in COUNTS))
+    waived = len(counts["waived"])
+    print(f"{waived} waived, limit {WAIVER_LIMIT}")
+    if waived > WAIVER_LIMIT:
+        print(f"the waived rows are over the limit of {WAIVER_LIMIT} by {waived - WAIVER_LIMIT}: "
+              + " ".join(counts["waived"]))
+
+    failed = False
+    for outcome, label in (("survived", "survived and not listed"), ("no-build", "not built"),
+                           ("gone", "gone")):
+        if counts[outcome]:
+            print(f"{label}: " + " ".join(counts[outcome]))
+            failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
