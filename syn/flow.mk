@@ -61,7 +61,7 @@ TIMING_ENV = TG_TOP=$(UNIT) \
              TG_FAST_LIBS="$(PLATFORM_LIB)/sg13g2_stdcell_fast_1p32V_m40C.lib \
                            $(foreach m,$($(UNIT)_MACROS),$(SRAM_LIB)/$(m)_fast_1p32V_m55C.lib)"
 
-.PHONY: synth pnr gls
+.PHONY: synth place pnr gls
 
 # ============================================================================
 # Synthesis
@@ -78,6 +78,23 @@ synth:
 # ============================================================================
 # Layout
 # ============================================================================
+
+# Floorplan, global placement, repair of high-fanout nets and detailed
+# placement, then timing with ideal clocks and estimated wires.
+PLACE_FIGURES = place_cells place_slow_setup_ws place_slow_hold_ws place_fast_setup_ws \
+                place_fast_hold_ws
+
+place: synth
+	$(FLOW_MAKE) place
+	env $(TIMING_ENV) TG_RESULTS=$(FLOW_RESULTS) TG_SUMMARY=$(FLOW_DIR)/place_summary.txt \
+	  TG_PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  openroad -no_init -no_splash -threads $(FLOW_CORES) -exit syn/place_timing.tcl \
+	  > $(FLOW_DIR)/place_timing.rpt 2>&1 || { tail -20 $(FLOW_DIR)/place_timing.rpt; exit 1; }
+	@for figure in $(PLACE_FIGURES); do \
+	  grep -q "^$$figure -\?[0-9]" $(FLOW_DIR)/place_summary.txt \
+	    || { echo "place: $$figure missing from place_summary.txt"; exit 1; }; \
+	done
+	@cat $(FLOW_DIR)/place_summary.txt
 
 pnr: synth
 	$(FLOW_MAKE) finish
