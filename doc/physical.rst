@@ -28,6 +28,11 @@ Target                          Result
 ``make synth UNIT=tg_front``    netlist, cell count and area, setup and hold
                                 slack at the slow and fast corners
                                 (``synth_timing.rpt``, ``summary.txt``)
+``make place UNIT=tg_front``    floorplan, global placement with the repair
+                                of high-fanout nets, detailed placement, setup
+                                and hold slack at both corners with ideal
+                                clocks (``place_timing.rpt``,
+                                ``place_summary.txt``)
 ``make pnr UNIT=tg_front``      routed and filled layout, router DRC count,
                                 unrouted nets, setup and hold slack at both
                                 corners from extracted parasitics
@@ -383,6 +388,38 @@ baseband samples from cycle 64. The check passes on the current RTL. It
 failed before acc_q and or_count_q in tg_front_agc took the asynchronous
 reset, because the mapped logic passed their unknown power-up value through to
 power_db for the first eight AGC blocks.
+
+2.8 tg_front Placement
+----------------------
+
+``make place UNIT=tg_front FLOW_CORES=2`` takes the unit through the stock
+flow to detailed placement (stage 3_5) and times the placed netlist at both
+corners with ideal clocks and wire parasitics estimated from the placement.
+The following table gives its figures (``place_summary.txt`` and the flow's
+detailed-placement metrics). Slacks are worst values over all paths, in ns.
+
+============================ ============ =====================
+Figure                       Value        Make target
+============================ ============ =====================
+die                          779 x 779 um make place
+cells after placement        14,551       make place
+cell area after placement    192,617 um²  make place
+core utilization             35.0 %       make place
+setup slack, slow            1.424        make place
+setup slack, fast            4.492        make place
+hold slack, slow             -0.081       make place
+hold slack, fast             -0.322       make place
+============================ ============ =====================
+
+The worst setup path at both corners runs from cfg_i to step_q of the AGC loop,
+and the worst hold path at both corners from out_valid_q of the half-band
+filter to bb_o. Hold is not repaired before clock tree synthesis, so negative
+hold slack is expected at this stage, as after synthesis. Global placement
+removed the 1,957 buffers of synthesis, buffered the ports (87 inputs and 120
+outputs) and repaired the high-fanout nets in its timing-driven passes, the
+reset net among them, so the repair of stage 3_4 changed no cell. No net is
+left with a slew, capacitance or fanout violation. The run took 8.8 minutes on
+a loaded machine, 3.7 of them in global placement.
 
 3 Not Run
 =========

@@ -1299,7 +1299,7 @@ Outcome      Meaning                                               Fails CI
 killed       the test failed on the copy                           no
 proven       the equivalence proof of the row passed               no
 waived       survived, listed in ``dv/known_failures.txt``         no
-survived     survived and not listed, or the proof did not pass    yes
+survived     survived and not listed                               yes
 no-build     the copy did not build                                yes
 gone         the file or the original line is no longer present    yes
 ============ ===================================================== ===========
@@ -1326,16 +1326,18 @@ script ends without error and reports the equivalence as proven within 300 s.
 A missing tool, a crash, a time-out or an unproven point makes the row a
 survivor.
 
-The following table lists the proofs, run by ``make mutants``.
+The following table lists the proofs with their wall-clock times from
+``make mutants MUTANTS="M1 M9 M11 M20" JOBS=2``, run at a load average of about
+20 on 8 cores. The yosys CPU time of M1 and M11 was about 70 s each.
 
-===== ================== ================ ========================================
-Row   Proof              Module           Method
-===== ================== ================ ========================================
-M1    front_agc_block    tg_front_agc     matching, then induction of depth 8
-M9    chan_power_bound   tg_chan_power    matching, combinational (TagW = 3)
-M11   csr_tone_index     tg_csr_chan      matching, combinational
-M20   symerr_amp_sat     tg_cloop_symerr  matching, combinational
-===== ================== ================ ========================================
+===== ================== ================ ===================================== ======
+Row   Proof              Module           Method                                Time
+===== ================== ================ ===================================== ======
+M1    front_agc_block    tg_front_agc     matching, then induction of depth 8   156 s
+M9    chan_power_bound   tg_chan_power    matching, combinational (TagW = 3)    3 s
+M11   csr_tone_index     tg_csr_chan      matching, combinational               148 s
+M20   symerr_amp_sat     tg_cloop_symerr  matching, combinational               5 s
+===== ================== ================ ===================================== ======
 
 The set write of M11 is a function of ``tg_csr_pkg`` and is called only by
 tg_csr_chan, so that module is the smallest that holds it. Its tone group has
