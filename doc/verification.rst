@@ -1322,9 +1322,10 @@ from its combinational cone, and ``equiv_status -assert`` ends the script with
 an error unless every point is proven. Both copies therefore start from the
 same state, with any value in the registers that have no reset, and the proof
 holds for any input sequence, reset included. A proof is proven only when the
-script ends without error and reports the equivalence as proven within 300 s.
-A missing tool, a crash, a time-out or an unproven point makes the row a
-survivor.
+script ends without error and reports the equivalence as proven within 600 s
+of wall-clock time. Every proof needs less than 80 s of CPU time, and the limit
+leaves room for a loaded machine. A missing tool, a crash, a time-out or an
+unproven point makes the row a survivor.
 
 The following table lists the proofs with their wall-clock times from
 ``make mutants MUTANTS="M1 M9 M11 M20" JOBS=2``, run at a load average of about
@@ -1360,14 +1361,17 @@ The copies agree in those cycles as well, because a load made by the fault
 leaves the block valid bit low in the next cycle, so the power output never
 takes it. That argument is made by hand.
 
-Each proof was also run once against a copy with a fault that changes the
-outputs, to show that it can fail. The following table lists those runs.
+Each proof was also run once, as committed, against a copy with a fault that
+changes the outputs, to show that it can fail. The following table lists those
+runs, each made with yosys alone and one at a time.
 
-===== ================================================ ==========================
-Row   Control fault                                    Result
-===== ================================================ ==========================
-M1    block sum loaded at ``square_valid && first``    16 points unproven
-M9    bound lowered to 2^15 - 100                      28 points unproven
-M11   tone limit ``k < NumTone - 1``                   192 points unproven
-M20   saturation from 0xFF00                           32 points unproven
-===== ================================================ ==========================
+===== ================================================ ==================== ======
+Row   Control fault                                    Result               Time
+===== ================================================ ==================== ======
+M1    block sum loaded at ``square_valid && first``    32 points unproven   29 s
+M9    bound lowered to 2^15 - 100                      28 points unproven   4 s
+M11   tone limit ``k < NumTone - 1``                   192 points unproven  175 s
+M20   saturation from 0xFF00                           32 points unproven   11 s
+===== ================================================ ==================== ======
+
+An earlier run of the M11 control, at a higher load, was stopped after 300 s.

@@ -19,7 +19,7 @@ ROOT = Path.cwd()
 WORK = ROOT / "build" / "mutants"
 PROOFS = ROOT / "formal" / "mutants"
 TIMEOUT = 3600
-PROOF_TIMEOUT = 300
+PROOF_TIMEOUT = 600
 PROOF_PREFIX = "proof:"
 WAIVER_LIMIT = 2
 
