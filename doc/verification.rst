@@ -208,6 +208,9 @@ acq_pm          PM carrier whose nearest line is a sideband, two tones of 1.8
 acq_pmpair      two channels with tones of 100 and 30 kHz at 1.8 rad, 60 dB-Hz,
                 10 kHz/s, ratio threshold 3, every result exact and each
                 detection within 1 bin of the carrier
+acq_probe       PM carrier with tones 0 and 2 usable, tone 1 disabled, tone 3 at
+                0 bins and tone 4 beyond the usable band, and enabled tones on a
+                BPSK channel and a PM channel at x^2, every result exact
 acq_abandon     pending dropped and enable lowered in mid-look, and a reset in
                 mid-look, no result for the abandoned looks, M-windows cleared
                 and looks_o counted from the reset

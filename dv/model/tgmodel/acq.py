@@ -683,11 +683,41 @@ def case_pmpair(rng):
     return settings, signals, noise, 14 * LOOK_CYCLES + 1_500_000, [], expect
 
 
+def case_probe(rng):
+    """Tones that are not usable between and after usable ones in the pattern
+    walk, and enabled tones on channels that take no pattern test.
+
+    Channel 0 is PM with tones 0 and 2 usable, tone 1 disabled, tone 3 enabled
+    at 0 bins and tone 4 enabled beyond the usable band. Channel 1 is BPSK and
+    channel 2 PM at power law x^2, both with enabled tones."""
+    settings = {}
+    for c in (0, 1, 2):
+        settings.update({f"c{c}_enable": 1, f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0,
+                         f"c{c}_m8": 0, f"c{c}_ratio_thr": 2 * 256, f"c{c}_var_thr": 512,
+                         f"c{c}_req_start": 100 + c})
+    settings.update({"c0_mod": MOD_PM, "c0_looks": 4, "c0_tone_en": 0b11101,
+                     "c0_tone0_freq": tone_word(160), "c0_tone0_index": 9830,
+                     "c0_tone1_freq": tone_word(260), "c0_tone1_index": 8192,
+                     "c0_tone2_freq": tone_word(370), "c0_tone2_index": 6554,
+                     "c0_tone3_freq": 0, "c0_tone3_index": 8192,
+                     "c0_tone4_freq": tone_word(1850), "c0_tone4_index": 8192})
+    settings.update({"c1_mod": 1, "c1_looks": 2, "c1_tone_en": 3,
+                     "c1_tone0_freq": tone_word(200), "c1_tone0_index": 8192,
+                     "c1_tone1_freq": tone_word(310), "c1_tone1_index": 8192})
+    settings.update({"c2_mod": MOD_PM, "c2_power": 1, "c2_looks": 2, "c2_tone_en": 1,
+                     "c2_tone0_freq": tone_word(250), "c2_tone0_index": 8192})
+    signals = {0: [(60.3, 3000.0, 0.2, [(160, 1.2, 0.4), (370, 0.8, 1.1)])],
+               1: [(-140.6, 2000.0, 0.9, [])],
+               2: [(95.2, 2000.0, 1.7, [])]}
+    return settings, signals, 200.0, 8 * LOOK_CYCLES + 1_500_000, []
+
+
 CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
          "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
-         "claimlines": case_claimlines, "edge": case_edge, "pmpair": case_pmpair}
+         "claimlines": case_claimlines, "edge": case_edge, "pmpair": case_pmpair,
+         "probe": case_probe}
 SPACING = 32
 ACQ_START = 64
 

@@ -11,7 +11,7 @@ acq_SRCS  := dv/unit/acq/tb_acq.sv
 # Cases from model vectors
 # ============================================================================
 
-ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge pmpair
+ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge pmpair probe
 
 acq_detect_SEED   := 31
 acq_fft_SEED      := 30
@@ -26,6 +26,7 @@ acq_abandon_SEED  := 36
 acq_claimlines_SEED := 40
 acq_edge_SEED       := 41
 acq_pmpair_SEED     := 42
+acq_probe_SEED      := 43
 
 define acq_test
 TESTS += acq_$(1)
