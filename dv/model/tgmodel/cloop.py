@@ -1,0 +1,603 @@
+# -----------------------------------------------------------------------------
+# cloop.py : tg_cloop unit cases, discriminator model and gain figures
+# -----------------------------------------------------------------------------
+
+import argparse
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import numpy as np
+
+from tgmodel.dsp import R_BB, R_LOOP, Checker, write_plusargs
+
+TICK = 1.0 / R_LOOP
+NUM_CHAN = 4
+FREQ_UNIT = R_BB / 2.0 ** 48  # Hz per frequency unit
+E_ONE = 2 ** 13  # discriminator LSB per radian, Q4.13
+E_LIMIT = 16.0
+
+HOLD, FLL_WIDE, FLL_NARROW, PLL, COSTAS = range(5)
+MODE_NAMES = ["HOLD", "FLL_WIDE", "FLL_NARROW", "PLL", "COSTAS"]
+BANDWIDTHS = [10, 30, 100, 300, 1000, 2000]
+BW300 = 3
+
+# least ticks at a bandwidth before the next narrowing step, 4 time constants
+LEAST_DWELL = [60787, 20272, 6094, 2043, 625, 321]
+
+# gain codes (m, rs), one term is ((e m) << 16) >> rs
+PLL_K1 = [(89953, 21), (67401, 19), (111965, 18), (83192, 16), (67147, 14), (128566, 14)]
+PLL_K2 = [(96972, 34), (108888, 31), (75119, 27), (82941, 24), (108067, 21), (99045, 19)]
+FLL_K2 = {FLL_WIDE: (100058, 19), FLL_NARROW: (75044, 20)}
+FLL_K3 = {FLL_WIDE: (119982, 14), FLL_NARROW: (67490, 16)}
+FLL_BLOCK = {FLL_WIDE: 8, FLL_NARROW: 32}
+
+# =============================================================================
+# Update log of the bench
+# =============================================================================
+
+WORDS = 14
+
+
+def units(hz):
+    return int(round(hz / FREQ_UNIT))
+
+
+def load_updates(directory):
+    """Per-channel arrays of the bench's update records, in tick order."""
+    raw = np.fromfile(Path(directory, "updates.bin"), dtype="<u4")
+    if raw.size == 0 or raw.size % WORDS:
+        raise ValueError(f"{directory}/updates.bin holds {raw.size} words, "
+                         f"not a whole number of {WORDS}-word records")
+    table = raw.reshape(-1, WORDS)
+    signed = table.view("<i4")
+
+    def wide(lo, hi):
+        return (signed[:, hi].astype(np.int64) << 32) | table[:, lo].astype(np.int64)
+
+    flags = table[:, 1]
+    fields = {
+        "n": table[:, 0].astype(np.int64),
+        "chan": flags & 3,
+        "mode": (flags >> 4) & 7,
+        "bw": (flags >> 8) & 7,
+        "freq_lock": (flags >> 12) & 1,
+        "phase_lock": (flags >> 13) & 1,
+        "freq": wide(2, 3),
+        "rate": signed[:, 4].astype(np.int64),
+        "word": wide(5, 6),
+        "re": signed[:, 7].astype(np.int64),
+        "im": signed[:, 8].astype(np.int64),
+        "error": table[:, 9:11].copy().view("<f8")[:, 0],
+        "lock_metric": signed[:, 11],
+        "amplitude": table[:, 12],
+        "phase_dev": signed[:, 13],
+    }
+    channels = []
+    for c in range(NUM_CHAN):
+        keep = fields["chan"] == c
+        order = np.argsort(fields["n"][keep])
+        channels.append({k: v[keep][order] for k, v in fields.items()})
+    return channels
+
+
+def term(e, code):
+    """Gain term of discriminator outputs e (Q4.13 integers)."""
+    m, rs = code
+    return (np.asarray(e, dtype=object) * m * 2 ** 16) >> rs
+
+
+def term_inverse(value, code):
+    """Discriminator output in Q4.13 LSB that gives a gain term."""
+    m, rs = code
+    return np.asarray(value, dtype=float) * 2.0 ** rs / (m * 2.0 ** 16)
+
+
+def fll_terms(track):
+    """K2 term of every tick, the frequency step less the rate in whole units."""
+    step = np.zeros(len(track["n"]), dtype=np.int64)
+    step[1:] = track["freq"][1:] - track["freq"][:-1] - track["rate"][:-1]
+    return step
+
+
+# =============================================================================
+# Loop-branch discriminators
+# =============================================================================
+
+
+def magnitude(x):
+    """max(a, 7a/8 + b/2) of the absolute parts."""
+    a = np.maximum(np.abs(x.real), np.abs(x.imag))
+    b = np.minimum(np.abs(x.real), np.abs(x.imag))
+    return np.maximum(a, 7 * a / 8 + b / 2)
+
+
+def fll_outputs(track, length, loads, shift_of_mode):
+    """Discriminator output (rad) at every block end of the given length.
+
+    Returns a dict from the block-end tick to the output, for the block ends
+    that give one after the last load before them. Blocks follow the tick
+    counter from reset, the first sample being tick 0.
+    """
+    n = track["n"]
+    if not np.array_equal(n, np.arange(len(n))):
+        raise ValueError("update log misses ticks")
+    blocks = len(n) // length
+    shift = int(np.log2(length))
+    re = track["re"][:blocks * length].reshape(blocks, length).sum(axis=1) >> shift
+    im = track["im"][:blocks * length].reshape(blocks, length).sum(axis=1) >> shift
+    means = re.astype(float) + 1j * im.astype(float)
+    floor = 16.0 if length == 8 else 4.0
+    outputs = {}
+    loads = sorted(loads)
+    x = 0.0
+    t = 0.0
+    filled = 0
+    since_load = 0
+    for k in range(blocks):
+        end = (k + 1) * length - 1
+        if any(k * length <= lo <= end for lo in loads):
+            since_load = 0
+        since_load += 1
+        if since_load <= 2 or k == 0:
+            continue
+        lag = means[k] * np.conj(means[k - 1])
+        if since_load == 3:
+            filled = 0
+        else:
+            power = max(magnitude(np.asarray(x)).item(), t / floor)
+            outputs[end] = float(np.clip(lag.imag / power, -E_LIMIT, E_LIMIT)) if power > 0 else 0.0
+        s = min(shift_of_mode(track["mode"][end]), filled.bit_length())
+        x += (lag - x) * 2.0 ** -s
+        t += (abs(means[k]) ** 2 - t) * 2.0 ** -s
+        filled += 1
+    return outputs
+
+
+def wide_shift(mode):
+    return 5
+
+
+def narrow_shift(mode):
+    return 8 if mode in (PLL, COSTAS) else 4
+
+
+# =============================================================================
+# Narrowing schedule
+# =============================================================================
+
+
+def applied_bandwidth(modes, cfg_bw, dwell):
+    """Applied bandwidth per tick from the mode and the configured code."""
+    applied = np.zeros(len(modes), dtype=np.int64)
+    code = max(int(cfg_bw[0]), BW300)
+    since = 0
+    previous = HOLD
+    for k, (mode, want) in enumerate(zip(modes, cfg_bw)):
+        tracking = mode in (PLL, COSTAS)
+        if not tracking:
+            code = max(int(want), BW300)
+            since = k
+        elif previous not in (PLL, COSTAS):
+            code = max(int(want), BW300)
+            since = k
+        elif want > code:
+            code = int(want)
+            since = k
+        elif want < code and k - since >= max(dwell, LEAST_DWELL[code]):
+            code -= 1
+            since = k
+        applied[k] = code
+        previous = mode
+    return applied
+
+
+# =============================================================================
+# Case schedules
+# =============================================================================
+
+
+class Schedule:
+    def __init__(self):
+        self.entries = []
+
+    def add(self, tick, name, chan, value):
+        self.entries.append((int(tick), len(self.entries), f"{name}{chan}", int(value)))
+
+    def levels(self, chan, name, ticks, start):
+        """Value of a level entry at every tick of one channel."""
+        out = np.full(ticks, start, dtype=np.int64)
+        for tick, _, key, value in sorted(self.entries):
+            if key == f"{name}{chan}":
+                out[tick:] = value
+        return out
+
+    def ticks_of(self, chan, name):
+        return [tick for tick, _, key, _ in sorted(self.entries) if key == f"{name}{chan}"]
+
+    def write(self, directory):
+        lines = [f"{tick} {key} {value}" for tick, _, key, value in sorted(self.entries)]
+        Path(directory, "schedule.txt").write_text("\n".join(lines) + "\n")
+
+
+def micro(x):
+    return int(round(x * 1e6))
+
+
+NARROW_PLAN = [
+    # dwell, target code, PLL entry, narrowing command
+    (0, 0, 1500, 4000),
+    (800, 1, 1711, 4613),
+    (2500, 2, 1922, 5226),
+    (7000, 1, 2133, 5839),
+]
+
+
+def narrow_case(seed, first_only=False):
+    rng = np.random.default_rng(seed)
+    sched = Schedule()
+    last = 0
+    for c, (dwell, target, entry, narrow) in enumerate(NARROW_PLAN):
+        carrier = 1000.0 + 150.0 * c + rng.uniform(-5, 5)
+        sched.add(0, "bw", c, 5)
+        sched.add(0, "dwell", c, dwell)
+        sched.add(0, "cn0", c, 5500)
+        sched.add(0, "carrier", c, micro(carrier))
+        sched.add(3 + c, "freq", c, units(carrier - 40.0))
+        sched.add(3 + c, "rate", c, 0)
+        sched.add(3 + c, "mode", c, FLL_NARROW)
+        sched.add(3 + c, "load", c, 1)
+        sched.add(entry, "mode", c, PLL)
+        sched.add(narrow, "bw", c, target)
+        steps = first_steps(dwell, target, entry, narrow)
+        # the later steps are timed from the latest first step that
+        # check_narrow accepts
+        latest = max(narrow, entry) + max(dwell, LEAST_DWELL[5])
+        last = max(last, steps[0] + 4000 if first_only else latest + steps[-1] - steps[0] + 700)
+    return sched, last
+
+
+def narrow_first_case(seed):
+    return narrow_case(seed, first_only=True)
+
+
+def fll_case(seed):
+    rng = np.random.default_rng(seed)
+    sched = Schedule()
+    ticks = 4200
+    for c in range(NUM_CHAN):
+        base = 5000.0 + 1300.0 * c
+        sched.add(0, "bw", c, BW300)
+        sched.add(0, "cn0", c, 6000)
+        sched.add(0, "carrier", c, micro(base))
+        sched.add(3 + c, "freq", c, units(base))
+        sched.add(3 + c, "rate", c, 0)
+        sched.add(3 + c, "mode", c, FLL_WIDE)
+        sched.add(3 + c, "load", c, 1)
+        for tick in range(10, 2048, 8):
+            sched.add(tick, "carrier", c, micro(base + rng.uniform(-900, 900)))
+        sched.add(2051 + c, "mode", c, FLL_NARROW)
+        for tick in range(2050, ticks, 32):
+            sched.add(tick, "carrier", c, micro(base + rng.uniform(-250, 250)))
+    return sched, ticks
+
+
+GAIN_PHASE = 0.5  # rad, PLL
+GAIN_WIDE_HZ = 1200.0
+GAIN_NARROW_HZ = 300.0
+GAIN_CN0 = [35.0, 38.0, 60.0]
+GAIN_SKIP = 8192
+GAIN_PLAN = [(PLL, GAIN_PHASE), (FLL_WIDE, GAIN_WIDE_HZ), (FLL_NARROW, GAIN_NARROW_HZ),
+             (FLL_WIDE, -GAIN_WIDE_HZ)]
+
+
+def gain_case(cn0_db, ticks):
+    sched = Schedule()
+    for c, (mode, offset) in enumerate(GAIN_PLAN):
+        sched.add(0, "bw", c, BW300)
+        sched.add(0, "cn0", c, int(round(cn0_db * 100)))
+        sched.add(0, "open", c, 1)
+        if mode == PLL:
+            sched.add(0, "phase", c, micro(offset / (2 * np.pi)))
+        else:
+            sched.add(0, "carrier", c, micro(offset))
+        sched.add(3 + c, "freq", c, 0)
+        sched.add(3 + c, "rate", c, 0)
+        sched.add(3 + c, "mode", c, HOLD if mode == PLL else mode)
+        sched.add(3 + c, "load", c, 1)
+        if mode == PLL:
+            sched.add(40 + c, "mode", c, PLL)
+    return sched
+
+
+CASES = {"narrow": narrow_case, "narrow_first": narrow_first_case, "fll": fll_case}
+
+
+def write_case(directory, sched, ticks, seed, amp=4000):
+    directory = Path(directory)
+    directory.mkdir(parents=True, exist_ok=True)
+    write_plusargs(directory, {"ticks": ticks, "seed": seed, "amp": amp})
+    sched.write(directory)
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+
+def first_steps(dwell, target, entry, narrow):
+    """Tick of every narrowing step, with the first one where the applied
+    bandwidth has been held for the dwell at the command."""
+    steps = []
+    code = 5
+    at = max(narrow, entry + max(dwell, LEAST_DWELL[code]))
+    while code > target:
+        steps.append(at)
+        code -= 1
+        at += max(dwell, LEAST_DWELL[code])
+    return steps
+
+
+def narrow_track(directory, checker, c, ticks):
+    dwell, target, entry, narrow = NARROW_PLAN[c]
+    label = f"narrow chan {c} (dwell {dwell}, to {BANDWIDTHS[target]} Hz)"
+    track = load_updates(directory)[c]
+    if not checker.equal(f"{label}: ticks logged", len(track["n"]), ticks):
+        return label, None
+    return label, track
+
+
+def check_narrow(directory, checker, seed):
+    """Step intervals, codes and lock. The first step of each channel is
+    bounded here and timed exactly by check_narrow_first."""
+    _, ticks = narrow_case(seed)
+    for c, (dwell, target, entry, narrow) in enumerate(NARROW_PLAN):
+        label, track = narrow_track(directory, checker, c, ticks)
+        if track is None:
+            continue
+        seen = track["bw"].astype(np.int64)
+        steps = np.nonzero(np.diff(seen))[0] + 1
+        print(f"    {label}: steps at {steps.tolist()}")
+        if not checker.equal(f"{label}: number of steps", len(steps), 5 - target):
+            continue
+        codes = seen[np.concatenate(([0], steps))]
+        checker.equal(f"{label}: codes applied in turn", codes, np.arange(5, target - 1, -1))
+        checker.equal(f"{label}: code before the PLL entry", int(seen[entry - 1]), 5)
+        latest = max(narrow, entry) + max(dwell, LEAST_DWELL[5])
+        checker.true(f"{label}: first step at tick {steps[0]}, between the command at {narrow} "
+                     f"and {latest}", narrow <= steps[0] <= latest)
+        gaps = np.diff(steps)
+        dwells = [max(dwell, LEAST_DWELL[code]) for code in range(4, target, -1)]
+        checker.equal(f"{label}: ticks between steps", gaps, np.array(dwells, dtype=np.int64))
+        tail = slice(ticks - 1000, ticks)
+        phase = np.angle(np.exp(2j * np.pi * track["error"][tail]))
+        checker.below(f"{label}: rms phase error of the last 1000 ticks, rad",
+                      float(np.sqrt(np.mean(phase ** 2))), 0.1)
+        checker.equal(f"{label}: phase_lock over the last 1000 ticks",
+                      int(np.min(track["phase_lock"][tail])), 1)
+
+
+def check_narrow_first(directory, checker, seed):
+    """Applied bandwidth at every tick, first step included."""
+    sched, ticks = narrow_first_case(seed)
+    for c, (dwell, target, entry, narrow) in enumerate(NARROW_PLAN):
+        label, track = narrow_track(directory, checker, c, ticks)
+        if track is None:
+            continue
+        modes = sched.levels(c, "mode", ticks, HOLD)
+        cfg_bw = sched.levels(c, "bw", ticks, BW300)
+        expected = applied_bandwidth(modes, cfg_bw, dwell)
+        seen = track["bw"].astype(np.int64)
+        steps_expected = np.nonzero(np.diff(expected))[0] + 1
+        steps_seen = np.nonzero(np.diff(seen))[0] + 1
+        print(f"    {label}: steps expected at {steps_expected.tolist()}, "
+              f"seen at {steps_seen.tolist()}")
+        checker.equal(f"{label}: first step tick", int(steps_seen[0]) if len(steps_seen) else -1,
+                      first_steps(dwell, target, entry, narrow)[0])
+        wrong = np.nonzero(seen != expected)[0]
+        checker.equal(f"{label}: ticks with a wrong applied bandwidth", len(wrong), 0)
+
+
+def fll_errors(track, mode, loads, start):
+    """Seen and modelled outputs (Q4.13 LSB) at the block ends of one mode."""
+    length = FLL_BLOCK[mode]
+    shift = wide_shift if mode == FLL_WIDE else narrow_shift
+    model = fll_outputs(track, length, loads, shift)
+    step = fll_terms(track)
+    ends, seen, expected = [], [], []
+    for end, value in sorted(model.items()):
+        if end < start or track["mode"][end] != mode:
+            continue
+        ends.append(end)
+        seen.append(term_inverse(step[end], FLL_K2[mode]))
+        expected.append(value * E_ONE)
+    return np.array(ends), np.array(seen), np.array(expected)
+
+
+def check_fll(directory, checker, seed):
+    sched, ticks = fll_case(seed)
+    tracks = load_updates(directory)
+    for c in range(NUM_CHAN):
+        track = tracks[c]
+        label = f"fll chan {c}"
+        if not checker.equal(f"{label}: ticks logged", len(track["n"]), ticks):
+            continue
+        loads = sched.ticks_of(c, "load")
+        start = loads[0] + 128
+        modes = track["mode"]
+        step = fll_terms(track)
+        for mode in (FLL_WIDE, FLL_NARROW):
+            name = f"{label} {MODE_NAMES[mode]}"
+            length = FLL_BLOCK[mode]
+            ends, seen, expected = fll_errors(track, mode, loads, start)
+            if not checker.above(f"{name}: updates compared", len(ends), 50):
+                continue
+            bound = 0.004 * np.abs(expected) + 4
+            miss = np.abs(seen - expected) > bound
+            worst = np.argmax(np.abs(seen - expected) - bound)
+            print(f"    {name}: {len(ends)} updates, outputs {np.min(expected) / E_ONE:+.3f} to "
+                  f"{np.max(expected) / E_ONE:+.3f} rad, worst at tick {ends[worst]}: seen "
+                  f"{seen[worst]:.1f} model {expected[worst]:.1f} LSB")
+            checker.equal(f"{name}: updates off the model by more than 0.4 % + 4 LSB",
+                          int(np.sum(miss)), 0)
+            n = np.arange(ticks)
+            between = (modes == mode) & (n >= start) & ((n % length) != length - 1)
+            checker.equal(f"{name}: frequency steps between block ends beyond the rate",
+                          int(np.count_nonzero(step[between])), 0)
+        fll = np.isin(modes, (HOLD, FLL_WIDE, FLL_NARROW))
+        checker.equal(f"{label}: FLL ticks whose NCO word is not bits 47:8 of the frequency",
+                      int(np.count_nonzero(track["word"][fll] != track["freq"][fll] >> 8)), 0)
+        wide_end = 2048
+        carrier = 5000.0 + 1300.0 * c
+        nco = track["freq"][wide_end - 512:wide_end] * FREQ_UNIT
+        checker.below(f"{label}: FLL_WIDE mean NCO frequency off the carrier centre, Hz",
+                      abs(float(np.mean(nco)) - carrier), 300.0)
+
+
+# =============================================================================
+# Gain measurement
+# =============================================================================
+
+
+def batch_mean(values, batches=40):
+    values = np.asarray(values, dtype=float)
+    size = len(values) // batches
+    means = values[:size * batches].reshape(batches, size).mean(axis=1)
+    return float(np.mean(means)), float(np.std(means, ddof=1) / np.sqrt(batches))
+
+
+def noiseless_output(mode, offset, ticks=4096, amp=4000):
+    """Model output (rad) without noise for a static offset, open loop."""
+    if mode == PLL:
+        return float(np.sin(offset))
+    n = np.arange(ticks)
+    phase = 2 * np.pi * offset * TICK * (n + 1)
+    track = {"n": n, "re": np.floor(amp * np.cos(phase) + 0.5).astype(np.int64),
+             "im": np.floor(amp * np.sin(phase) + 0.5).astype(np.int64),
+             "mode": np.full(ticks, mode)}
+    shift = wide_shift if mode == FLL_WIDE else narrow_shift
+    outputs = fll_outputs(track, FLL_BLOCK[mode], [3], shift)
+    return float(np.mean([v for end, v in outputs.items() if end > ticks // 2]))
+
+
+def small_signal(mode, offset):
+    if mode == PLL:
+        return offset
+    return 2 * np.pi * offset * FLL_BLOCK[mode] * TICK
+
+
+def measured_outputs(track, mode, skip):
+    """Discriminator outputs recovered from the loop's frequency words."""
+    n = track["n"]
+    if mode == PLL:
+        keep = (n >= skip) & (track["mode"] == PLL)
+        k1 = track["word"][keep] * 256 - track["freq"][keep] + 128
+        return term_inverse(k1, PLL_K1[BW300]) / E_ONE
+    length = FLL_BLOCK[mode]
+    step = fll_terms(track)
+    keep = (n >= skip) & (n % length == length - 1) & (track["mode"] == mode)
+    return term_inverse(step[keep], FLL_K2[mode]) / E_ONE
+
+
+def run_gain_one(bench, out, cn0_db, seed, ticks):
+    directory = Path(out) / f"cn0_{cn0_db:g}_seed{seed}"
+    write_case(directory, gain_case(cn0_db, ticks), ticks, seed)
+    cmd = [bench, "+verilator+rand+reset+2", f"+test_dir={directory.resolve()}", f"+seed={seed}"]
+    with open(directory / "log", "w") as log:
+        code = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode
+    text = (directory / "log").read_text(errors="replace")
+    return directory, cn0_db, code == 0 and "TEST PASSED" in text and "%Error" not in text
+
+
+# FLL_WIDE gain is specified from 38 dB-Hz, PLL and FLL_NARROW from 35 dB-Hz
+SPEC_FROM = {PLL: 35.0, FLL_WIDE: 38.0, FLL_NARROW: 35.0}
+
+
+def gain(opts):
+    runs = [(cn0, 1 + s) for cn0 in GAIN_CN0 for s in range(opts.seeds)]
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, r[0], r[1],
+                                                       opts.ticks), runs))
+    checker = Checker(opts.target)
+    pooled = {}
+    for directory, cn0, ok in results:
+        if not checker.true(f"simulation {directory.name}", ok):
+            continue
+        tracks = load_updates(directory)
+        for c, (mode, offset) in enumerate(GAIN_PLAN):
+            outputs = measured_outputs(tracks[c], mode, GAIN_SKIP)
+            reference = noiseless_output(mode, offset)
+            pooled.setdefault((mode, cn0), []).append(outputs / reference)
+    figures = {}
+    for (mode, cn0), parts in sorted(pooled.items()):
+        ratios = np.concatenate(parts)
+        value, sigma = batch_mean(ratios)
+        figures[(mode, cn0)] = (value, sigma, len(ratios))
+    for mode in (PLL, FLL_WIDE, FLL_NARROW):
+        offsets = [o for m, o in GAIN_PLAN if m == mode]
+        reference = noiseless_output(mode, abs(offsets[0]))
+        slope = reference / small_signal(mode, abs(offsets[0]))
+        top = figures.get((mode, 60.0))
+        for cn0 in GAIN_CN0:
+            if (mode, cn0) not in figures:
+                checker.true(f"{MODE_NAMES[mode]} at {cn0:g} dB-Hz measured", False)
+                continue
+            value, sigma, count = figures[(mode, cn0)]
+            specified = cn0 >= SPEC_FROM[mode]
+            print(f"{opts.target}: {MODE_NAMES[mode]} at {cn0:g} dB-Hz: gain {value:.4f} of the "
+                  f"model ({value * slope:.4f} of the small-signal gain), 1 sigma {sigma:.4f}, "
+                  f"{count} updates{'' if specified else ', outside the specified range'}")
+            checker.below(f"{MODE_NAMES[mode]} {cn0:g} dB-Hz: 1 sigma of the mean",
+                          sigma / abs(value), 0.03)
+            if specified:
+                checker.within(f"{MODE_NAMES[mode]} {cn0:g} dB-Hz: gain against the model",
+                               value, 1.0, 0.10)
+                if top is not None:
+                    checker.within(f"{MODE_NAMES[mode]} {cn0:g} dB-Hz: gain against 60 dB-Hz",
+                                   value / top[0], 1.0, 0.10)
+    return checker.finish()
+
+
+CHECKS = {"narrow": check_narrow, "narrow_first": check_narrow_first, "fll": check_fll}
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="tgmodel.cloop")
+    sub = parser.add_subparsers(dest="command", required=True)
+    vectors = sub.add_parser("vectors", help="write the settings and schedule of a case")
+    vectors.add_argument("--case", required=True, choices=sorted(CASES))
+    vectors.add_argument("--seed", type=int, required=True)
+    vectors.add_argument("--out", required=True)
+    check = sub.add_parser("check", help="compare a run with the model")
+    check.add_argument("--case", required=True, choices=sorted(CASES))
+    check.add_argument("--dir", required=True)
+    run = sub.add_parser("gain", help="open-loop discriminator gain against C/N0")
+    run.add_argument("--bench", required=True)
+    run.add_argument("--out", required=True)
+    run.add_argument("--seeds", type=int, default=2)
+    run.add_argument("--ticks", type=int, default=120_000)
+    run.add_argument("--jobs", type=int, default=2)
+    run.add_argument("--target", default="cloop-gain")
+    opts = parser.parse_args(argv)
+
+    if opts.command == "vectors":
+        sched, ticks = CASES[opts.case](opts.seed)
+        write_case(opts.out, sched, ticks, opts.seed)
+        return 0
+    if opts.command == "check":
+        settings = dict(line.split() for line in
+                        Path(opts.dir, "settings.txt").read_text().splitlines())
+        checker = Checker(f"cloop_{opts.case}")
+        CHECKS[opts.case](opts.dir, checker, int(settings["seed"]))
+        return checker.finish()
+    return gain(opts)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
