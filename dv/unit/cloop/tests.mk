@@ -11,10 +11,11 @@ cloop_SRCS  := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/unit/cloop/tb_clo
 # Cases from model schedules
 # ============================================================================
 
-CLOOP_CASES := narrow fll
+CLOOP_CASES := narrow narrow_first fll
 
-cloop_narrow_SEED := 51
-cloop_fll_SEED    := 52
+cloop_narrow_SEED       := 51
+cloop_narrow_first_SEED := 51
+cloop_fll_SEED          := 52
 
 define cloop_test
 TESTS += cloop_$(1)
