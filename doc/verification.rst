@@ -321,6 +321,110 @@ out_reset       six resets in mid-traffic with stalls or a held sink, status
                 with the accounting above
 =============== =================================================================
 
+2.6 tg_cloop
+------------
+
+The bench ``dv/unit/cloop/tb_cloop.sv`` drives tg_cloop alone and stands in
+for tg_chan and tg_sup. Channel c's loop-branch sample is presented in every
+1024th cycle, 256 c cycles after channel 0's, and the bench checks that
+``nco_o`` carries the channel's word exactly 64 cycles later, that ``t_tick``
+equals ``time_i`` of the sample cycle, that ``status_o.mode`` follows the
+commanded mode and that no output is unknown. Each sample is
+A exp(j 2 pi phi) plus complex Gaussian noise from the bench's seeded stream,
+rounded and saturated to 18 bits, with A = 4000 LSB and the noise set from
+the carrier C/N0 at R_LOOP. The phase phi integrates the carrier frequency
+less the NCO frequency. A word issued after sample n is seen in 0.824 of the
+step to sample n + 2 and fully from sample n + 3, the loop delay of the
+tg_cloop specification, and open-loop cases leave the NCO out. The
+configuration and the commands are set per channel from ``schedule.txt``, in
+which ticks count the channel's own samples from reset. A load strobe is held
+for the one tick that samples it.
+
+Every update is recorded in ``updates.bin`` (status, NCO word, the sample and
+the bench's phase error), and the model ``tgmodel.cloop`` checks it. The FLL
+model forms the block means, lag products and filters of the loop-branch
+discriminators from the recorded samples. After a load the first two block
+ends are left out, the third fills the filters as a running mean, and each
+output uses the filters as they stood before its own block. The discriminator
+output of an update is recovered from the frequency integrator, as its step
+less the whole rate, divided by the K2 term of one LSB. In HOLD and the FLL
+modes the NCO word must equal bits 47:8 of the frequency integrator. The
+following table lists the tests.
+
+=================== =================================================================
+Test                Stimulus and checks
+=================== =================================================================
+cloop_narrow        four channels at 55 dB-Hz loaded in FLL_NARROW 40 Hz off the
+                    carrier, in PLL at Bw2000 from ticks 1500 to 2133, then
+                    commanded narrower at ticks 4000 to 5839 with dwells of 0, 800,
+                    2500 and 7000 ticks and targets of 10, 30, 100 and 30 Hz. Every
+                    step must narrow by one code, the first must fall between the
+                    command and the command plus the dwell of Bw2000, each later
+                    step exactly max(dwell, least dwell) after the one before, and
+                    the last code must be the target. The loop must hold
+                    phase_lock and an rms phase error below 0.1 rad over the last
+                    1000 ticks
+cloop_narrow_first  as cloop_narrow, 13,133 ticks. The applied bandwidth of every
+                    tick against the rule of the specification, in which the first
+                    step comes once the applied bandwidth has been held for the
+                    dwell, so at the command on channels 0 to 2 and at tick 9133 on
+                    channel 3
+cloop_fll           four channels at 60 dB-Hz, loop closed, 250 FLL_WIDE updates with
+                    the carrier stepped every 8 ticks to a new offset within
+                    +-900 Hz of its centre, then 67 FLL_NARROW updates with steps
+                    every 32 ticks within +-250 Hz. Every update from 128 ticks
+                    after the load within 0.4 % + 4 LSB of the model, no frequency
+                    step between block ends, the NCO word of every FLL tick, and
+                    the mean FLL_WIDE word within 300 Hz of the carrier centre
+=================== =================================================================
+
+The offsets of cloop_fll change at every update, so a lag product one update
+old or one taken from another channel is off the model by far more than the
+bound. cloop_fll kills the planted fault M41 and cloop_narrow kills M37 (one
+run each on a copy, without coverage). cloop_narrow_first fails, because the
+first step after a command comes max(dwell, least dwell) - 1 ticks after the
+command on every channel (4320, 5412, 7725 and 12838). It is listed in
+``dv/known_failures.txt``.
+
+The discriminator gain is measured with the loop open by ``make cloop-gain``,
+two seeds of 120,000 ticks at each of 35, 38 and 60 dB-Hz, two runs at a
+time. Channel 0 holds a phase offset of 0.5 rad in PLL at Bw300, channels 1 and
+3 hold +1200 and -1200 Hz in FLL_WIDE and channel 2 holds +300 Hz in
+FLL_NARROW. The discriminator output is not a port, so it is recovered from
+the first-update response of the loop, the K1 term of the NCO word in PLL and
+the K2 term of the frequency step in the FLLs. The first 8192 ticks are left
+out. The gain is the mean output over the model's output for the same offset
+without noise, which is sin(0.5) = 0.479 in PLL and 0.616 rad in both FLLs
+(0.931 of the small-signal gains 2 pi df 8T and 2 pi df 32T, mostly from the
+magnitude estimate). Its 1-sigma error comes from 40 batch means and must be
+below 3 %. Where the specification states the gain, from 35 dB-Hz in PLL and FLL_NARROW
+and from 38 dB-Hz in FLL_WIDE, it must lie within 10 % of the model and of the
+60 dB-Hz figure. The following table gives the figures of the last run.
+
+========== ======== ============ ============ ============== =========
+Mode       C/N0     Gain to the  Gain to the  1 sigma        Updates
+           (dB-Hz)  model        small signal
+========== ======== ============ ============ ============== =========
+PLL        35       0.987        0.947        0.017          223,616
+PLL        38       0.991        0.950        0.012          223,616
+PLL        60       0.999        0.958        0.001          223,616
+FLL_WIDE   35       0.824        0.767        0.014          55,904
+FLL_WIDE   38       0.987        0.919        0.008          55,904
+FLL_WIDE   60       1.000        0.931        0.0001         55,904
+FLL_NARROW 35       1.065        0.991        0.013          6,988
+FLL_NARROW 38       1.034        0.962        0.007          6,988
+FLL_NARROW 60       1.000        0.931        0.0003         6,988
+========== ======== ============ ============ ============== =========
+
+Every figure in the specified range lies within 10 % of the model and of its
+60 dB-Hz figure, and every 1-sigma error is below 3 % (31 checks passed, 36
+minutes on two cores). FLL_WIDE at 35 dB-Hz lies below the range in which the
+specification states its gain, and its gain there falls to 0.82, as the
+specification expects below 38 dB-Hz.
+
+COSTAS was not measured, because the bench does not generate the symbols of
+tg_demod.
+
 3 Plant and outside models
 ==========================
 

@@ -21,16 +21,16 @@ module tb_cloop;
   // Design under test
   // ===========================================================================
 
-  logic                                       clk;
-  logic                                       rst_n;
-  loop_sample_t                               loop_smp;
-  sym_iq_t                                    sym;
-  demod_status_t [NumChan-1:0]                demod;
-  chan_cfg_t     [NumChan-1:0]                cfg;
-  loop_cmd_t     [NumChan-1:0]                cmd;
-  logic          [  TimeW-1:0]                time_count;
-  nco_update_t                                nco;
-  loop_status_t  [NumChan-1:0]                status;
+  logic                        clk;
+  logic                        rst_n;
+  loop_sample_t                loop_smp;
+  sym_iq_t                     sym;
+  demod_status_t [NumChan-1:0] demod;
+  chan_cfg_t     [NumChan-1:0] cfg;
+  loop_cmd_t     [NumChan-1:0] cmd;
+  logic          [  TimeW-1:0] time_count;
+  nco_update_t                 nco;
+  loop_status_t  [NumChan-1:0] status;
 
   tg_cloop u_dut (
       .clk_i   (clk),
@@ -58,26 +58,26 @@ module tb_cloop;
   // Schedule entries are keyed by the channel's own sample index and carry
   // the channel as the last character of the name.
 
-  longint    chan_at    [NumChan][$];
-  string     chan_name  [NumChan][$];
-  longint    chan_value [NumChan][$];
+  longint   chan_at      [NumChan]                                 [$];
+  string    chan_name    [NumChan]                                 [$];
+  longint   chan_value   [NumChan]                                 [$];
 
-  real       carrier_hz [NumChan];
-  real       phase_error[NumChan];  // carrier against NCO, cycles
-  real       word_hz    [NumChan][3];
-  bit        open_loop  [NumChan];
-  real       noise_sigma[NumChan];
-  longint    sample_count[NumChan];
-  tb_random  noise      [NumChan];
-  real       amplitude;
+  real      carrier_hz   [NumChan];
+  real      phase_error  [NumChan];  // carrier against NCO, cycles
+  real      word_hz      [NumChan]                                 [3];
+  bit       open_loop    [NumChan];
+  real      noise_sigma  [NumChan];
+  longint   sample_count [NumChan];
+  tb_random noise        [NumChan];
+  real      amplitude;
 
   // sample waiting for its NCO word
-  longint    pending_cycle[NumChan];
-  longint    pending_index[NumChan];
-  int        pending_re   [NumChan];
-  int        pending_im   [NumChan];
-  real       pending_error[NumChan];
-  bit        pending      [NumChan];
+  longint   pending_cycle[NumChan];
+  longint   pending_index[NumChan];
+  int       pending_re   [NumChan];
+  int       pending_im   [NumChan];
+  real      pending_error[NumChan];
+  bit       pending      [NumChan];
 
   function automatic void split_schedule();
     while (sched_cycle.size() != 0) begin
@@ -148,16 +148,16 @@ module tb_cloop;
       im += noise_sigma[c] * noise[c].gauss();
     end
 
-    loop_smp.valid    = 1'b1;
-    loop_smp.chan     = ChanW'(c);
-    loop_smp.re       = LoopW'(to_sample(re));
-    loop_smp.im       = LoopW'(to_sample(im));
-    pending_cycle[c]  = cycle;
-    pending_index[c]  = n;
-    pending_re[c]     = to_sample(re);
-    pending_im[c]     = to_sample(im);
-    pending_error[c]  = phase_error[c];
-    pending[c]        = 1'b1;
+    loop_smp.valid   = 1'b1;
+    loop_smp.chan    = ChanW'(c);
+    loop_smp.re      = LoopW'(to_sample(re));
+    loop_smp.im      = LoopW'(to_sample(im));
+    pending_cycle[c] = cycle;
+    pending_index[c] = n;
+    pending_re[c]    = to_sample(re);
+    pending_im[c]    = to_sample(im);
+    pending_error[c] = phase_error[c];
+    pending[c]       = 1'b1;
     sample_count[c]++;
   endfunction
 
@@ -175,9 +175,9 @@ module tb_cloop;
 
   function automatic void record(int c);
     loop_status_t s;
-    logic [63:0]  freq;
-    logic [63:0]  word;
-    logic [63:0]  error_bits;
+    logic [63:0] freq;
+    logic [63:0] word;
+    logic [63:0] error_bits;
     s          = status[c];
     freq       = 64'(signed'(s.freq));
     word       = 64'(signed'(nco.freq));
@@ -204,22 +204,27 @@ module tb_cloop;
       if (nco.valid === 1'b1) begin
         int c;
         c = int'(nco.chan);
-        tb_check(!$isunknown({nco.chan, nco.freq}), $sformatf(
-                 "nco_o unknown at cycle %0d", cycle));
+        tb_check(!$isunknown({nco.chan, nco.freq}), $sformatf("nco_o unknown at cycle %0d", cycle));
         if (!pending[c]) begin
           tb_error($sformatf("nco_o for channel %0d without a sample at cycle %0d", c, cycle));
         end else begin
           tb_check(cycle - pending_cycle[c] == NcoLatency, $sformatf(
-                   "nco_o of channel %0d %0d cycles after its sample, not %0d", c,
-                   cycle - pending_cycle[c], NcoLatency));
+                   "nco_o of channel %0d %0d cycles after its sample, not %0d",
+                   c,
+                   cycle - pending_cycle[c],
+                   NcoLatency
+                   ));
           tb_check(status[c].t_tick == TimeW'(pending_cycle[c]), $sformatf(
-                   "status t_tick of channel %0d is %0d, sample at %0d", c, status[c].t_tick,
-                   pending_cycle[c]));
+                   "status t_tick of channel %0d is %0d, sample at %0d",
+                   c,
+                   status[c].t_tick,
+                   pending_cycle[c]
+                   ));
           tb_check(!$isunknown(status[c]), $sformatf(
                    "status of channel %0d unknown at cycle %0d", c, cycle));
-          tb_check(status[c].mode == cmd[c].mode, $sformatf(
-                   "status mode of channel %0d is %0d, commanded %0d", c, status[c].mode,
-                   cmd[c].mode));
+          tb_check(
+              status[c].mode == cmd[c].mode, $sformatf(
+              "status mode of channel %0d is %0d, commanded %0d", c, status[c].mode, cmd[c].mode));
           record(c);
           word_hz[c][2] = word_hz[c][1];
           word_hz[c][1] = word_hz[c][0];
@@ -261,21 +266,21 @@ module tb_cloop;
     cmd        = '0;
     time_count = '0;
     for (int c = 0; c < NumChan; c++) begin
-      cfg[c].enable         = 1'b1;
-      cfg[c].modulation     = ModPm;
-      cfg[c].loop.bw        = Bw300;
-      cfg[c].loop.lock_thr  = 16'd8192;
-      cfg[c].loop.flock_thr = 16'd11469;
+      cfg[c].enable          = 1'b1;
+      cfg[c].modulation      = ModPm;
+      cfg[c].loop.bw         = Bw300;
+      cfg[c].loop.lock_thr   = 16'd8192;
+      cfg[c].loop.flock_thr  = 16'd11469;
       cfg[c].loop.lock_count = 8'd4;
-      cmd[c].mode           = LoopHold;
-      carrier_hz[c]         = 0.0;
-      phase_error[c]        = 0.0;
-      word_hz[c]            = '{0.0, 0.0, 0.0};
-      open_loop[c]          = 1'b0;
-      noise_sigma[c]        = 0.0;
-      sample_count[c]       = 0;
-      pending[c]            = 1'b0;
-      noise[c]              = new(longint'(seed) * 64'd1000 + longint'(c));
+      cmd[c].mode            = LoopHold;
+      carrier_hz[c]          = 0.0;
+      phase_error[c]         = 0.0;
+      word_hz[c]             = '{0.0, 0.0, 0.0};
+      open_loop[c]           = 1'b0;
+      noise_sigma[c]         = 0.0;
+      sample_count[c]        = 0;
+      pending[c]             = 1'b0;
+      noise[c]               = new(longint'(seed) * 64'd1000 + longint'(c));
     end
 
     while (sample_count[NumChan-1] < ticks || pending[NumChan-1]) begin
