@@ -397,9 +397,9 @@ out. The gain is the mean output over the model's output for the same offset
 without noise, which is sin(0.5) = 0.479 in PLL and 0.616 rad in both FLLs
 (0.931 of the small-signal gains 2 pi df 8T and 2 pi df 32T, mostly from the
 magnitude estimate). Its 1-sigma error comes from 40 batch means and must be
-below 3 %. Where the specification states the gain, from 35 dB-Hz in PLL and FLL_NARROW
-and from 38 dB-Hz in FLL_WIDE, it must lie within 10 % of the model and of the
-60 dB-Hz figure. The following table gives the figures of the last run.
+below 3 %. Where the specification states the gain, from 35 dB-Hz in PLL and
+FLL_NARROW and from 38 dB-Hz in FLL_WIDE, it must lie within 10 % of the model
+and of the 60 dB-Hz figure. The following table gives the figures of the last run.
 
 ========== ======== ============ ============ ============== =========
 Mode       C/N0     Gain to the  Gain to the  1 sigma        Updates
