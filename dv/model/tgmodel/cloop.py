@@ -9,6 +9,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
+from scipy.special import erf
 
 from tgmodel.dsp import R_BB, R_LOOP, Checker, write_plusargs
 
@@ -292,6 +293,37 @@ GAIN_PLAN = [(PLL, GAIN_PHASE), (FLL_WIDE, GAIN_WIDE_HZ), (FLL_NARROW, GAIN_NARR
              (FLL_WIDE, -GAIN_WIDE_HZ)]
 
 
+COSTAS_RATE = 1000  # sym/s, so 35 dB-Hz is an Es/N0 of 5 dB
+COSTAS_TICKS = 50_000
+MOD_BPSK = 1
+
+
+def costas_case(cn0_db):
+    """Four channels in COSTAS on BPSK symbols, phase offset held."""
+    sched = Schedule()
+    esn0 = cn0_db - 10 * np.log10(COSTAS_RATE)
+    for c in range(NUM_CHAN):
+        sched.add(0, "bw", c, BW300)
+        sched.add(0, "cn0", c, int(round(cn0_db * 100)))
+        sched.add(0, "open", c, 1)
+        sched.add(0, "phase", c, micro(GAIN_PHASE / (2 * np.pi)))
+        sched.add(0, "mod", c, MOD_BPSK)
+        sched.add(0, "symrate", c, COSTAS_RATE)
+        sched.add(0, "esn0", c, int(round(esn0 * 100)))
+        sched.add(3 + c, "freq", c, 0)
+        sched.add(3 + c, "rate", c, 0)
+        sched.add(3 + c, "mode", c, HOLD)
+        sched.add(3 + c, "load", c, 1)
+        sched.add(40 + c, "mode", c, COSTAS)
+    return sched
+
+
+def costas_reference(cn0_db, phase=GAIN_PHASE):
+    """Mean BPSK COSTAS term gB Im(y) sign(Re y) at a held phase."""
+    rho = 10 ** ((cn0_db - 10 * np.log10(COSTAS_RATE)) / 10)
+    return float(np.sin(phase) * erf(np.cos(phase) * np.sqrt(rho)) / erf(np.sqrt(rho)))
+
+
 def gain_case(cn0_db, ticks):
     sched = Schedule()
     for c, (mode, offset) in enumerate(GAIN_PLAN):
@@ -490,8 +522,8 @@ def small_signal(mode, offset):
 def measured_outputs(track, mode, skip):
     """Discriminator outputs recovered from the loop's frequency words."""
     n = track["n"]
-    if mode == PLL:
-        keep = (n >= skip) & (track["mode"] == PLL)
+    if mode in (PLL, COSTAS):
+        keep = (n >= skip) & (track["mode"] == mode)
         k1 = track["word"][keep] * 256 - track["freq"][keep] + 128
         return term_inverse(k1, PLL_K1[BW300]) / E_ONE
     length = FLL_BLOCK[mode]
@@ -500,31 +532,44 @@ def measured_outputs(track, mode, skip):
     return term_inverse(step[keep], FLL_K2[mode]) / E_ONE
 
 
-def run_gain_one(bench, out, cn0_db, seed, ticks):
-    directory = Path(out) / f"cn0_{cn0_db:g}_seed{seed}"
-    write_case(directory, gain_case(cn0_db, ticks), ticks, seed)
+def run_gain_one(bench, out, kind, cn0_db, seed, ticks):
+    if kind == "costas":
+        directory = Path(out) / f"costas_cn0_{cn0_db:g}_seed{seed}"
+        write_case(directory, costas_case(cn0_db), COSTAS_TICKS, seed)
+    else:
+        directory = Path(out) / f"cn0_{cn0_db:g}_seed{seed}"
+        write_case(directory, gain_case(cn0_db, ticks), ticks, seed)
     cmd = [bench, "+verilator+rand+reset+2", f"+test_dir={directory.resolve()}", f"+seed={seed}"]
     with open(directory / "log", "w") as log:
         code = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode
     text = (directory / "log").read_text(errors="replace")
-    return directory, cn0_db, code == 0 and "TEST PASSED" in text and "%Error" not in text
+    return directory, kind, cn0_db, code == 0 and "TEST PASSED" in text and "%Error" not in text
 
 
 # FLL_WIDE gain is specified from 38 dB-Hz, PLL and FLL_NARROW from 35 dB-Hz
-SPEC_FROM = {PLL: 35.0, FLL_WIDE: 38.0, FLL_NARROW: 35.0}
+SPEC_FROM = {PLL: 35.0, FLL_WIDE: 38.0, FLL_NARROW: 35.0, COSTAS: 35.0}
 
 
 def gain(opts):
-    runs = [(cn0, 1 + s) for cn0 in GAIN_CN0 for s in range(opts.seeds)]
+    kinds = opts.kinds.split(",")
+    runs = [(kind, cn0, 1 + s) for kind in kinds for cn0 in GAIN_CN0
+            for s in range(opts.seeds if kind == "loop" else 1)]
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, r[0], r[1],
+        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, r[0], r[1], r[2],
                                                        opts.ticks), runs))
     checker = Checker(opts.target)
     pooled = {}
-    for directory, cn0, ok in results:
+    for directory, kind, cn0, ok in results:
         if not checker.true(f"simulation {directory.name}", ok):
             continue
         tracks = load_updates(directory)
+        if kind == "costas":
+            # the symbol normalizer runs from reset over 2^10 symbols
+            skip = GAIN_SKIP + 4096
+            for c in range(NUM_CHAN):
+                outputs = measured_outputs(tracks[c], COSTAS, skip)
+                pooled.setdefault((COSTAS, cn0), []).append(outputs / costas_reference(cn0))
+            continue
         for c, (mode, offset) in enumerate(GAIN_PLAN):
             outputs = measured_outputs(tracks[c], mode, GAIN_SKIP)
             reference = noiseless_output(mode, offset)
@@ -534,16 +579,25 @@ def gain(opts):
         ratios = np.concatenate(parts)
         value, sigma = batch_mean(ratios)
         figures[(mode, cn0)] = (value, sigma, len(ratios))
-    for mode in (PLL, FLL_WIDE, FLL_NARROW):
-        offsets = [o for m, o in GAIN_PLAN if m == mode]
-        reference = noiseless_output(mode, abs(offsets[0]))
-        slope = reference / small_signal(mode, abs(offsets[0]))
+    for mode in (PLL, FLL_WIDE, FLL_NARROW, COSTAS):
+        if mode == COSTAS:
+            if "costas" not in kinds:
+                continue
+            slope = None
+        else:
+            if "loop" not in kinds:
+                continue
+            offsets = [o for m, o in GAIN_PLAN if m == mode]
+            reference = noiseless_output(mode, abs(offsets[0]))
+            slope = reference / small_signal(mode, abs(offsets[0]))
         top = figures.get((mode, 60.0))
         for cn0 in GAIN_CN0:
             if (mode, cn0) not in figures:
                 checker.true(f"{MODE_NAMES[mode]} at {cn0:g} dB-Hz measured", False)
                 continue
             value, sigma, count = figures[(mode, cn0)]
+            if mode == COSTAS:
+                slope = costas_reference(cn0) / GAIN_PHASE
             specified = cn0 >= SPEC_FROM[mode]
             print(f"{opts.target}: {MODE_NAMES[mode]} at {cn0:g} dB-Hz: gain {value:.4f} of the "
                   f"model ({value * slope:.4f} of the small-signal gain), 1 sigma {sigma:.4f}, "
@@ -583,6 +637,7 @@ def main(argv=None):
     run.add_argument("--seeds", type=int, default=2)
     run.add_argument("--ticks", type=int, default=120_000)
     run.add_argument("--jobs", type=int, default=2)
+    run.add_argument("--kinds", default="loop,costas")
     run.add_argument("--target", default="cloop-gain")
     opts = parser.parse_args(argv)
 

@@ -71,6 +71,13 @@ module tb_cloop;
   tb_random noise        [NumChan];
   real      amplitude;
 
+  // BPSK symbols of tg_demod, halves of the symbol integral
+  real      symbol_period[NumChan];  // cycles, 0 for none
+  real      symbol_due   [NumChan];
+  real      symbol_sigma [NumChan];  // per half and part
+  tb_random symbol_source[NumChan];
+  real      symbol_amp;
+
   // sample waiting for its NCO word
   longint   pending_cycle[NumChan];
   longint   pending_index[NumChan];
@@ -108,6 +115,13 @@ module tb_cloop;
       "phase":   phase_error[c] = real'(value) * 1.0e-6;
       "open":    open_loop[c] = value != 0;
       "cn0":     noise_sigma[c] = sigma_of(value);
+      "mod":     cfg[c].modulation = mod_e'(value[1:0]);
+      "symrate": begin
+        symbol_period[c] = Fs / real'(value);
+        symbol_due[c] = real'(cycle) + symbol_period[c];
+        cfg[c].demod.sym_rate = SymRateW'(longint'(real'(value) / RateCh * TwoP32 + 0.5));
+      end
+      "esn0":    symbol_sigma[c] = symbol_amp / 2.0 / $sqrt(db_to_lin(real'(value) / 100.0));
       default: begin
         $display("TEST FAILED: unknown schedule entry %s", name);
         errors++;
@@ -159,6 +173,48 @@ module tb_cloop;
     pending_error[c] = phase_error[c];
     pending[c]       = 1'b1;
     sample_count[c]++;
+  endfunction
+
+  function automatic int to_symbol(real x);
+    int value;
+    value = int'($floor(x + 0.5));
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  // one symbol per cycle at most, the first channel that is due
+  function automatic void drive_symbol();
+    sym.valid = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      real half_re;
+      real half_im;
+      real data;
+      int  h1_re;
+      int  h1_im;
+      int  h2_re;
+      int  h2_im;
+      if (symbol_period[c] == 0.0 || real'(cycle) < symbol_due[c]) continue;
+      data            = symbol_source[c].sign();
+      half_re         = data * symbol_amp / 2.0 * $cos(TwoPi * phase_error[c]);
+      half_im         = data * symbol_amp / 2.0 * $sin(TwoPi * phase_error[c]);
+      h1_re           = to_symbol(half_re + symbol_sigma[c] * symbol_source[c].gauss());
+      h1_im           = to_symbol(half_im + symbol_sigma[c] * symbol_source[c].gauss());
+      h2_re           = to_symbol(half_re + symbol_sigma[c] * symbol_source[c].gauss());
+      h2_im           = to_symbol(half_im + symbol_sigma[c] * symbol_source[c].gauss());
+      sym.valid       = 1'b1;
+      sym.chan        = ChanW'(c);
+      sym.timing_lock = 1'b1;
+      sym.h1_i        = SymIqW'(h1_re);
+      sym.h1_q        = SymIqW'(h1_im);
+      sym.h2_i        = SymIqW'(h2_re);
+      sym.h2_q        = SymIqW'(h2_im);
+      sym.i           = SymIqW'(to_symbol(real'(h1_re + h2_re)));
+      sym.q           = SymIqW'(to_symbol(real'(h1_im + h2_im)));
+      sym.t_end       = 32'(cycle);
+      symbol_due[c] += symbol_period[c];
+      return;
+    end
   endfunction
 
   // ===========================================================================
@@ -248,9 +304,10 @@ module tb_cloop;
     read_settings();
     read_schedule();
     split_schedule();
-    ticks     = get("ticks", 0);
-    amplitude = real'(get("amp", 4000));
-    seed      = int'(get("seed", tb_seed(1)));
+    ticks      = get("ticks", 0);
+    amplitude  = real'(get("amp", 4000));
+    symbol_amp = real'(get("sym_amp", 4096));
+    seed       = int'(get("seed", tb_seed(1)));
     if (ticks <= 0) $fatal(1, "settings give no tick count");
     log_fd = $fopen({test_dir, "/updates.bin"}, "wb");
     if (log_fd == 0) $fatal(1, "cannot open updates.bin");
@@ -281,6 +338,11 @@ module tb_cloop;
       sample_count[c]        = 0;
       pending[c]             = 1'b0;
       noise[c]               = new(longint'(seed) * 64'd1000 + longint'(c));
+      symbol_source[c]       = new(longint'(seed) * 64'd1000 + longint'(c) + 64'd100);
+      symbol_period[c]       = 0.0;
+      symbol_sigma[c]        = 0.0;
+      demod[c].amp           = SymIqW'(longint'(symbol_amp));
+      demod[c].timing_lock   = 1'b1;
     end
 
     while (sample_count[NumChan-1] < ticks || pending[NumChan-1]) begin
@@ -294,6 +356,8 @@ module tb_cloop;
         cmd[loop_smp.chan].load = 1'b0;
         loop_smp.valid          = 1'b0;
       end
+
+      drive_symbol();
 
       slot = cycle - FirstSample;
       if (slot >= 0 && slot % CyclesPerTick == 0) begin
