@@ -338,7 +338,10 @@ step to sample n + 2 and fully from sample n + 3, the loop delay of the
 tg_cloop specification, and open-loop cases leave the NCO out. The
 configuration and the commands are set per channel from ``schedule.txt``, in
 which ticks count the channel's own samples from reset. A load strobe is held
-for the one tick that samples it.
+for the one tick that samples it. In COSTAS cases the bench also sends BPSK
+symbols on ``sym_i`` at the configured rate, each as two halves with the same
+data and independent noise at the set Es/N0, and holds ``demod_i.amp`` at
+S = 4096.
 
 Every update is recorded in ``updates.bin`` (status, NCO word, the sample and
 the bench's phase error), and the model ``tgmodel.cloop`` checks it. The FLL
@@ -378,6 +381,9 @@ cloop_fll           four channels at 60 dB-Hz, loop closed, 250 FLL_WIDE updates
                     the mean FLL_WIDE word within 300 Hz of the carrier centre
 =================== =================================================================
 
+cloop_narrow runs 34,539 ticks per channel (141 s in make test),
+cloop_narrow_first 13,133 ticks (52 s) and cloop_fll 4200 ticks (19 s).
+
 The offsets of cloop_fll change at every update, so a lag product one update
 old or one taken from another channel is off the model by far more than the
 bound. cloop_fll kills the planted fault M41 and cloop_narrow kills M37 (one
@@ -387,19 +393,27 @@ command on every channel (4320, 5412, 7725 and 12838). It is listed in
 ``dv/known_failures.txt``.
 
 The discriminator gain is measured with the loop open by ``make cloop-gain``,
-two seeds of 120,000 ticks at each of 35, 38 and 60 dB-Hz, two runs at a
-time. Channel 0 holds a phase offset of 0.5 rad in PLL at Bw300, channels 1 and
-3 hold +1200 and -1200 Hz in FLL_WIDE and channel 2 holds +300 Hz in
-FLL_NARROW. The discriminator output is not a port, so it is recovered from
-the first-update response of the loop, the K1 term of the NCO word in PLL and
-the K2 term of the frequency step in the FLLs. The first 8192 ticks are left
-out. The gain is the mean output over the model's output for the same offset
-without noise, which is sin(0.5) = 0.479 in PLL and 0.616 rad in both FLLs
+two seeds of 120,000 ticks at each of 35, 38 and 60 dB-Hz, two runs at a time.
+Channel 0 holds a phase offset of 0.5 rad in PLL at Bw300, channels 1 and 3
+hold +1200 and -1200 Hz in FLL_WIDE and channel 2 holds +300 Hz in FLL_NARROW.
+The discriminator output is not a port, so it is recovered from the
+first-update response of the loop, the K1 term of the NCO word in PLL and the
+K2 term of the frequency step in the FLLs. The first 8192 ticks are left out.
+In three more runs, one seed of 50,000 ticks at each C/N0, all four channels
+hold 0.5 rad in COSTAS on BPSK symbols at 1 ksym/s (Es/N0 of 5, 8 and 30 dB),
+and the first 12,288 ticks are left out, because the symbol normalizer starts
+from reset. The gain is the mean output over the model's output for the same
+offset without noise, which is sin(0.5) = 0.479 in PLL, 0.616 rad in both FLLs
 (0.931 of the small-signal gains 2 pi df 8T and 2 pi df 32T, mostly from the
-magnitude estimate). Its 1-sigma error comes from 40 batch means and must be
-below 3 %. Where the specification states the gain, from 35 dB-Hz in PLL and
-FLL_NARROW and from 38 dB-Hz in FLL_WIDE, it must lie within 10 % of the model
-and of the 60 dB-Hz figure. The following table gives the figures of the last run.
+magnitude estimate) and sin(phi) erf(cos(phi) sqrt(rho)) / erf(sqrt(rho)) in
+COSTAS, the mean of the decision-directed term with gB = 1 / erf(sqrt(rho)).
+Its 1-sigma error comes from 40 batch means and must be below 3 %. Where the
+specification states the gain, from 35 dB-Hz in PLL and FLL_NARROW and from 38
+dB-Hz in FLL_WIDE, it must lie within 10 % of the model and of the 60 dB-Hz
+figure. The following table gives the figures of the last run. The PLL and FLL
+rows were measured by ``make cloop-gain`` before COSTAS was added to it, and
+the COSTAS rows by its COSTAS runs alone (``python3 -m tgmodel.cloop gain
+--kinds costas``).
 
 ========== ======== ============ ============ ============== =========
 Mode       C/N0     Gain to the  Gain to the  1 sigma        Updates
@@ -414,16 +428,20 @@ FLL_WIDE   60       1.000        0.931        0.0001         55,904
 FLL_NARROW 35       1.065        0.991        0.013          6,988
 FLL_NARROW 38       1.034        0.962        0.007          6,988
 FLL_NARROW 60       1.000        0.931        0.0003         6,988
+COSTAS     35       1.005        0.949        0.023          150,848
+COSTAS     38       1.004        0.961        0.015          150,848
+COSTAS     60       0.998        0.957        0.001          150,848
 ========== ======== ============ ============ ============== =========
 
 Every figure in the specified range lies within 10 % of the model and of its
-60 dB-Hz figure, and every 1-sigma error is below 3 % (31 checks passed, 36
-minutes on two cores). FLL_WIDE at 35 dB-Hz lies below the range in which the
-specification states its gain, and its gain there falls to 0.82, as the
-specification expects below 38 dB-Hz.
+60 dB-Hz figure, and every 1-sigma error is below 3 % (31 checks passed in 36
+minutes on two cores for PLL and the FLLs, 12 in 9 minutes for COSTAS).
+FLL_WIDE at 35 dB-Hz lies below the range in which the specification states
+its gain, and its gain there falls to 0.82, as the specification expects below
+38 dB-Hz.
 
-COSTAS was not measured, because the bench does not generate the symbols of
-tg_demod.
+The symbol FLLs of BPSK, QPSK and UQPSK and the COSTAS forms of QPSK and
+UQPSK were not measured.
 
 3 Plant and outside models
 ==========================
