@@ -29,9 +29,7 @@ LEAST_DWELL = [60787, 20272, 6094, 2043, 625, 321]
 
 # gain codes (m, rs), one term is ((e m) << 16) >> rs
 PLL_K1 = [(89953, 21), (67401, 19), (111965, 18), (83192, 16), (67147, 14), (128566, 14)]
-PLL_K2 = [(96972, 34), (108888, 31), (75119, 27), (82941, 24), (108067, 21), (99045, 19)]
 FLL_K2 = {FLL_WIDE: (100058, 19), FLL_NARROW: (75044, 20)}
-FLL_K3 = {FLL_WIDE: (119982, 14), FLL_NARROW: (67490, 16)}
 FLL_BLOCK = {FLL_WIDE: 8, FLL_NARROW: 32}
 
 # =============================================================================
@@ -81,12 +79,6 @@ def load_updates(directory):
         order = np.argsort(fields["n"][keep])
         channels.append({k: v[keep][order] for k, v in fields.items()})
     return channels
-
-
-def term(e, code):
-    """Gain term of discriminator outputs e (Q4.13 integers)."""
-    m, rs = code
-    return (np.asarray(e, dtype=object) * m * 2 ** 16) >> rs
 
 
 def term_inverse(value, code):
