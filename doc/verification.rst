@@ -381,8 +381,8 @@ cloop_fll           four channels at 60 dB-Hz, loop closed, 250 FLL_WIDE updates
                     the mean FLL_WIDE word within 300 Hz of the carrier centre
 =================== =================================================================
 
-cloop_narrow runs 34,539 ticks per channel (141 s in make test),
-cloop_narrow_first 13,133 ticks (52 s) and cloop_fll 4200 ticks (19 s).
+cloop_narrow runs 34,539 ticks per channel (115 s in make test),
+cloop_narrow_first 13,133 ticks (34 s) and cloop_fll 4200 ticks (25 s).
 
 The offsets of cloop_fll change at every update, so a lag product one update
 old or one taken from another channel is off the model by far more than the
