@@ -222,7 +222,8 @@ Bw2000     80                 5.3 ms
 a loop entering PLL or COSTAS from another mode starts at that value, because the 300 Hz loop pulls in
 the residual error of the narrow FLL. In PLL and COSTAS a wider
 configured bandwidth is applied on the next tick. A narrower one is approached one code per step. A step
-is taken after the bandwidth has been applied for ``cfg.loop.narrow_dwell`` ticks, and on that tick the
+is taken after the bandwidth has been applied for ``cfg.loop.narrow_dwell`` ticks, counted from the tick
+on which the applied code last changed or the loop entered PLL or COSTAS, and on that tick the
 rate integrator is reseeded from the smoothed rate (3.4.7) and the loop update of the tick is made with
 the new gains. A step is never taken before the applied bandwidth has been held for 4 time constants
 of its slowest pole (table in 3.4.5), so each step starts from a settled loop whatever the configured

@@ -213,7 +213,9 @@ module tg_cloop
   assign bw_floor = (target_q > Bw300) ? target_q : Bw300;
 
   // Each step waits for the applied loop to settle, whatever the dwell. Only
-  // the settle field of this lookup is used.
+  // the settle field of this lookup is used. The dwell counts ticks since the
+  // applied code last changed in PLL or COSTAS, so a narrower command that
+  // arrives late steps at once if the loop has already held long enough.
   /* verilator lint_off UNUSEDSIGNAL */
   shift_t dwell_least;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -229,23 +231,25 @@ module tg_cloop
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycSetup) begin
-      dwell_next_q <= dwell_w_q + 1'b1;
+      dwell_next_q <= (dwell_w_q == '1) ? dwell_w_q : dwell_w_q + 1'b1;
       settle_q     <= dwell_least.settle;
     end
     if (step && cyc_q == CycBw) begin
       reseed_q    <= 1'b0;
-      dwell_new_q <= '0;
+      dwell_new_q <= dwell_next_q;
       if (!is_pll(cmd_q.mode) || !is_pll(mode_w_q)) begin
-        bw_new_q <= bw_floor;
+        bw_new_q    <= bw_floor;
+        dwell_new_q <= '0;
       end else if (target_q > bw_w_q) begin
-        bw_new_q <= target_q;
+        bw_new_q    <= target_q;
+        dwell_new_q <= '0;
       end else if (target_q < bw_w_q) begin
         if (dwell_done) begin
-          bw_new_q <= loop_bw_e'(bw_w_q - 1'b1);
-          reseed_q <= !strobe;
+          bw_new_q    <= loop_bw_e'(bw_w_q - 1'b1);
+          reseed_q    <= !strobe;
+          dwell_new_q <= '0;
         end else begin
-          bw_new_q    <= bw_w_q;
-          dwell_new_q <= dwell_next_q;
+          bw_new_q <= bw_w_q;
         end
       end else begin
         bw_new_q <= bw_w_q;
