@@ -105,7 +105,7 @@ min(s, number of bits of k), so the estimate follows a new carrier within a few 
 time constant.
 
 The signal power estimates are Pw = max(abs(xw), tw/16) and Pn = max(abs(xn), tn/4). The magnitude is
-max(a, 7a/8 + b/2) with a and b the larger and smaller of the absolute parts, accurate to +0 / -3.0 %.
+max(a, 7a/8 + b/2) with a and b the larger and smaller of the absolute parts, accurate to +0.8 / -3.0 % (7a/8 + b/2 reads high between about 15 and 46 degrees).
 Because the noise of adjacent blocks is nearly uncorrelated, abs(xw) and abs(xn) are unbiased by noise
 and carry only the carrier power. The floor keeps the normalization finite when no carrier is present.
 1/P and 1/sqrt(P) come from 256-entry and 512-entry tables indexed by the 8 bits below the leading one
