@@ -105,7 +105,7 @@ min(s, number of bits of k), so the estimate follows a new carrier within a few 
 time constant.
 
 The signal power estimates are Pw = max(abs(xw), tw/16) and Pn = max(abs(xn), tn/4). The magnitude is
-max(a, 7a/8 + b/2) with a and b the larger and smaller of the absolute parts, accurate to +0 / -3.0 %.
+max(a, 7a/8 + b/2) with a and b the larger and smaller of the absolute parts, accurate to +0.8 / -3.0 % (7a/8 + b/2 reads high between about 15 and 46 degrees).
 Because the noise of adjacent blocks is nearly uncorrelated, abs(xw) and abs(xn) are unbiased by noise
 and carry only the carrier power. The floor keeps the normalization finite when no carrier is present.
 1/P and 1/sqrt(P) come from 256-entry and 512-entry tables indexed by the 8 bits below the leading one
@@ -222,7 +222,8 @@ Bw2000     80                 5.3 ms
 a loop entering PLL or COSTAS from another mode starts at that value, because the 300 Hz loop pulls in
 the residual error of the narrow FLL. In PLL and COSTAS a wider
 configured bandwidth is applied on the next tick. A narrower one is approached one code per step. A step
-is taken after the bandwidth has been applied for ``cfg.loop.narrow_dwell`` ticks, and on that tick the
+is taken after the bandwidth has been applied for ``cfg.loop.narrow_dwell`` ticks, counted from the tick
+on which the applied code last changed or the loop entered PLL or COSTAS, and on that tick the
 rate integrator is reseeded from the smoothed rate (3.4.7) and the loop update of the tick is made with
 the new gains. A step is never taken before the applied bandwidth has been held for 4 time constants
 of its slowest pole (table in 3.4.5), so each step starts from a settled loop whatever the configured
