@@ -353,6 +353,191 @@ Code            Hypothesis
                 2 for -j+k, 3 for -j-k
 =============== =========================================================
 
+3.5.6.1 Extended Sideband Test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This subsection defines the sideband test that the RTL is to implement. It is not built yet, and the
+present RTL implements the test described above in 3.5.6. The figures below come from the reference
+model (``make sb-model``), not from the RTL.
+
+The extended test measures the power at each position of the table below, relative to the NCO.
+A position is measured by mixing the channel stream of the tested channel to its offset and
+integrating coherently for T = 25 ms (145,833 channel samples), and its power is w_p = abs(y_p)^2.
+Every position of one test is integrated over the same samples, so a test takes T plus the fit. The
+loop branch cannot serve as the input, because it passes only +-45.6 kHz, and its CIC leaves a
+100 kHz line 42 dB down and aliased to 8.85 kHz.
+
+The positions are listed in the following table.
+
+=========== ======================= ==========================================================
+Position    Offset from the NCO     Taken for
+=========== ======================= ==========================================================
+carrier     0                       every test
+first       +-f_k                   every enabled tone
+second      +-2 f_k                 every enabled tone
+cross       +-f_j +-f_k             the two enabled tones of largest peak index, the lower tone
+                                    number first when indices are equal
+floor       four line-free offsets  every test
+=========== ======================= ==========================================================
+
+With five tones this gives 25 line positions and four floor positions. A position is left out of the
+measurement and of every hypothesis when its offset lies outside the channel-stream passband
+(+-1.0 MHz). It is also left out when, with the NCO on the centre of any hypothesis, another line of
+the tone set lies within 4/T (160 Hz) of the hypothesis line there and can move its power by 2 % or
+more of that pattern's largest value. Two lines of unknown relative phase then add at the position,
+and no pattern predicts its power. Hypotheses whose offsets lie within 4/T of each other call for the
+same step, and only the first in code order is kept. These rules depend on the tone set alone and are
+evaluated when it is committed.
+
+The floor positions are the middles of the four widest gaps between the lines of up to fourth order
+seen from every hypothesis centre, within +-1.0 MHz. The floor F is the mean of their four powers, and
+x_p = w_p - F is used in the fit.
+
+The hypotheses are those of 3.5.6, together with a lock on the line at +-2 f_k of every enabled tone.
+Their expected patterns E_hp are formed as in 3.5.6, with orders now up to 4, so the table of J^2
+holds J_0^2 to J_4^2 with the same addressing. The following table lists the codes added to those of
+3.5.6.
+
+=============== =========================================================
+Code            Hypothesis
+=============== =========================================================
+56 + 2k         line at +2 f_k (n = 2 e_k)
+57 + 2k         line at -2 f_k (n = -2 e_k)
+=============== =========================================================
+
+Each hypothesis is fitted with one free amplitude. Its residual is
+
+    R_h = sum_p x_p^2 - (sum_p x_p E_hp)^2 / sum_p E_hp^2,
+
+taken only when sum_p x_p E_hp is positive. The best hypothesis h* other than the carrier is the one
+with the least residual. The lock is false when R_h* <= R_0 / 2, or when no residual of the carrier
+exists, and the supervisor then acts as in 3.5.6 with the code of h*. Otherwise the carrier holds,
+and so it does when no hypothesis other than the carrier has a residual. The
+comparisons are made by cross-multiplication, as in 3.5.6, so no division is formed. The carrier
+override of 3.5.6 (15/16 of the measured power) is not used.
+
+A tone set keeps a verdict when at least three positions remain and every hypothesis pattern differs
+from the carrier pattern by at least 5 % of its own energy (the share that a least-squares fit of the
+carrier pattern leaves unexplained). A channel whose tone set has no verdict is not tested.
+
+A channel waits for at most three other channels' tests, so its tests are at most 4T = 100 ms apart.
+On the back-end bench a forced false lock was back in TRACK on the carrier at most 137 ms after the
+force (``make run-test T=backend_falselock``, 25 ms tests), and 150 ms is allowed for the step and the
+pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the carrier within
+2 (100 + 150) = 500 ms, half the 1 s of use case 2. An engine that measures the positions in g groups
+of its own takes g T per test, and two tests still fit within 1 s for g up to 3.
+
+3.5.6.2 Error Probabilities of the Sideband Tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model measures every position as the test does. Each line of the PM tone set (Bessel
+amplitudes up to eighth order, with random tone phases in each trial) leaks into each position
+through the response of an integrate-and-dump of T R_CH samples. Every position carries complex noise
+of N0/T, correlated between positions as the overlap of their mixers gives. The present test is
+modelled as 3.5.6 specifies, with blocks of 2048 channel samples, block powers added over the test,
+the centred score, the carrier override and the table's quantized index. The model leaves out the loop
+phase noise, the fixed-point widths, tone Doppler (the tone aiding is taken as exact) and any change
+of level during a test. Its position powers agree with those of sampled channel-stream PM to within
+four standard errors at every position, and its floor with N0/T to within 20 % (``make sb-model``,
+check stage).
+
+A lock is taken on every line of the extended hypothesis set, and a test moves it by the step of its
+verdict. A step that lands on a line of up to third order whose own C/N0 is at least 30 dB-Hz is
+followed by a further test there, and any other step counts as not cleared. The share cleared in two
+tests follows from the landing shares of single tests. Each case ran 5000 tests per line and 25,000 on
+a carrier lock, with fixed seeds (``make sb-model SB_TRIALS=5000``, 25 minutes on two cores). The
+single tone is at 100 kHz and the two tones are at 100 and 30 kHz, as in the use case 2 trials, where
+one tone runs at 45 dB-Hz and two tones at 55 dB-Hz.
+
+The following table compares the two tests. The carrier column gives the share of tests that move a
+carrier lock. The sideband column gives the largest share, over the locks on +-f_k and +-f_j +-f_k,
+of tests that do not step onto the carrier. The 2f column gives the largest share of locks on a 2f_k
+line that the test keeps as a carrier lock. The last column gives the least share, over every line, of
+locks that are on the carrier after two tests.
+
+=================== ===== =============== ======== =============== ======= ==============
+Tone set            C/N0  Test            Carrier  Sideband        2f kept Cleared in two
+=================== ===== =============== ======== =============== ======= ==============
+0.8, 1.0 or 1.2 rad 45    present, 25 ms  0        0               \-      100 %
+0.8, 1.0 or 1.2 rad 45    extended        0        0               \-      100 %
+0.8, 1.0 or 1.2 rad 60    present, 25 ms  0        0               0       100 %
+0.8, 1.0 or 1.2 rad 60    extended        0        0               0       100 %
+1.4 rad             40    present, 25 ms  0.03 %   65.0 % (+f1)    \-      57.8 %
+1.4 rad             40    present, 100 ms 0        84.4 % (+f1)    \-      28.8 %
+1.4 rad             40    extended        0        0.12 % (-f1)    \-      100 %
+1.4 rad             45    present, 25 ms  0        0.06 % (+f1)    0       99.94 %
+1.4 rad             45    extended        0        0               0       100 %
+1.4 rad             60    present, 25 ms  0        0               0       100 %
+1.4 rad             60    extended        0        0               0       100 %
+two, 1.8 rad rms    45    present, 25 ms  19.7 %   59.9 % (-f1-f2) \-      32.3 %
+two, 1.8 rad rms    45    present, 100 ms 1.58 %   42.4 % (-f1+f2) \-      56.7 %
+two, 1.8 rad rms    45    extended        0        0               \-      100 %
+two, 1.8 rad rms    55    present, 25 ms  0        28.3 % (-f2)    37.1 %  50.0 %
+two, 1.8 rad rms    55    present, 100 ms 0        13.0 % (-f2)    22.5 %  74.2 %
+two, 1.8 rad rms    55    extended        0        0               0       100 %
+two, 1.8 rad rms    60    present, 25 ms  0        13.5 % (+f2)    24.4 %  72.5 %
+two, 1.8 rad rms    60    present, 100 ms 0        1.36 % (+f2)    8.26 %  91.7 %
+two, 1.8 rad rms    60    extended        0        0               0       100 %
+=================== ===== =============== ======== =============== ======= ==============
+
+A dash marks lines below 30 dB-Hz, which are taken as too weak to hold a lock. The present test has no
+hypothesis for the 2f_k lines, so a lock there needs two tests at least. With the register reset value
+(a 100 ms test) and four channels only one test fits within 1 s. Its two-test column therefore shows
+the separation alone and not the use case 2 clearing.
+
+The integration time and the margin were chosen from the cases that fail first, which the following
+table lists for the extended test. The other cases of the study gave no more errors at any of these
+settings.
+
+================ ===== ====== ====== ======== ========= ==============
+Tone set         C/N0  T      Margin Carrier  Sideband  Cleared in two
+================ ===== ====== ====== ======== ========= ==============
+1.4 rad          45    5 ms   1/2    0        1.06 %    99.99 %
+1.4 rad          45    5 ms   1/4    0        3.46 %    99.88 %
+1.4 rad          45    10 ms  1/2    0        0.04 %    100 %
+1.4 rad          45    10 ms  1/4    0        0.16 %    100 %
+1.4 rad          45    25 ms  1/2    0        0         100 %
+1.4 rad          45    25 ms  1/4    0        0         100 %
+1.4 rad          40    10 ms  1/2    0.02 %   4.16 %    99.81 %
+1.4 rad          40    25 ms  1/2    0        0.12 %    100 %
+two, 1.8 rad rms 45    5 ms   1/2    0.15 %   6.94 %    99.49 %
+two, 1.8 rad rms 45    5 ms   1/4    0        33.0 %    89.0 %
+two, 1.8 rad rms 45    10 ms  1/2    0        0.58 %    100 %
+two, 1.8 rad rms 45    10 ms  1/4    0        4.62 %    99.78 %
+two, 1.8 rad rms 45    25 ms  1/2    0        0         100 %
+two, 1.8 rad rms 45    25 ms  1/4    0        0.02 %    100 %
+================ ===== ====== ====== ======== ========= ==============
+
+Errors appear at 10 ms and grow fast below it, so 25 ms leaves 4 dB of C/N0 over the first errors
+and room for the losses that the model leaves out. A margin of 1/2 flags false locks more often than
+1/4, and with it no carrier lock was moved at 10 ms or more from 45 dB-Hz up. With T = 25 ms and a
+margin of 1/2 every case of the use case 2 tone sets meets both targets. Every lock is cleared within
+two tests in at least 98 % of cases (100 % seen), and no carrier lock was moved in 25,000 tests of any
+case, against the limit of 0.1 % taken for well under 1 %.
+
+The following table lists which tone sets keep a verdict, for a 25 ms test at 45 dB-Hz with tones of
+1.8 rad peak unless stated (``make sb-model``, coverage stage, 2000 tests per line).
+
+======================= ========= ======= ===========================================
+Tone set                Positions Verdict Result
+======================= ========= ======= ===========================================
+one, up to 500 kHz      5         yes     no error
+one, 500 kHz to 1 MHz   3         yes     +-2 f_1 out of band, no error at 600 kHz
+one, above 1 MHz        1         no      every line position out of band
+100 and 30 kHz          13        yes     no error
+100 and 20 kHz, 1.0 rad 9         yes     worst sideband 0.15 %, cleared in two 100 %
+100, 20, 4 kHz, 1.0 rad 11        yes     worst sideband 0.70 %, cleared in two 100 %
+100 and 50 kHz          0         no      every position meets a second line
+100 and 33.3 kHz        0         no      every position meets a second line
+100 and 20 kHz          0         no      every position meets a second line
+500 and 100 kHz         0         no      every position meets a second line
+======================= ========= ======= ===========================================
+
+Tones whose frequencies are in a ratio of small integers (2, 3 or 5 here) put lines of the two tones
+on one frequency. At 1.8 rad the third to fifth orders are strong enough to move every position by
+more than 2 %, so such a set has no verdict. At 1.0 rad the ratio 5 keeps 9 positions. Every tone set
+of the use case 2 trials keeps all its positions.
+
 3.5.7 Cycle Slips
 -----------------
 

@@ -17,6 +17,7 @@ BLOCK = 2048                 # channel samples per block of the present test
 CH_BAND = 1.0e6              # channel-stream passband
 LOOP_BAND = 0.4 * R_LOOP     # loop-branch band kept for positions
 FLOOR_COUNT = 4
+INTERFERENCE = 0.02          # share of the largest pattern value a shared line may move
 SPECTRUM_ORDER = 8
 LOCK_CN0_DB = 30.0           # weakest line a 100 Hz loop is taken to hold
 PULL_IN_S = 0.15             # step to TRACK on the new line, longest seen on the bench
@@ -155,6 +156,7 @@ class Layout:
                 wanted.append(add(unit(count, j, a), unit(count, k, b)))
         hyps = new_hypotheses(tones)
         tolerance = resolution(window_s)
+        self.wanted = wanted
 
         # hypotheses at one offset give one step, the first code stands for them
         merged = []
@@ -163,21 +165,41 @@ class Layout:
                 merged.append((code, centre))
         self.hyps = merged
 
-        # positions out of band or on two low-order lines at once
-        low = [c for c in itertools.product(range(-2, 3), repeat=count)
-               if sum(abs(n) for n in c) <= 2]
+        # positions out of band, or where another line adds to the hypothesis line
+        combos, amps = spectrum(tones)
+        freqs = combos @ np.array([f for f, _ in tones])
         self.positions = []
         self.dropped = []
         for d in wanted:
             freq = offset(tones, d)
-            twins = [c for c in low if c != d and abs(offset(tones, c) - freq) <= tolerance]
             if not in_band(freq, stream):
                 self.dropped.append((d, "out of band"))
-            elif twins:
-                self.dropped.append((d, "coincides with " + combo_name(twins[0])))
+                continue
+            twin = self.interference(d, combos, amps, freqs, tolerance)
+            if twin:
+                self.dropped.append((d, twin))
             else:
                 self.positions.append(d)
         self.floors = floor_positions(tones, hyps, stream)
+
+    def interference(self, d, combos, amps, freqs, tolerance):
+        """Name of a line that shares the position with a hypothesis line and
+        moves its power by at least INTERFERENCE of the hypothesis's largest."""
+        for code, centre in self.hyps:
+            line = add(centre, d)
+            target = offset(self.tones, line)
+            scale = pattern(self.tones, centre, self.wanted).max()
+            near = np.abs(freqs - target) <= tolerance
+            others = [k for k in np.flatnonzero(near) if tuple(combos[k]) != line]
+            if not others:
+                continue
+            own = abs(amplitude(self.tones, line))
+            extra = sum(abs(amps[k]) for k in others)
+            if (own + extra) ** 2 - own ** 2 >= INTERFERENCE * scale:
+                worst = max(others, key=lambda k: abs(amps[k]))
+                return (f"with the NCO on {combo_name(centre)}, {combo_name(line)} "
+                        f"meets {combo_name(tuple(combos[worst]))}")
+        return None
 
     def expected(self, quantize=False):
         return np.array([pattern(self.tones, c, self.positions, quantize) for _, c in self.hyps])
@@ -336,7 +358,7 @@ def new_verdict(power, floor, table, margin):
     others = residual[:, 1:]
     best = 1 + np.argmin(others, axis=1)
     chosen = others[np.arange(len(best)), best - 1]
-    carrier = ~(chosen <= margin * residual[:, 0])
+    carrier = ~(np.isfinite(chosen) & (chosen <= margin * residual[:, 0]))
     best[carrier] = 0
     return best
 
@@ -437,7 +459,7 @@ PAIR = ((TONE_A, 1.8), (TONE_B, 1.8))
 SETS = [("one tone 0.8 rad", single(0.8), (45, 60)),
         ("one tone 1.0 rad", single(1.0), (45, 60)),
         ("one tone 1.2 rad", single(1.2), (45, 60)),
-        ("one tone 1.4 rad", single(1.4), (45, 60)),
+        ("one tone 1.4 rad", single(1.4), (45, 60, 40)),
         ("two tones 1.8 rad rms", PAIR, (55, 45, 60))]
 
 
@@ -475,7 +497,8 @@ def study(opts):
                [("new", w, m) for w in opts.new_ms for m in opts.margins]
     variants = [(k, w / 1e3, 1 / m if m else 0) for k, w, m in variants]
     jobs = [(name, tones, cn0, variant, opts.trials)
-            for name, tones, cns in SETS for cn0 in cns for variant in variants]
+            for name, tones, cns in SETS if not opts.set or name in opts.set
+            for cn0 in (opts.cn0 or cns) for variant in variants]
     with ProcessPoolExecutor(max_workers=opts.jobs) as pool:
         results = list(pool.map(study_one, jobs))
     checker = Checker("sb-model")
@@ -523,26 +546,57 @@ COVERAGE = [("one tone 100 kHz", ((100e3, 1.4),)),
             ("100 and 30 kHz", PAIR),
             ("100 and 50 kHz", ((100e3, 1.8), (50e3, 1.8))),
             ("100 and 20 kHz", ((100e3, 1.8), (20e3, 1.8))),
+            ("100 and 20 kHz, 1 rad", ((100e3, 1.0), (20e3, 1.0))),
             ("100 and 33.3 kHz", ((100e3, 1.8), (100e3 / 3, 1.8))),
             ("500 and 100 kHz", ((500e3, 1.8), (100e3, 1.8))),
             ("100, 20 and 4 kHz", ((100e3, 1.0), (20e3, 1.0), (4e3, 1.0)))]
 
 
+def keeps_verdict(layout):
+    return len(layout.positions) >= 3 and layout.separation() >= 0.05
+
+
+def coverage_one(job):
+    name, tones, window_s, cn0_db, margin, trials = job
+    layout = Layout(tones, window_s)
+    moves = transitions(tones, cn0_db, layout, trials, margin, 0, "ch", f"cover/{name}")
+    zero = (0,) * len(tones)
+    locks = [c for _, c in new_hypotheses(tones) if any(c) and lockable(tones, c, cn0_db)]
+    carrier = 1 - moves[zero].get(zero, 0.0)
+    wrong = max((1 - moves[c].get(zero, 0.0), combo_name(c)) for c in locks)
+    clear = min((cleared(moves, c, 2), combo_name(c)) for c in locks)
+    return name, carrier, wrong, clear
+
+
 def coverage(opts):
     window_s = opts.window_ms / 1e3
+    checker = Checker("sb-model coverage")
     for stream in ("ch", "loop"):
-        print(f"sb-model: positions kept with the {'channel stream' if stream == 'ch' else 'loop branch'}, "
-              f"{opts.window_ms:.0f} ms")
+        where = "channel stream" if stream == "ch" else "loop branch"
+        print(f"sb-model: positions kept on the {where}, {opts.window_ms:.0f} ms")
         for name, tones in COVERAGE:
             layout = Layout(tones, window_s, stream)
             kept = ", ".join(combo_name(d) for d in layout.positions)
-            verdict = len(layout.positions) >= 3 and layout.separation() >= 0.05
             print(f"  {name:20s} {len(layout.positions):2d} positions, "
                   f"{len(layout.hyps):2d} hypotheses, separation {layout.separation():.3f}, "
-                  f"{'verdict' if verdict else 'no verdict'}: {kept}")
+                  f"{'verdict' if keeps_verdict(layout) else 'no verdict'}: {kept}")
             for d, why in layout.dropped:
                 print(f"      dropped {combo_name(d)}: {why}")
-    return 0
+    for name, tones, _ in SETS:
+        checker.true(f"{name} keeps a verdict on the channel stream",
+                     keeps_verdict(Layout(tones, window_s)))
+    if opts.trials:
+        jobs = [(name, tones, window_s, opts.cn0, 1 / opts.margin, opts.trials)
+                for name, tones in COVERAGE if keeps_verdict(Layout(tones, window_s))]
+        with ProcessPoolExecutor(max_workers=opts.jobs) as pool:
+            results = list(pool.map(coverage_one, jobs))
+        print(f"sb-model: sets with a verdict at {opts.cn0:.0f} dB-Hz, {opts.window_ms:.0f} ms, "
+              f"margin 1/{opts.margin}, {opts.trials} trials per line")
+        for name, carrier, wrong, clear in results:
+            print(f"  {name:20s} carrier moved {100 * carrier:6.2f}%  worst {wrong[1]:>8s} "
+                  f"{100 * wrong[0]:6.2f}% wrong  least cleared in two tests {clear[1]:>8s} "
+                  f"{100 * clear[0]:6.2f}%")
+    return checker.finish()
 
 
 # =============================================================================
@@ -596,13 +650,19 @@ def main(argv=None):
     run.add_argument("--trials", type=int, default=2000)
     run.add_argument("--jobs", type=int, default=2)
     run.add_argument("--old-ms", type=float, nargs="*", default=[25.0, 100.0])
-    run.add_argument("--new-ms", type=float, nargs="*", default=[10.0, 25.0])
-    run.add_argument("--margins", type=int, nargs="*", default=[2])
+    run.add_argument("--new-ms", type=float, nargs="*", default=[5.0, 10.0, 25.0])
+    run.add_argument("--margins", type=int, nargs="*", default=[2, 4])
     run.add_argument("--chosen-ms", type=float, default=25.0)
     run.add_argument("--chosen-margin", type=int, default=2)
     run.add_argument("--lines", action="store_true")
+    run.add_argument("--set", nargs="*", default=[], help="tone set names, all by default")
+    run.add_argument("--cn0", type=float, nargs="*", default=[], help="C/N0 in place of the sets'")
     cover = sub.add_parser("coverage", help="positions kept per tone set")
     cover.add_argument("--window-ms", type=float, default=25.0)
+    cover.add_argument("--cn0", type=float, default=45.0)
+    cover.add_argument("--margin", type=int, default=2)
+    cover.add_argument("--trials", type=int, default=0)
+    cover.add_argument("--jobs", type=int, default=2)
     self_check = sub.add_parser("check", help="line model against sampled PM")
     self_check.add_argument("--trials", type=int, default=200)
     opts = parser.parse_args(argv)
