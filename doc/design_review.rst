@@ -304,6 +304,70 @@ README until it has.
        held while phase_lock is set (model: the hold on E alone failed at
        43 % of QPSK symbols at 5.9 dB Es/N0, the new hold at none). Not
        rerun with that rule. Open.
+   * - DR23
+     - Serious
+     - One tone near 1.4 rad. J_0² and J_1² lie within 0.4 dB, so the
+       carrier pattern at 0 and ±f is almost flat, and with the noise floor
+       added the 15/16 carrier override holds on a first-sideband lock. In
+       the model at 40 dB-Hz the present test leaves 65 % of such locks
+       unflagged in 25 ms tests and 84 % in 100 ms tests.
+     - Extended sideband test: positions at ±2f_k, noise floor measured at
+       line-free positions and subtracted, least-squares fit with one
+       amplitude per hypothesis and a margin of 1/2 against the carrier,
+       carrier override dropped.
+     - make sb-model SB_TRIALS=5000 (model only): 0.12 % unflagged at
+       40 dB-Hz, none at 45 and 60 dB-Hz. The RTL part is not built, and
+       the RTL still has the present test.
+   * - DR24
+     - Serious
+     - Two tones of 1.8 rad. J_0 and J_2 are nearly equal, so hypotheses
+       that differ in the sign of one tone read swapped powers at ±f_k. The
+       present test steps a sideband or cross-product lock elsewhere than
+       the carrier in up to 28 % of 25 ms tests at 55 dB-Hz and 60 % at
+       45 dB-Hz, and moves a carrier lock in 20 % at 45 dB-Hz
+       (backend_falselock alternates between 2f2 and +f2).
+     - Positions at ±2f_k, where J_1 meets J_3, and at ±f_j ±f_k for the
+       two tones of largest index, in the extended test of DR23.
+     - make sb-model SB_TRIALS=5000 (model only): no wrong step in 5000
+       tests per line at 45, 55 and 60 dB-Hz, no carrier lock moved in
+       25,000. The RTL part is not built, and backend_falselock still
+       runs the present test.
+   * - DR25
+     - Serious
+     - A lock on a 2f_k line has no hypothesis. With two tones of 1.8 rad
+       the present test keeps it as a carrier lock in up to 37 % of 25 ms
+       tests at 55 dB-Hz and 24 % at 60 dB-Hz.
+     - Hypotheses for the lines at ±2f_k (codes 56 + 2k and 57 + 2k).
+     - make sb-model SB_TRIALS=5000 (model only): none kept, every such
+       lock stepped onto the carrier by one test. The RTL part is not
+       built.
+   * - DR26
+     - Moderate
+     - A position outside the channel-stream passband, or one where a
+       second line of the tone set meets the hypothesis line, has a power
+       that no pattern predicts, because the relative phase of the two lines
+       is unknown. Tones at 1.8 rad in a ratio of 2, 3 or 5 put a second
+       line on every position.
+     - Such positions left out of the measurement and of every hypothesis,
+       hypotheses of one offset merged, no verdict with fewer than three
+       positions or a pattern within 5 % of the carrier's.
+     - make sb-model, coverage stage (model only): the use case 2 tone sets
+       keep all positions. One tone above 1 MHz, and 100 with 50, 33.3 or
+       20 kHz at 1.8 rad, keep none and have no verdict, so such channels
+       have no false-lock protection. The RTL part is not built.
+   * - DR27
+     - Moderate
+     - Test time against the 1 s clearing of use case 2. The engine serves
+       four channels in turn, so at the register reset value (100 ms) only
+       one test fits within 1 s and a false lock that needs two tests is
+       not cleared in time. The loop branch passes only ±45.6 kHz and
+       cannot carry the positions of 100 kHz tones.
+     - Positions integrated together on the channel stream for 25 ms, so
+       tests of a channel are at most 100 ms apart and two tests with their
+       pull-ins take at most 500 ms.
+     - make sb-model (model only), with the pull-in time of
+       backend_falselock. Clearing within 1 s on the RTL with the extended
+       test has not run, because the RTL part is not built.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered
