@@ -445,7 +445,7 @@ A lock is taken on every line of the extended hypothesis set, and a test moves i
 verdict. A step that lands on a line of up to third order whose own C/N0 is at least 30 dB-Hz is
 followed by a further test there, and any other step counts as not cleared. The share cleared in two
 tests follows from the landing shares of single tests. Each case ran 5000 tests per line and 25,000 on
-a carrier lock, with fixed seeds (``make sb-model SB_TRIALS=5000``, 25 minutes on two cores). The
+a carrier lock, with fixed seeds (``make sb-model SB_TRIALS=5000 SB_ARGS=--lines``). The
 single tone is at 100 kHz and the two tones are at 100 and 30 kHz, as in the use case 2 trials, where
 one tone runs at 45 dB-Hz and two tones at 55 dB-Hz.
 
@@ -516,7 +516,7 @@ two tests in at least 98 % of cases (100 % seen), and no carrier lock was moved 
 case, against the limit of 0.1 % taken for well under 1 %.
 
 The following table lists which tone sets keep a verdict, for a 25 ms test at 45 dB-Hz with tones of
-1.8 rad peak unless stated (``make sb-model``, coverage stage, 2000 tests per line).
+1.8 rad peak unless stated (``make sb-model SB_COVER_TRIALS=2000``, 2000 tests per line).
 
 ======================= ========= ======= ===========================================
 Tone set                Positions Verdict Result
