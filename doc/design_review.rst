@@ -310,13 +310,13 @@ README until it has.
        carrier pattern at 0 and ±f is almost flat, and with the noise floor
        added the 15/16 carrier override holds on a first-sideband lock. In
        the model at 40 dB-Hz the present test leaves 65 % of such locks
-       unflagged in 25 ms tests and 84 % in 100 ms tests.
+       unflagged in 25 ms tests and 85 % in 100 ms tests.
      - Extended sideband test: positions at ±2f_k, noise floor measured at
        line-free positions and subtracted, least-squares fit with one
        amplitude per hypothesis and a margin of 1/2 against the carrier,
        carrier override dropped.
-     - make sb-model SB_TRIALS=5000 (model only): 0.12 % unflagged at
-       40 dB-Hz, none at 45 and 60 dB-Hz. The RTL part is not built, and
+     - make sb-model SB_TRIALS=5000 (model only): 0.08 % not stepped onto
+       the carrier at 40 dB-Hz, none at 45 and 60 dB-Hz. The RTL part is not built, and
        the RTL still has the present test.
    * - DR24
      - Serious

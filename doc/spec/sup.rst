@@ -462,9 +462,9 @@ Tone set            C/N0  Test            Carrier  Sideband        2f kept Clear
 0.8, 1.0 or 1.2 rad 45    extended        0        0               \-      100 %
 0.8, 1.0 or 1.2 rad 60    present, 25 ms  0        0               0       100 %
 0.8, 1.0 or 1.2 rad 60    extended        0        0               0       100 %
-1.4 rad             40    present, 25 ms  0.03 %   65.0 % (+f1)    \-      57.8 %
-1.4 rad             40    present, 100 ms 0        84.4 % (+f1)    \-      28.8 %
-1.4 rad             40    extended        0        0.12 % (-f1)    \-      100 %
+1.4 rad             40    present, 25 ms  0        65.3 % (+f1)    \-      57.4 %
+1.4 rad             40    present, 100 ms 0        84.6 % (-f1)    \-      28.4 %
+1.4 rad             40    extended        0        0.08 % (-f1)    \-      100 %
 1.4 rad             45    present, 25 ms  0        0.06 % (+f1)    0       99.94 %
 1.4 rad             45    extended        0        0               0       100 %
 1.4 rad             60    present, 25 ms  0        0               0       100 %
@@ -498,8 +498,8 @@ Tone set         C/N0  T      Margin Carrier  Sideband  Cleared in two
 1.4 rad          45    10 ms  1/4    0        0.16 %    100 %
 1.4 rad          45    25 ms  1/2    0        0         100 %
 1.4 rad          45    25 ms  1/4    0        0         100 %
-1.4 rad          40    10 ms  1/2    0.02 %   4.16 %    99.81 %
-1.4 rad          40    25 ms  1/2    0        0.12 %    100 %
+1.4 rad          40    10 ms  1/2    0.01 %   4.20 %    99.83 %
+1.4 rad          40    25 ms  1/2    0        0.08 %    100 %
 two, 1.8 rad rms 45    5 ms   1/2    0.15 %   6.94 %    99.49 %
 two, 1.8 rad rms 45    5 ms   1/4    0        33.0 %    89.0 %
 two, 1.8 rad rms 45    10 ms  1/2    0        0.58 %    100 %
