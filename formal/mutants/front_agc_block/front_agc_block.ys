@@ -1,5 +1,5 @@
 # -----------------------------------------------------------------------------
-# front_agc_block.ys : AGC block capture, matching and induction
+# front_agc_block.ys : AGC block capture, miter from reset and matching
 # -----------------------------------------------------------------------------
 
 # original
@@ -20,9 +20,47 @@ flatten
 rename tg_front_agc gate
 design -stash gate
 
-# every register matched by name, except those that hold a block sum
+# =============================================================================
+# Miter from reset
+# =============================================================================
+
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate front_agc_miter
+hierarchy -top front_agc_miter
+
+# The harness constrains the cut products to be equal for equal operands.
+cutpoint front_agc_miter/t:$mul
+
+# registers the harness compares
+cd front_agc_miter
+expose w:g*.square_valid_q w:g*.square_or_q w:g*.count_q w:g*.block_log2_q
+expose w:g*.acc_q w:g*.or_count_q w:g*.block_valid_q w:g*.block_over_q
+expose w:g*.u_log2.valid_q w:g*.power_valid w:g*.power_db_o w:g*.step_valid_q
+expose w:g*.word_q w:g*.u_square.a_q w:g*.u_square.b_q w:g*.u_square.p_o
+expose w:g*.block_sum_q w:g*.block_sum_log2_q w:g*.u_log2.sum_q
+expose w:g*.u_log2.lead_q w:g*.u_log2.zero_q w:g*.u_log2.exp_base_q
+expose w:g*.u_log2.frac_idx_q w:g*.u_log2.exp_q w:g*.u_log2.zero2_q
+expose w:g*.u_log2.log_q w:g*.u_log2.zero3_q w:g*.u_log2.u_mul.a_q
+expose w:g*.u_log2.u_mul.b_q w:g*.u_log2.zero_pipe_q w:g*.u_log2.u_mul.p_o
+expose w:g*.err_q w:g*.u_err_mul.a_q w:g*.u_err_mul.b_q w:g*.u_err_mul.p_o
+expose w:g*.quarter_q w:g*.u_gain_mul.a_q w:g*.u_gain_mul.b_q
+expose w:g*.u_gain_mul.p_o w:g*.step_raw_q w:g*.step_q
+cd
+write_rtlil front_agc_block_miter.il
+
+# k-induction, sby ends with a nonzero code unless the proof passes
+exec -expect-return 0 -- sby -f front_agc_block.sby
+
+# =============================================================================
+# Register matching
+# =============================================================================
+
+design -reset
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+
+# every register matched by name, except those that hold a block sum
 equiv_make -blacklist front_agc_block.unmatched gold gate equiv
 hierarchy -top equiv
 async2sync
