@@ -1406,18 +1406,28 @@ of wall-clock time. Every proof needs less than 80 s of CPU time, and the limit
 leaves room for a loaded machine. A missing tool, a crash, a time-out or an
 unproven point makes the row a survivor.
 
-The following table lists the proofs with their wall-clock times from
-``make mutants MUTANTS="M1 M9 M11 M20" JOBS=2``, run at a load average of about
-20 on 8 cores. The yosys CPU time of M1 and M11 was about 70 s each.
+The script of M1 also builds a miter of the two copies and runs a k-induction
+on it with sby, and it ends with an error unless sby reports the proof as
+passed. That proof starts both copies from reset, as described below.
 
-===== ================== ================ ===================================== ======
-Row   Proof              Module           Method                                Time
-===== ================== ================ ===================================== ======
-M1    front_agc_block    tg_front_agc     matching, then induction of depth 8   156 s
-M9    chan_power_bound   tg_chan_power    matching, combinational (TagW = 3)    3 s
-M11   csr_tone_index     tg_csr_chan      matching, combinational               148 s
-M20   symerr_amp_sat     tg_cloop_symerr  matching, combinational               5 s
-===== ================== ================ ===================================== ======
+The following table lists the proofs with their wall-clock times. M9, M11 and
+M20 were timed by ``make mutants MUTANTS="M1 M9 M11 M20" JOBS=2`` at a load
+average of about 20 on 8 cores, where the yosys CPU time of M11 was about 70 s.
+M1 was timed by ``make mutants MUTANTS="M1" JOBS=1`` at a load average of about
+12, after its miter was added. The script of M39 was run with yosys alone, in
+the folder layout that ``make mutants`` builds, at a load average of about 18,
+and took 74 s of CPU time.
+
+===== ================== ================ ======================================= ======
+Row   Proof              Module           Method                                  Time
+===== ================== ================ ======================================= ======
+M1    front_agc_block    tg_front_agc     miter from reset, k-induction (depth 2) 95 s
+                                          matching, then induction of depth 8
+M9    chan_power_bound   tg_chan_power    matching, combinational (TagW = 3)      3 s
+M11   csr_tone_index     tg_csr_chan      matching, combinational                 148 s
+M20   symerr_amp_sat     tg_cloop_symerr  matching, combinational                 5 s
+M39   chan_dec2_sat      tg_chan_dec2     matching, combinational, four sets      190 s
+===== ================== ================ ======================================= ======
 
 The set write of M11 is a function of ``tg_csr_pkg`` and is called only by
 tg_csr_chan, so that module is the smallest that holds it. Its tone group has
@@ -1425,32 +1435,69 @@ three bits and starts at 3, so the tone index never exceeds 4 and both limits
 admit every write. The bound of M9 is the same value at both widths, and at
 0xFFFF the saturated and the plain amplitude of M20 are equal.
 
-M1 differs in state. With the fault, the block sum and its block size are also
-loaded when the block counter sits at its last value without a valid sample.
-These registers, the stages of tg_front_log2 that carry the sum and the
-multiplier that scales it are listed in ``front_agc_block.unmatched`` and left
-out of the matching, because they can differ between the copies. The power
-output is loaded only when the valid bit of the same block reaches it, seven
-cycles after the block sum, and ``equiv_induct -seq 8`` proves that the
-matched points of two copies that agree for eight cycles agree in the next.
-That step holds for any value of the unmatched registers. The first eight
-cycles after the common start are not checked by the tool (a bounded check of
-them from a common state, run with ``sat -seq 9``, did not finish in 300 s).
-The copies agree in those cycles as well, because a load made by the fault
-leaves the block valid bit low in the next cycle, so the power output never
-takes it. That argument is made by hand.
+M39 adds a saturation of any scaled value from OutMax upwards. A value of
+exactly OutMax gives OutMax either way, and every larger value already
+overflows, so only the two overflow nets differ. They are listed in
+``chan_dec2_sat.unmatched`` and left out of the matching. The script proves
+tg_chan_dec2 once for each parameter set it is built with, which are the
+channel filter of tg_chan and the three half-band filters of tg_chan_branch,
+because the scaled width differs between them. The accumulators are matched
+registers, so every point is proven for any accumulator value, and the
+coefficients are left at their default.
+
+M1 differs in state. With the fault, the block sum and its block size are
+loaded on every valid sample, and also when the block counter sits at its last
+value without a valid sample. A block sum reaches the power output only when
+it is carried by the block valid bit, one cycle after a block end with a valid
+sample, and there both copies have loaded the same sum. The proof of M1 is a
+miter of the two copies with shared inputs, made by ``miter -equiv``, and the
+harness ``tb_front_agc_block.sv`` that holds it.
+The only assumption on the inputs is that ``rst_ni`` is low in the first cycle.
+Every register without reset starts at any value, chosen apart in each copy.
+Besides equal outputs, the harness asserts that the two copies agree in the
+following registers:
+
+- every register with reset, in every cycle
+- the block sum and its block size, while the block valid bit is set
+- every other register without reset, while the valid bit of its pipeline
+  stage is set (the square multiplier, the five stages of tg_front_log2 and the
+  eight stages of the loop step)
+
+The four multiplier products of each copy are cut points (``cutpoint``), and
+the harness assumes only that the two copies give equal products for operands
+that were equal in the cycle before. Every multiplier meets that assumption,
+so a proof with the cut products holds for the real products as well. The cut
+keeps the solver away from proving two multipliers equal. sby proves the
+properties by k-induction of depth 2 with smtbmc and yices, which covers the
+first cycles from reset in its base case and every later cycle in its step.
+The sby run takes about 1 s.
+
+The script keeps the earlier matching as well. The block sum, the stages of
+tg_front_log2 that carry it and the multiplier that scales it are listed in
+``front_agc_block.unmatched`` and left out of it, because they can differ
+between the copies. ``equiv_induct -seq 8`` proves that the matched points of
+two copies that agree for eight cycles agree in the next. That part starts both
+copies from the same state and leaves the first eight cycles open, which the
+miter proof above covers with every later cycle.
 
 Each proof was also run once, as committed, against a copy with a fault that
 changes the outputs, to show that it can fail. The following table lists those
 runs, each made with yosys alone and one at a time.
 
-===== ================================================ ==================== ======
-Row   Control fault                                    Result               Time
-===== ================================================ ==================== ======
-M1    block sum loaded at ``square_valid && first``    32 points unproven   29 s
-M9    bound lowered to 2^15 - 100                      28 points unproven   4 s
-M11   tone limit ``k < NumTone - 1``                   192 points unproven  175 s
-M20   saturation from 0xFF00                           32 points unproven   11 s
-===== ================================================ ==================== ======
+===== ================================================ ========================= ======
+Row   Control fault                                    Result                    Time
+===== ================================================ ========================= ======
+M1    block sum loaded at ``square_valid && first``    32 points unproven        29 s
+M1    block sum loaded at ``square_valid && first``    miter, step fails on the  2 s
+                                                       block sum
+M9    bound lowered to 2^15 - 100                      28 points unproven        4 s
+M11   tone limit ``k < NumTone - 1``                   192 points unproven       175 s
+M20   saturation from 0xFF00                           32 points unproven        11 s
+M39   saturation from ``OutMax - 1``                   4 points unproven         11 s
+===== ================================================ ========================= ======
 
-An earlier run of the M11 control, at a higher load, was stopped after 300 s.
+The first M1 control row is the matching alone, run with the earlier version
+of the script. The second ran the present script, which stops at the failed sby
+run before the matching. The M39 control stops after the channel filter, the first parameter
+set. An earlier run of the M11 control, at a higher load, was stopped after
+300 s.
