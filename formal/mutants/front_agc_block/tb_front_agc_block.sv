@@ -115,6 +115,8 @@ module tb_front_agc_block (
   logic [15:0] gold_step_q;
   logic [15:0] gate_step_q;
 
+  // The compared registers are miter outputs made by expose, which keeps their
+  // flattened names, so the ports are escaped identifiers.
   front_agc_miter u_miter (
       .in_clk_i   (clk_i),
       .in_rst_ni  (rst_ni),
