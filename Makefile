@@ -38,16 +38,17 @@ VL_BASE_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # of their run time, and make coverage leaves their tests out by name.
 VL_NOCOV_FLAGS := $(VL_BASE_FLAGS) --x-assign unique --x-initial unique
 VL_BENCH_FLAGS := $(VL_NOCOV_FLAGS) $(VL_COVERAGE)
-bench_flags     = $(if $($(1)_NOCOV),$(VL_NOCOV_FLAGS),$(VL_BENCH_FLAGS))
 
 # Statistical trials run on their own bench, built without coverage and with
 # X resolved to zero, because both cost run time the trials have no use for.
-# make test keeps unique X and coverage.
+# make test keeps unique X and coverage. FAST_BENCH=1 builds the benches of
+# make test in the same way, for the mutant rows.
 VL_TRIAL_FLAGS := $(VL_BASE_FLAGS) --x-assign fast --x-initial fast
+FAST_BENCH     ?=
+bench_flags     = $(if $(FAST_BENCH),$(VL_TRIAL_FLAGS),$(if $($(1)_NOCOV),$(VL_NOCOV_FLAGS),$(VL_BENCH_FLAGS)))
 
 .PHONY: all ci lint elab test run-test coverage formal mutants clean
 all: ci
-ci: lint elab test coverage formal mutants
 
 # ============================================================================
 # Lint
@@ -101,21 +102,47 @@ $(BUILD)/tests/%/status: $(BUILD)/bench/$$($$*_BENCH)/stamp FORCE
 
 FORCE:
 
-# tests of the top, register and back-end benches run longest, so they start
-# first and the short unit tests fill the cores around them
-LONG_BENCHES := top regs backend backend_long
-LONG_TESTS    = $(foreach t,$(TESTS),$(if $(filter $(LONG_BENCHES),$($(t)_BENCH)),$(t)))
-ORDERED_TESTS = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TESTS))
+# Jobs start longest first, by the CPU minutes in dv/run_minutes.txt, so the
+# short unit tests fill the cores around the long runs.
+SCHEDULE      := $(PYTHON) dv/scripts/schedule.py --minutes dv/run_minutes.txt --build $(BUILD)
+ORDERED_TESTS  = $(shell $(SCHEDULE) --tests $(TESTS))
 
 test:
 	@rm -rf $(BUILD)/tests
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(BUILD)/tests/,$(addsuffix /status,$(ORDERED_TESTS))) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(ORDERED_TESTS) || true
 	@$(PYTHON) dv/scripts/summary.py $(TESTS)
 
 run-test:
 	@rm -rf $(BUILD)/tests/$(T)
 	@$(MAKE) --no-print-directory $(BUILD)/tests/$(T)/status
 	@$(PYTHON) dv/scripts/summary.py $(T)
+
+# ============================================================================
+# make ci
+# ============================================================================
+
+# The tests, the mutant rows and the proofs share one pool of JOBS jobs,
+# longest first, so no core waits for the end of a phase. Each job only
+# records its result, and the summaries after the pool decide the outcome.
+POOL_GOALS = $(shell $(SCHEDULE) --tests $(TESTS) --mutants dv/mutants.tsv --formal)
+
+ci: lint elab
+	@rm -rf $(BUILD)/tests $(BUILD)/pool
+	@mkdir -p $(BUILD)/pool
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(POOL_GOALS) || true
+	@status=0; \
+	 $(PYTHON) dv/scripts/summary.py $(TESTS) || status=1; \
+	 $(MAKE) --no-print-directory coverage || status=1; \
+	 cat $(BUILD)/pool/formal.log; \
+	 test "$$(cat $(BUILD)/pool/formal.status 2>/dev/null)" = 0 || { echo "formal: failed or not run"; status=1; }; \
+	 $(PYTHON) dv/scripts/run_mutants.py dv/mutants.tsv --collect $(BUILD)/pool/mutants || status=1; \
+	 exit $$status
+
+$(BUILD)/pool/mutants/%: FORCE
+	@$(PYTHON) dv/scripts/run_mutants.py dv/mutants.tsv --row $* $@
+
+$(BUILD)/pool/formal.status: FORCE
+	@$(MAKE) --no-print-directory formal > $(BUILD)/pool/formal.log 2>&1; echo $$? > $@
 
 # ============================================================================
 # Coverage of the last make test

@@ -44,8 +44,9 @@ def run_one(row):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 
-    # mutant benches are built without coverage, which only slows them
-    env = dict(os.environ, JOBS="1", VL_JOBS="1", VL_COVERAGE="")
+    # mutant benches are built as the trial benches are, without coverage and
+    # with X fast, which only slow them
+    env = dict(os.environ, JOBS="1", VL_JOBS="1", FAST_BENCH="1")
     try:
         subprocess.run(["make", "--no-print-directory", "run-test", f"T={row['test']}"],
                        cwd=copy, env=env, stdout=subprocess.DEVNULL,
@@ -71,6 +72,29 @@ def test_time(row):
         return 0.0
 
 
+# make ci runs each row as a job of its own pool, which writes the outcome to a
+# file, and the summary reads those files; a row without one was not run
+def run_row(rows, row_id, out):
+    chosen = [row for row in rows if row["id"] == row_id]
+    if len(chosen) != 1:
+        print(f"mutant {row_id} is not in the table once")
+        return 1
+    row, outcome, detail = run_one(chosen[0])
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(f"{outcome}\t{detail}\n")
+    return 0
+
+
+def pooled(rows, directory):
+    for row in rows:
+        path = directory / row["id"]
+        if path.exists():
+            outcome, detail = path.read_text().rstrip("\n").split("\t", 1)
+        else:
+            outcome, detail = "not-run", "no outcome from the make ci pool"
+        yield row, outcome, detail
+
+
 def main():
     table = Path(sys.argv[1])
     with table.open() as handle:
@@ -79,11 +103,17 @@ def main():
         print("mutant table is empty")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+    if sys.argv[2:3] == ["--row"]:
+        return run_row(rows, sys.argv[3], Path(sys.argv[4]))
     workers = max(1, os.cpu_count() or 2)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        # longest tests first, by their time in the last make test
-        for row, outcome, detail in pool.map(run_one, sorted(rows, key=test_time, reverse=True)):
+        if sys.argv[2:3] == ["--collect"]:
+            outcomes = pooled(rows, Path(sys.argv[3]))
+        else:
+            # longest tests first, by their time in the last make test
+            outcomes = pool.map(run_one, sorted(rows, key=test_time, reverse=True))
+        for row, outcome, detail in outcomes:
             results.append((row, outcome))
             print(f"{row['id']:5s} {row['unit']:6s} {row['kind']:8s} {outcome:9s} "
                   f"{row['file']}:{row['line']} {row['test']} : {detail}")
