@@ -492,11 +492,55 @@ module tb_backend;
   end
 
   // ===========================================================================
+  // Run speed
+  // ===========================================================================
+
+  // Process CPU time and monotonic wall time in ms, by Verilator's inline C++.
+  // The wall clock is taken modulo 10^6 s, so a run crossing the wrap is
+  // corrected by the caller.
+  function automatic int cpu_ms();
+    return $c("(int)(std::clock() / (CLOCKS_PER_SEC / 1000))");
+  endfunction
+
+  function automatic int wall_ms();
+    return $c(
+        "[] { timespec t; clock_gettime(CLOCK_MONOTONIC, &t); ",
+        "return (int)((t.tv_sec % 1000000) * 1000 + t.tv_nsec / 1000000); }()"
+    );
+  endfunction
+
+  function automatic string speed_text(int cpu_start, int wall_start);
+    real signal_ms;
+    real cpu_min;
+    real wall_min;
+    int  wall_spent;
+    signal_ms  = real'(now) / Fs * 1.0e3;
+    cpu_min    = real'(cpu_ms() - cpu_start) / 60.0e3;
+    wall_spent = wall_ms() - wall_start;
+    if (wall_spent < 0) wall_spent += 1_000_000_000;
+    wall_min = real'(wall_spent) / 60.0e3;
+    if (cpu_min <= 0.0) cpu_min = 1.0e-6;
+    if (wall_min <= 0.0) wall_min = 1.0e-6;
+    return $sformatf(
+        "speed: %.1f ms of signal in %.1f s CPU and %.1f s wall, %.2f ms per CPU minute, %.2f ms per wall minute",
+        signal_ms,
+        cpu_min * 60.0,
+        wall_min * 60.0,
+        signal_ms / cpu_min,
+        signal_ms / wall_min
+    );
+  endfunction
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
   initial begin
     int fd;
+    int cpu_start;
+    int wall_start;
+    cpu_start   = cpu_ms();
+    wall_start  = wall_ms();
     dir         = tb_test_dir();
     seed        = tb_seed(1);
     case_name   = tb_case("uc1");
@@ -561,6 +605,7 @@ module tb_backend;
     tb_check(parser.done.size() > 0, "no measurement record from the core");
     tb_info($sformatf(
             "%0d NCO words, %0d epochs, %0d records", nco_words, epochs, parser.done.size()));
+    tb_info(speed_text(cpu_start, wall_start));
     tb_finish();
   end
 

@@ -395,15 +395,18 @@ always @(posedge clk) begin
         allowed = allowed && cfg[c].modulation inside {ModQpsk, ModUqpsk} &&
             sc_soft_count[c][0] > 0;
       end
+      // the message is formatted only on a failure, because this runs for every symbol
       if (now - sc_mode_changed[c] >= ScSoftGrace) begin
-        tb_check(allowed, $sformatf(
-                 "chan %0d: soft value of branch %0d in mode %0d, subcarrier %0d, enable %0d",
-                 c,
-                 soft_sym.q_branch,
-                 cfg[c].modulation,
-                 cfg[c].demod.subcarrier,
-                 cfg[c].enable
-                 ));
+        tb_checks++;
+        if (!allowed)
+          tb_error($sformatf(
+                   "chan %0d: soft value of branch %0d in mode %0d, subcarrier %0d, enable %0d",
+                   c,
+                   soft_sym.q_branch,
+                   cfg[c].modulation,
+                   cfg[c].demod.subcarrier,
+                   cfg[c].enable
+                   ));
       end
       sc_soft_count[c][soft_sym.q_branch]++;
     end

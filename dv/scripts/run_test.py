@@ -6,6 +6,7 @@
 import argparse
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
@@ -82,8 +83,12 @@ def main():
                 status = "PASS"
 
     elapsed = time.time() - start
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = usage.ru_utime + usage.ru_stime
     (test_dir / "status").write_text(f"{status} {elapsed:.1f}s {reason}\n")
-    print(f"{status:4s} {opts.name} ({elapsed:.1f} s){' : ' + reason if reason else ''}")
+    (test_dir / "time").write_text(f"wall {elapsed:.1f} cpu {cpu:.1f}\n")
+    print(f"{status:4s} {opts.name} ({elapsed:.1f} s, {cpu:.1f} s CPU)"
+          f"{' : ' + reason if reason else ''}")
     return 0
 
 
