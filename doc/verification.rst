@@ -1183,39 +1183,117 @@ tg_sup_bessel_rom.sv        generated constant table, one case item per entry
 8 Bench Speed
 =============
 
-The back-end and top benches spend their run time in the Verilated design. A
-profile of the back-end bench (a build with ``--prof-cfuncs`` and without
-coverage, sampled by ``perf record`` over 3 ms of ``+seed=1 +case=quick``)
-puts 98.6 % of the samples in the model and less than 2 % in the plant, the
-NCO model and the bench processes, so the plant and the bench are left as they
-are. Verilator's run-time assertion control (``assertCtlGet`` and
-``assertOnMask``, called on every evaluation of each concurrent assertion)
-takes 16 % of the samples in that build and 2 % in an ordinary build, and the
-scheduler's region bodies take 15 %. The following table lists the ten design
-modules with the largest share of the samples. In the top bench, where the
-plant computes every ADC sample, the bench classes and the maths library take
-3.5 % of the samples of a trial-bench run (4 ms of ``+seed=2 +case=smoke``).
+The back-end and top benches spend their run time in the Verilated design and
+in Verilator's scheduler, and about 1 % in the bench code. Both were profiled
+with ``perf record -F 997`` on builds with the trial flags, ``--prof-cfuncs``
+and ``-CFLAGS -g``, over 20 ms of ``+seed=1 +case=quick`` on the back-end bench
+(156 s of CPU time) and 10 ms of ``+seed=2 +case=smoke`` on the top bench
+(103 s). The virtual machine has no hardware counters
+(``perf stat -e instructions`` reports them as not supported), so perf samples
+the task clock. ``--prof-cfuncs`` gives every always block and assignment its
+own function, named after its module, and makes the model about four times
+slower (7.7 against 26 to 34 ms of signal per CPU minute on the back-end
+bench), which inflates the share of the run-time assertion control. The
+following table lists the share of the samples by kind of code.
 
-============== =======
-Module         Samples
-============== =======
-tg_sup_chan    11.8 %
-tg_mul         6.6 %
-tg_chan_dec2   6.4 %
-tg_rng         3.5 %
-tg_cloop       2.4 %
-tg_cloop_sym   2.1 %
-tg_cloop_disc  2.1 %
-tg_chan_loop   1.7 %
-tg_sup_sbt     1.6 %
-tg_demod_subc  1.6 %
-============== =======
+============================================ ======== ======
+Code                                         Back end Top
+============================================ ======== ======
+Design logic (always blocks, assignments)    70.8 %   70.8 %
+Run-time assertion control                   13.8 %   15.0 %
+Scheduler region bodies                      11.8 %   9.8 %
+Other Verilator run time, C and C++ library  2.4 %    3.1 %
+Bench code                                   1.1 %    1.2 %
+============================================ ======== ======
+
+In an ordinary trial build of the back-end bench (the same 20 ms, no
+``--prof-cfuncs``) the model functions take 92.9 % of the samples, the
+assertion control 1.9 %, the timing scheduler's delay queue with malloc and
+free about 1.4 %, the bench classes 1.1 % and the maths library 0.5 %. The
+bench's always blocks are inlined into the model functions there, so the
+following table of the bench code comes from the profiled builds. Neither bench
+uses DPI or ``$urandom``, because every random number comes from
+``tb_random``.
+
+=============================================== ======== ======
+Bench code                                      Back end Top
+=============================================== ======== ======
+Bench processes (stream, checks, logs)          0.65 %   0.18 %
+Plant (signal, symbols, Gaussian noise)         0.18 %   0.47 %
+Maths library (sin, cos, log, pow, round)       0.21 %   0.20 %
+Bus models and record parser                    --       0.26 %
+NCO model                                       0.02 %   --
+File writing and formatting                     0.01 %   0.07 %
+Random numbers                                  0.01 %   0.01 %
+=============================================== ======== ======
+
+The plant of the back-end bench is already computed at the channel rate (one
+call per channel sample, every fourth cycle), the track and truth logs are
+written once per 64 and 1,024 channel samples through buffered stdio, and no
+per-cycle check formats a string unless it fails. The one check that formatted
+its message for every soft symbol (the soft-symbol source check of the
+suppressed-carrier cases) now formats it only on a failure. The bench code
+cannot give back more than about 1 %, so the plant, its noise generator and its
+random sequence are unchanged, and the output files of every run are the same
+as before for the same seed.
+
+The following table lists the share of the samples of each unit's modules.
+
+====== ======== ======
+Unit   Back end Top
+====== ======== ======
+sup    17.3 %   7.8 %
+acq    10.4 %   9.5 %
+common 8.9 %    7.3 %
+chan   8.5 %    11.8 %
+demod  8.1 %    9.3 %
+rng    7.5 %    8.5 %
+cloop  7.5 %    8.1 %
+meas   2.2 %    1.8 %
+out    --       3.5 %
+csr    --       1.6 %
+front  0.2 %    1.2 %
+====== ======== ======
+
+The following table lists the ten modules with the largest share in each
+bench. A single read multiplexer of tg_acq_fit (an AND-OR of the select
+register over every entry and bit, line 176) takes 5.3 % of the back-end
+samples by itself.
+
+==================== ======== ==================== ======
+Back end             Samples  Top                  Samples
+==================== ======== ==================== ======
+tg_sup_chan          12.4 %   tg_chan_dec2         7.5 %
+tg_mul               7.3 %    tg_sup_chan          5.1 %
+tg_acq_fit           6.0 %    tg_mul               5.0 %
+tg_chan_dec2         5.8 %    tg_acq_fit           4.8 %
+tg_rng               2.8 %    tg_rng               2.9 %
+tg_sup_sbt           1.8 %    tg_out_sym           2.2 %
+tg_rng_corr          1.8 %    tg_cloop             2.1 %
+tg_cloop_sym         1.7 %    tg_cloop_sym         2.0 %
+tg_cloop             1.6 %    tg_demod_sync_dump   1.8 %
+tg_chan_loop         1.4 %    tg_demod_sync_loop   1.7 %
+==================== ======== ==================== ======
 
 8.1 Build Options
 -----------------
 
-Each option was measured on its own, by running the back-end bench binary by
-hand with ``+seed=1 +case=quick +run_ms=20`` (the ``backend_quick`` case cut to
+Verilator's ``verilated.mk`` compiles the model's hot files with ``OPT_FAST``
+(default ``-Os``), its constructors and settle code with ``OPT_SLOW`` (default
+empty) and the run-time library (scheduler, timing, coverage and assertion
+control) with ``OPT_GLOBAL`` (default ``-Os``). Every bench sets
+``OPT_FAST=-O2``. ``OPT_GLOBAL=-O2`` was tried on the back-end trial bench
+with ``+seed=1 +case=quick +run_ms=20`` at a load average of 14 to 19 on 8
+cores. It took 33.0 s of CPU time against 35.4 s and 46.1 s for two runs of the
+default build, so the gain is well inside the spread between runs, and the
+default was kept. The output files of all three runs were byte-identical.
+``--threads`` was not tried in this round, because a threaded model on a
+machine loaded beyond its cores waits on its own threads, and the figure would
+not carry over.
+
+The following figures are kept from an earlier round on earlier RTL. Each
+option was measured on its own, by running the back-end bench binary by hand
+with ``+seed=1 +case=quick +run_ms=20`` (the ``backend_quick`` case cut to
 20 ms). The machine ran at a load average of 17 to 25 on 8 cores throughout,
 so the ratio of wall-clock time to CPU time ranged from 1.3 to 4.5 between runs,
 and the CPU time is the figure that is compared. Repeated runs of three builds
@@ -1250,20 +1328,120 @@ times the CPU time and was not pursued, and ``--threads 4`` was not tried.
 8.2 Benches in Use
 ------------------
 
-``make test`` keeps its benches as they were, with coverage, unique X and
-``OPT_FAST=-O2``, because no option that keeps those gave a gain beyond the
-spread. A bench for the statistical trials is built by the rule for
-``build/trial/<bench>/stamp``, without coverage and with X fast, and every
-trial target of the back-end and top benches runs on it. The
-following table lists the rates of both benches in simulated milliseconds per
-minute, the top bench run with ``+seed=2 +case=smoke +run_ms=10``. The output
-files and log of the top runs were identical between the two benches as well.
+``make test`` builds its benches with coverage, unique X and
+``OPT_FAST=-O2``. The four longest back-end tests (backend_falselock and the
+three line tests) run on ``backend_long``, the same bench without coverage, and
+``make coverage`` leaves them out by name. The statistical trials and every
+single run outside ``make test`` use the trial bench of the rule for
+``build/trial/<bench>/stamp``, without coverage and with X fast. A mutant row
+builds the bench of its test in its copy with ``FAST_BENCH=1``, which gives
+the trial flags to every bench. The output files of the two back-end builds
+are identical for the same seed (8.1), so only the run time differs.
 
-====================== ====== ======== ========= =======
-Run                    Bench  CPU rate Wall rate Load
-====================== ====== ======== ========= =======
-backend_quick, 20 ms   test   10.5     3.6       18-21
-backend_quick, 20 ms   trial  19.3     5.4       17-20
-top_smoke, 10 ms       test   8.7      6.2       19-17
-top_smoke, 10 ms       trial  15.2     11.9      18-19
-====================== ====== ======== ========= =======
+The back-end bench closes every run with a line that gives the signal time
+simulated, the CPU and wall-clock time of the process, and the two rates, for
+example ``speed: 20.0 ms of signal in 35.4 s CPU and 37.9 s wall, 33.93 ms per
+CPU minute, 31.64 ms per wall minute``. ``run_test.py`` writes the wall-clock
+and CPU time of every test to ``build/tests/<test>/time``. The following table
+lists the rates measured in this round at a load average of 14 to 19 on 8
+cores, as milliseconds of signal per minute.
+
+========================================= ====== ====== ======== =========
+Run                                       Bench  Signal CPU rate Wall rate
+========================================= ====== ====== ======== =========
+backend_quick                             test   200 ms 20.5     16.4
+backend_slip                              test   230 ms 17.7     15.3
+backend_meas_tones                        test   200 ms 16.9     12.1
+backend_meas_events                       test   27 ms  19.2     16.9
+backend_uqpsk_arm                         test   20 ms  21.6     15.2
+``+case=quick +run_ms=20``                trial  20 ms  33.9     31.6
+``+case=quick +run_ms=20``, repeated      trial  20 ms  26.0     21.2
+``+case=quick +run_ms=20``, OPT_GLOBAL    trial  20 ms  36.4     25.8
+top_smoke                                 test   120 ms 14.6     11.3
+top_reset                                 test   170 ms 14.1     12.3
+========================================= ====== ====== ======== =========
+
+These rates are about twice those of the earlier round (8.1), on the same
+machine at a lower load, which shows how much the CPU time of one process
+depends on what else runs beside it. At these rates a use case 1 trial of
+``make trials-uc1`` (one channel, ended 100 ms after TRACK, about 400 ms)
+takes 12 to 15 CPU minutes, so 100 trials need about 170 to 200 minutes on
+eight cores with ``TRIALS_JOBS=8``, against the two hours of the target. One
+use case 1 run of ``make top-uc1`` (450 ms) takes about 20 to 30 minutes on the
+top trial bench, against the 15 minutes of the target. Neither target is met
+on one thread; the top run would need either ``--threads`` or an early end
+once the lock is decided.
+
+8.3 Schedule of make ci
+-----------------------
+
+``make ci`` runs ``make lint`` and ``make elab`` first and stops if either
+fails. It then starts one pool of ``JOBS`` jobs that holds every test of
+``make test``, every row of the mutant table and ``make formal``, and starts the
+goals longest first by the CPU minutes in ``dv/run_minutes.txt``. A test that
+is not listed there counts as a short unit test, and a mutant row counts as
+3 minutes of bench build plus 0.6 of its test's minutes, because it runs on
+the trial flags. Make starts the bench builds that the first goals need, and
+each test starts once its bench is built, so the short unit tests and the
+mutant rows fill the cores around the long runs and no core waits for the end
+of a phase. Each job only records its result: the test status in
+``build/tests``, the mutant outcome in ``build/pool/mutants`` and the exit
+status of the proofs in ``build/pool/formal.status``. After the pool,
+``summary.py``, ``make coverage``, the proof status and
+``run_mutants.py --collect`` decide the outcome, every one of them runs, and
+``make ci`` fails if any of them fails. A mutant row or proof that left no
+result fails as not run. ``make test`` and ``make mutants`` still run on their
+own, ``make test`` in the same order.
+
+The following table lists the measured wall-clock and CPU time of each long
+test that was run by ``make run-test`` in this round, one or two at a time at
+a load average of 14 to 19 on 8 cores. The bench is that of ``make test``,
+with coverage (test) or without it (long), and the wall-clock time includes
+the model check after the run.
+
+=================== ====== ====== ======== ========
+Test                Bench  Signal Wall     CPU
+=================== ====== ====== ======== ========
+backend_quick       test   200 ms 12.2 min 9.8 min
+backend_slip        test   230 ms 15.0 min 13.0 min
+backend_meas_tones  test   200 ms 16.6 min 11.9 min
+backend_meas_events test   27 ms  1.6 min  1.4 min
+backend_uqpsk_arm   test   20 ms  1.4 min  0.9 min
+backend_bpsk_line   long   350 ms 15.3 min 12.5 min
+top_smoke           test   120 ms 10.7 min 8.2 min
+top_reset           test   170 ms 13.9 min 12.1 min
+=================== ====== ====== ======== ========
+
+backend_falselock, backend_qpsk_line, backend_uqpsk_line and the top tests
+other than top_smoke and top_reset were not run in this round, for lack of
+time at two runs at once, and ``dv/run_minutes.txt`` holds estimates for
+them. The register tests took 0.04 to 0.5 CPU minutes each and the
+acquisition unit tests 1.1 to 2.4.
+
+The mutant phase was not run in full in this round. A row builds its bench
+from scratch on one job (2.6 CPU minutes for the back-end bench and 3.2 for
+the top bench, taken from the profiled builds of 8) and runs its test on the
+trial flags. The six rows on backend_quick and the three on
+backend_meas_tones take about 8 to 10 CPU minutes each, the row on top_subc
+about 10, the five register rows about 4 each and the twelve unit rows 1 to
+3 each, about 140 CPU minutes in all. One row (M2 on front_clip) was run
+through the pool and was killed, as in the last full run.
+
+The total of ``make ci`` on 8 cores was estimated, not measured, by a list
+schedule of the pool's goals in their start order, with each test after its
+bench build. It takes the measured times of the table above, the CPU times of
+the unit and register tests run in this round (the rest at 1 minute each), the
+estimates of ``dv/run_minutes.txt`` for the long tests not run, and 4 to 6
+minutes of build per coverage bench of the back end, top and register
+benches. The jobs add up to about 410 CPU minutes, of which about 140 are
+mutant rows. The pool then ends after about 54 minutes on 8 idle cores, close
+to its bound of 52 minutes (the CPU total over 8), and lint, elab and
+coverage add 2 to 3 minutes, so ``make ci`` is estimated at 56 to 57 minutes.
+By the same figures the earlier order (``make test``, then coverage and the
+proofs, then ``make mutants``) takes about 37 and 20 minutes for its two
+phases, or 59 minutes in all. The estimate meets the limit of
+120 minutes and the goal of 60 minutes, and misses the aim of 30 minutes. The
+aim needs the CPU total to fall to about 230 minutes; the largest remaining
+items are the eight top tests on the coverage bench (about 105 CPU minutes),
+the six mutant rows on backend_quick (about 50) and the long back-end tests
+(about 100).
