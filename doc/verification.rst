@@ -1361,16 +1361,22 @@ top_smoke                                 test   120 ms 14.6     11.3
 top_reset                                 test   170 ms 14.1     12.3
 ========================================= ====== ====== ======== =========
 
-These rates are about twice those of the earlier round (8.1), on the same
-machine at a lower load, which shows how much the CPU time of one process
-depends on what else runs beside it. At these rates a use case 1 trial of
-``make trials-uc1`` (one channel, ended 100 ms after TRACK, about 400 ms)
-takes 12 to 15 CPU minutes, so 100 trials need about 170 to 200 minutes on
-eight cores with ``TRIALS_JOBS=8``, against the two hours of the target. One
-use case 1 run of ``make top-uc1`` (450 ms) takes about 20 to 30 minutes on the
-top trial bench, against the 15 minutes of the target. Neither target is met
-on one thread; the top run would need either ``--threads`` or an early end
-once the lock is decided.
+These rates are about twice those of the earlier round (8.1), which ran on
+earlier RTL at a load average of 17 to 25. Two runs of the same trial binary
+in this round differed by 30 % in CPU time, so the CPU time of one process
+depends strongly on what runs beside it, and a figure holds only for its load.
+
+The trial benches were also run on the first 20 ms of a use case 1 trial with
+one channel (``+seed=1000 +case=uc1 +chans=1``, back end, 31.7 ms per CPU
+minute and 30.0 per wall minute) and on the first 10 ms of ``make top-uc1``
+(``+seed=7 +case=uc1``, top, 30.2 and 23.6). A trial of ``make trials-uc1``
+ends 100 ms after TRACK, at about 360 to 400 ms, and takes 11 to 13 CPU
+minutes at that rate, so 100 trials need about 140 to 160 minutes on eight
+cores with ``TRIALS_JOBS=8``, which misses the two hours of the target. The
+450 ms of ``make top-uc1`` take about 15 CPU minutes, which meets the
+15 minutes of the target on one thread only on an idle machine and without
+margin. Both figures come from the search phase of the runs, and neither
+target was run in full in this round.
 
 8.3 Schedule of make ci
 -----------------------
