@@ -109,7 +109,8 @@ ORDERED_TESTS  = $(shell $(SCHEDULE) --tests $(TESTS))
 
 test:
 	@rm -rf $(BUILD)/tests
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(ORDERED_TESTS) || true
+	@goals="$(ORDERED_TESTS)"; test -n "$$goals" || { echo "test: no tests scheduled"; exit 1; }; \
+	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true
 	@$(PYTHON) dv/scripts/summary.py $(TESTS)
 
 run-test:
@@ -129,7 +130,8 @@ POOL_GOALS = $(shell $(SCHEDULE) --tests $(TESTS) --mutants dv/mutants.tsv --for
 ci: lint elab
 	@rm -rf $(BUILD)/tests $(BUILD)/pool
 	@mkdir -p $(BUILD)/pool
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(POOL_GOALS) || true
+	@goals="$(POOL_GOALS)"; test -n "$$goals" || { echo "ci: no jobs scheduled"; exit 1; }; \
+	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true
 	@status=0; \
 	 $(PYTHON) dv/scripts/summary.py $(TESTS) || status=1; \
 	 $(MAKE) --no-print-directory coverage || status=1; \
