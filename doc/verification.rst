@@ -1234,8 +1234,9 @@ per-cycle check formats a string unless it fails. The one check that formatted
 its message for every soft symbol (the soft-symbol source check of the
 suppressed-carrier cases) now formats it only on a failure. The bench code
 cannot give back more than about 1 %, so the plant, its noise generator and its
-random sequence are unchanged, and the output files of every run are the same
-as before for the same seed.
+random sequence are unchanged. backend_uqpsk_arm, run by ``make run-test``
+before and after the change, gave byte-identical output files and the same
+30,094 checks.
 
 The following table lists the share of the samples of each unit's modules.
 
