@@ -156,11 +156,36 @@ def test_time(row):
         return 0.0
 
 
+# make ci runs each row as a job of its own pool, which writes the outcome to a
+# file, and the summary reads those files; a row without one was not run
+def run_row(rows, row_id, out):
+    chosen = [row for row in rows if row["id"] == row_id]
+    if len(chosen) != 1:
+        print(f"mutant {row_id} is not in the table once")
+        return 1
+    _, outcome, detail = run_one(chosen[0])
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(f"{outcome}\t{detail}\n")
+    return 0
+
+
+def pooled(rows, directory):
+    for row in rows:
+        path = directory / row["id"]
+        if path.exists():
+            outcome, detail = path.read_text().rstrip("\n").split("\t", 1)
+        else:
+            outcome, detail = "no-build", "no outcome from the make ci pool"
+        yield row, outcome, detail
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=[], help="row ids to run")
+    parser.add_argument("--row", nargs=2, metavar=("ID", "OUT"), help="run one row for make ci")
+    parser.add_argument("--collect", metavar="DIR", help="summarize the outcomes of make ci")
     args = parser.parse_args()
 
     with Path(args.table).open() as handle:
@@ -175,12 +200,18 @@ def main():
         print("mutant table is empty")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+    if args.row:
+        return run_row(rows, args.row[0], Path(args.row[1]))
 
     known = known_failures()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # longest tests first, by their time in the last make test
-        for row, outcome, detail in pool.map(run_one, sorted(rows, key=test_time, reverse=True)):
+        if args.collect:
+            outcomes = pooled(rows, Path(args.collect))
+        else:
+            # longest tests first, by their time in the last make test
+            outcomes = pool.map(run_one, sorted(rows, key=test_time, reverse=True))
+        for row, outcome, detail in outcomes:
             if outcome == "survived" and f"mutant:{row['id']}" in known:
                 outcome = "waived"
             results.append((row, outcome))
