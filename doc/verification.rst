@@ -1360,6 +1360,7 @@ backend_uqpsk_arm                         test   20 ms  21.6     15.2
 ``+case=quick +run_ms=20``, OPT_GLOBAL    trial  20 ms  36.4     25.8
 top_smoke                                 test   120 ms 14.6     11.3
 top_reset                                 test   170 ms 14.1     12.3
+top_subc                                  test   150 ms 12.8     12.4
 ========================================= ====== ====== ======== =========
 
 These rates are about twice those of the earlier round (8.1), which ran on
@@ -1417,13 +1418,14 @@ backend_uqpsk_arm   test   20 ms  1.4 min  0.9 min
 backend_bpsk_line   long   350 ms 15.3 min 12.5 min
 top_smoke           test   120 ms 10.7 min 8.2 min
 top_reset           test   170 ms 13.9 min 12.1 min
+top_subc            test   150 ms 12.1 min 11.8 min
 =================== ====== ====== ======== ========
 
-backend_falselock, backend_qpsk_line, backend_uqpsk_line and the top tests
-other than top_smoke and top_reset were not run in this round, for lack of
-time at two runs at once, and ``dv/run_minutes.txt`` holds estimates for
-them. The register tests took 0.04 to 0.5 CPU minutes each and the
-acquisition unit tests 1.1 to 2.4.
+backend_falselock, backend_qpsk_line, backend_uqpsk_line, top_delay,
+top_commit, top_stall, top_index14 and top_range were not run in this round,
+for lack of time at two runs at once, and ``dv/run_minutes.txt`` holds
+estimates for them. The 34 unit and register tests that were run took
+30 CPU minutes together, 0.04 to 2.7 minutes each.
 
 The mutant phase was not run in full in this round. A row builds its bench
 from scratch on one job (2.6 CPU minutes for the back-end bench and 3.2 for
@@ -1440,15 +1442,14 @@ bench build. It takes the measured times of the table above, the CPU times of
 the unit and register tests run in this round (the rest at 1 minute each), the
 estimates of ``dv/run_minutes.txt`` for the long tests not run, and 4 to 6
 minutes of build per coverage bench of the back end, top and register
-benches. The jobs add up to about 410 CPU minutes, of which about 140 are
-mutant rows. The pool then ends after about 54 minutes on 8 idle cores, close
-to its bound of 52 minutes (the CPU total over 8), and lint, elab and
-coverage add 2 to 3 minutes, so ``make ci`` is estimated at 56 to 57 minutes.
+benches. The jobs add up to about 390 CPU minutes, of which about 140 are
+mutant rows. The pool then ends after about 50 minutes on 8 idle cores, close
+to its bound of 49 minutes (the CPU total over 8), and lint, elab and
+coverage add 2 to 3 minutes, so ``make ci`` is estimated at 53 minutes.
 By the same figures the earlier order (``make test``, then coverage and the
-proofs, then ``make mutants``) takes about 37 and 20 minutes for its two
-phases, or 59 minutes in all. The estimate meets the limit of
-120 minutes and the goal of 60 minutes, and misses the aim of 30 minutes. The
-aim needs the CPU total to fall to about 230 minutes; the largest remaining
-items are the eight top tests on the coverage bench (about 105 CPU minutes),
-the six mutant rows on backend_quick (about 50) and the long back-end tests
-(about 100).
+proofs, then ``make mutants``) takes about 37 and 19 minutes for its two
+phases, or 58 minutes in all. The estimate meets the limit of 120 minutes and
+the goal of 60 minutes, and misses the aim of 30 minutes, which needs the CPU
+total to fall to about 230 minutes. The largest items are the eight top tests
+on the coverage bench (about 100 CPU minutes), the nine long back-end tests
+(about 90) and the six mutant rows on backend_quick (about 50).
