@@ -1424,8 +1424,9 @@ top_subc            test   150 ms 12.1 min 11.8 min
 backend_falselock, backend_qpsk_line, backend_uqpsk_line, top_delay,
 top_commit, top_stall, top_index14 and top_range were not run in this round,
 for lack of time at two runs at once, and ``dv/run_minutes.txt`` holds
-estimates for them. The 34 unit and register tests that were run took
-30 CPU minutes together, 0.04 to 2.7 minutes each.
+estimates for them. The 52 unit, register and plant tests were run one at a
+time and took 33 CPU minutes together, none more than 2.7, and 55 minutes of
+wall-clock time with their bench builds.
 
 The mutant phase was not run in full in this round. A row builds its bench
 from scratch on one job (2.6 CPU minutes for the back-end bench and 3.2 for
@@ -1439,7 +1440,7 @@ through the pool and was killed, as in the last full run.
 The total of ``make ci`` on 8 cores was estimated, not measured, by a list
 schedule of the pool's goals in their start order, with each test after its
 bench build. It takes the measured times of the table above, the CPU times of
-the unit and register tests run in this round (the rest at 1 minute each), the
+the unit, register and plant tests run in this round, the
 estimates of ``dv/run_minutes.txt`` for the long tests not run, and 4 to 6
 minutes of build per coverage bench of the back end, top and register
 benches. The jobs add up to about 390 CPU minutes, of which about 140 are
