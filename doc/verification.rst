@@ -1286,8 +1286,10 @@ control) with ``OPT_GLOBAL`` (default ``-Os``). Every bench sets
 ``OPT_FAST=-O2``. ``OPT_GLOBAL=-O2`` was tried on the back-end trial bench
 with ``+seed=1 +case=quick +run_ms=20`` at a load average of 14 to 19 on 8
 cores. It took 33.0 s of CPU time against 35.4 s and 46.1 s for two runs of the
-default build, so the gain is well inside the spread between runs, and the
-default was kept. The output files of all three runs were byte-identical.
+default build, a gain well inside the spread between runs. Both builds were
+then run at once at a load average of 6, where the default build took 31.5 s
+and ``OPT_GLOBAL=-O2`` 32.4 s, so the default was kept. The output files of
+every run were byte-identical.
 ``--threads`` was not tried in this round, because a threaded model on a
 machine loaded beyond its cores waits on its own threads, and the figure would
 not carry over.
@@ -1345,7 +1347,7 @@ example ``speed: 20.0 ms of signal in 35.4 s CPU and 37.9 s wall, 33.93 ms per
 CPU minute, 31.64 ms per wall minute``. ``run_test.py`` writes the wall-clock
 and CPU time of every test to ``build/tests/<test>/time``. The following table
 lists the rates measured in this round at a load average of 14 to 19 on 8
-cores, as milliseconds of signal per minute.
+cores unless marked, as milliseconds of signal per minute.
 
 ========================================= ====== ====== ======== =========
 Run                                       Bench  Signal CPU rate Wall rate
@@ -1358,6 +1360,7 @@ backend_uqpsk_arm                         test   20 ms  21.6     15.2
 ``+case=quick +run_ms=20``                trial  20 ms  33.9     31.6
 ``+case=quick +run_ms=20``, repeated      trial  20 ms  26.0     21.2
 ``+case=quick +run_ms=20``, OPT_GLOBAL    trial  20 ms  36.4     25.8
+``+case=quick +run_ms=20``, load 6        trial  20 ms  38.1     38.1
 top_smoke                                 test   120 ms 14.6     11.3
 top_reset                                 test   170 ms 14.1     12.3
 top_subc                                  test   150 ms 12.8     12.4
