@@ -1290,9 +1290,11 @@ default build, a gain well inside the spread between runs. Both builds were
 then run at once at a load average of 6, where the default build took 31.5 s
 and ``OPT_GLOBAL=-O2`` 32.4 s, so the default was kept. The output files of
 every run were byte-identical.
-``--threads`` was not tried in this round, because a threaded model on a
-machine loaded beyond its cores waits on its own threads, and the figure would
-not carry over.
+``--threads 2`` was tried on the top trial bench for ``make top-uc1``, over
+the first 10 ms of ``+seed=7 +case=uc1`` at a load average of 5. It took
+26.7 s of wall-clock time and 53.5 s of CPU time, against 25.5 s and 19.9 s
+on one thread at a load average of 8 to 9, with byte-identical output files,
+so it gives no gain and was not adopted. ``--threads 4`` was not tried.
 
 The following figures are kept from an earlier round on earlier RTL. Each
 option was measured on its own, by running the back-end bench binary by hand
