@@ -1293,7 +1293,7 @@ every run were byte-identical.
 ``--threads 2`` was tried on the top trial bench for ``make top-uc1``, over
 the first 10 ms of ``+seed=7 +case=uc1`` at a load average of 5. It took
 26.7 s of wall-clock time and 53.5 s of CPU time, against 25.5 s and 19.9 s
-on one thread at a load average of 8 to 9, with byte-identical output files,
+on one thread at a load average of 9 to 11, with byte-identical output files,
 so it gives no gain and was not adopted. ``--threads 4`` was not tried.
 
 The following figures are kept from an earlier round on earlier RTL. Each
