@@ -1490,11 +1490,15 @@ control) with ``OPT_GLOBAL`` (default ``-Os``). Every bench sets
 ``OPT_FAST=-O2``. ``OPT_GLOBAL=-O2`` was tried on the back-end trial bench
 with ``+seed=1 +case=quick +run_ms=20`` at a load average of 14 to 19 on 8
 cores. It took 33.0 s of CPU time against 35.4 s and 46.1 s for two runs of the
-default build, so the gain is well inside the spread between runs, and the
-default was kept. The output files of all three runs were byte-identical.
-``--threads`` was not tried in this round, because a threaded model on a
-machine loaded beyond its cores waits on its own threads, and the figure would
-not carry over.
+default build, a gain well inside the spread between runs. Both builds were
+then run at once at a load average of 6, where the default build took 31.5 s
+and ``OPT_GLOBAL=-O2`` 32.4 s, so the default was kept. The output files of
+every run were byte-identical.
+``--threads 2`` was tried on the top trial bench for ``make top-uc1``, over
+the first 10 ms of ``+seed=7 +case=uc1`` at a load average of 5. It took
+26.7 s of wall-clock time and 53.5 s of CPU time, against 25.5 s and 19.9 s
+on one thread at a load average of 9 to 11, with byte-identical output files,
+so it gives no gain and was not adopted. ``--threads 4`` was not tried.
 
 The following figures are kept from an earlier round on earlier RTL. Each
 option was measured on its own, by running the back-end bench binary by hand
@@ -1550,7 +1554,7 @@ example ``speed: 20.0 ms of signal in 35.4 s CPU and 37.9 s wall, 33.93 ms per
 CPU minute, 31.64 ms per wall minute``. ``run_test.py`` writes the wall-clock
 and CPU time of every test to ``build/tests/<test>/time``. The following table
 lists the rates measured in this round at a load average of 14 to 19 on 8
-cores, as milliseconds of signal per minute.
+cores unless marked, as milliseconds of signal per minute.
 
 ========================================= ====== ====== ======== =========
 Run                                       Bench  Signal CPU rate Wall rate
@@ -1563,8 +1567,10 @@ backend_uqpsk_arm                         test   20 ms  21.6     15.2
 ``+case=quick +run_ms=20``                trial  20 ms  33.9     31.6
 ``+case=quick +run_ms=20``, repeated      trial  20 ms  26.0     21.2
 ``+case=quick +run_ms=20``, OPT_GLOBAL    trial  20 ms  36.4     25.8
+``+case=quick +run_ms=20``, load 6        trial  20 ms  38.1     38.1
 top_smoke                                 test   120 ms 14.6     11.3
 top_reset                                 test   170 ms 14.1     12.3
+top_subc                                  test   150 ms 12.8     12.4
 ========================================= ====== ====== ======== =========
 
 These rates are about twice those of the earlier round (8.1), which ran on
@@ -1622,13 +1628,15 @@ backend_uqpsk_arm   test   20 ms  1.4 min  0.9 min
 backend_bpsk_line   long   350 ms 15.3 min 12.5 min
 top_smoke           test   120 ms 10.7 min 8.2 min
 top_reset           test   170 ms 13.9 min 12.1 min
+top_subc            test   150 ms 12.1 min 11.8 min
 =================== ====== ====== ======== ========
 
-backend_falselock, backend_qpsk_line, backend_uqpsk_line and the top tests
-other than top_smoke and top_reset were not run in this round, for lack of
-time at two runs at once, and ``dv/run_minutes.txt`` holds estimates for
-them. The register tests took 0.04 to 0.5 CPU minutes each and the
-acquisition unit tests 1.1 to 2.4.
+backend_falselock, backend_qpsk_line, backend_uqpsk_line, top_delay,
+top_commit, top_stall, top_index14 and top_range were not run in this round,
+for lack of time at two runs at once, and ``dv/run_minutes.txt`` holds
+estimates for them. The 52 unit, register and plant tests were run one at a
+time and took 33 CPU minutes together, none more than 2.7, and 55 minutes of
+wall-clock time with their bench builds.
 
 The mutant phase was not run in full in this round. A row builds its bench
 from scratch on one job (2.6 CPU minutes for the back-end bench and 3.2 for
@@ -1642,21 +1650,20 @@ through the pool and was killed, as in the last full run.
 The total of ``make ci`` on 8 cores was estimated, not measured, by a list
 schedule of the pool's goals in their start order, with each test after its
 bench build. It takes the measured times of the table above, the CPU times of
-the unit and register tests run in this round (the rest at 1 minute each), the
+the unit, register and plant tests run in this round, the
 estimates of ``dv/run_minutes.txt`` for the long tests not run, and 4 to 6
 minutes of build per coverage bench of the back end, top and register
-benches. The jobs add up to about 410 CPU minutes, of which about 140 are
-mutant rows. The pool then ends after about 54 minutes on 8 idle cores, close
-to its bound of 52 minutes (the CPU total over 8), and lint, elab and
-coverage add 2 to 3 minutes, so ``make ci`` is estimated at 56 to 57 minutes.
+benches. The jobs add up to about 390 CPU minutes, of which about 140 are
+mutant rows. The pool then ends after about 50 minutes on 8 idle cores, close
+to its bound of 49 minutes (the CPU total over 8), and lint, elab and
+coverage add 2 to 3 minutes, so ``make ci`` is estimated at 53 minutes.
 By the same figures the earlier order (``make test``, then coverage and the
-proofs, then ``make mutants``) takes about 37 and 20 minutes for its two
-phases, or 59 minutes in all. The estimate meets the limit of
-120 minutes and the goal of 60 minutes, and misses the aim of 30 minutes. The
-aim needs the CPU total to fall to about 230 minutes; the largest remaining
-items are the eight top tests on the coverage bench (about 105 CPU minutes),
-the six mutant rows on backend_quick (about 50) and the long back-end tests
-(about 100).
+proofs, then ``make mutants``) takes about 37 and 19 minutes for its two
+phases, or 58 minutes in all. The estimate meets the limit of 120 minutes and
+the goal of 60 minutes, and misses the aim of 30 minutes, which needs the CPU
+total to fall to about 230 minutes. The largest items are the eight top tests
+on the coverage bench (about 100 CPU minutes), the nine long back-end tests
+(about 90) and the six mutant rows on backend_quick (about 50).
 
 9 Planted Faults
 ================
