@@ -469,10 +469,13 @@ cloop_narrow_first 13,133 ticks (34 s) and cloop_fll 4200 ticks (25 s).
 The offsets of cloop_fll change at every update, so a lag product one update
 old or one taken from another channel is off the model by far more than the
 bound. cloop_fll kills the planted fault M41 and cloop_narrow kills M37 (one
-run each on a copy, without coverage). cloop_narrow_first fails, because the
-first step after a command comes max(dwell, least dwell) - 1 ticks after the
-command on every channel (4320, 5412, 7725 and 12838). It is listed in
-``dv/known_failures.txt``.
+run each on a copy, without coverage). cloop_narrow_first first failed,
+because the dwell was counted from the command, so the first step came
+max(dwell, least dwell) - 1 ticks after the command on every channel (4320,
+5412, 7725 and 12838 against 4000, 4613, 5226 and 9133). The dwell now counts
+from the tick on which the applied code last changed or the loop entered PLL
+or COSTAS (tg_cloop specification, bandwidth changes), and cloop_narrow_first,
+cloop_narrow and cloop_fll pass, and M37 and M41 are still killed.
 
 The discriminator gain is measured with the loop open by ``make cloop-gain``,
 two seeds of 120,000 ticks at each of 35, 38 and 60 dB-Hz, two runs at a time.
