@@ -519,7 +519,7 @@ module tg_sup_fit
             pos_q   <= '0;
             npos_q  <= '0;
           end
-          lead_q <= lead_one(max_q | pow_i[pos_q]);
+          lead_q <= lead_one(pos_enabled ? max_q | pow_i[pos_q] : max_q);
         end
 
         FitNorm: begin
