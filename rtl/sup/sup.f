@@ -1,6 +1,10 @@
 rtl/sup/tg_sup_bessel_rom.sv
+rtl/sup/tg_sup_fit_mul.sv
+rtl/sup/tg_sup_fit_step.sv
+rtl/sup/tg_sup_fit_norm.sv
 rtl/sup/tg_sup_fit.sv
 rtl/sup/tg_sup_sbt.sv
 rtl/sup/tg_sup_band.sv
+rtl/sup/tg_sup_ext.sv
 rtl/sup/tg_sup_chan.sv
 rtl/sup/tg_sup.sv

@@ -51,8 +51,6 @@ module tg_sup_chan
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned ExtW = 21;  // ticks since the estimate
-  localparam int unsigned ExtLat = 4;  // extrapolation multiply
   localparam logic [1:0] CentreWait = 2'd2;
 
   // The power filters of the loop hold the old carrier for a few time
@@ -173,129 +171,25 @@ module tg_sup_chan
   // Detection extrapolation
   // ===========================================================================
 
-  // Estimate moved from t_ref to the next tick, freq + rate * n with
-  // n = d + 1 for d = (time_i - t_ref) >> 10 whole ticks, or 2^19 when
-  // d >= 2^19. The elapsed time is split at bit 29, so that its low part
-  // feeds the product in the cycle of the result while the high part only
-  // decides the limit. The sum is ready in the cycle ext_done is asserted.
-  localparam int unsigned LowW = ExtW + 8;  // elapsed time below the limit
-  localparam int unsigned HighW = TimeW - LowW;
-  localparam int unsigned TickBits = LowW - 10;  // whole ticks below the limit
-  localparam int unsigned TickHalfW = TickBits / 2;
-  localparam int unsigned RateHalfW = RateW / 2;
-  localparam int unsigned PartW = RateHalfW + TickBits + 1;  // low half product
+  logic                    ext_busy_q;
+  logic                    ext_done;
+  logic        [FreqW-1:0] ext_sum_q;
+  logic signed [RateW-1:0] ext_rate_q;
+  logic                    ext_start;
 
-  logic                       ext_busy_q;
-  logic        [         2:0] ext_count_q;
-  logic signed [   FreqW-1:0] ext_freq_q;
-  logic signed [   RateW-1:0] ext_rate_q;
-  logic                       ext_done;
-
-  logic        [      LowW:0] since_low;
-  logic        [   HighW-1:0] since_high;
-  logic        [TickBits-1:0] since_ticks;
-
-  assign since_low   = {1'b0, time_i[LowW-1:0]} - {1'b0, result_i.t_ref[LowW-1:0]};
-  assign since_high  = time_i[TimeW-1:LowW] - result_i.t_ref[TimeW-1:LowW];
-  assign since_ticks = since_low[LowW-1:10];
-  assign ext_done    = ext_busy_q && ext_count_q == 3'(ExtLat);
-
-  logic             borrow_q;
-  logic [HighW-1:0] since_high_q;
-  logic             limit_q;
-  logic [FreqW-1:0] one_tick_q;
-  logic [FreqW-1:0] limit_sum_q;
-
-  always_ff @(posedge clk_i) begin
-    if (result_valid_i) begin
-      ext_freq_q   <= result_i.freq;
-      ext_rate_q   <= result_i.rate;
-      borrow_q     <= since_low[LowW];
-      since_high_q <= since_high;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    limit_q     <= since_high_q != HighW'(borrow_q);
-    one_tick_q  <= ext_freq_q + FreqW'(ext_rate_q);
-    limit_sum_q <= ext_freq_q + (FreqW'(ext_rate_q) << TickBits);
-  end
-
-  // rate * d from four partial products
-  logic signed [       RateHalfW-1:0] rate_high;
-  logic signed [         RateHalfW:0] rate_low;
-  logic signed [         TickHalfW:0] tick_low;
-  logic signed [TickBits-TickHalfW:0] tick_high;
-
-  assign rate_high = result_i.rate[RateW-1:RateHalfW];
-  assign rate_low  = {1'b0, result_i.rate[RateHalfW-1:0]};
-  assign tick_low  = {1'b0, since_ticks[TickHalfW-1:0]};
-  assign tick_high = {1'b0, since_ticks[TickBits-1:TickHalfW]};
-
-  logic signed [  RateHalfW+TickBits-TickHalfW:0] prod_hh;
-  logic signed [           RateHalfW+TickHalfW:0] prod_hl;
-  logic signed [RateHalfW+TickBits-TickHalfW+1:0] prod_lh;
-  logic signed [         RateHalfW+TickHalfW+1:0] prod_ll;
-
-  tg_mul #(
-      .AW    (RateHalfW),
-      .BW    (TickBits - TickHalfW + 1),
-      .Stages(2)
-  ) u_ext_hh (
-      .clk_i(clk_i),
-      .a_i  (rate_high),
-      .b_i  (tick_high),
-      .p_o  (prod_hh)
+  tg_sup_ext u_ext (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(cfg_i.enable),
+      .take_i  (result_valid_i),
+      .start_i (ext_start),
+      .result_i(result_i),
+      .time_i  (time_i),
+      .busy_o  (ext_busy_q),
+      .done_o  (ext_done),
+      .freq_o  (ext_sum_q),
+      .rate_o  (ext_rate_q)
   );
-
-  tg_mul #(
-      .AW    (RateHalfW),
-      .BW    (TickHalfW + 1),
-      .Stages(2)
-  ) u_ext_hl (
-      .clk_i(clk_i),
-      .a_i  (rate_high),
-      .b_i  (tick_low),
-      .p_o  (prod_hl)
-  );
-
-  tg_mul #(
-      .AW    (RateHalfW + 1),
-      .BW    (TickBits - TickHalfW + 1),
-      .Stages(2)
-  ) u_ext_lh (
-      .clk_i(clk_i),
-      .a_i  (rate_low),
-      .b_i  (tick_high),
-      .p_o  (prod_lh)
-  );
-
-  tg_mul #(
-      .AW    (RateHalfW + 1),
-      .BW    (TickHalfW + 1),
-      .Stages(2)
-  ) u_ext_ll (
-      .clk_i(clk_i),
-      .a_i  (rate_low),
-      .b_i  (tick_low),
-      .p_o  (prod_ll)
-  );
-
-  // Only the low FreqW bits of the product reach the word, so the upper
-  // half product is added from bit RateHalfW on in FreqW - RateHalfW bits.
-  localparam int unsigned UpperW = FreqW - RateHalfW;
-
-  logic        [UpperW-1:0] part_high_q;
-  logic signed [ PartW-1:0] part_low_q;
-  logic        [ FreqW-1:0] rate_ticks_q;
-  logic        [ FreqW-1:0] ext_sum_q;
-
-  always_ff @(posedge clk_i) begin
-    part_high_q  <= (UpperW'(prod_hh) << TickHalfW) + UpperW'(prod_hl);
-    part_low_q   <= (PartW'(prod_lh) <<< TickHalfW) + PartW'(prod_ll);
-    rate_ticks_q <= {part_high_q + UpperW'(part_low_q >>> RateHalfW), part_low_q[RateHalfW-1:0]};
-    ext_sum_q    <= limit_q ? limit_sum_q : one_tick_q + rate_ticks_q;
-  end
 
   // ===========================================================================
   // State
@@ -401,7 +295,6 @@ module tg_sup_chan
   logic              faded_q;
   logic       [15:0] slips_d;
   logic       [15:0] false_locks_d;
-  logic              ext_start;
 
   loop_cmd_t         cmd_q;
   logic       [15:0] slips_q;
@@ -692,8 +585,6 @@ module tg_sup_chan
       cmd_q         <= '0;
       slips_q       <= '0;
       false_locks_q <= '0;
-      ext_busy_q    <= 1'b0;
-      ext_count_q   <= '0;
     end else if (!cfg_i.enable) begin
       state_q       <= SupIdle;
       pull_q        <= PullWide;
@@ -709,8 +600,6 @@ module tg_sup_chan
       mod_q         <= cfg_i.modulation;
       cmd_q         <= park('0, cfg_i.nominal);
       cmd_q.load    <= 1'b0;
-      ext_busy_q    <= 1'b0;
-      ext_count_q   <= '0;
       if (tick_i) begin
         block_q <= block_q + 1'b1;
       end
@@ -742,14 +631,6 @@ module tg_sup_chan
         timer_q <= '0;
       end else if (tick_i && timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
-      end
-      if (ext_start) begin
-        ext_busy_q  <= 1'b1;
-        ext_count_q <= '0;
-      end else if (ext_done) begin
-        ext_busy_q <= 1'b0;
-      end else if (ext_busy_q) begin
-        ext_count_q <= ext_count_q + 1'b1;
       end
     end
   end

@@ -75,105 +75,23 @@ module tg_sup_fit
   // Shared multiplier
   // ===========================================================================
 
-  // The 34-bit product is formed from four 17-bit partial products and
-  // three adds, one stage each, in the latency of the former single product.
-  localparam int unsigned HalfW = MulW / 2;
+  logic                     issue;
+  logic signed [  MulW-1:0] op_a;
+  logic signed [  MulW-1:0] op_b;
+  logic signed [2*MulW-1:0] mp;
+  logic                     mbusy_q;
+  logic        [       2:0] mcount_q;
+  logic                     mready;
 
-  logic                      issue;
-  logic signed [   MulW-1:0] op_a;
-  logic signed [   MulW-1:0] op_b;
-  logic signed [ 2*MulW-1:0] mp;
-  logic                      mbusy_q;
-  logic        [        2:0] mcount_q;
-  logic                      mready;
-
-  logic signed [  HalfW-1:0] a_hi;
-  logic signed [    HalfW:0] a_lo;
-  logic signed [  HalfW-1:0] b_hi;
-  logic signed [    HalfW:0] b_lo;
-  logic signed [2*HalfW-1:0] pp_hh;
-  logic signed [  2*HalfW:0] pp_hl;
-  logic signed [  2*HalfW:0] pp_lh;
-  // the low halves are below 2^17, so their product is below 2^34
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*HalfW+1:0] pp_ll;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign a_hi = op_a[MulW-1:HalfW];
-  assign a_lo = {1'b0, op_a[HalfW-1:0]};
-  assign b_hi = op_b[MulW-1:HalfW];
-  assign b_lo = {1'b0, op_b[HalfW-1:0]};
-
-  tg_mul #(
-      .AW    (HalfW),
-      .BW    (HalfW),
-      .Stages(2)
-  ) u_mul_hh (
-      .clk_i(clk_i),
-      .a_i  (a_hi),
-      .b_i  (b_hi),
-      .p_o  (pp_hh)
+  tg_sup_fit_mul #(
+      .MulW(MulW)
+  ) u_mul (
+      .clk_i (clk_i),
+      .op_a_i(op_a),
+      .op_b_i(op_b),
+      .p_o   (mp)
   );
 
-  tg_mul #(
-      .AW    (HalfW),
-      .BW    (HalfW + 1),
-      .Stages(2)
-  ) u_mul_hl (
-      .clk_i(clk_i),
-      .a_i  (a_hi),
-      .b_i  (b_lo),
-      .p_o  (pp_hl)
-  );
-
-  tg_mul #(
-      .AW    (HalfW + 1),
-      .BW    (HalfW),
-      .Stages(2)
-  ) u_mul_lh (
-      .clk_i(clk_i),
-      .a_i  (a_lo),
-      .b_i  (b_hi),
-      .p_o  (pp_lh)
-  );
-
-  tg_mul #(
-      .AW    (HalfW + 1),
-      .BW    (HalfW + 1),
-      .Stages(2)
-  ) u_mul_ll (
-      .clk_i(clk_i),
-      .a_i  (a_lo),
-      .b_i  (b_lo),
-      .p_o  (pp_ll)
-  );
-
-  // cross terms, then the upper half of the low product, then the high product
-  logic signed [2*HalfW+1:0] mid_q;
-  logic signed [2*HalfW+2:0] cross_q;
-  logic signed [2*HalfW-1:0] hh_q;
-  logic signed [2*HalfW-1:0] hh2_q;
-  logic        [2*HalfW-1:0] ll_q;
-  logic        [  HalfW-1:0] ll_lo_q;
-  logic        [  HalfW-1:0] ll_lo2_q;
-  logic        [  HalfW-1:0] cross_lo_q;
-  logic signed [2*HalfW-1:0] top_q;
-
-  always_ff @(posedge clk_i) begin
-    mid_q      <= (2 * HalfW + 2)'(pp_hl) + (2 * HalfW + 2)'(pp_lh);
-    hh_q       <= pp_hh;
-    ll_q       <= pp_ll[2*HalfW-1:0];
-
-    cross_q    <= (2 * HalfW + 3)'(mid_q) + (2 * HalfW + 3)'({1'b0, ll_q[2*HalfW-1:HalfW]});
-    hh2_q      <= hh_q;
-    ll_lo_q    <= ll_q[HalfW-1:0];
-
-    top_q      <= hh2_q + (2 * HalfW)'(cross_q >>> HalfW);
-    cross_lo_q <= cross_q[HalfW-1:0];
-    ll_lo2_q   <= ll_lo_q;
-  end
-
-  assign mp     = {top_q, cross_lo_q, ll_lo2_q};
   assign mready = mbusy_q && mcount_q == '0;
 
   // ===========================================================================
@@ -290,18 +208,7 @@ module tg_sup_fit
   logic        [        7:0]           best_code_q;
   logic        [NumTone-1:0][     1:0] best_n_q;
 
-  function automatic logic [5:0] lead_one(input logic [PowW-1:0] value);
-    logic [5:0] pos;
-    pos = '0;
-    for (int i = 0; i < PowW; i++) begin
-      if (value[i]) begin
-        pos = 6'(i);
-      end
-    end
-    return pos;
-  endfunction
-
-  function automatic logic [6:0] lead_p(input logic [2*MulW-1:0] value);
+  function automatic logic [6:0] leading_one(input logic [2*MulW-1:0] value);
     logic [6:0] pos;
     pos = '0;
     for (int i = 0; i < 2 * MulW; i++) begin
@@ -312,19 +219,12 @@ module tg_sup_fit
     return pos;
   endfunction
 
-  function automatic logic [4:0] lead_x(input logic [XW-1:0] value);
-    logic [4:0] pos;
-    pos = '0;
-    for (int i = 0; i < XW; i++) begin
-      if (value[i]) begin
-        pos = 5'(i);
-      end
-    end
-    return pos;
-  endfunction
+  // running maximum with the current position, for its leading one
+  logic [PowW-1:0] max_seen;
 
-  assign xs = e_q[pos_q] << eshift_q;
-  assign ww_ref = ww_q - (ww_q >> 4);
+  assign max_seen = pos_enabled ? max_q | pow_i[pos_q] : max_q;
+  assign xs       = e_q[pos_q] << eshift_q;
+  assign ww_ref   = ww_q - (ww_q >> 4);
   assign nsq_norm = MantW'((cmp_q << (7'(2 * MulW - 1) - cmp_lead_q)) >> (2 * MulW - MantW));
 
   // the normalized products compared in two halves
@@ -519,7 +419,7 @@ module tg_sup_fit
             pos_q   <= '0;
             npos_q  <= '0;
           end
-          lead_q <= lead_one(pos_enabled ? max_q | pow_i[pos_q] : max_q);
+          lead_q <= 6'(leading_one((2 * MulW)'(max_seen)));
         end
 
         FitNorm: begin
@@ -579,7 +479,7 @@ module tg_sup_fit
         // scale the pattern so that its largest value has its top bit set,
         // which keeps the score precise for weak patterns
         FitLead: begin
-          eshift_q <= 5'(XW - 1) - 5'(lead_x(emax_q));
+          eshift_q <= 5'(XW - 1) - 5'(leading_one((2 * MulW)'(emax_q)));
           pos_q    <= '0;
           state_q  <= FitSquare;
         end
@@ -677,7 +577,7 @@ module tg_sup_fit
           end else if (mready) begin
             mbusy_q    <= 1'b0;
             cmp_q      <= $unsigned(mp);
-            cmp_lead_q <= lead_p(mp);
+            cmp_lead_q <= leading_one(mp);
             state_q    <= FitNormSq;
           end
         end
@@ -701,7 +601,7 @@ module tg_sup_fit
           if (mready) begin
             mbusy_q    <= 1'b0;
             cmp_q      <= $unsigned(mp);
-            cmp_lead_q <= lead_p(mp);
+            cmp_lead_q <= leading_one(mp);
             state_q    <= FitCmpB;
           end
         end
@@ -710,7 +610,7 @@ module tg_sup_fit
           if (mready) begin
             mbusy_q      <= 1'b0;
             cmp_b_q      <= $unsigned(mp);
-            cmp_b_lead_q <= lead_p(mp);
+            cmp_b_lead_q <= leading_one(mp);
             state_q      <= FitCmpLead;
           end
         end
@@ -778,127 +678,48 @@ module tg_sup_fit
   // Measured power sum of squares, Q0.24
   // ===========================================================================
 
-  logic        [  ValW-1:0] wn_q;
-  logic                     wn_valid_q;
-  logic        [       1:0] wsq_valid_q;
-  // the product of two Q0.16 values stays below 2^32
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*ValW+1:0] wsq;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic norm_busy;
 
-  logic                     wn_write_q;
-  logic        [  PosW-1:0] wn_pos_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wn_write_q  <= 1'b0;
-      wn_valid_q  <= 1'b0;
-      wsq_valid_q <= '0;
-    end else begin
-      wn_write_q  <= state_q == FitNorm;
-      wn_valid_q  <= state_q == FitNorm && pos_enabled;
-      wsq_valid_q <= {wsq_valid_q[0], wn_valid_q};
-    end
-  end
-
-  // normalized powers, taken one cycle after their position
-  always_ff @(posedge clk_i) begin
-    wn_q     <= ValW'((pow_i[pos_q] << (6'(PowW - 1) - lead_q)) >> (PowW - ValW));
-    wn_pos_q <= pos_q;
-    if (state_q == FitMax) begin
-      w1_q <= '0;
-      ww_q <= '0;
-    end else begin
-      if (wn_valid_q) begin
-        w1_q <= w1_q + SumW'(wn_q);
-      end
-      if (wsq_valid_q[1]) begin
-        ww_q <= ww_q + SumW'(wsq[2*ValW-1:8]);
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NumPos; p++) begin : g_weight
-    always_ff @(posedge clk_i) begin
-      if (wn_write_q && wn_pos_q == PosW'(p)) begin
-        w_q[p] <= wn_q;
-      end
-    end
-  end
-
-  tg_mul #(
-      .AW    (ValW + 1),
-      .BW    (ValW + 1),
-      .Stages(2)
-  ) u_wsq (
-      .clk_i(clk_i),
-      .a_i  ({1'b0, wn_q}),
-      .b_i  ({1'b0, wn_q}),
-      .p_o  (wsq)
+  tg_sup_fit_norm #(
+      .NumPos(NumPos),
+      .PowW  (PowW),
+      .ValW  (ValW),
+      .SumW  (SumW),
+      .PosW  (PosW)
+  ) u_norm (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (state_q == FitMax),
+      .take_i   (state_q == FitNorm),
+      .enabled_i(pos_enabled),
+      .pos_i    (pos_q),
+      .pow_i    (pow_i[pos_q]),
+      .lead_i   (lead_q),
+      .w_o      (w_q),
+      .w1_o     (w1_q),
+      .ww_o     (ww_q),
+      .busy_o   (norm_busy)
   );
 
   // ===========================================================================
   // Implied step, minus the offset of the fitted line
   // ===========================================================================
 
-  // A fitted line has at most two tones, so the step is one sum or difference
-  // of their frequencies and then a negation, one stage each. The fit keeps
-  // its result for two cycles before done_o, which covers both stages.
-  localparam int unsigned StepW = ToneFreqW + 2;
-
-  logic        [        2:0] first_tone;
-  logic        [        2:0] second_tone;
-  logic                      have_first;
-  logic                      have_second;
-  logic        [NumTone-1:0] tone_used;
-  logic signed [  StepW-1:0] step_sum;
-  logic signed [  StepW-1:0] step_sum_q;
-  logic                      step_negate_q;
-  logic signed [  StepW-1:0] step_q;
-
-  for (genvar t = 0; t < NumTone; t++) begin : g_used
-    assign tone_used[t] = best_n_q[t] == 2'b01 || best_n_q[t] == 2'b11;
-  end
-
-  always_comb begin
-    first_tone  = '0;
-    second_tone = '0;
-    have_first  = 1'b0;
-    have_second = 1'b0;
-    for (int t = NumTone - 1; t >= 0; t--) begin
-      if (tone_used[t]) begin
-        second_tone = first_tone;
-        have_second = have_first;
-        first_tone  = 3'(t);
-        have_first  = 1'b1;
-      end
-    end
-  end
-
-  logic signed [StepW-1:0] first_freq;
-  logic signed [StepW-1:0] second_freq;
-
-  assign first_freq = have_first ? StepW'(tone_i.freq[first_tone]) : '0;
-  assign second_freq = have_second ? StepW'(tone_i.freq[second_tone]) : '0;
-
-  // +1 moves the NCO down by the tone, -1 up
-  assign step_sum = (best_n_q[first_tone] == best_n_q[second_tone] || !have_second) ?
-      first_freq + second_freq : first_freq - second_freq;
-
-  always_ff @(posedge clk_i) begin
-    step_sum_q    <= step_sum;
-    step_negate_q <= have_first && best_n_q[first_tone] == 2'b01;
-    step_q        <= step_negate_q ? -step_sum_q : step_sum_q;
-  end
-
-  assign step_o = FreqW'(step_q) <<< 13;
+  // The fit keeps its result for two cycles before done_o, which covers the
+  // two stages of the step.
+  tg_sup_fit_step u_step (
+      .clk_i (clk_i),
+      .n_i   (best_n_q),
+      .freq_i(tone_i.freq),
+      .step_o(step_o)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `TG_ASSERT(a_no_restart, !(start_i && state_q != FitIdle))
-  `TG_ASSERT(a_squares_settled, state_q != FitCarrierRef || wsq_valid_q == '0)
+  `TG_ASSERT(a_squares_settled, state_q != FitCarrierRef || !norm_busy)
   `TG_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule
