@@ -78,6 +78,28 @@ module tg_sup_sbt
 
   assign verdict = state_q == SbtFit && !abort && fit_done;
 
+  // A channel with no finished test since it entered TRACK goes first, so
+  // that a lock stepped onto another line is tested again without waiting
+  // for a test of every other channel.
+  logic [NumChan-1:0] tested_q;
+  logic [NumChan-1:0] untested;
+  logic [NumChan-1:0] wanted;
+
+  assign untested = eligible_i & ~tested_q;
+  assign wanted   = (untested != '0) ? untested : eligible_i;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_tested
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tested_q[c] <= 1'b0;
+      end else if (!eligible_i[c]) begin
+        tested_q[c] <= 1'b0;
+      end else if (verdict && chan_q == ChanW'(c)) begin
+        tested_q[c] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= SbtIdle;
@@ -92,7 +114,7 @@ module tg_sup_sbt
         SbtIdle: begin
           if (drained) begin
             next_q <= next_q + 1'b1;
-            if (eligible_i[next_q]) begin
+            if (wanted[next_q]) begin
               state_q  <= SbtRun;
               chan_q   <= next_q;
               tone_q   <= cfg_i[next_q].tone;
