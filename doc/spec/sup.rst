@@ -290,11 +290,27 @@ passed there.
 -------------------
 
 In PM, while a channel is in TRACK with at least one tone enabled, the sideband test checks that the
-loop holds the carrier. One test engine serves the channels in turn (round robin over the eligible
-channels). A test takes the channel-stream samples of its channel, correlates them at the positions
-0 and +-f_k for every enabled tone k (f_k = ``cfg.tone.freq[k]``), integrates coherently over blocks of
-2048 channel samples and adds the block powers over W = max(1, ``cfg.loop.sbt_window`` >> 5) blocks.
-The correlators use every channel sample of the channel.
+loop holds the carrier. One test engine serves the eligible channels in turn. A channel that has had
+no finished test since it entered TRACK is served ahead of the others, and the order is round robin
+among such channels as among the others. A test is finished when its fit has run to its end, whatever
+its verdict, and a discarded test does not count. The rule matters after a false-lock step. The channel
+then re-enters TRACK on the line the step reached, and in plain round robin it would wait for a test of
+every other tracking channel (up to three test windows) before its own, once for every further line
+that a wrong choice leads to.
+
+A test takes the channel-stream samples of its channel, correlates them at the positions 0 and +-f_k for
+every enabled tone k (f_k = ``cfg.tone.freq[k]``), integrates coherently over blocks of 2048 channel
+samples and adds the block powers over W = max(1, ``cfg.loop.sbt_window`` >> 5) blocks. The
+correlators use every channel sample of the channel. The fit reads the powers in the order given in the
+following table, where +f_k is the frequency +f_k in the channel stream (the line n + e_k).
+
+============ =====================
+Index        Position
+============ =====================
+0            0 (the locked line)
+1 + 2k       +f_k
+2 + 2k       -f_k
+============ =====================
 
 The measured powers w_p are compared with the expected pattern of every hypothesis h. A hypothesis is a
 lock on the line at offset o_h = sum n_k f_k from the carrier, with n = 0 (carrier), n = +-e_k (either
@@ -307,8 +323,9 @@ the Q3.13 index. With P positions, the fit score is
     S_h = (P sum_p w_p E_hp - sum_p w_p sum_p E_hp)^2 / (P sum_p E_hp^2 - (sum_p E_hp)^2),
 
 taken only when the bracket in the numerator is positive. This is the squared correlation of the
-centred patterns, so a common noise floor and the unknown scale drop out. The measured powers are scaled
-by one power of two so that the largest has its top bit set, and so is each pattern. The squared
+centred patterns, so a common noise floor and the unknown scale drop out. The measured powers of the
+enabled positions are scaled by one power of two so that the largest has its top bit set, and so is each
+pattern. Powers at the positions of disabled tones take no part in the fit. The squared
 numerator is kept as a mantissa and exponent, and the comparison is made by cross-multiplication, so no
 division is formed. The hypothesis with the highest score is the fit. A test in which no hypothesis has
 a positive numerator gives no verdict. The fit takes at most 40,000 cycles after the last block.
@@ -330,7 +347,11 @@ the same power at every position, which moves the measured powers towards the fl
 At a peak index near 1.8 rad J_0 and J_2 are nearly equal, so two hypotheses that differ only in the
 sign of one tone give similar patterns, and the positions +-f_k of that tone read swapped powers. A
 wrong choice among them steps the NCO onto another line, which need not be in the hypothesis set (the
-2f_k line, when +f_j +f_k is read as +f_j -f_k), and later tests must bring it to the carrier.
+2f_k line, when +f_j +f_k is read as +f_j -f_k), and later tests must bring it to the carrier. The
+choice rests on the two positions of that tone, whose expected powers differ by only 0.9 dB (J_0^2 against
+J_2^2 at 1.8 rad), so in a short test at moderate C/N0 the noise of the test decides it in a fair share
+of tests. A test that spans a change of the locked line adds the patterns of both lines, which moves the
+measured powers further towards the wrong sign.
 
 If the fit is not the carrier, the lock is false. The supervisor raises EvFalseLock with the
 hypothesis code as its argument, counts it, steps the NCO by -o_h (``cmd.step``, step_freq = -sum n_k
