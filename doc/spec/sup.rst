@@ -350,8 +350,8 @@ wrong choice among them steps the NCO onto another line, which need not be in th
 2f_k line, when +f_j +f_k is read as +f_j -f_k), and later tests must bring it to the carrier. The
 choice rests on the two positions of that tone, whose expected powers differ by only 0.9 dB (J_0^2 against
 J_2^2 at 1.8 rad), so in a short test at moderate C/N0 the noise of the test decides it in a fair share
-of tests. A test that spans a change of the locked line adds the patterns of both lines, which moves the
-measured powers further towards the wrong sign.
+of tests. A test that spans a change of the locked line adds the patterns of both lines, which can bring the
+two powers of that tone closer together.
 
 If the fit is not the carrier, the lock is false. The supervisor raises EvFalseLock with the
 hypothesis code as its argument, counts it, steps the NCO by -o_h (``cmd.step``, step_freq = -sum n_k
