@@ -354,6 +354,9 @@ Offset   Register     Fields
 The frequency integrator is signed, in NCO LSB units Q40.8. FREQ_HI therefore returns bits [47:32]
 in [15:0] with [31:16] zero.
 
+FREQ_LOCK and PHASE_LOCK are the frequency-lock and phase-lock indicators of the carrier loop in
+PULL_IN, TRACK and COAST. In IDLE and SEARCH both read 0, whatever the indicators hold.
+
 5 Commits
 =========
 
@@ -429,6 +432,9 @@ sequence numbers seen at the output skip exactly the records counted in OUT_OVER
 A measurement record is produced by the measurement unit once per enabled channel per epoch. Its
 payload format and its header INFO are given in section 3.8 of the specification. Its length is at
 most 32 words. The output passes the header unchanged and inserts the sequence word after it.
+
+The frequency-lock and phase-lock bits of word 9 follow the rule of 4.6 for the supervisor state in
+the same word, so they are 0 in every record whose state is IDLE or SEARCH.
 
 6.3 Soft-Symbol Record
 ----------------------

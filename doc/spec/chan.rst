@@ -460,7 +460,40 @@ FIR, even sample to cs_o                   9
 Total, L_CS - L_F                          28
 =========================================  ======
 
-3.2.10 Verification Notes
+3.2.10 Signal Levels
+--------------------
+
+For noise the channel stream lies 9.4 dB below the half-band output, and a
+carrier in the passband keeps its amplitude. The following table gives the
+levels for the input of 3.1.11 (reset AGC target of -12 dBFS at the ADC,
+``make chan-levels``), with the carrier at the channel nominal. The rms is
+per part in LSB, first at 35 and then at 60 dB-Hz, and the headroom is taken
+at 60 dB-Hz. For x^2 and x^4 the carrier column gives the line that the
+unmodulated carrier alone produces. The rounding noise, from the ADC to the
+point given, is the difference from the same chain without rounding, against
+the input noise at 35 dB-Hz.
+
+======================  ==========  =============  ========  =============  ===========
+Point                   Full scale  rms            Headroom  Carrier        Noise over
+                                    35 / 60 dB-Hz            35 / 60 dB-Hz  rounding
+======================  ==========  =============  ========  =============  ===========
+Channel stream, cs_o    32768       1320 / 1435    27.2 dB   48.5 / 843     70.0 dB
+Acquisition, x          32768       510 / 780      32.5 dB   48.5 / 843     61.9 dB
+Acquisition, x^2        32768       305 / 383      38.6 dB   1.0 / 173      57.3 dB
+Acquisition, x^4        32768       52.9 / 71.4    53.2 dB   0.0 / 1.4      42.2 dB
+Loop branch, loop_o     131072      606 / 2457     34.5 dB   192 / 3372     64.8 dB
+======================  ==========  =============  ========  =============  ===========
+
+A noise-dominated channel stream therefore sits at -24.9 dBFS rms at the reset
+target, 3 dB below the level for which the power-law scaling of 3.2.6 was
+chosen. Nothing saturates at either C/N0. A lower AGC target moves the x and
+loop levels down by the same number of dB, x^2 by twice and x^4 by four
+times as much. At -18 dBFS the acquisition branch carries 256 LSB rms with x,
+with the rounding 55.9 dB below the noise, but x^4 carries only 3.4 LSB rms,
+with the rounding 18.5 dB below it. A receiver that acquires QPSK with x^4
+should therefore keep the reset target.
+
+3.2.11 Verification Notes
 -------------------------
 
 The branch section is bit-exact against the equations above, given its cs_i. The wideband

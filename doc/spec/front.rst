@@ -253,3 +253,31 @@ clip_bursts       0                           counts from sample 0
 
 The AGC block, the loop pipeline, the clip counters and the decimator phase all
 restart with reset, so a reset in mid-traffic behaves like the first one.
+
+3.1.11 Signal Levels
+--------------------
+
+The AGC holds the total power at the ADC at ``agc_target``. Below 60 dB-Hz the
+input is dominated by noise, so the noise level at every point is set by the
+target alone and the carrier lies far below it. The following table gives the
+levels at the reset target of -12 dBFS for one unmodulated carrier at 35 and
+at 60 dB-Hz in Gaussian noise (``make chan-levels``, reference model, 2^21
+ADC samples). The rms is per part in LSB, and the headroom is that of full
+scale above it. The rounding noise is the difference between the integer
+datapath and the same filters without rounding, and it is given against the
+input noise at the same point.
+
+================  ==========  ==========  ==========  ============  ============  ===========
+Point             Full scale  rms         Headroom    Carrier       Carrier       Noise over
+                                                      35 dB-Hz      60 dB-Hz      rounding
+================  ==========  ==========  ==========  ============  ============  ===========
+ADC, x[n]         8192        2056        12.0 dB     24.0          421           77.1 dB
+Half-band, bb_o   32768       3902        18.5 dB     49.2          844           76.5 dB
+================  ==========  ==========  ==========  ============  ============  ===========
+
+At -12 dBFS full scale lies 4.0 standard deviations above the noise. About
+6,200 samples per second clip, and the clipping error lies 52 dB below the
+noise. A target of -18 dBFS moves every level 6 dB down and puts full scale
+7.9 standard deviations above the noise, where no sample of the run clips,
+and the noise then lies 71.1 dB above the ADC rounding. The carrier amplitude
+at the half-band output is twice the ADC amplitude at both targets.

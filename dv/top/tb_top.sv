@@ -46,6 +46,7 @@ module tb_top;
   localparam real NoiseRms = 0.1;  // before the VGAs
   localparam real DdsRef = 400.0e6;
   localparam logic [31:0] AcqCtrlWeak = 32'h0002_057D;  // 1405 bins, four frames per look
+  localparam real Uc1LockMs = 400.0;
 
   // ===========================================================================
   // Clock, reset and design
@@ -276,6 +277,14 @@ module tb_top;
     master.read_check(set_addr(ActiveBase, chan, SetMode), mode);
   endtask
 
+  // The lock bits are low in IDLE and SEARCH, in the channel status and in
+  // the records alike.
+  function automatic void check_lock_bits(logic [2:0] state, logic freq_lock, logic phase_lock,
+                                          string where);
+    tb_check(!(state inside {SupIdle, SupSearch}) || !(freq_lock || phase_lock), $sformatf(
+             "%s: lock bits %0d%0d in supervisor state %0d", where, freq_lock, phase_lock, state));
+  endfunction
+
   // Polls the channel states until every channel of mask is in TRACK with
   // phase lock, and gives the bench cycle of the poll that saw it.
   task automatic wait_locked(logic [NumChan-1:0] mask, longint limit, output longint locked_at);
@@ -291,6 +300,7 @@ module tb_top;
       for (int c = 0; c < NumChan; c++) begin
         if (mask[c]) begin
           master.read(set_addr(StatusBase, c, StaState), state);
+          check_lock_bits(state[2:0], state[12], state[13], $sformatf("channel %0d status", c));
           all &= state[2:0] == 3'd3 && state[13];
           states = {states, $sformatf(" %0d:%0d/%0d", c, state[2:0], state[6:4])};
         end
@@ -428,6 +438,7 @@ module tb_top;
     longint                 count_cycle;
     longint                 count_index;
     longint                 locked_at;
+    longint                 limit;
     tb_random               rng;
     logic     [NumChan-1:0] enabled;
     longint                 overrange_before;
@@ -584,6 +595,19 @@ module tb_top;
         master.write(set_addr(ShadowBase, 0, SetAcqCtrl), AcqCtrlWeak);
         start_all(4'b0001, start_cycle);
         master.read_check(set_addr(ActiveBase, 0, SetAcqCtrl), AcqCtrlWeak);
+
+        // the run ends at the lock limit, or a hold after the lock
+        limit = start_cycle + longint'(Uc1LockMs * 1.0e-3 * Fs);
+        wait_locked(4'b0001, limit < run_cycles ? limit : run_cycles, locked_at);
+        if (locked_at < 0) begin
+          tb_info($sformatf("uc1: no lock within %.0f ms", Uc1LockMs));
+          run_cycles = cycle;
+        end else begin
+          tb_info($sformatf(
+                  "uc1: locked %.1f ms after the start", real'(locked_at - start_cycle) / Fs * 1.0e3
+                  ));
+          run_cycles = cycle + longint'(tb_real_arg("hold_ms", 50.0) * 1.0e-3 * Fs);
+        end
       end
       default: begin
         configure_channel(0, Bw100);
@@ -670,6 +694,13 @@ module tb_top;
                          0.0);
       if (meas_records > 0) begin
         board.observe($sformatf("channel %0d measurement records", c), real'(meas_records));
+      end
+    end
+    foreach (sink.parser.done[k]) begin
+      if (sink.parser.done[k].header.rtype == RecMeas) begin
+        check_lock_bits(sink.parser.done[k].words[9][15:13], sink.parser.done[k].words[9][6],
+                        sink.parser.done[k].words[9][5], $sformatf(
+                        "record %0d of channel %0d", k, sink.parser.done[k].header.chan));
       end
     end
     board.expect_value("next sequence number", real'(sink.parser.done.size() + overflow), 0.0);

@@ -24,7 +24,8 @@ top_reset_ARGS    := +seed=3 +case=reset
 top_reset_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR
 top_reset_TIMEOUT := 900
 
-# one use case 1 trial from the ADC port, 450 ms, outside make test
+# one use case 1 trial from the ADC port, ended 50 ms after the lock or at the
+# 400 ms limit, outside make test
 .PHONY: top-uc1
 top-uc1: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_uc1 && mkdir -p $(BUILD)/tests/top_uc1
@@ -121,3 +122,9 @@ $(addprefix top-,$(TOP_LIVE_RUNS)): top-%: $(BUILD)/trial/top/stamp
 	$(BUILD)/trial/top/Vtb +verilator+rand+reset+2 +test_dir=$(CURDIR)/$(BUILD)/tests/top_$* \
 	  +seed=41 +case=$* +hold_ms=300 $(if $(filter range,$*),+cn0_db=66) | tee $(BUILD)/tests/top_$*/log
 	$(TOPCASES) $* --dir $(BUILD)/tests/top_$*
+
+# signal levels from the ADC port to the branches at 35 and 60 dB-Hz, from the
+# front and channel models, at the reset AGC target and 6 dB below it
+.PHONY: chan-levels
+chan-levels:
+	$(PYTHON) -m tgmodel.chan levels --target -12 -18 --cn0 35 60

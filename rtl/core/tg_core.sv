@@ -44,6 +44,7 @@ module tg_core
   acq_result_t                       acq_result;
   loop_cmd_t     [NumChan-1:0]       loop_cmd;
   loop_status_t  [NumChan-1:0]       loop_status;
+  loop_status_t  [NumChan-1:0]       loop_report;
   sup_state_e    [NumChan-1:0]       sup_state;
   logic          [NumChan-1:0][15:0] slips;
   logic          [NumChan-1:0][15:0] false_locks;
@@ -143,7 +144,7 @@ module tg_core
       .pps_i              (pps_i),
       .cfg_i              (meas_cfg_i),
       .chan_cfg_i         (cfg_i),
-      .loop_i             (loop_status),
+      .loop_i             (loop_report),
       .state_i            (sup_state),
       .rng_i              (rng_result),
       .snr_i              (snr),
@@ -164,9 +165,24 @@ module tg_core
   // Status
   // ===========================================================================
 
+  // The lock indicators of tg_cloop run in every loop mode, so they can read
+  // locked while the NCO is held in SEARCH. The lock bits are therefore
+  // passed on only in PULL_IN, TRACK and COAST.
+  for (genvar c = 0; c < NumChan; c++) begin : g_report
+    logic loop_runs;
+
+    assign loop_runs = sup_state[c] inside {SupPullIn, SupTrack, SupCoast};
+
+    always_comb begin
+      loop_report[c]            = loop_status[c];
+      loop_report[c].freq_lock  = loop_status[c].freq_lock && loop_runs;
+      loop_report[c].phase_lock = loop_status[c].phase_lock && loop_runs;
+    end
+  end
+
   for (genvar c = 0; c < NumChan; c++) begin : g_status
     assign chan_status_o[c].state       = sup_state[c];
-    assign chan_status_o[c].loop        = loop_status[c];
+    assign chan_status_o[c].loop        = loop_report[c];
     assign chan_status_o[c].slips       = slips[c];
     assign chan_status_o[c].false_locks = false_locks[c];
     assign chan_status_o[c].looks       = looks[c];

@@ -378,6 +378,98 @@ def _distinct(schedule):
     return out
 
 
+# =============================================================================
+# Signal levels from the ADC port
+# =============================================================================
+
+LEVEL_STAGES = ("adc", "bb", "cs", "acq", "acq_x2", "acq_x4", "loop")
+LEVEL_FULL_SCALE = {"adc": 8192, "bb": 32768, "cs": 32768, "acq": 32768, "acq_x2": 32768,
+                    "acq_x4": 32768, "loop": 1 << 17}
+LEVEL_SKIP = {"adc": 4096, "bb": 2048, "cs": 256, "acq": 64, "acq_x2": 64, "acq_x4": 64,
+              "loop": 8}
+
+
+def _float_stages(x, centres, word):
+    """The same chain without rounding, on the clipped but unrounded input."""
+    from tgmodel import front
+    n = np.arange(len(x))
+    y_re = np.where(n % 4 == 0, x, np.where(n % 4 == 2, -x, 0.0))
+    y_im = np.where(n % 4 == 1, -x, np.where(n % 4 == 3, x, 0.0))
+    q = np.zeros(len(centres))
+    for i, c in enumerate(front.HALFBAND_ODD):
+        q += c * (y_im[centres - (2 * i + 1)] + y_im[centres + (2 * i + 1)])
+    bb = 2 * y_re[centres] + 1j * q / 2.0 ** 16
+    acc = np.arange(len(centres), dtype=np.int64) * word
+    m = bb * np.exp(-2j * np.pi * (acc % (1 << 40)) / 2.0 ** 40)
+    v = np.convolve(m, np.array(CIC_TAPS) / 256.0)[:len(m)][::4]
+    cs = np.convolve(v, np.array(FIR_TAPS) / 2.0 ** 17)[:len(v)][::2]
+    out = {"bb": bb, "cs": cs}
+    for name, gain, power in (("acq", 1.0, 1), ("acq_x2", 8.0, 2), ("acq_x4", 128.0, 4)):
+        z = (cs / 32768.0) ** power * gain * 32768.0
+        for taps in HB_STAGES:
+            z = np.convolve(z, np.array(taps) / 2.0 ** 17)[:len(z)][::2]
+        out[name] = z
+    out["loop"] = np.convolve(cs, np.array(LOOP_TAPS) / 1024.0)[:len(cs)][::64]
+    return out
+
+
+def level_chain(x):
+    """Bit-exact and unrounded outputs of every stage for ADC input x (codes, real)."""
+    from tgmodel import front
+    clipped = np.clip(x, -8192, 8191)
+    codes = np.floor(clipped + 0.5).astype(np.int64)
+    centres, re, im = front.baseband(codes)
+    word = nco_word(NOMINAL_LEVEL_HZ)
+    acc = np.arange(len(centres), dtype=np.int64) * word
+    m_re, m_im = mix(np.column_stack([re, im]), acc)
+    cs_re, cs_im = channel_filter(m_re, m_im)
+    exact = {"adc": codes.astype(float), "bb": re + 1j * im, "cs": cs_re + 1j * cs_im}
+    for name, law in (("acq", POWER_X1), ("acq_x2", POWER_X2), ("acq_x4", POWER_X4)):
+        a_re, a_im = acq_branch(*power_law(cs_re, cs_im, law))
+        exact[name] = a_re + 1j * a_im
+    l_re, l_im = loop_branch(cs_re, cs_im)
+    exact["loop"] = (l_re + 1j * l_im)[::64]
+    unrounded = {"adc": clipped, **_float_stages(clipped, centres, word)}
+    return exact, unrounded, clipped - x
+
+
+NOMINAL_LEVEL_HZ = -1.5e6
+
+
+def levels(total_dbfs, cn0_db, count=1 << 21, seed=1):
+    """Level, carrier amplitude and rounding noise against the input noise at
+    every stage. The input is Gaussian noise and one unmodulated carrier at
+    the channel nominal, with their total power at total_dbfs at the ADC.
+    """
+    rng = np.random.default_rng(seed)
+    total = 2.0 ** 26 * 10.0 ** (total_dbfs / 10.0)
+    ratio = 10.0 ** (cn0_db / 10.0) / (dsp.FS / 2.0)
+    noise_rms = np.sqrt(total / (1.0 + ratio))
+    amplitude = np.sqrt(2.0 * ratio) * noise_rms
+    n = np.arange(count)
+    carrier = amplitude * np.cos(2 * np.pi * (dsp.IF_CENTRE - NOMINAL_LEVEL_HZ) * n / dsp.FS)
+    noise = noise_rms * rng.standard_normal(count)
+    noisy, noisy_ref, clip = level_chain(carrier + noise)
+    tone, tone_ref, _ = level_chain(carrier)
+    rows = {}
+    for stage in LEVEL_STAGES:
+        k = LEVEL_SKIP[stage]
+        total_v = noisy[stage][k:]
+        error = (noisy[stage] - noisy_ref[stage])[k:]
+        part_rms = np.sqrt(np.mean(np.abs(total_v) ** 2) / (1 if stage == "adc" else 2))
+        rows[stage] = {
+            "rms": part_rms,
+            "headroom_db": 20 * np.log10(LEVEL_FULL_SCALE[stage] / part_rms),
+            "carrier": np.max(np.abs(tone[stage][k:])),
+            "quant_db": 10 * np.log10(np.mean(np.abs((noisy_ref[stage] - tone_ref[stage])[k:]) ** 2)
+                                      / np.mean(np.abs(error) ** 2)),
+        }
+    rows["adc"]["clip_rate"] = np.mean(clip != 0) * dsp.FS
+    rows["adc"]["clip_db"] = 10 * np.log10(np.mean(clip ** 2) / noise_rms ** 2) if np.any(clip) \
+        else None
+    return rows
+
+
 CASES = {"filter": (case_filter, 2 * FILTER_SEGMENT * len(FILTER_OFFSETS) + 64),
          "mix": (case_mix, 96000), "nco": (case_nco, 120000), "branch": (case_branch, 200000),
          "reset": (case_reset, 60000)}
@@ -652,9 +744,24 @@ def main():
     vec.add_argument("--seed", type=int, default=1)
     chk = sub.add_parser("check")
     chk.add_argument("--dir", required=True)
+    lev = sub.add_parser("levels")
+    lev.add_argument("--target", type=float, nargs="+", default=[-12.0], help="dBFS")
+    lev.add_argument("--cn0", type=float, nargs="+", default=[35.0, 60.0], help="dB-Hz")
     opts = parser.parse_args()
     if opts.command == "vectors":
         write_case(opts.case, opts.out, opts.seed)
+    elif opts.command == "levels":
+        for target in opts.target:
+            for cn0 in opts.cn0:
+                rows = levels(target, cn0)
+                clip_db = rows["adc"]["clip_db"]
+                print(f"{target:.1f} dBFS, {cn0:.1f} dB-Hz, ADC clipping "
+                      f"{rows['adc']['clip_rate']:.0f} samples/s, clipping error "
+                      + ("none" if clip_db is None else f"{clip_db:.1f} dB against the noise"))
+                for stage in LEVEL_STAGES:
+                    r = rows[stage]
+                    print(f"  {stage:7s} rms {r['rms']:8.1f}  headroom {r['headroom_db']:5.1f} dB"
+                          f"  carrier {r['carrier']:8.1f}  noise over rounding {r['quant_db']:5.1f} dB")
     else:
         dsp.exit_with(check_case(opts.dir))
 
