@@ -63,6 +63,8 @@ endtask
 task automatic expect_state(int chan, sup_state_e state, loop_mode_e mode, bit locked, string when);
   logic [31:0] value;
   master.read(set_addr(StatusBase, chan, StaState), value);
+  check_lock_bits(value[2:0], value[12], value[13], $sformatf("%s: channel %0d status", when, chan
+                  ));
   tb_check(value[2:0] == state && value[6:4] == mode && (!locked || value[13]), $sformatf(
            "%s: channel %0d STATE 0x%08h, expected state %0d, loop mode %0d%s",
            when,
@@ -80,6 +82,7 @@ task automatic wait_state(int chan, sup_state_e state, bit locked, longint limit
   seen_at = -1;
   while (cycle < limit) begin
     master.read(set_addr(StatusBase, chan, StaState), value);
+    check_lock_bits(value[2:0], value[12], value[13], $sformatf("channel %0d status", chan));
     if (value[2:0] == state && (!locked || value[13])) begin
       seen_at = cycle;
       return;
