@@ -598,9 +598,11 @@ module tb_top;
 
         // the run ends at the lock limit, or a hold after the lock
         limit = start_cycle + longint'(Uc1LockMs * 1.0e-3 * Fs);
-        wait_locked(4'b0001, limit < run_cycles ? limit : run_cycles, locked_at);
+        if (limit > run_cycles) limit = run_cycles;
+        wait_locked(4'b0001, limit, locked_at);
         if (locked_at < 0) begin
-          tb_info($sformatf("uc1: no lock within %.0f ms", Uc1LockMs));
+          tb_info($sformatf("uc1: no lock within %.0f ms", real'(limit - start_cycle) / Fs * 1.0e3
+                  ));
           run_cycles = cycle;
         end else begin
           tb_info($sformatf(
