@@ -709,7 +709,8 @@ top_reset     make test  as top_smoke at -52 kHz and -3 kHz/s, with a 3-cycle re
                          on their own, with their sequence from 0
 top-uc1       make       one use case 1 trial from the ADC port: 38 dB-Hz, Doppler within
               target     +-246 kHz moving inwards at 10 kHz/s, 1.0 rad tone, four frames
-                         per look, 450 ms, lock sustained from within 400 ms
+                         per look, ended 50 ms after the lock or at the 400 ms limit,
+                         lock sustained from within 400 ms
 top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 60 dB-Hz, a 1 MHz tone
                          enabled by a commit once locked; mean delay from the ADC input to
                          the reported tone phase within 2 ns of 52 cycles

@@ -182,8 +182,8 @@ Word Bits    Field
 9    15:13   supervisor state (``sup_state_e``)
 9    12:10   loop mode (``loop_mode_e``)
 9    9:7     applied loop bandwidth (``loop_bw_e``)
-9    6       frequency lock
-9    5       phase lock
+9    6       frequency lock (0 in IDLE and SEARCH)
+9    5       phase lock (0 in IDLE and SEARCH)
 9    4:0     tone present, bit k for tone k
 10   31:16   lock metric (signed Q1.14)
 10   15:0    phase variance (rad^2 Q4.12)

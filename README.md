@@ -56,15 +56,18 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 | `make run-test T=name` | one test |
 | `make formal` | SymbiYosys proofs (acquisition queue bound, supervisor TRACK exit, sideband test engine) |
 | `make coverage` | line, branch and cover-point coverage of the last `make test`, merged with verilator_coverage and lcov |
-| `make mutants` | the planted-fault table `dv/mutants.tsv`, each fault applied to a copy |
+| `make mutants` | the planted-fault table `dv/mutants.tsv`, each fault applied to a copy and run against its test or equivalence proof, with the counts of every outcome |
 | `make trials-uc1 N=100`, `trials-rms`, `trials-hold35`, `trials-gain`, `trials-fade`, `trials-narrow`, `trials-uc2`, `trials-falselock`, `trials-slip` | PM trials on the back-end bench, outside `make test` |
 | `make backend-dds`, `backend-tonedev`, `backend-ambig`, `backend-edge`, `backend-sweep`, `backend-index14` | single PM back-end runs, outside `make test` |
 | `make trials-sc-line45`, `trials-sc-template`, `trials-sc-ratio`, `trials-sc-ber`, `trials-sc-fll`, `trials-sc-step`, `trials-sc-hold`, `trials-sc-commit` | suppressed-carrier back-end runs, outside `make test` |
 | `make top-uc1`, `top-delay`, `top-uc5`, `top-uc5-imbalance`, `top-commits`, `top-corners`, `top-range`, `top-bpsk` | top-level runs from the ADC port, outside `make test` |
-| `make synth UNIT=<unit>`, `make pnr UNIT=<unit>` | OpenROAD flow for one unit |
+| `make cloop-gain`, `make sb-model`, `make chan-levels` | tg_cloop discriminator gain with the loop open, the reference model's study of the sideband test, the signal levels from the ADC to the loop branch, outside `make test` |
+| `make synth UNIT=<unit>`, `make place UNIT=<unit>`, `make pnr UNIT=<unit>` | OpenROAD flow for one unit, to synthesis, to detailed placement with timing at both corners, or to the routed layout |
 | `make gls UNIT=tg_front` | synthesized netlist of tg_front in Icarus Verilog, started from X |
 
-`make ci` runs lint, elab, test, coverage, formal and mutants. The tools used are Verilator 5.052 with verilator_coverage, lcov,
+`make ci` runs lint and elab, then every test, every planted-fault row and the
+proofs in one pool of jobs started longest first, then the test summary,
+coverage, the proof status and the planted-fault counts. The tools used are Verilator 5.052 with verilator_coverage, lcov,
 slang, Verible, Yosys with read_slang, SymbiYosys, Python 3.11 with NumPy and
 SciPy. `.ci/run` installs lcov and the Python packages. The cases behind every target
 are described in `doc/verification.rst`.
@@ -99,10 +102,17 @@ are listed under known issues with the target that measures them.
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN, 60 dB-Hz | flagged and back on the carrier within 1 s | 3 of 4: codes 1, 2 and 17 flagged 15, 88 and 80 ms after the force, TRACK on the carrier 44, 121 and 137 ms after it; the +f1+f2 force in TRACK flagged with codes 17, 3 and 4, alternating between 2f2 and +f2, off the carrier when the 450 ms limit ends the run 305 ms after the force (undecided, miss) | `make run-test T=backend_falselock` |
+| Forced false lock on a first sideband and on ±f1±f2, in TRACK and PULL_IN, 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 4 of 4; the +f1+f2 force in TRACK is flagged 17, then reaches the carrier through the 2f2 and +f2 lines, in TRACK on the carrier 230 ms after the force, the others 30 to 121 ms | `make test` (backend_falselock) |
+| tg_sup_fit against the specified fit: carrier, first-sideband and ±f_j±f_k patterns, one tone at 0.8, 1.0 and 1.4 rad, two tones at 1.8 rad, noisy and extreme words | every verdict, code and step within the fit's bound, fit within 40,000 cycles | pass on 86, 400, 160 and 100 cases | `make test` (sup_fit_patterns, sup_fit_noise, sup_fit_scale, sup_fit_unused) |
+| tg_sup_sbt powers of the backend_falselock case (+f1+f2, 1.8 rad), noiseless and at 60 dB-Hz, four channels in turn | powers within 0.1 dB of the model, flags as the specified fit | within 0.001 dB, every flag of channel 2 code 16 | `make test` (sup_sbt_falselock, sup_sbt_falselock_noise, sup_sbt_rotate) |
+| tg_cloop narrowing steps and FLL discriminators against the loop model | step times as specified, FLL output within 0.4 % + 4 LSB | every step on time, FLL within 0.23 % | `make test` (cloop_narrow, cloop_narrow_first, cloop_fll) |
+| Discriminator gain with the loop open, 35, 38 and 60 dB-Hz, against the model | within 10 % across C/N0, 1-sigma error under 3 % | PLL 0.987, 0.991, 0.999; FLL_NARROW 1.065, 1.034, 1.000; COSTAS BPSK 1.005, 1.004, 0.998; FLL_WIDE 0.987 and 1.000 at 38 and 60 dB-Hz (0.824 at 35 dB-Hz, below its specified range) | `make cloop-gain` (COSTAS rows by its COSTAS runs alone) |
+| Extended sideband test in the reference model, use case 2 tone sets at 45, 55 and 60 dB-Hz, 25 ms per position, margin 1/2 | false locks cleared within two tests in 98 %, a carrier lock moved in well under 1 % of tests | every line cleared within two tests, no carrier lock moved in 25,000 tests per case; the present test in the same model clears two-tone locks within two tests in 50 % at 55 dB-Hz and moves a carrier lock in 19.7 % at 45 dB-Hz | `make sb-model SB_TRIALS=5000 SB_ARGS=--lines` |
 | Forced false lock at 45 and 55 dB-Hz | 98 % flagged and cleared within 1 s | 2 of 2, cleared 70 and 140 ms after the force | `make trials-falselock N=2` |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 2 of 2 finished on this release's RTL, at 260 and 300 ms (seeds 1000 and 1001; 1002 and 1003 stopped unfinished); 4 of 4 on the RTL before the restructures, at 220, 310, 360 and 380 ms | `make trials-uc1 N=4` |
-| Use case 1 from the ADC port, 38 dB-Hz, +208.5 kHz, -10 kHz/s, 1.0 rad tone, four frames per look | phase lock within 400 ms | no lock, in SEARCH to the end of the 450 ms run (miss) | `make top-uc1` |
+| Use case 1 from the ADC port, 38 dB-Hz, +208.5 kHz, -10 kHz/s, 1.0 rad tone, four frames per look | phase lock within 400 ms | no lock, in SEARCH to the 400 ms limit (miss); the back-end bench given the same carrier does not detect it either | `make top-uc1` |
+| Signal levels from the ADC to the acquisition and loop branches, top bench against the model, 38 dB-Hz | within the model's figures | within about 3 % at every stage (probe run, not a registered test) | `make chan-levels` |
+| Lock bits of the status and records in IDLE and SEARCH | 0 | 0 in every status poll and record of the top tests | `make test` (top_delay, top_index14, top_range) |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
 | One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
@@ -135,11 +145,12 @@ are listed under known issues with the target that measures them.
 | Sideband test engine takes no sample while its tone steps run, and nothing of a discarded test reaches the next | for every input the stream timing allows | proved, k-induction depth 20 | `make formal` (sup_sbt) |
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
+| tg_front placement, ideal clocks, before hold repair | no negative setup slack at 10.714 ns | 14,551 cells, setup +1.424 ns slow and +4.492 ns fast, hold -0.081 ns slow and -0.322 ns fast | `make place UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -9.77, tg_sup -45.8, tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.5 % of lines, 91.1 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
-| Planted faults | every fault killed | 21 of 30 killed, M9 proven equivalent | `make mutants`, `make run-test` per fault |
+| Planted faults | every fault killed or proven equivalent, at most two waived | see the release run under known issues | `make mutants` |
 
 The DDS trials, and the use case 1 trials apart from seeds 1000 and 1001,
 ran on the RTL before the tg_cloop, tg_sup and tg_acq restructures and the pair-line erasure of this release, and
@@ -236,37 +247,57 @@ reported without failing `make test` or `make mutants`.
   average over 256 updates per position, so after a slip of the I count the
   offset follows with a time constant of 256 x 2^n I symbols (2 s at
   1 ksym/s and a ratio of 8), which has not been measured.
-- backend_falselock: the +f1+f2 force in TRACK on channel 2 (tones of 100
-  and 30 kHz at 1.8 rad, 60 dB-Hz) is flagged with code 17 (+f1-f2), which
-  steps the NCO onto the 2f2 line. The next test chooses the upper sideband
-  of the 30 kHz tone (code 3) and steps to +f2, and the test after it the
-  lower sideband (code 4), which steps back to 2f2. The NCO alternates
-  between the two lines and is off the carrier when the 450 ms limit ends
-  the run, 305 ms after the force, so the 1 s limit of use case 2 is
-  undecided there. Both wrong choices flip the sign of the 30 kHz tone,
-  whose positions ±f2 read swapped powers when J_0 and J_2 are close. A
-  fit written from the specification outside the repository (Python, not
-  a make target) picks 16 on +f1+f2 and 3 on +f2 without noise, and with
-  noise and leakage between lines picks the mirror on +f2 in about 13 % of
-  25 ms tests at 60 dB-Hz, so the repeated code 4 is not explained by
-  noise. The four observed codes match a ±f2 power imbalance of at least
-  0.85 dB at the fit's input, which has not been located. The same fit
-  shows the specified test barely separating the two sidebands of such a
-  tone (the mirror scores 0.9987 of the true line on +f2), choosing the
-  mirror in about half the tests at 45 dB-Hz, and calling a 2f2 lock a
-  carrier lock in 15 to 22 % of tests at 60 dB-Hz. Positions at ±2f_k
-  (J_1 against J_3) with hypotheses for the 2f_k lines separate every case
-  above at 60 dB-Hz in that computation. The other three forces were flagged and
-  back in TRACK on the carrier 44 to 137 ms after the force. The check now
-  follows the requirement (flagged with any code other than the carrier's
-  and cleared within 1 s) instead of asking for the forced line's code. Use
-  case 2 with two tones has not been rerun. Planted faults M22, M23 and M38
-  in the sideband fit wait on this test.
+- At a peak index near 1.8 rad the sideband test's choice of a tone's sign
+  rests on 0.9 dB between J_0² and J_2², so at 60 dB-Hz with 25 ms tests
+  the noise of the test decides it in some tests. In backend_falselock
+  (seed 1, tones of 100 and 30 kHz) the +f1+f2 force in TRACK is flagged
+  17 (+f1-f2), then reaches the carrier through the 2f2 and +f2 lines, and
+  is in TRACK on the carrier 230 ms after the force. The powers of
+  tg_sup_sbt and the fit of tg_sup_fit match the specification within
+  0.001 dB on this case (sup_sbt_falselock), and a noise-free back-end run
+  steps straight to the carrier, so no power imbalance lies behind it. In
+  a model of the present fit at 60 dB-Hz a test spanning the force reads
+  17 in 2.9 % of 1000 draws and a +f2 lock reads -f2 in 11 %. The test now
+  serves a channel that has not finished a test since it entered TRACK
+  before the others, so a wrong step is followed by the next test of that
+  channel at once. Only seed 1 has been run. Other seeds can take longer
+  paths, and use case 2 with two tones (`trials-falselock`, `trials-uc2`)
+  has not been rerun.
+- The extended sideband test of the tg_sup specification (positions at 0,
+  ±f_k, ±2f_k and ±f_j±f_k, a floor from line-free positions, a
+  least-squares fit with a margin of 1/2, 25 ms per position) is specified
+  and modelled (`make sb-model`) but not built in RTL. The RTL runs the
+  present test, which in the model clears two-tone false locks within two
+  tests in only 50 % of cases at 55 dB-Hz, keeps a 2f lock as a carrier
+  lock in up to 37 % of tests, and moves a carrier lock in 20 % of tests at
+  45 dB-Hz. The PM acquisition test on the same positions (DR24), the
+  exclusions of DR25 and DR26 and the generation count of DR27 are not
+  built either. Under the extended test, tones at 1.8 rad in a
+  small-integer frequency ratio (100 kHz with 50, 33.3 or 20 kHz) and one
+  tone above 1 MHz keep no verdict, so such channels have no false-lock
+  protection. The model leaves out loop phase noise, fixed-point widths,
+  tone Doppler and level changes during a test. The extended test needs up
+  to 29 correlators against the 11 of the present engine.
+- sup_sbt_discard fails: its minimum of fit starts (9 in the run) was
+  derived for plain round robin. With the test order that serves untested
+  channels first, the random TRACK exits of channels 2 and 3 leave 8 fits
+  in the run, and the minimum has not been rederived from that order. Every
+  power, code, step and discard check of the case passes.
 - A sideband test discarded while its steps, power writes or fit are
-  still running now holds the next test off until they end. No simulation
-  test reaches that path, and only the proof `make formal` (sup_sbt)
-  covers it. The tg_sup synthesis figures in doc/physical.rst were taken
-  before this change.
+  still running holds the next test off until they end. The proof `make
+  formal` (sup_sbt) covers it, and sup_sbt_discard makes channels leave
+  TRACK during tests and fits, but whether that case reaches every part of
+  the drain has not been checked. The tg_sup synthesis figures in
+  doc/physical.rst were taken before the drain, the test order and the
+  module split.
+- The back-end trial bench runs at 26 to 39 ms of signal per CPU minute,
+  so `make trials-uc1 N=100` is estimated at 140 to 160 minutes on eight
+  cores (`TRIALS_JOBS=8`) from its search-phase rate, against the target of
+  two hours, and has not been run. Profiles of both benches
+  (doc/verification.rst 8) put 93 % of the time in the design's own logic
+  and about 1 % in bench code, so the rebuilt engines are the remaining
+  way to the target. `--threads 2` on the top bench gave the same wall time
+  for 2.7 times the CPU time.
 - The sideband test keeps the carrier when its pattern alone explains 15/16
   of the measured power, so that a carrier lock at 1.4 rad is no longer
   moved onto a sideband. top_index14 now passes (no false-lock event, lock
@@ -290,18 +321,26 @@ reported without failing `make test` or `make mutants`.
   for the loop's own step from 300 Hz. The trial bench builds with the
   change, but `trials-narrow` has not been run.
 - `make top-uc1` (seed 7, carrier +208.5 kHz at -10 kHz/s, 38 dB-Hz, one
-  1.0 rad tone) fails: the channel stays in SEARCH to the end of its 450 ms
-  run, the DDS word stays at the nominal 70 MHz and no record shows TRACK
-  with phase lock (0 of 36), while record format, sequence numbers, epoch
-  spacing and the AGC word pass. The first run searched with the reset
-  value of one frame per look. The bench now sets four frames per look, as
-  the use case 1 trials of the back-end bench do, and a second run gave the
-  same result, so the cause lies elsewhere (signal level at the
-  acquisition branch after the AGC, or the search settings of the top
-  bench against those of the back-end bench) and has not been found. In the
-  first run the records' phase-lock bit was set in 11 of 36 records while
-  the channel was in SEARCH, and the specification does not say what the
-  bit shows before PULL_IN.
+  1.0 rad tone, four frames per look) fails: the channel stays in SEARCH to
+  the 400 ms limit. The levels at the top match the model within about 3 %
+  at every stage (ADC rms 1032, acquisition branch 255 LSB, loop branch
+  about 300 LSB at the bench's -18 dBFS AGC target), and the acquisition
+  SNR equals that of the back-end bench, whose plant sits 6 dB higher. The
+  cause lies in tg_acq: its candidate is the significant maximum nearest
+  the nominal, and at 38 dB-Hz with four frames per look a noise maximum
+  reaches a quarter of the strongest in most looks, so with the carrier
+  1169 bins out a nearer noise maximum is taken and the ratio test fails
+  against the carrier. The top passed 1 of 5 looks, and the back-end bench
+  given the same carrier passed 2 of 10 looks in 250 ms, never two in a
+  row, and stayed in SEARCH. The run now ends 50 ms after lock or at the
+  limit, and takes 17 CPU minutes on the trial build, above the 15 minutes
+  of the target, so it stays outside `make test`. The other use-case trials
+  from the ADC port in one target (DR29) have not been built.
+- At AGC targets below -12 dBFS the x⁴ acquisition branch is limited by
+  rounding (3.4 LSB rms at -18 dBFS, rounding 18.5 dB below it), so QPSK
+  acquisition should keep the reset target (tg_chan specification, signal
+  levels). At -12 dBFS the channel stream sits 3 dB below the -22 dBFS the
+  power-law scaling was designed for.
 - Band edges (DR4): a recentre now reports the carrier, not the candidate,
   and test positions outside the band are left out of the pattern test. The
   reference model gives one recentre in 40 of 40 runs of the four edge
@@ -327,8 +366,12 @@ reported without failing `make test` or `make mutants`.
   bench, but its runs are not checked with unique X.
 - `trials-gain` cannot resolve its 10 % bound at 35 and 38 dB-Hz with a
   0.25 rad injection over 3.6 s (1-sigma range 0.89 to 1.16 and 0.92 to
-  1.11 from the loop model), so a correct loop would fail it often. No target
-  measures the PM FLL gain at 35, 38 and 60 dB-Hz.
+  1.11 from the loop model), so a correct loop would fail it often. The
+  discriminator gains of PLL, FLL_WIDE, FLL_NARROW and COSTAS on BPSK are
+  now measured with the loop open by `make cloop-gain` on the tg_cloop
+  unit bench. The symbol FLLs and the COSTAS forms of QPSK and UQPSK have
+  not been measured, and `make cloop-gain` has not been run end to end
+  with its COSTAS runs added.
 - The forced false locks of the back-end bench move the plant so that a
   sideband lands on the NCO, because the bench cannot load the loop; a force
   in PULL_IN lands 4 ms after entry.
@@ -343,12 +386,12 @@ reported without failing `make test` or `make mutants`.
   samples and agree within 0.001 ns. The level axis shows that the AGC
   reaches both ends of its range, and the sweep gives 8 independent delay
   figures, not 16.
-- Four modules hold more than the guide of about 600 lines of logic:
-  tg_sup_fit (754), tg_sup_chan (679), tg_cloop (675) and tg_acq (626,
-  since its channel register was split into eleven kept copies). The
-  restructures of this release grew the first three, and they have not
-  been split yet. tg_acq_search now holds 576 lines and the new
-  tg_acq_returns 143.
+- Two modules hold more than the guide of about 600 lines of logic:
+  tg_cloop (677) and tg_acq (626, since its channel register was split
+  into eleven kept copies). tg_sup_fit and tg_sup_chan were split into
+  603 and 583 lines with four new modules (tg_sup_fit_mul, tg_sup_fit_norm,
+  tg_sup_fit_step and tg_sup_ext), compared with their old forms on random
+  stimulus module by module, not by a trace of a back-end run.
 - A few helper functions are still written more than once: the restart
   gear of the symbol filters in tg_cloop_sym and tg_cloop_symind (with
   different count widths) and width-specific saturation functions in
