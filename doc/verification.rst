@@ -1823,3 +1823,38 @@ of the script. The second ran the present script, which stops at the failed sby
 run before the matching. The M39 control stops after the channel filter, the first parameter
 set. An earlier run of the M11 control, at a higher load, was stopped after
 300 s.
+
+9.3 Rows Carried Over
+---------------------
+
+A row whose line left the design with a restructure stays in the table under
+a new identifier, with the same fault placed on the line that now does the
+job of the old one. The following table lists those rows and where each fault
+now sits. The earlier rows keep their place in the history of the table, and
+M32 (the fault of M5) and M34 moved with their lines under their present
+identifiers.
+
+===== ======= ================================================================
+Row   Earlier Placement
+===== ======= ================================================================
+M39   M8      tg_chan_dec2, output saturation. The rebuilt filter decides
+              saturation by a bit-pattern test and has no ordering comparison,
+              so the fault of M8 (``>`` changed to ``>=`` against OutMax) is
+              written as an added term ``scaled >= OutMax`` of the overflow
+              test, which has the same effect. Proven equivalent
+              (chan_dec2_sat), as a value of exactly OutMax saturates to
+              OutMax
+M40   M15     tg_out_sym, ``count_q[packer] == '0`` changed to ``!=``. The
+              stamp write that M15 changed now lies on the line of M17, so
+              M40 takes the other test of an empty packer, the stamp select
+M41   M18     tg_cloop_disc, the load of the lag-8 cross product
+              (``cyc_i == CycLag8Sum`` changed to ``!=``), formerly
+              ``CycLag8 + 4``
+M42   M21     tg_sup_fit, the gate of the shared multiplier's issue
+              (``!mbusy_q`` changed to ``mbusy_q``)
+M43   M27     tg_rng_chain, the start of the chain (``!started_q`` changed to
+              ``started_q``)
+M44   M28     tg_rng_chain, the enable of a chain step (first ``&&`` changed
+              to ``||``)
+M45   M29     tg_rng, the loop over the lanes (``<`` changed to ``<=``)
+===== ======= ================================================================
