@@ -150,7 +150,7 @@ are listed under known issues with the target that measures them.
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -9.77, tg_sup -45.8, tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.5 % of lines, 91.1 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
-| Planted faults | every fault killed or proven equivalent, at most two waived | see the release run under known issues | `make mutants` |
+| Planted faults, 37 rows | every fault killed or proven equivalent, at most two waived | 32 killed, 5 proven equivalent (M1, M9, M11, M20, M39), none waived | `make ci` (release run), `make mutants` |
 
 The DDS trials, and the use case 1 trials apart from seeds 1000 and 1001,
 ran on the RTL before the tg_cloop, tg_sup and tg_acq restructures and the pair-line erasure of this release, and
@@ -426,21 +426,20 @@ reported without failing `make test` or `make mutants`.
   global routing when the release was cut (2.5). KLayout DRC and LVS
   sign-off and gate-level simulation of the routed netlists have not been
   run.
-- Planted faults M1, M11, M20, M22, M23, M32, M37 and M38 survive their
-  tests, more than the two waivers allowed. M9 is proven equivalent with
-  Yosys (equiv_induct on the tg_chan power-law instance) and chan_power
-  reaches the saturation it changes. M1 (samples valid every cycle) and M20
-  (saturation with > or >=) are believed equivalent but not proven. M11
-  showed no output difference beside its original over 800,000 random
-  register transfers, and equiv_induct stayed undecided. M22, M23 and M38
-  need the forced false-lock case to end, and M32 a test that drives its
-  probe condition. M37 makes a narrowing step read the dwell count of the
-  channel served before, and no test in `make test` checks the step times
-  of a narrowing. The lines of M18 (tg_cloop_disc) and M21 (tg_sup_fit) are
-  gone with the restructures of those units, so they left the table, and
-  M37 (tg_cloop) and M38 (tg_sup_fit) were drawn in their place. M34 moved
-  with its line onto the registered epoch tag of the tone correlator, the
-  same fault.
+- The planted-fault table holds 37 rows. M1, M9, M11, M20 and M39 are
+  proven equivalent by Yosys scripts under formal/mutants that `make
+  mutants` runs (M1 by a miter started from reset and proved by k-induction
+  with sby, with the multiplier products of the two copies as cut points),
+  and the other 32 are killed by their tests, so no row is waived. M22,
+  M23, M38 and M42 are killed by the tg_sup_fit unit bench, M37 and M41 by
+  the tg_cloop unit bench and M32 by the acq_probe case. The rows whose
+  lines left the design come back with the same faults on the lines that
+  now do their jobs: M8 as M39, M15 as M40, M18 as M41, M21 as M42 and M27
+  to M29 as M43 to M45 (doc/verification.rst 9.3). M39's fault is written
+  as an added comparison against OutMax, because the rebuilt tg_chan_dec2
+  has no ordering comparison left for the fault of M8, and M40 sits on the
+  stamp select, because the line that M15 changed now holds M17. A mutant
+  row runs its test without coverage and with unique X.
 - `make test` keeps coverage and unique X. Its back-end and top benches run
   at about 10 and 9 ms of signal per CPU minute, and coverage costs about
   40 % of that, so `make test` stays far above the half-hour aim. The
