@@ -354,7 +354,13 @@ the release was cut, so the routed figures are not known. A second run on the
 RTL of this release reached global routing after 1 h 40 min on two cores, with
 the same 5,664 hold buffers and +0.01 ns setup slack at clock tree synthesis,
 and was stopped there to
-free the machine for the release checks. The following
+free the machine for the release checks. A third run, on the RTL of this
+release, in which tg_meas is unchanged, gave the same figures to global routing (2.49 m
+of wire) and reached detailed routing after 1 h 05 min on two cores. Its
+first pass ended with 43,342 violations and its first optimization pass with
+26,789, and it was still routing when the release was cut, 2 h 55 min after
+the start, so the routed figures of tg_meas are still unknown after three
+runs. The following
 table gives the figures of the finished stages, from the flow's logs and
 reports.
 

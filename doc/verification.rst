@@ -1642,32 +1642,26 @@ estimates for them. The 52 unit, register and plant tests were run one at a
 time and took 33 CPU minutes together, none more than 2.7, and 55 minutes of
 wall-clock time with their bench builds.
 
-The mutant phase was not run in full in this round. A row builds its bench
-from scratch on one job (2.6 CPU minutes for the back-end bench and 3.2 for
-the top bench, taken from the profiled builds of 8) and runs its test without
-coverage. The six rows on backend_quick and the three on
-backend_meas_tones take about 8 to 10 CPU minutes each, the row on top_subc
-about 10, the five register rows about 4 each and the twelve unit rows 1 to
-3 each, about 140 CPU minutes in all. One row (M2 on front_clip) was run
-through the pool and was killed, as in the last full run.
+A planted-fault row builds its bench from scratch on one job (2.6 CPU minutes
+for the back-end bench and 3.2 for the top bench, taken from the profiled
+builds of 8) and runs its test without coverage.
 
-The total of ``make ci`` on 8 cores was estimated, not measured, by a list
-schedule of the pool's goals in their start order, with each test after its
-bench build. It takes the measured times of the table above, the CPU times of
-the unit, register and plant tests run in this round, the
-estimates of ``dv/run_minutes.txt`` for the long tests not run, and 4 to 6
-minutes of build per coverage bench of the back end, top and register
-benches. The jobs add up to about 390 CPU minutes, of which about 140 are
-mutant rows. The pool then ends after about 50 minutes on 8 idle cores, close
-to its bound of 49 minutes (the CPU total over 8), and lint, elab and
-coverage add 2 to 3 minutes, so ``make ci`` is estimated at 53 minutes.
-By the same figures the earlier order (``make test``, then coverage and the
-proofs, then ``make mutants``) takes about 37 and 19 minutes for its two
-phases, or 58 minutes in all. The estimate meets the limit of 120 minutes and
-the goal of 60 minutes, and misses the aim of 30 minutes, which needs the CPU
-total to fall to about 230 minutes. The largest items are the eight top tests
-on the coverage bench (about 100 CPU minutes), the nine long back-end tests
-(about 90) and the six mutant rows on backend_quick (about 50).
+The schedule was first estimated at 53 minutes on 8 idle cores, from the
+measured test times above and the estimates of ``dv/run_minutes.txt``. The
+release run of ``.ci/run`` on a clean clone then took 57 minutes on 8 cores
+while a layout used two of them (load average about 10). Every test, the
+coverage report, the three proofs and the 37 planted-fault rows finished
+within that time. The long back-end and top tests started about 25 minutes
+into the run, because make gave the free cores to planted-fault rows while the
+coverage benches of those tests were built, and backend_quick and
+backend_meas_tones, with the shortest entries among the long tests, ended
+last. Building the benches before the pool, or ranking a row behind every long
+test, is the next step. The run meets the limit of 120 minutes and the goal of
+60 minutes, and misses the aim of 30 minutes, which needs the CPU total to
+fall to about 230 minutes. The largest items are the eight top tests on the
+coverage bench (about 100 CPU minutes), the nine long back-end tests (about
+90) and the seven planted-fault rows on backend_meas_tones and top_subc
+(about 45).
 
 9 Planted Faults
 ================

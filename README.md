@@ -149,7 +149,7 @@ are listed under known issues with the target that measures them.
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by the other six: tg_chan -0.95, tg_rng -1.50, tg_demod -6.77, tg_acq -9.77, tg_sup -45.8, tg_cloop -106.5 ns (doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.5 % of lines, 91.1 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.6 % of lines, 91.2 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults, 37 rows | every fault killed or proven equivalent, at most two waived | 32 killed, 5 proven equivalent (M1, M9, M11, M20, M39), none waived | `make ci` (release run), `make mutants` |
 
 The DDS trials, and the use case 1 trials apart from seeds 1000 and 1001,
@@ -422,8 +422,11 @@ reported without failing `make test` or `make mutants`.
 - Layout is complete for tg_front only. The tg_csr layout stopped in
   detailed routing (doc/physical.rst 2.4). A tg_meas layout, with the
   utilization lowered to 20 % to place its 7,356 pins, passed clock tree
-  synthesis with +0.01 ns setup slack and 5,664 hold buffers and was in
-  global routing when the release was cut (2.5). KLayout DRC and LVS
+  synthesis with +0.01 ns setup slack and 5,664 hold buffers. Its third
+  run reached detailed routing, with 26,789 violations left after the first
+  optimization pass, and was still routing when the release was cut (2.5),
+  so tg_meas stands as a layout miss after three runs. Only tg_front has
+  been taken through `make place` (2.8). KLayout DRC and LVS
   sign-off and gate-level simulation of the routed netlists have not been
   run.
 - The planted-fault table holds 37 rows. M1, M9, M11, M20 and M39 are
@@ -440,18 +443,18 @@ reported without failing `make test` or `make mutants`.
   has no ordering comparison left for the fault of M8, and M40 sits on the
   stamp select, because the line that M15 changed now holds M17. A mutant
   row runs its test without coverage and with unique X.
-- `make test` keeps coverage and unique X. Its back-end and top benches run
-  at about 10 and 9 ms of signal per CPU minute, and coverage costs about
-  40 % of that, so `make test` stays far above the half-hour aim. The
-  longest back-end tests (the three line tests and backend_falselock) run
-  on a bench without coverage, and `make coverage` leaves them out by name.
-  The release run of `.ci/run` on a clean clone took 92 minutes on 8
-  cores: lint and elab clean, `make test` 68 passed and 1 failed
-  (backend_falselock, listed), coverage passed, `make formal` 3 of 3 and
-  `make mutants` 21 of 30 killed with every survivor listed. After that
-  run documents and the comment of one known-failure line changed, the
-  ratio products of tg_acq_returns were gated to the ratio state and the
-  at-most-one-bit assertion macro was rewritten without $onehot0. For these
-  two, lint, elab, `make formal` (3 of 3) and 53 unit, register and short
-  back-end tests were rerun and passed, and the long back-end and top
-  tests were not.
+- `make ci` runs every test, planted-fault row and proof in one pool of
+  jobs started longest first. The release run of `.ci/run` on a clean clone
+  of the commit that added the sideband test order took 57 minutes on 8
+  cores, while a layout used two of them. Lint and elab were clean, `make test`
+  80 passed and 1 failed (sup_sbt_discard, listed), coverage 97.6 % of
+  lines and 91.2 % of branches with 7 of 7 cover points (the four tests on
+  the bench without coverage left out), `make formal` 3 of 3, and the
+  planted faults 32 killed and 5 proven. That meets the limit of 120
+  minutes and the goal of 60, and misses the aim of 30. The long back-end
+  and top tests started about 25 minutes into the run, because the cores
+  took the short planted-fault rows while the coverage benches were built,
+  so building the benches before the pool is the next step. After that run
+  only documents and the flow's timing scripts (`make place`, `make pnr`,
+  outside `make ci`) changed, and the shared timing script gave the same
+  tg_front placement figures.
