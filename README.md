@@ -164,7 +164,9 @@ tg_chan rebuild, the acquisition changes and the new tg_rng, and the top-level
 stall and range figures before the acquisition changes. The group-delay
 sweep, the suppressed-carrier trials and the top_commit figures came from
 the RTL before this release's restructures, and `make test` ran them
-again where it holds them.
+again where it holds them. This release changed the order of the sideband tests, the
+narrowing dwell of tg_cloop and the lock bits of the status and records, and
+no trial target or single run outside `make test` has been rerun since.
 
 ## Known issues
 
@@ -445,7 +447,7 @@ reported without failing `make test` or `make mutants`.
   row runs its test without coverage and with unique X.
 - `make ci` runs every test, planted-fault row and proof in one pool of
   jobs started longest first. The release run of `.ci/run` on a clean clone
-  of the commit that added the sideband test order took 57 minutes on 8
+  of commit f1acd21 took 57 minutes on 8
   cores, while a layout used two of them. Lint and elab were clean, `make test`
   80 passed and 1 failed (sup_sbt_discard, listed), coverage 97.6 % of
   lines and 91.2 % of branches with 7 of 7 cover points (the four tests on
