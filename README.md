@@ -166,7 +166,9 @@ sweep, the suppressed-carrier trials and the top_commit figures came from
 the RTL before this release's restructures, and `make test` ran them
 again where it holds them. This release changed the order of the sideband tests, the
 narrowing dwell of tg_cloop and the lock bits of the status and records, and
-no trial target or single run outside `make test` has been rerun since.
+the `top-uc1`, `cloop-gain` and `sb-model` figures of this release were
+measured before those changes were merged. No other trial target or single
+run outside `make test` has been rerun.
 
 ## Known issues
 
