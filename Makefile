@@ -42,7 +42,7 @@ VL_BENCH_FLAGS := $(VL_NOCOV_FLAGS) $(VL_COVERAGE)
 # Statistical trials run on their own bench, built without coverage and with
 # X resolved to zero, because both cost run time the trials have no use for.
 # make test keeps unique X and coverage. FAST_BENCH=1 builds the benches of
-# make test in the same way, for the mutant rows.
+# make test in the same way for a single run by hand.
 VL_TRIAL_FLAGS := $(VL_BASE_FLAGS) --x-assign fast --x-initial fast
 FAST_BENCH     ?=
 bench_flags     = $(if $(FAST_BENCH),$(VL_TRIAL_FLAGS),$(if $($(1)_NOCOV),$(VL_NOCOV_FLAGS),$(VL_BENCH_FLAGS)))

@@ -1697,6 +1697,7 @@ waived       survived, listed in ``dv/known_failures.txt``         no
 survived     survived and not listed                               yes
 no-build     the copy did not build                                yes
 gone         the file or the original line is no longer present    yes
+not-run      ``make ci`` left no outcome for the row                yes
 ============ ===================================================== ===========
 
 At the end the counts of each outcome are printed, followed by the line

@@ -31,6 +31,7 @@ COUNTS = [
     ("survived", "survived and not listed"),
     ("no-build", "not built"),
     ("gone", "gone"),
+    ("not-run", "not run"),
 ]
 
 
@@ -175,7 +176,7 @@ def pooled(rows, directory):
         if path.exists():
             outcome, detail = path.read_text().rstrip("\n").split("\t", 1)
         else:
-            outcome, detail = "no-build", "no outcome from the make ci pool"
+            outcome, detail = "not-run", "no outcome from the make ci pool"
         yield row, outcome, detail
 
 
@@ -231,7 +232,7 @@ def main():
 
     failed = False
     for outcome, label in (("survived", "survived and not listed"), ("no-build", "not built"),
-                           ("gone", "gone")):
+                           ("gone", "gone"), ("not-run", "not run")):
         if counts[outcome]:
             print(f"{label}: " + " ".join(counts[outcome]))
             failed = True
