@@ -79,19 +79,22 @@ elab:
 # Tests
 # ============================================================================
 
+# every bench prints its signal time per CPU minute as it ends
+BENCH_COMMON := dv/common/tb_speed.sv
+
 .SECONDEXPANSION:
 
 $(BUILD)/bench/%/stamp: Makefile $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
 	@mkdir -p $(@D)
 	@rm -f $@
-	@if $(VERILATOR) $(call bench_flags,$*) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
+	@if $(VERILATOR) $(call bench_flags,$*) $(call flist_args,$($*_FLIST)) $(BENCH_COMMON) $($*_SRCS) $($*_VFLAGS) \
 	     --top-module $($*_TOP) -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1; \
 	 then echo ok > $@; else echo failed > $@; echo "bench $* failed to build, see $(@D)/build.log"; fi
 
 $(BUILD)/trial/%/stamp: Makefile $(RTL_SRCS) $(DV_SRCS) $$($$*_SRCS)
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(VERILATOR) $(VL_TRIAL_FLAGS) $(call flist_args,$($*_FLIST)) $($*_SRCS) $($*_VFLAGS) \
+	@$(VERILATOR) $(VL_TRIAL_FLAGS) $(call flist_args,$($*_FLIST)) $(BENCH_COMMON) $($*_SRCS) $($*_VFLAGS) \
 	   --top-module $($*_TOP) -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	 || { echo "trial bench $* failed to build, see $(@D)/build.log"; exit 1; }
 	@echo ok > $@
@@ -107,7 +110,20 @@ FORCE:
 SCHEDULE      := $(PYTHON) dv/scripts/schedule.py --minutes dv/run_minutes.txt --build $(BUILD)
 ORDERED_TESTS  = $(shell $(SCHEDULE) --tests $(TESTS))
 
-test:
+# The benches of the registered tests, coverage and no-coverage forms alike,
+# are all built before any test starts, so the longest tests start at once.
+# A bench that fails to build writes a stamp that fails each of its tests.
+TEST_BENCHES = $(sort $(foreach t,$(TESTS),$($(t)_BENCH)))
+BENCH_STAMPS = $(foreach b,$(TEST_BENCHES),$(BUILD)/bench/$(b)/stamp)
+
+.PHONY: benches
+benches:
+	@test -n "$(strip $(BENCH_STAMPS))" || { echo "benches: no bench registered"; exit 1; }
+	@start=$$(date +%s); \
+	 $(MAKE) --no-print-directory -k -j $(JOBS) $(BENCH_STAMPS) || true; \
+	 echo "benches: $(words $(BENCH_STAMPS)) built or up to date in $$(( $$(date +%s) - start )) s"
+
+test: benches
 	@rm -rf $(BUILD)/tests
 	@goals="$(ORDERED_TESTS)"; test -n "$$goals" || { echo "test: no tests scheduled"; exit 1; }; \
 	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true
@@ -123,15 +139,24 @@ run-test:
 # ============================================================================
 
 # The tests, the mutant rows and the proofs share one pool of JOBS jobs,
-# longest first, so no core waits for the end of a phase. Each job only
-# records its result, and the summaries after the pool decide the outcome.
-POOL_GOALS = $(shell $(SCHEDULE) --tests $(TESTS) --mutants dv/mutants.tsv --formal)
+# longest first, so no core waits for the end of a phase. The test benches
+# are built before the pool, because mutant rows would otherwise fill the
+# cores while the long tests wait for their benches. Each job only records
+# its result, and the summaries after the pool decide the outcome.
+# CI_TESTS and CI_MUTANTS narrow the pool for a trial of the schedule.
+CI_TESTS   ?= $(TESTS)
+CI_MUTANTS ?=
+POOL_GOALS  = $(shell $(SCHEDULE) --tests $(CI_TESTS) --mutants dv/mutants.tsv --formal \
+                $(if $(CI_MUTANTS),--only $(CI_MUTANTS)))
 
 ci: lint elab
 	@rm -rf $(BUILD)/tests $(BUILD)/pool
 	@mkdir -p $(BUILD)/pool
+	@$(MAKE) --no-print-directory benches TESTS="$(CI_TESTS)"
 	@goals="$(POOL_GOALS)"; test -n "$$goals" || { echo "ci: no jobs scheduled"; exit 1; }; \
-	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true
+	 start=$$(date +%s); \
+	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true; \
+	 echo "ci: pool of $$(echo $$goals | wc -w) jobs ended in $$(( $$(date +%s) - start )) s"
 	@status=0; \
 	 $(PYTHON) dv/scripts/summary.py $(TESTS) || status=1; \
 	 $(MAKE) --no-print-directory coverage || status=1; \

@@ -11,6 +11,8 @@ module tb_watchdog #(
   longint limit;
   longint cycles;
 
+  tb_speed u_speed (.clk(clk));
+
   initial begin
     if (!$value$plusargs("max_cycles=%d", limit)) limit = MaxCycles;
     cycles = 0;

@@ -16,6 +16,16 @@ from pathlib import Path
 FAIL_PATTERNS = re.compile(r"%Error|%Fatal|TEST FAILED|Assertion failed|assertion .* failed",
                            re.IGNORECASE)
 PASS_PATTERN = "TEST PASSED"
+SPEED_PATTERN = re.compile(r"speed: ([0-9.]+) ms of signal in ([0-9.]+) s CPU"
+                           r"(?: and [0-9.]+ s wall)?, ([0-9.]+) ms per CPU minute")
+
+
+def speed_of(text):
+    """Signal ms, CPU s and signal ms per CPU minute from the bench's last speed line."""
+    found = SPEED_PATTERN.findall(text)
+    if not found:
+        return None
+    return tuple(float(value) for value in found[-1])
 
 
 def run(cmd, log, env, timeout):
@@ -53,6 +63,7 @@ def main():
     env = dict(os.environ, TEST_DIR=str(test_dir.resolve()))
     status = "FAIL"
     reason = ""
+    speed = None
     start = time.time()
 
     with open(test_dir / "log", "w") as log:
@@ -69,6 +80,7 @@ def main():
             log.flush()
             text = (test_dir / "log").read_text(errors="replace")
             sim_text = text.split(f"$ {sim}", 1)[-1]
+            speed = speed_of(sim_text)
             if code is None:
                 reason = "wall-clock time-out"
             elif code != 0:
@@ -86,8 +98,14 @@ def main():
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = usage.ru_utime + usage.ru_stime
     (test_dir / "status").write_text(f"{status} {elapsed:.1f}s {reason}\n")
-    (test_dir / "time").write_text(f"wall {elapsed:.1f} cpu {cpu:.1f}\n")
-    print(f"{status:4s} {opts.name} ({elapsed:.1f} s, {cpu:.1f} s CPU)"
+    timing = f"wall {elapsed:.1f} cpu {cpu:.1f}"
+    rate = ""
+    if speed:
+        timing += (f" signal_ms {speed[0]:.3f} bench_cpu {speed[1]:.1f}"
+                   f" ms_per_cpu_minute {speed[2]:.2f}")
+        rate = f", {speed[2]:.2f} ms per CPU minute"
+    (test_dir / "time").write_text(timing + "\n")
+    print(f"{status:4s} {opts.name} ({elapsed:.1f} s, {cpu:.1f} s CPU{rate})"
           f"{' : ' + reason if reason else ''}")
     return 0
 

@@ -32,6 +32,7 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--tests", nargs="*", default=[])
     parser.add_argument("--mutants", help="mutant table, one goal per row")
+    parser.add_argument("--only", nargs="*", default=[], help="mutant rows to keep")
     parser.add_argument("--formal", action="store_true", help="one goal for make formal")
     opts = parser.parse_args()
 
@@ -43,6 +44,8 @@ def main():
     if opts.mutants:
         with open(opts.mutants) as handle:
             for row in csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE):
+                if opts.only and row["id"] not in opts.only:
+                    continue
                 cost = MUTANT_BUILD_MINUTES + MUTANT_RUN_SHARE * minutes.get(row["test"],
                                                                              SHORT_MINUTES)
                 jobs.append((cost, f"{opts.build}/pool/mutants/{row['id']}"))

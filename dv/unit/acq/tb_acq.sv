@@ -42,6 +42,8 @@ module tb_acq;
   initial clk = 1'b0;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
+  tb_speed u_speed (.clk(clk));
+
   `include "tb_case_files.svh"
 
   function automatic longint chan_get(int c, string name, longint fallback);

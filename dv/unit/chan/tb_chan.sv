@@ -44,6 +44,8 @@ module tb_chan;
   initial clk = 1'b0;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
+  tb_speed u_speed (.clk(clk));
+
   `include "tb_case_files.svh"
 
   // ===========================================================================

@@ -38,6 +38,8 @@ module tb_front;
   initial clk = 1'b0;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
+  tb_speed u_speed (.clk(clk));
+
   `include "tb_case_files.svh"
 
   function automatic void apply_cfg(string name, longint value);
