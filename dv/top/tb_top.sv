@@ -351,6 +351,7 @@ module tb_top;
 
   `include "tb_top_live.svh"
   `include "tb_top_sc.svh"
+  `include "tb_top_uc.svh"
 
   // ===========================================================================
   // Run
@@ -488,6 +489,9 @@ module tb_top;
       "commits", "stall", "corners", "range": begin
         setup_live(rng, run_ms);
       end
+      "falselock": begin
+        setup_falselock(rng, run_ms);
+      end
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
         run_ms     = 1.0;
@@ -587,6 +591,10 @@ module tb_top;
       end
       "range": begin
         run_range(count_lo, count_index, start_cycle, locked_at);
+        run_cycles = cycle;
+      end
+      "falselock": begin
+        run_falselock(start_cycle, locked_at);
         run_cycles = cycle;
       end
       "uc1": begin
