@@ -112,8 +112,10 @@ ORDERED_TESTS  = $(shell $(SCHEDULE) --tests $(TESTS))
 
 # The benches of the registered tests, coverage and no-coverage forms alike,
 # are all built before any test starts, so the longest tests start at once.
-# A bench that fails to build writes a stamp that fails each of its tests.
-TEST_BENCHES = $(sort $(foreach t,$(TESTS),$($(t)_BENCH)))
+# The benches of the longest tests are built first. A bench that fails to
+# build writes a stamp that fails each of its tests.
+uniq         = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+TEST_BENCHES = $(call uniq,$(foreach t,$(patsubst $(BUILD)/tests/%/status,%,$(ORDERED_TESTS)),$($(t)_BENCH)))
 BENCH_STAMPS = $(foreach b,$(TEST_BENCHES),$(BUILD)/bench/$(b)/stamp)
 
 .PHONY: benches
