@@ -368,6 +368,20 @@ README until it has.
      - make sb-model (model only), with the pull-in time of
        backend_falselock. Clearing within 1 s on the RTL with the extended
        test has not run, because the RTL part is not built.
+   * - DR29
+     - Moderate
+     - At the top-level rate that gives one use case 1 trial in 15 minutes
+       (about 41.5 kcycles/s), a use case 5 run of the full 2 s takes
+       75 minutes and a use case 2 false-lock run of 1.4 s takes 52 minutes,
+       while the top-level runs must end within minutes on eight cores.
+     - Every top-level trial ends once its acceptance is decided, and the
+       set of top-level use-case trials has a budget of 30 minutes on eight
+       cores. A forced false lock at the top level gives use case 2 its
+       trial.
+     - make top-usecases on three jobs at a load average of about 15: use
+       cases 2 to 5 passed and use case 1 failed (no lock within 400 ms).
+       The set took 40.5 minutes, against the budget of 30 minutes on eight
+       cores, which was not measured.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered

@@ -898,6 +898,113 @@ lies 4.6 sigma out. The epochs fall 100 times a second, and the tone
 frequencies are chosen so that an epoch does not hold a whole number of tone
 cycles, so the uplink reference moves between epochs.
 
+4.8 Use-Case Runs
+-----------------
+
+``make top-usecases`` runs one trial of each use case from the ADC port on the
+top trial bench, and each run ends as soon as its acceptance is decided. The
+runs start longest first on ``UC_JOBS`` jobs (5 by default), and the model
+checks each run after its bench has ended. For every run the target prints
+the outcome, the wall-clock time, the signal time and the bench's rate, then
+one verdict per use case and the wall-clock time of the whole set. A use case
+passes when every one of its runs passes, and the target fails if any use
+case fails. A run fails when the bench exits with an error, prints no
+``TEST PASSED`` line or reports a failure, when a model check fails, or when
+it is still going after 90 minutes. ``UC_RUNS`` selects runs, for example
+``make top-usecases UC_RUNS="uc2 uc4"``. The set has a budget of 30 minutes
+of wall-clock time on eight cores (DR29).
+
+The following table lists the runs.
+
+========== ==== ============================================================ ======================
+Run        Use  Stimulus and end                                             Model check
+           case
+========== ==== ============================================================ ======================
+uc1        1    as ``make top-uc1`` (seed 7), ended 50 ms after the lock or  ``tgmodel.records
+                at the 400 ms limit                                          top``, lock held from
+                                                                             within 400 ms
+uc2        2    case falselock (seed 51), one PM carrier at 60 dB-Hz with    ``falselock_top.py``
+                one tone of 0.8 to 1.4 rad at 100 kHz, Doppler within
+                +-60 kHz moving inwards at 10 kHz/s, 100 Hz loop, sideband
+                tests of 1920 ticks (21 ms); a random first sideband forced
+                30 ms after the lock and no earlier than 130 ms into the
+                run, so that records show the carrier lock first; ended
+                50 ms after the channel is back on the carrier or 1 s after
+                the force
+uc3_delay  3    case delay (seed 12), the four carriers of ``make            ``tgmodel.records
+                top-delay`` at level 0 dB and the positive Doppler sign,     delay`` and
+                the ranging tone held 110 ms after its commit                ``delay-summary`` of
+                                                                             the four points
+uc3_range  3    as top_range (seed 34, 66 dB-Hz, 120 ms held after lock)     ``tgmodel.topcases
+                                                                             range``
+uc4        4    as ``make top-bpsk`` (seed 5), 250 ms                        ``tgmodel.sc top``
+uc5        5    as ``make top-uc5`` (seed 21), ended once every channel      ``tgmodel.records
+                holds lock and the bandwidth, tone-set and PM-option         four``, lock within
+                commits have run                                             2 s
+========== ==== ============================================================ ======================
+
+4.8.1 Forced False Lock
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The falselock case forces a false lock from the plant, as the back-end bench
+does (5.7.1), but at the ADC rate. Within one ADC sample the carrier jumps by
+the offset that places the chosen sideband on the NCO's frequency, tone aiding
+included, and a phase step in the next sample gives the sideband the phase the
+carrier held. The bench reads FREQ_LO and FREQ_HI and requires the NCO within
+1.5 kHz of the true carrier before the force and within 1.5 kHz of the forced
+line 1 ms after it. It then polls COUNTS and STATE every 0.25 ms, and it
+requires the false-lock count to rise and the channel to return to TRACK with
+phase lock within 1.5 kHz of the carrier, both within 1 s of the force. The
+bench writes the cycle of the force, the hypothesis code of the forced line
+and the cycles of the flag and of the return to ``marks.txt``.
+
+The model check ``dv/scripts/falselock_top.py`` takes the true carrier from
+the plant's truth through ``tgmodel.tones`` and names the line of each record
+with the line offsets of ``tgmodel.usecases``. The following table lists its
+checks, in addition to the header and sequence checks of 4.2.
+
+======================================= ========================================================
+Check                                   Bound
+======================================= ========================================================
+last locked record before the force     on the carrier
+false-lock event of the channel after   present within 1 s, code other than the carrier's; the
+the force                               code is printed beside the forced line's
+locked records between the force and    on the carrier or on the forced line
+the event
+records from the return to the end      every one in TRACK with phase lock on the carrier, the
+                                        first within 1 s of the force
+======================================= ========================================================
+
+4.8.2 Results
+~~~~~~~~~~~~~
+
+``make top-usecases UC_JOBS=3`` was run once, at a load average of about 15
+on 8 cores shared with other work. The following table lists each run as the
+target printed it, with the signal time and CPU time from the bench's speed
+line.
+
+========== ======= ====== ======= ======== ====================================================
+Run        Outcome Signal CPU min Wall min Detail
+========== ======= ====== ======= ======== ====================================================
+uc1        FAIL    400 ms 15.5    25.0     channel 0 still in SEARCH at the 400 ms limit, so
+                                           the model check found no record in TRACK
+uc2        PASS    229 ms 9.3     14.4     locked 66 ms after the start, the upper sideband
+                                           forced at 130 ms, flagged 19.6 ms and back on the
+                                           carrier from the record 50 ms after the force
+uc3_delay  PASS    272 ms 12.0    19.5     four points, delay errors -0.835 to +0.337 ns
+uc3_range  PASS    186 ms 8.3     12.4     seven settled records, none ambiguous
+uc4        PASS    250 ms 10.2    14.5     8000 soft symbols against the plant's data,
+                                           0 errors
+uc5        PASS    365 ms 16.2    26.0     all four channels locked 155 ms after the start
+========== ======= ====== ======= ======== ====================================================
+
+The set took 40.5 minutes of wall-clock time on three jobs, which misses the
+30 minutes of the budget, and it failed because uc1 failed. The runs ran at
+22.4 to 25.8 ms of signal per CPU minute. The set was not run on eight idle
+cores. Its runs hold 71.5 CPU minutes, and the longest is uc5 at 16.2. On
+five jobs uc4 would start once uc3_range ends, so the set would take about
+19 CPU minutes, an estimate that was not measured. A uc1 run that locks ends at most 50 ms after the 400 ms limit.
+
 5 Back-end bench
 ================
 
@@ -1552,11 +1659,18 @@ as the test benches are built, so a kill never rests on X resolved to zero.
 ``FAST_BENCH=1`` gives the trial flags to every bench of a single run. The output files of the two back-end builds
 are identical for the same seed (8.1), so only the run time differs.
 
-The back-end bench closes every run with a line that gives the signal time
-simulated, the CPU and wall-clock time of the process, and the two rates, for
-example ``speed: 20.0 ms of signal in 35.4 s CPU and 37.9 s wall, 33.93 ms per
-CPU minute, 31.64 ms per wall minute``. ``run_test.py`` writes the wall-clock
-and CPU time of every test to ``build/tests/<test>/time``. The following table
+Every bench closes its run with a line that gives the signal time simulated,
+the CPU and wall-clock time of the process, and the two rates, for example
+``speed: 20.000 ms of signal in 35.4 s CPU and 37.9 s wall, 33.93 ms per CPU
+minute, 31.64 ms per wall minute``. The line comes from ``tb_speed``, which
+counts clock cycles at 93.333 MHz and prints from a final block, so it appears
+however the run ends. ``tb_watchdog`` places it in every bench that has a
+watchdog, and the tg_front, tg_chan and tg_acq benches place it themselves.
+The back-end bench also prints its own line of the same form before it ends.
+``run_test.py`` writes the wall-clock and CPU time of every test, and the
+figures of the bench's last speed line, to ``build/tests/<test>/time``, and
+``summary.py`` lists the signal time, CPU time and rate of every test, most
+CPU first, ahead of its counts. The following table
 lists the rates measured in this round at a load average of 14 to 19 on 8
 cores unless marked, as milliseconds of signal per minute.
 
@@ -1598,22 +1712,41 @@ target was run in full in this round.
 -----------------------
 
 ``make ci`` runs ``make lint`` and ``make elab`` first and stops if either
-fails. It then starts one pool of ``JOBS`` jobs that holds every test of
-``make test``, every row of the mutant table and ``make formal``, and starts the
-goals longest first by the CPU minutes in ``dv/run_minutes.txt``. A test that
-is not listed there counts as a short unit test, and a mutant row counts as
-3 minutes of bench build plus 0.6 of its test's minutes, because its bench
-has no coverage. Make starts the bench builds that the first goals need, and
-each test starts once its bench is built, so the short unit tests and the
-mutant rows fill the cores around the long runs and no core waits for the end
-of a phase. Each job only records its result: the test status in
+fails. It then builds every bench of the registered tests with ``make
+benches``, coverage and no-coverage forms alike, ``JOBS`` builds at a time
+and the benches of the longest tests first, and prints the time the builds
+took. A bench that fails to build writes a
+stamp that fails each of its tests, so a build failure is reported per test
+and never skips one. Only then does it start one pool of ``JOBS`` jobs that
+holds every test of ``make test``, every row of the mutant table and ``make
+formal``, and it starts the goals longest first by the CPU minutes in
+``dv/run_minutes.txt``. The longest tests therefore start at the first minute
+of the pool. A test that is not listed there counts as a short unit test, and
+a mutant row counts as 3 minutes of bench build plus 0.6 of its test's
+minutes, because it builds its own bench without coverage in its copy. The
+short unit tests and the mutant rows fill the cores around the long runs, so
+no core waits for the end of a phase. Each job only records its result: the test status in
 ``build/tests``, the mutant outcome in ``build/pool/mutants`` and the exit
 status of the proofs in ``build/pool/formal.status``. After the pool,
 ``summary.py``, ``make coverage``, the proof status and
 ``run_mutants.py --collect`` decide the outcome, every one of them runs, and
 ``make ci`` fails if any of them fails. A mutant row or proof that left no
 result fails as not run. ``make test`` and ``make mutants`` still run on their
-own, ``make test`` in the same order.
+own, ``make test`` with the same bench builds first and in the same order.
+
+``CI_TESTS`` and ``CI_MUTANTS`` narrow the pool for a trial of the schedule,
+for example ``make ci CI_TESTS="regs_access front_clip" CI_MUTANTS=M2``. The
+summaries after the pool still cover every registered test and every row, so
+such a run fails on what it left out and cannot stand for ``make ci``. That
+example was run with ``JOBS=1`` at a load average of about 15 on 8 cores.
+Lint and elaboration passed, the two coverage benches took 731 s to build one
+after the other, and the pool of four jobs (the two tests, row M2 and ``make
+formal``) then ended in 48 s. Both tests passed, M2 was killed and the three
+proofs passed, and the summaries failed the run for the 79 tests and 36 rows
+it had left out. The summary listed 1.24 ms of signal per 6.0 s of CPU time
+(12.34 ms per CPU minute) for regs_access and 0.70 ms in 0.1 s for
+front_clip. The longest-first order of the bench builds was added after that
+run and has been checked with ``make -n`` only.
 
 The following table lists the measured wall-clock and CPU time of each long
 test that was run by ``make run-test`` in this round, one or two at a time at
@@ -1655,8 +1788,8 @@ within that time. The long back-end and top tests started about 25 minutes
 into the run, because make gave the free cores to planted-fault rows while the
 coverage benches of those tests were built, and backend_quick and
 backend_meas_tones, with the shortest entries among the long tests, ended
-last. Building the benches before the pool, or ranking a row behind every long
-test, is the next step. The run meets the limit of 120 minutes and the goal of
+last. The benches are now built before the pool, as described above, and
+``make ci`` has not been run in full since that change. The run meets the limit of 120 minutes and the goal of
 60 minutes, and misses the aim of 30 minutes, which needs the CPU total to
 fall to about 230 minutes. The largest items are the eight top tests on the
 coverage bench (about 100 CPU minutes), the nine long back-end tests (about
