@@ -1670,7 +1670,10 @@ The back-end bench also prints its own line of the same form before it ends.
 ``run_test.py`` writes the wall-clock and CPU time of every test, and the
 figures of the bench's last speed line, to ``build/tests/<test>/time``, and
 ``summary.py`` lists the signal time, CPU time and rate of every test, most
-CPU first, ahead of its counts. The following table
+CPU first, ahead of its counts. With these lines in place, ``make run-test``
+of top_smoke and backend_meas_events passed at a load average of about 15 and
+listed 14.22 and 17.13 ms per CPU minute, and the two lines of the back-end
+run differed by 0.02 ms per CPU minute. The following table
 lists the rates measured in this round at a load average of 14 to 19 on 8
 cores unless marked, as milliseconds of signal per minute.
 
