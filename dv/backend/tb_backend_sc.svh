@@ -18,6 +18,10 @@ localparam real ScStepAt = 0.45;  // UQPSK phase step, s
 localparam real ScStepHold = 0.125;  // settling, the 100 ms end window and a margin, s
 localparam real ScStepReturnBy = 0.8;  // latest TRACK return after the step, s
 localparam longint ScSoftGrace = 256;  // cycles after a mode change
+localparam real ScBerEbN0 = 6.79;  // BER 1e-3 in theory, dB
+localparam real ScBerStep = 0.5;  // channels 2 and 3 above it, dB
+localparam real ScBerRun = 0.8;  // s
+localparam longint ScStreamCycles = longint'(0.18 * Fs);  // stream kept at the end of a BER run
 
 typedef struct packed {
   logic [ChanW-1:0] chan;
@@ -37,6 +41,8 @@ longint           sc_good_from         [NumChan];
 logic       [3:0] sc_soft_mode         [NumChan];
 longint           sc_mode_changed      [NumChan];
 longint           sc_soft_count        [NumChan] [2];
+bit               sc_stream_on = 1'b0;
+int               sc_stream_fd;
 
 // the measurement-record cases share the case file and the stop rule
 `include "tb_backend_meas.svh"
@@ -105,6 +111,9 @@ endfunction
 function automatic bit configure_sc(string name, tb_random rng, inout real run_ms);
   real angle;
   real commit_s;
+  real ebn0;
+  real first_deg;
+  real spacing_deg;
   int  trial;
 
   sc_case_fd = $fopen({dir, "/sc_case.txt"}, "w");
@@ -170,14 +179,17 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       end
     end
 
-    // Eb/N0 of 6.3 to 7.8 dB around the 6.79 dB of BER 1e-3
+    // BER points at the Eb/N0 of 1e-3 in theory and 0.5 dB above, two channels each
     "bpsk_ber": begin
-      run_ms = 800.0;
+      run_ms = 1.0e3 * ScBerRun;
+      ebn0   = tb_real_arg("ebn0_db", ScBerEbN0);
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModBpsk, ScHighRate, sc_cn0_for(
-                   tb_real_arg("ebn0_db", 6.3) + 0.5 * real'(c), ScHighRate));
+                   c < NumChan / 2 ? ebn0 : ebn0 + ScBerStep, ScHighRate));
       end
+      sc_stream_on = 1'b1;
+      sc_stream_fd = $fopen({dir, "/sc_stream.bin"}, "wb");
     end
 
     // Wide FLL held by an unreachable frequency-lock threshold and no
@@ -196,16 +208,20 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       end
     end
 
-    // phase steps across 0 to 180 degrees in UQPSK track at Es/N0 20 dB
+    // Phase steps in UQPSK track at Es/N0 20 dB. By default they fall at 16
+    // angles across 0 to 180 degrees, four per seed, and +step_first_deg with
+    // +step_spacing_deg place them on another grid.
     "uqpsk_step": begin
       run_ms         = 1.0e3 * (ScStepReturnBy + ScStepHold);
       sc_stop_hold_s = ScStepHold;
       sc_hold_from   = longint'(ScStepAt * Fs);
+      first_deg      = tb_real_arg("step_first_deg", 180.0 * 0.5 / 16.0);
+      spacing_deg    = tb_real_arg("step_spacing_deg", 180.0 / 16.0);
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModUqpsk, ScHighRate, sc_cn0_for(20.0, ScHighRate));
         trial               = int'(seed) - 1;
-        angle               = 180.0 * (real'(NumChan * trial + c) + 0.5) / 16.0;
+        angle               = first_deg + spacing_deg * real'(NumChan * trial + c);
         angle               = angle - 180.0 * $floor(angle / 180.0);
         signal[c].step_time = ScStepAt;
         signal[c].step_rad  = angle * Pi / 180.0;
@@ -311,6 +327,26 @@ always @(posedge clk) begin
       $fclose(sc_soft_fd);
       $fclose(sc_status_fd);
       sc_active = 1'b0;
+    end
+  end
+end
+
+// ===========================================================================
+// Channel stream of the BER case
+// ===========================================================================
+
+// The last ScStreamCycles of the stream as the design receives it, one double
+// per sample: (chan * 65536 + re + 32768) * 65536 + im + 32768.
+always @(posedge clk) begin
+  real lane;
+  if (rst_n && sc_stream_on) begin
+    if (cs.valid && now >= run_cycles - ScStreamCycles) begin
+      lane = real'(cs.chan) * 65536.0 + real'($signed(cs.re)) + 32768.0;
+      write_double(sc_stream_fd, lane * 65536.0 + real'($signed(cs.im)) + 32768.0);
+    end
+    if (now == run_cycles - 1) begin
+      $fclose(sc_stream_fd);
+      sc_stream_on = 1'b0;
     end
   end
 end

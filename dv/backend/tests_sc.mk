@@ -90,9 +90,12 @@ trials-sc-ratio: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_ratio --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ratio \
 	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-ratio
 
-# BER of BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB
+# BER of BPSK at 256 ksym/s at the Eb/N0 of 1e-3 in theory and 0.5 dB above,
+# two channels each for 0.8 s. Each further run is another seed, run in
+# parallel up to SC_JOBS, and its symbols are pooled with the first.
+SC_BER_RUNS ?= 1
 trials-sc-ber: $(BUILD)/trial/backend/stamp
-	$(SC_TRIAL) --case bpsk_ber --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ber \
+	$(SC_TRIAL) --case bpsk_ber --runs $(SC_BER_RUNS) --out $(BUILD)/trials/sc_ber \
 	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-ber
 
 # wide FLL gain of BPSK and QPSK at 35, 45 and 60 dB-Hz
@@ -109,6 +112,15 @@ trials-sc-fll: $(BUILD)/trial/backend/stamp
 trials-sc-step: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_step --runs $(SC_STEP_RUNS) --out $(BUILD)/trials/sc_step \
 	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-step
+
+# UQPSK phase steps at 85.1 to 94.9 degrees in steps of 1.4, four per seed,
+# with the end rule of trials-sc-step
+SC_STEP90_RUNS ?= 2
+.PHONY: trials-sc-step90
+trials-sc-step90: $(BUILD)/trial/backend/stamp
+	$(SC_TRIAL) --case uqpsk_step --runs $(SC_STEP90_RUNS) --out $(BUILD)/trials/sc_step90 \
+	  --plusargs "+k_log2=0 +step_first_deg=85.1 +step_spacing_deg=1.4 $(SC_ARGS)" \
+	  --target trials-sc-step90
 
 # QPSK held in track for 10 s at 35 dB-Hz and 1 ksym/s
 trials-sc-hold: $(BUILD)/trial/backend/stamp

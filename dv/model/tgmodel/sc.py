@@ -10,13 +10,13 @@ from pathlib import Path
 
 import numpy as np
 from scipy.optimize import brentq, minimize_scalar
-from scipy.signal import correlate, lfilter
+from scipy.signal import correlate, lfilter, welch
 from scipy.special import erfc, erfcinv, jv
 from scipy.stats import beta
 
 from tgmodel import records as rec
 from tgmodel import tones
-from tgmodel.dsp import FS, Checker
+from tgmodel.dsp import FS, R_CH, Checker
 from tgmodel.loops import BANDWIDTHS, load_bench, load_track, run_one, unwrapped_error
 from tgmodel.plant import (MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant,
                            load_symbols, load_truth)
@@ -37,6 +37,9 @@ PHASE_BOUND_RAD = 0.1      # static phase error of the NCO in track
 SOFT_LOSS_DB = 1.0         # soft-symbol error rate against theory
 BER_TARGET = 1e-3
 BER_LOSS_DB = 0.5
+BER_MIN_ERRORS = 100
+STREAM_SAMPLES = 2 ** 20   # per channel, the last 0.18 s of a BER run
+STREAM_EBN0_DB = 0.1      # fit against the plant, about six standard deviations
 FLL_GAIN_TOLERANCE = 0.15  # symbol FLLs from Es/N0 5 dB
 FADE_S = 12.0              # qpsk_hold fade of channel 3
 SYM_LAG_SHIFT = 8          # lag filter of the symbol indicators
@@ -365,57 +368,142 @@ def evaluate_lock(directory, checker, with_soft=True):
     return {"residuals": residuals, "misses": misses}
 
 
+def load_stream(directory):
+    """Channel-stream samples of the BER case per channel, complex codes."""
+    code = np.fromfile(Path(directory, "sc_stream.bin"), dtype="<f8").astype(np.int64)
+    chan = code >> 32
+    value = ((code >> 16) & 0xFFFF) - 32768 + 1j * ((code & 0xFFFF) - 32768)
+    return {c: value[chan == c] for c in range(NUM_CHAN)}
+
+
+def nrz_shape(freq, sym_rate, folds=40):
+    """Power density of unit-amplitude NRZ data as the plant's channel samples
+    carry it (each sample the mean over its step), folded at R_CH, 1/Hz."""
+    total = np.zeros_like(freq)
+    for k in range(-folds, folds + 1):
+        shifted = freq + k * R_CH
+        total += np.sinc(shifted / sym_rate) ** 2 / sym_rate * np.sinc(shifted / R_CH) ** 2
+    return total
+
+
+def stream_cn0(samples, sym_rate, segment=4096):
+    """C/N0 of a BPSK channel stream in dB-Hz, independent of the plant's
+    settings: a weighted least-squares fit of a flat noise density plus the
+    NRZ data spectrum to the Welch periodogram. The carrier left in the
+    samples is taken out first at half the frequency of the squared line."""
+    size = 1 << int(np.ceil(np.log2(2 * len(samples))))
+    line = np.argmax(np.abs(np.fft.fft(samples ** 2, size)))
+    offset = np.fft.fftfreq(size, 1 / R_CH)[line] / 2
+    samples = samples * np.exp(-2j * np.pi * offset * np.arange(len(samples)) / R_CH)
+    freq, density = welch(samples, fs=R_CH, nperseg=segment, return_onesided=False,
+                          detrend=False)
+    shape = nrz_shape(freq, sym_rate)
+    carrier, floor = 0.0, float(np.mean(density))
+    for _ in range(4):
+        weight = 1.0 / (floor + carrier * shape) ** 2
+        normal = np.array([[np.sum(weight), np.sum(weight * shape)],
+                           [np.sum(weight * shape), np.sum(weight * shape ** 2)]])
+        floor, carrier = np.linalg.solve(normal, [np.sum(weight * density),
+                                                  np.sum(weight * density * shape)])
+    return 10 * np.log10(carrier / floor)
+
+
+def first_track(track):
+    good = (track["state"] == SUP_TRACK) & (track["mode"] == LOOP_COSTAS)
+    index = np.nonzero(good)[0]
+    return None if len(index) == 0 else track["n"][index[0]] / FS
+
+
 def evaluate_ber(directory, checker):
+    """Soft-symbol errors per channel, counted from SETTLE_S after the first
+    TRACK entry in COSTAS, which must hold to the end of the run. The Eb/N0
+    is the plant's, and the stream the design received must show it."""
     info = load_bench(directory)
     run_s = run_seconds(directory)
+    stream = load_stream(directory) if Path(directory, "sc_stream.bin").exists() else None
+    checker.true("channel stream of the BER case recorded", stream is not None)
     points = []
     for c in range(NUM_CHAN):
         params = load_plant(directory, f"ch{c}")
         ebn0_db = 10 * np.log10(arm_snr(params, 0))
         label = f"seed {int(info['seed'])} chan {c} BPSK Eb/N0 {ebn0_db:.2f} dB"
+
+        if stream is not None:
+            count = len(stream[c])
+            if checker.above(f"{label}: stream samples for the C/N0 fit", count,
+                             STREAM_SAMPLES):
+                measured = stream_cn0(stream[c], params["sym_rate"]) - \
+                    10 * np.log10(params["sym_rate"])
+                print(f"    {label}: Eb/N0 {measured:.3f} dB in the last {count} stream samples")
+                checker.within(f"{label}: Eb/N0 of the channel stream against the plant, dB",
+                               measured, ebn0_db, STREAM_EBN0_DB)
+
         entry = check_lock(directory, c, checker, label, run_s, need_hold_s=0.2)
         if entry is None:
             continue
-        found = check_soft(directory, c, params, entry + settle_time(params), checker, label,
-                           loss_db=BER_LOSS_DB)
-        if 0 in found:
-            points.append((ebn0_db,) + found[0])
+        first = first_track(load_track(directory, c))
+        if not checker.true(f"{label}: TRACK in COSTAS held from its first entry", first == entry,
+                            f"first {first * 1e3:.1f} ms, last {entry * 1e3:.1f} ms"):
+            continue
+        start = entry + SETTLE_S
+        print(f"    {label}: TRACK at {entry * 1e3:.1f} ms, errors counted from "
+              f"{start * 1e3:.1f} ms to {run_s * 1e3:.1f} ms")
+        found = check_soft(directory, c, params, start, checker, label, loss_db=BER_LOSS_DB)
+        if 0 not in found:
+            continue
+        errors, count = found[0]
+        expected = (run_s - start) * params["sym_rate"]
+        checker.within(f"{label}: soft symbols against the window length times Rs", count,
+                       expected, 0.01 * expected)
+        points.append((ebn0_db, errors, count, run_s - start))
     return points
 
 
+def ber_loss(ebn0_db, rate):
+    """Eb/N0 lost against theory at a measured error rate, dB."""
+    if rate <= 0 or rate >= 0.5:
+        return np.nan
+    return float(ebn0_db - ebn0_for_ber(rate))
+
+
 def report_ber(points, checker, target):
-    """BER per Eb/N0 pooled over runs, and the Eb/N0 of BER 1e-3 against theory."""
-    theory_db = ebn0_for_ber(BER_TARGET)
+    """BER per Eb/N0 pooled over channels and runs, each point's loss against
+    theory, and the shift of the theory curve that fits every point."""
     table = {}
-    for ebn0_db, errors, count in points:
+    for ebn0_db, errors, count, _ in points:
         key = round(ebn0_db, 2)
         table.setdefault(key, [0, 0])
         table[key][0] += errors
         table[key][1] += count
-    if len(table) < 2:
-        checker.true(f"{target}: BER measured at two Eb/N0 values or more", False, f"{len(table)}")
+    if not checker.above(f"{target}: Eb/N0 points measured", len(table), 2):
         return
     for ebn0_db in sorted(table):
         errors, count = table[ebn0_db]
         low, high = binomial_interval(errors, count)
+        rate = errors / count
         theory = float(arm_error_rate(10 ** (ebn0_db / 10)))
+        loss = ber_loss(ebn0_db, rate)
         print(f"{target}: Eb/N0 {ebn0_db:.2f} dB, {count} symbols, {errors} errors, "
-              f"BER {errors / count:.3e} (95 % {low:.3e} to {high:.3e}), theory {theory:.3e}")
+              f"BER {rate:.3e} (95 % {low:.3e} to {high:.3e}), theory {theory:.3e}, "
+              f"loss {loss:+.2f} dB (95 % {ber_loss(ebn0_db, low):+.2f} to "
+              f"{ber_loss(ebn0_db, high):+.2f} dB)")
+        checker.above(f"{target}: errors at {ebn0_db:.2f} dB", errors, BER_MIN_ERRORS)
+        checker.within(f"{target}: loss against theory at {ebn0_db:.2f} dB, dB", loss, 0.0,
+                       BER_LOSS_DB)
         # a rate clearly below theory means the plant's noise is wrong
         checker.above(f"{target}: upper 95 % bound against theory at {ebn0_db:.2f} dB", high,
                       theory)
     if sum(table[x][0] for x in table) == 0:
-        checker.true(f"{target}: BER errors counted", False, "none")
         return
 
-    # The loss is the shift of the theoretical curve that fits every point's
-    # count best, so the curvature of the curve between the points adds no
-    # bias, and its 95 % interval is where the log-likelihood is within 1.92.
-    points = [(x, table[x][0], table[x][1]) for x in sorted(table)]
+    # The fitted shift weighs every point by its count, so the curvature of
+    # the curve between the points adds no bias. Its 95 % interval is where
+    # the log-likelihood lies within 1.92 of the best.
+    fit = [(x, table[x][0], table[x][1]) for x in sorted(table)]
 
     def cost(shift):
         total = 0.0
-        for x, errors, count in points:
+        for x, errors, count in fit:
             rate = float(np.clip(arm_error_rate(10 ** ((x - shift) / 10)), 1e-300, 1 - 1e-16))
             total -= errors * np.log(rate) + (count - errors) * np.log1p(-rate)
         return total
@@ -431,10 +519,10 @@ def report_ber(points, checker, target):
         return brentq(lambda shift: cost(shift) - floor, *sorted((loss, limit)))
 
     low, high = edge(-3.0), edge(6.0)
-    measured_db = theory_db + loss
-    print(f"{target}: BER 1e-3 at Eb/N0 {measured_db:.2f} dB against theory {theory_db:.2f} dB, "
-          f"loss {loss:.2f} dB (95 % {low:.2f} to {high:.2f} dB, target within {BER_LOSS_DB} dB)")
-    checker.below(f"{target}: Eb/N0 loss at BER 1e-3, dB", loss, BER_LOSS_DB)
+    theory_db = ebn0_for_ber(BER_TARGET)
+    print(f"{target}: fitted BER 1e-3 at Eb/N0 {theory_db + loss:.2f} dB against theory "
+          f"{theory_db:.2f} dB, loss {loss:+.2f} dB (95 % {low:+.2f} to {high:+.2f} dB)")
+    checker.within(f"{target}: fitted Eb/N0 loss, dB", loss, 0.0, BER_LOSS_DB)
 
 
 def evaluate_fll(directory, checker):
