@@ -1072,8 +1072,8 @@ trials-sc-line45      the line cases at 45 dB-Hz, 1 s
 trials-sc-template    BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
                       3 s
 trials-sc-ratio       UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
-trials-sc-ber         BPSK at 256 ksym/s, Eb/N0 6.3 to 7.8 dB, BER with Clopper-Pearson
-                      intervals and the loss at 1e-3 against theory within 0.5 dB
+trials-sc-ber         BPSK at 256 ksym/s for 0.8 s, channels 0 and 1 at 6.79 dB Eb/N0 and
+                      channels 2 and 3 at 7.29 dB, as described below
 trials-sc-fll         wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
                       gain within 15 % of the value at 60 dB-Hz
 trials-sc-step        UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
@@ -1081,11 +1081,78 @@ trials-sc-step        UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to
                       channel has held TRACK in COSTAS for 125 ms after the later of
                       its step and its last return, at most at 800 ms, and each end
                       phase is judged over the last 100 ms
+trials-sc-step90      as trials-sc-step at 85.1 to 94.9 degrees in steps of 1.4 degrees,
+                      four angles per seed, two seeds
 trials-sc-hold        QPSK at 35 dB-Hz and 1 ksym/s held in TRACK for 13.5 s, lock metric
                       locked and in a 30 dB fade
-trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event and a phase
-                      excursion under 1/16 cycle
+trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event, one commit
+                      event per switch and a phase excursion under 1/16 cycle
 ===================== =====================================================================
+
+The BER case sets the Eb/N0 of each channel through its C/N0 in the plant,
+Eb/N0 = C/N0 - 10 log10(Rs), and the theory is Q(sqrt(2 Eb/N0)) at that value,
+so 6.79 dB gives 1.0e-3 and 7.29 dB gives 5.3e-4. The errors of a channel are
+counted from 20 ms after its first TRACK entry in COSTAS to the end of the run,
+and that entry must hold to the end. The soft symbols are aligned with the
+plant's I data by correlation over the whole window, a zero value counts as an
+error, and the symbol count must lie within 1 % of the window length times Rs,
+so a lost or doubled symbol cannot hide errors. The counts are pooled per
+Eb/N0 over channels and runs. Every point must hold at least 100 errors, and
+its loss, the Eb/N0 set less the Eb/N0 at which theory gives the measured
+rate, must lie within 0.5 dB either way. The upper 95 % Clopper-Pearson bound
+must also reach theory, because a rate clearly below it means the plant's
+noise is wrong. The shift of the theory curve that fits both points is
+printed and held to the same 0.5 dB.
+
+The plant's noise scaling is checked on the stream the design receives. The
+bench writes the last 0.18 s of the channel stream (2^20 samples per channel),
+and the check fits a flat noise density plus the spectrum of NRZ data at Rs,
+with each sample the mean over its step, to the Welch periodogram by weighted
+least squares, after taking out the carrier left in the samples at half the
+frequency of the squared line. The fitted Eb/N0 must lie within 0.1 dB of the
+value set. On model streams at the same levels the fit has a standard
+deviation of 0.016 dB and a bias of -0.008 dB (six streams of 2^20 samples).
+
+5.5.1 Results
+~~~~~~~~~~~~~
+
+``make trials-sc-ber SC_BER_RUNS=2 SC_JOBS=1`` was run. Its first seed ran to
+the end (0.8 s of signal in 68 minutes of wall-clock time and 25 CPU minutes),
+and the second was stopped at its start for lack of time, so the simulation
+check of seed 2 fails and the figures below come from seed 1 alone. Every
+channel entered TRACK in COSTAS between 181 and 267 ms and held it to the end,
+and the Eb/N0 fitted to the channel stream was 6.780, 6.794, 7.286 and
+7.286 dB against 6.79, 6.79, 7.29 and 7.29 dB set. The following table gives
+the pooled points. The loss is measured against theory at the same rate, and
+its interval follows from the 95 % Clopper-Pearson interval of the rate.
+
+========= ======== ====== ========= ========= ======= =============== ======
+Eb/N0     Symbols  Errors BER       Theory    Loss    Loss, 95 %      Result
+========= ======== ====== ========= ========= ======= =============== ======
+6.79 dB   274,902  426    1.550e-3  0.999e-3  0.38 dB 0.29 to 0.47 dB pass
+7.29 dB   284,759  290    1.018e-3  0.531e-3  0.52 dB 0.42 to 0.61 dB miss
+========= ======== ====== ========= ========= ======= =============== ======
+
+The theory curve shifted by 0.44 dB (95 % 0.38 to 0.50 dB) fits both points.
+A soft value of 0 counts as an error, and 60 and 44 of the symbols at the two
+points were 0. Counted as half an error each, as a random decision would give
+on average, they leave losses of 0.32 and 0.45 dB. The check was not changed
+after the run, so the 7.29 dB point stands as a miss of the 0.5 dB target.
+
+``make trials-sc-commit`` (seed 1, 750 ms, 56 minutes of wall-clock time) kept
+all four channels in TRACK in COSTAS with freq_lock and phase_lock set from
+400 ms to the end, with no lock-loss or slip event. The largest 1 ms phase
+excursions after the first switch were 0.0060, 0.0094, 0.0067 and 0.0051 cycles
+on channels 0 to 3. Channels 1 to 3 raised their commit event 3 cycles after
+each switch, but channel 0 raised none for either switch, so 21 of 22 checks
+passed. Channel 0 switches at cycles 42,000,000 and 56,000,000, and the
+earlier run of this target, which switched it at the same cycles, showed the
+same gap.
+
+``make trials-sc-step90`` was started with one seed per run (seeds 1 and 2) and
+had not finished when this section was written. Not run: the second BER seed,
+``trials-sc-step`` at its 16 default angles and the long form of the PM to
+BPSK commit.
 
 5.6 Measurement-Record Cases
 ----------------------------
