@@ -251,6 +251,10 @@ README until it has.
        every one within 0.2° of the 0/180° grid, the check passes. The
        channels stepped by 73.1 and 84.4° left TRACK for about 102 ms and
        were judged after their return. 12 of the 16 angles not yet run.
+       make trials-sc-step90 SC_STEP90_RUNS=1 (85.1, 86.5, 87.9 and 89.3°):
+       every channel left TRACK 6.1 ms after the step, returned 112 to
+       118 ms after it and ended within 0.14° of the 0/180° grid, and the
+       check passes. The angles from 90.7 to 94.9° have not been run.
    * - DR19
      - Serious
      - With the UQPSK Q rate at the I rate over 2^n, a Q symbol can start at

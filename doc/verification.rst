@@ -1149,10 +1149,15 @@ passed. Channel 0 switches at cycles 42,000,000 and 56,000,000, and the
 earlier run of this target, which switched it at the same cycles, showed the
 same gap.
 
-``make trials-sc-step90`` was started with one seed per run (seeds 1 and 2) and
-had not finished when this section was written. Not run: the second BER seed,
-``trials-sc-step`` at its 16 default angles and the long form of the PM to
-BPSK commit.
+``make trials-sc-step90 SC_STEP90_RUNS=1`` (seed 1, steps of 85.1, 86.5, 87.9
+and 89.3 degrees, 45 minutes of wall-clock time) passed all 29 checks. Every
+channel left TRACK for COAST 6.1 ms after the step, was back in TRACK in
+COSTAS at 562.1, 561.7, 565.6 and 568.4 ms, and ended within 0.14 degrees of
+the 0/180 degree grid with a coherence of at least 0.999. The second seed
+(90.7 to 94.9 degrees) was stopped at 106 ms of signal for lack of time.
+
+Not run: the second BER seed, the second step90 seed, ``trials-sc-step`` at
+its 16 default angles and the long form of the PM to BPSK commit.
 
 5.6 Measurement-Record Cases
 ----------------------------
