@@ -9,4 +9,5 @@ rtl/cloop/tg_cloop_symind.sv
 rtl/cloop/tg_cloop_sym.sv
 rtl/cloop/tg_cloop_symerr.sv
 rtl/cloop/tg_cloop_disc.sv
+rtl/cloop/tg_cloop_filt.sv
 rtl/cloop/tg_cloop.sv

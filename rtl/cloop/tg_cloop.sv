@@ -26,8 +26,6 @@ module tg_cloop
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned WideW = IntW + 2;
-  localparam int unsigned GprodW = ErrW + MantW + 1;
 
   // schedule, cycles after the sample register
   localparam logic [5:0] CycStart = 6'd0;
@@ -35,74 +33,12 @@ module tg_cloop
   localparam logic [5:0] CycBw = 6'd2;
   localparam logic [5:0] CycRecall = 6'd2;
   localparam logic [5:0] CycTable = 6'd3;
-  localparam logic [5:0] CycPredict = 6'd4;
   localparam logic [5:0] CycRestore = 6'd6;
-  localparam logic [5:0] CycGain = 6'd13;
-  localparam logic [5:0] CycTerm = 6'd16;
-  localparam logic [5:0] CycShift = 6'd17;
-  localparam logic [5:0] CycRate = 6'd18;
-  localparam logic [5:0] CycFreq = 6'd19;
   localparam logic [5:0] CycWord = 6'd20;
-  localparam logic [5:0] CycResid = 6'd20;
-  localparam logic [5:0] CycSmoothShift = 6'd21;
   localparam logic [5:0] CycSmooth = 6'd22;
-  localparam logic [5:0] CycPsiStep = 6'd23;
-  localparam logic [5:0] CycPsiAdd = 6'd24;
-  localparam logic [5:0] CycPsiShift = 6'd25;
   localparam logic [5:0] CycPsiLeak = 6'd26;
   localparam logic [5:0] CycHist = 6'd27;
 
-  localparam logic signed [IntW-1:0] IntMax = {1'b0, {(IntW - 1) {1'b1}}};
-  localparam logic signed [IntW-1:0] IntMin = {1'b1, {(IntW - 1) {1'b0}}};
-
-  // ===========================================================================
-  // Functions
-  // ===========================================================================
-
-  // The clamps test the bits above the result instead of comparing, so each
-  // saturating sum costs one adder.
-  function automatic logic signed [IntW-1:0] sat_int(input logic signed [WideW+16-1:0] value);
-    if (value[WideW+16-1:IntW-1] != '0 && value[WideW+16-1:IntW-1] != '1) begin
-      return value[WideW+16-1] ? IntMin : IntMax;
-    end
-    return value[IntW-1:0];
-  endfunction
-
-  function automatic logic signed [IntW-1:0] add_sat(input logic signed [IntW-1:0] a,
-                                                     input logic signed [IntW-1:0] b);
-    logic signed [IntW:0] sum;
-    sum = (IntW + 1)'(a) + (IntW + 1)'(b);
-    if (sum[IntW] != sum[IntW-1]) begin
-      return sum[IntW] ? IntMin : IntMax;
-    end
-    return sum[IntW-1:0];
-  endfunction
-
-  // a + (-b) with the negation wrapped at the width, as the smoother and the
-  // phase deviation have always formed it
-  function automatic logic signed [IntW-1:0] sub_sat(input logic signed [IntW-1:0] a,
-                                                     input logic signed [IntW-1:0] b);
-    logic signed [IntW:0] diff;
-    if (b == IntMin) begin
-      return add_sat(a, IntMin);
-    end
-    diff = (IntW + 1)'(a) - (IntW + 1)'(b);
-    if (diff[IntW] != diff[IntW-1]) begin
-      return diff[IntW] ? IntMin : IntMax;
-    end
-    return diff[IntW-1:0];
-  endfunction
-
-  function automatic logic signed [PsiW-1:0] sat_psi(input logic signed [IntW-1:0] value);
-    if (value[IntW-1:PsiW-1] != '0 && value[IntW-1:PsiW-1] != '1) begin
-      return value[IntW-1] ? PsiW'(-(64'sd1 <<< (PsiW - 1))) : PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
-    end
-    return value[PsiW-1:0];
-  endfunction
-
-  function automatic logic is_pll(input loop_mode_e mode);
-    return mode == LoopPll || mode == LoopCostas;
-  endfunction
 
   // ===========================================================================
   // Sequencer and sample register
@@ -418,8 +354,8 @@ module tg_cloop
   logic signed [RateW+AgeW:0] rm_prod;
   logic signed [    IntW-1:0] restore_freq_q;
   logic signed [    IntW-1:0] restore_rate_q;
-  logic signed [    IntW-1:0] fs_new_q;
-  logic signed [    IntW-1:0] rs_new_q;
+  logic signed [    IntW-1:0] fs_new;
+  logic signed [    IntW-1:0] rs_new;
 
   // With an empty ring the smoother values are used with zero age.
   always_ff @(posedge clk_i) begin
@@ -462,179 +398,60 @@ module tg_cloop
       .pick_i (step && cyc_q == CycSetup),
       .write_i(hist_write),
       .clear_i(hist_clear),
-      .freq_i (fs_new_q),
-      .rate_i (RateW'(rs_new_q >>> RateFracW)),
+      .freq_i (fs_new),
+      .rate_i (RateW'(rs_new >>> RateFracW)),
       .freq_o (hist_freq),
       .rate_o (hist_rate),
       .count_o(hist_count)
   );
 
   // ===========================================================================
-  // Loop filter
+  // Loop filter, smoother and phase deviation
   // ===========================================================================
 
-  logic                               pll_q;
-  logic                               update_q;
-  logic signed [ErrW-1:0]             ga_q;
-  logic signed [     2:0][   MantW:0] gb_q;
-  logic signed [     2:0][GprodW-1:0] gp;
-  logic signed [     2:0][  IntW-1:0] term_q;
+  logic signed [          IntW-1:0] rate_new;
+  logic signed [          IntW-1:0] freq_new;
+  logic        [IntW-FreqFracW-1:0] word;
+  logic signed [          IntW-1:0] fs_next;
+  logic signed [          IntW-1:0] rs_next;
+  logic signed [          PsiW-1:0] psi_add;
+  logic signed [          PsiW-1:0] psi_leak;
 
-  always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycGain) begin
-      pll_q    <= is_pll(cmd_q.mode);
-      update_q <= 1'b0;
-      ga_q     <= '0;
-      unique case (cmd_q.mode)
-        LoopPll: begin
-          update_q <= 1'b1;
-          ga_q     <= err_pll;
-        end
-        LoopCostas: begin
-          update_q <= 1'b1;
-          ga_q     <= err_sym;
-        end
-        LoopFllWide: begin
-          update_q <= end8;
-          ga_q     <= sc_q ? err_sym : err_wide;
-        end
-        LoopFllNarrow: begin
-          update_q <= end32;
-          ga_q     <= sc_q ? err_sym : err_narrow;
-        end
-        default: begin
-        end
-      endcase
-      gb_q <= {{1'b0, gain_q.k3.mant}, {1'b0, gain_q.k2.mant}, {1'b0, gain_q.k1.mant}};
-    end
-  end
-
-  for (genvar k = 0; k < 3; k++) begin : g_gain_mul
-    tg_mul #(
-        .AW    (ErrW),
-        .BW    (MantW + 1),
-        .Stages(2)
-    ) u_mul (
-        .clk_i(clk_i),
-        .a_i  (ga_q),
-        .b_i  (gb_q[k]),
-        .p_o  (gp[k])
-    );
-  end
-
-  logic signed [2:0][GprodW-1:0] gp_q;
-  logic        [2:0][ShiftW-1:0] gshift;
-
-  assign gshift = {gain_q.k3.shift, gain_q.k2.shift, gain_q.k1.shift};
-
-  always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycTerm) begin
-      gp_q <= gp;
-    end
-    if (step && cyc_q == CycShift) begin
-      for (int k = 0; k < 3; k++) begin
-        term_q[k] <= update_q ? sat_int(((WideW + 16)'($signed(gp_q[k])) <<< 16) >>> gshift[k]) :
-            '0;
-      end
-    end
-  end
-
-  // integrators, frequency from the old rate as in the gain design
-  logic signed [IntW-1:0] rate_new_q;
-  logic signed [IntW-1:0] freq_mid_q;
-  logic signed [IntW-1:0] freq_new_q;
-  logic signed [IntW-1:0] word_q;
-  logic signed [IntW-1:0] rate_base_q;
-  logic signed [IntW-1:0] freq_inc_q;
-
-  always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycPredict) begin
-      rate_base_q <= reseed_q ? rs_w_q : rate_w_q;
-      freq_inc_q  <= cmd_q.step ? cmd_q.step_freq : rate_w_q >>> RateFracW;
-    end
-    if (step && cyc_q == CycRate) begin
-      if (cmd_q.load) begin
-        rate_new_q <= IntW'(cmd_q.rate) <<< RateFracW;
-        freq_mid_q <= cmd_q.freq;
-      end else if (cmd_q.restore) begin
-        rate_new_q <= restore_rate_q;
-        freq_mid_q <= restore_freq_q;
-      end else if (cmd_q.step) begin
-        rate_new_q <= rate_w_q;
-        freq_mid_q <= add_sat(freq_w_q, freq_inc_q);
-      end else begin
-        rate_new_q <= add_sat(rate_base_q, term_q[2]);
-        freq_mid_q <= add_sat(freq_w_q, freq_inc_q);
-      end
-    end
-    if (step && cyc_q == CycFreq) begin
-      freq_new_q <= strobe ? freq_mid_q : add_sat(freq_mid_q, term_q[1]);
-    end
-    if (step && cyc_q == CycWord) begin
-      word_q <= (strobe || !pll_q) ? freq_new_q : add_sat(freq_new_q, term_q[0]);
-    end
-  end
-
-  // ===========================================================================
-  // Smoother and phase deviation
-  // ===========================================================================
-
-  logic signed [IntW-1:0] predict_q;
-  logic signed [IntW-1:0] fs_step_q;
-  logic signed [IntW-1:0] resid_q;
-  logic signed [IntW-1:0] alpha_term_q;
-  logic signed [IntW-1:0] beta_term_q;
-  logic signed [IntW-1:0] psi_step_q;
-  logic signed [PsiW-1:0] psi_add_q;
-  logic signed [PsiW-1:0] psi_leak_q;
-  logic        [     5:0] beta_shift;
-
-  assign beta_shift = 6'({shift_q.smooth, 1'b0}) + 6'd2 - 6'(RateFracW);
-
-  // A step moves the smoothed frequency with the integrator and keeps the
-  // smoothed rate, so a step of zero only clears the coast memory.
-  logic signed [IntW-1:0] fs_next;
-  logic signed [IntW-1:0] rs_next;
-
-  always_comb begin
-    if (cmd_q.step) begin
-      fs_next = fs_step_q;
-      rs_next = rs_w_q;
-    end else if (strobe) begin
-      fs_next = freq_new_q;
-      rs_next = rate_new_q;
-    end else begin
-      fs_next = add_sat(predict_q, alpha_term_q);
-      rs_next = add_sat(rs_w_q, beta_term_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycPredict) begin
-      predict_q <= add_sat(fs_w_q, rs_w_q >>> RateFracW);
-      fs_step_q <= add_sat(fs_w_q, cmd_q.step_freq);
-    end
-    if (step && cyc_q == CycResid) begin
-      resid_q <= sub_sat(freq_new_q, predict_q);
-    end
-    if (step && cyc_q == CycSmoothShift) begin
-      alpha_term_q <= resid_q >>> shift_q.smooth;
-      beta_term_q  <= resid_q >>> beta_shift;
-    end
-    if (step && cyc_q == CycSmooth) begin
-      fs_new_q <= fs_next;
-      rs_new_q <= rs_next;
-    end
-    if (step && cyc_q == CycPsiStep) begin
-      psi_step_q <= sub_sat(word_q, fs_new_q) >>> 11;
-    end
-    if (step && cyc_q == CycPsiAdd) begin
-      psi_add_q <= sat_psi(add_sat(IntW'(psi_w_q), psi_step_q));
-    end
-    if (step && cyc_q == CycPsiShift) begin
-      psi_leak_q <= psi_add_q >>> shift_q.leak;
-    end
-  end
+  tg_cloop_filt u_filt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step),
+      .cyc_i         (cyc_q),
+      .cmd_i         (cmd_q),
+      .strobe_i      (strobe),
+      .reseed_i      (reseed_q),
+      .sc_i          (sc_q),
+      .gain_i        (gain_q),
+      .smooth_i      (shift_q.smooth),
+      .leak_i        (shift_q.leak),
+      .err_pll_i     (err_pll),
+      .err_sym_i     (err_sym),
+      .err_wide_i    (err_wide),
+      .err_narrow_i  (err_narrow),
+      .end8_i        (end8),
+      .end32_i       (end32),
+      .freq_w_i      (freq_w_q),
+      .rate_w_i      (rate_w_q),
+      .fs_w_i        (fs_w_q),
+      .rs_w_i        (rs_w_q),
+      .psi_w_i       (psi_w_q),
+      .restore_freq_i(restore_freq_q),
+      .restore_rate_i(restore_rate_q),
+      .freq_new_o    (freq_new),
+      .rate_new_o    (rate_new),
+      .word_o        (word),
+      .fs_next_o     (fs_next),
+      .rs_next_o     (rs_next),
+      .fs_new_o      (fs_new),
+      .rs_new_o      (rs_new),
+      .psi_add_o     (psi_add),
+      .psi_leak_o    (psi_leak)
+  );
 
   // ===========================================================================
   // State write-back
@@ -660,8 +477,8 @@ module tg_cloop
         unique case (cyc_q)
           CycStart: tick_time_q[c] <= time_q;
           CycWord: begin
-            freq_q[c]  <= freq_new_q;
-            rate_q[c]  <= rate_new_q;
+            freq_q[c]  <= freq_new;
+            rate_q[c]  <= rate_new;
             mode_q[c]  <= cmd_q.mode;
             bw_q[c]    <= bw_new_q;
             dwell_q[c] <= dwell_new_q;
@@ -674,7 +491,7 @@ module tg_cloop
             if (strobe) begin
               psi_q[c] <= '0;
             end else begin
-              psi_q[c] <= psi_add_q - psi_leak_q;
+              psi_q[c] <= psi_add - psi_leak;
             end
           end
           default: begin
@@ -695,7 +512,7 @@ module tg_cloop
       nco_o.valid <= step && cyc_q == 6'(CycNco);
       if (step && cyc_q == 6'(CycNco)) begin
         nco_o.chan <= chan_q;
-        nco_o.freq <= word_q[IntW-1:FreqFracW];
+        nco_o.freq <= word;
       end
     end
   end
@@ -755,75 +572,5 @@ module tg_cloop
   `TG_ASSERT(a_nco_slot, !nco_o.valid || (busy_q && cyc_q == 6'(CycNco + 1)))
   `TG_ASSERT_KNOWN(a_nco_known, nco_o)
   `TG_ASSERT_KNOWN(a_status_known, status_o)
-
-`ifndef SYNTHESIS
-  // Integrator checks. Each reference is the sum of the same operands two
-  // bits wider, clamped at the stated limit, so a wrap or a wrong clamp in
-  // the saturating adders shows as a mismatch. An element of a signed packed
-  // array is unsigned, so the terms are cast back to signed.
-  localparam int unsigned RefW = IntW + 2;
-
-  function automatic logic signed [IntW-1:0] clamp_int(input logic signed [RefW-1:0] sum);
-    if (sum > RefW'(IntMax)) begin
-      return IntMax;
-    end else if (sum < RefW'(IntMin)) begin
-      return IntMin;
-    end
-    return IntW'(sum);
-  endfunction
-
-  function automatic logic signed [PsiW-1:0] clamp_psi(input logic signed [RefW-1:0] sum);
-    if (sum > RefW'((64'sd1 <<< (PsiW - 1)) - 1)) begin
-      return PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
-    end else if (sum < -RefW'(64'sd1 <<< (PsiW - 1))) begin
-      return PsiW'(-(64'sd1 <<< (PsiW - 1)));
-    end
-    return PsiW'(sum);
-  endfunction
-
-  logic signed [RefW-1:0] rate_ref_q;
-  logic signed [RefW-1:0] freq_mid_ref_q;
-  logic signed [RefW-1:0] freq_new_ref_q;
-  logic signed [RefW-1:0] word_ref_q;
-  logic signed [RefW-1:0] fs_ref_q;
-  logic signed [RefW-1:0] rs_ref_q;
-  logic signed [RefW-1:0] psi_ref_q;
-  logic                   plain_q;
-
-  always_ff @(posedge clk_i) begin
-    if (step && cyc_q == CycRate) begin
-      rate_ref_q     <= RefW'(rate_base_q) + RefW'($signed(term_q[2]));
-      freq_mid_ref_q <= RefW'(freq_w_q) + RefW'(rate_w_q >>> RateFracW);
-    end
-    if (step && cyc_q == CycFreq) begin
-      freq_new_ref_q <= RefW'(freq_mid_q) + RefW'($signed(term_q[1]));
-    end
-    if (step && cyc_q == CycWord) begin
-      word_ref_q <= RefW'(freq_new_q) + RefW'($signed(term_q[0]));
-    end
-    if (step && cyc_q == CycSmooth) begin
-      fs_ref_q <= RefW'(predict_q) + RefW'(resid_q >>> shift_q.smooth);
-      rs_ref_q <= RefW'(rs_w_q) + RefW'(resid_q >>> beta_shift);
-    end
-    if (step && cyc_q == CycPsiAdd) begin
-      psi_ref_q <= RefW'(psi_w_q) + RefW'(psi_step_q);
-    end
-    plain_q <= !strobe;
-  end
-
-  `TG_ASSERT_IMPL(a_rate_sat, step && cyc_q == CycRate + 1 && plain_q, rate_new_q == clamp_int(
-                  rate_ref_q))
-  `TG_ASSERT_IMPL(a_freq_rate_sat, step && cyc_q == CycRate + 1 && plain_q,
-                  freq_mid_q == clamp_int(freq_mid_ref_q))
-  `TG_ASSERT_IMPL(a_freq_sat, step && cyc_q == CycFreq + 1 && plain_q, freq_new_q == clamp_int(
-                  freq_new_ref_q))
-  `TG_ASSERT_IMPL(a_word_sat, step && cyc_q == CycWord + 1 && plain_q && pll_q,
-                  word_q == clamp_int(word_ref_q))
-  `TG_ASSERT_IMPL(a_smooth_freq_sat, step && cyc_q == CycSmooth + 1 && plain_q,
-                  fs_new_q == clamp_int(fs_ref_q))
-  `TG_ASSERT_IMPL(a_smooth_rate_sat, step && cyc_q == CycSmooth + 1 && plain_q,
-                  rs_q[chan_q] == clamp_int(rs_ref_q))
-  `TG_ASSERT_IMPL(a_psi_sat, step && cyc_q == CycPsiAdd + 1, psi_add_q == clamp_psi(psi_ref_q))
-`endif
 
 endmodule

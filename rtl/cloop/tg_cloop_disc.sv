@@ -51,6 +51,13 @@ module tg_cloop_disc
   localparam int unsigned GearW = 8;
   localparam int unsigned SkipW = 2;
 
+  // Scale the FLL lag products by 2^12 only, so the multiplier operand holds
+  // 32 times the leading power of two and the output can reach 16 rad. At
+  // 2^14 it clipped at 4 to 8 rad, which cut the noise tails of a weak
+  // carrier and lowered the wide FLL gain. The metrics, limited to 2, keep 2^14.
+  localparam int unsigned ErrUp = 12;
+  localparam int unsigned MetricUp = 14;
+
   // Block ends ignored after a load. The first block holds samples taken
   // before the new word and the second is lagged against it, so both are
   // dropped, and the third sets the normalizer of the fourth.
@@ -110,11 +117,11 @@ module tg_cloop_disc
     return value[MetricW-1:0];
   endfunction
 
-  // value << 14 >> lead, saturated to ErrW
-  function automatic logic signed [ErrW-1:0] scale(input logic signed [StateW-1:0] value,
-                                                   input logic [LeadW-1:0] lead);
+  // value << up >> lead, saturated to ErrW
+  function automatic logic signed [ErrW-1:0] scale(
+      input logic signed [StateW-1:0] value, input logic [LeadW-1:0] lead, input int unsigned up);
     logic signed [NormW-1:0] wide;
-    wide = NormW'(value) <<< 14;
+    wide = NormW'(value) <<< up;
     return sat_err(wide >>> lead);
   endfunction
 
@@ -530,19 +537,19 @@ module tg_cloop_disc
           nb_op_q <= {1'b0, work_q.nn.rsqrt};
         end
         CycWideN: begin
-          na_op_q <= scale(StateW'(x8_im_q), work_q.nw.lead);
+          na_op_q <= scale(StateW'(x8_im_q), work_q.nw.lead, ErrUp);
           nb_op_q <= {1'b0, work_q.nw.recip};
         end
         CycNarrowN: begin
-          na_op_q <= scale(StateW'(x32_im_q), work_q.nn.lead);
+          na_op_q <= scale(StateW'(x32_im_q), work_q.nn.lead, ErrUp);
           nb_op_q <= {1'b0, work_q.nn.recip};
         end
         CycLockN: begin
-          na_op_q <= scale($signed(work_q.lm) >>> StateFracW, lead_norm);
+          na_op_q <= scale($signed(work_q.lm) >>> StateFracW, lead_norm, MetricUp);
           nb_op_q <= {1'b0, recip_norm};
         end
         CycFreqN: begin
-          na_op_q <= scale($signed(work_q.xn_re) >>> StateFracW, work_q.nn.lead);
+          na_op_q <= scale($signed(work_q.xn_re) >>> StateFracW, work_q.nn.lead, MetricUp);
           nb_op_q <= {1'b0, work_q.nn.recip};
         end
         CycAmpN: begin
@@ -588,10 +595,10 @@ module tg_cloop_disc
       err_pll_o <= sat_err(np_wide >>> (3 + half_lead));
     end
     if (step && cyc_i == CycWide) begin
-      err_wide_o <= wide_ok_q ? sat_err(np_wide >>> 17) : '0;
+      err_wide_o <= wide_ok_q ? sat_err(np_wide >>> (ErrUp + 3)) : '0;
     end
     if (step && cyc_i == CycNarrow) begin
-      err_narrow_o <= narrow_ok_q ? sat_err(np_wide >>> 17) : '0;
+      err_narrow_o <= narrow_ok_q ? sat_err(np_wide >>> (ErrUp + 3)) : '0;
     end
   end
 

@@ -104,4 +104,57 @@ package tg_cloop_pkg;
     return pos;
   endfunction
 
+  // ===========================================================================
+  // Saturating integrator arithmetic
+  // ===========================================================================
+
+  localparam int unsigned WideW = IntW + 2;
+  localparam logic signed [IntW-1:0] IntMax = {1'b0, {(IntW - 1) {1'b1}}};
+  localparam logic signed [IntW-1:0] IntMin = {1'b1, {(IntW - 1) {1'b0}}};
+
+  // The clamps test the bits above the result instead of comparing, so each
+  // saturating sum costs one adder.
+  function automatic logic signed [IntW-1:0] sat_int(input logic signed [WideW+16-1:0] value);
+    if (value[WideW+16-1:IntW-1] != '0 && value[WideW+16-1:IntW-1] != '1) begin
+      return value[WideW+16-1] ? IntMin : IntMax;
+    end
+    return value[IntW-1:0];
+  endfunction
+
+  function automatic logic signed [IntW-1:0] add_sat(input logic signed [IntW-1:0] a,
+                                                     input logic signed [IntW-1:0] b);
+    logic signed [IntW:0] sum;
+    sum = (IntW + 1)'(a) + (IntW + 1)'(b);
+    if (sum[IntW] != sum[IntW-1]) begin
+      return sum[IntW] ? IntMin : IntMax;
+    end
+    return sum[IntW-1:0];
+  endfunction
+
+  // a + (-b) with the negation wrapped at the width, as the smoother and the
+  // phase deviation have always formed it
+  function automatic logic signed [IntW-1:0] sub_sat(input logic signed [IntW-1:0] a,
+                                                     input logic signed [IntW-1:0] b);
+    logic signed [IntW:0] diff;
+    if (b == IntMin) begin
+      return add_sat(a, IntMin);
+    end
+    diff = (IntW + 1)'(a) - (IntW + 1)'(b);
+    if (diff[IntW] != diff[IntW-1]) begin
+      return diff[IntW] ? IntMin : IntMax;
+    end
+    return diff[IntW-1:0];
+  endfunction
+
+  function automatic logic signed [PsiW-1:0] sat_psi(input logic signed [IntW-1:0] value);
+    if (value[IntW-1:PsiW-1] != '0 && value[IntW-1:PsiW-1] != '1) begin
+      return value[IntW-1] ? PsiW'(-(64'sd1 <<< (PsiW - 1))) : PsiW'((64'sd1 <<< (PsiW - 1)) - 1);
+    end
+    return value[PsiW-1:0];
+  endfunction
+
+  function automatic logic is_pll(input loop_mode_e mode);
+    return mode == LoopPll || mode == LoopCostas;
+  endfunction
+
 endpackage

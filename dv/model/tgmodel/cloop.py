@@ -276,7 +276,7 @@ def fll_case(seed):
     return sched, ticks
 
 
-GAIN_PHASE = 0.5  # rad, PLL
+GAIN_PHASE = 0.5  # rad, PLL and COSTAS
 GAIN_WIDE_HZ = 1200.0
 GAIN_NARROW_HZ = 300.0
 GAIN_CN0 = [35.0, 38.0, 60.0]
@@ -284,36 +284,81 @@ GAIN_SKIP = 8192
 GAIN_PLAN = [(PLL, GAIN_PHASE), (FLL_WIDE, GAIN_WIDE_HZ), (FLL_NARROW, GAIN_NARROW_HZ),
              (FLL_WIDE, -GAIN_WIDE_HZ)]
 
+# Suppressed-carrier runs. The symbol terms depend on Es/N0 and on df Ts alone,
+# so each C/N0 is taken at the Es/N0 it gives at 1 ksym/s and the symbols are
+# sent faster, which averages more of them per simulated second.
+SC_RATE_OF_CN0 = 1000.0
+MOD_PM, MOD_BPSK, MOD_QPSK, MOD_UQPSK = range(4)
+MOD_NAMES = ["PM", "BPSK", "QPSK", "UQPSK"]
+UQPSK_DOWN_DB = 10.0
+WIDE_TURN = 0.2  # df Ts
+NARROW_TURN = 0.1  # P df Ts
+# kind: (mode, symbol rate, channels as (modulation, sign of the offset))
+SC_PLANS = {
+    "costas": (COSTAS, 32000, [(MOD_BPSK, 1), (MOD_QPSK, 1), (MOD_QPSK, 1), (MOD_UQPSK, 1)]),
+    "symwide": (FLL_WIDE, 32000, [(MOD_BPSK, 1), (MOD_BPSK, -1), (MOD_QPSK, 1),
+                                  (MOD_UQPSK, -1)]),
+    "symnarrow": (FLL_NARROW, 48000, [(MOD_BPSK, 1), (MOD_BPSK, -1), (MOD_UQPSK, 1),
+                                      (MOD_UQPSK, -1)]),
+    "qpsknarrow": (FLL_NARROW, 48000, [(MOD_QPSK, 1), (MOD_QPSK, -1), (MOD_QPSK, 1),
+                                       (MOD_QPSK, -1)]),
+}
+# ticks per run, so that every figure reaches a 1-sigma error under 3 % over two seeds
+GAIN_TICKS = {
+    "loop": {35.0: 150_000, 38.0: 80_000, 60.0: 30_000},
+    "costas": {35.0: 48_000, 38.0: 25_000, 60.0: 15_000},
+    "symwide": {35.0: 30_000, 38.0: 20_000, 60.0: 15_000},
+    "symnarrow": {35.0: 25_000, 38.0: 20_000, 60.0: 15_000},
+    "qpsknarrow": {35.0: 180_000, 38.0: 40_000, 60.0: 15_000},
+}
+SC_LOAD = 3
 
-COSTAS_RATE = 1000  # sym/s, so 35 dB-Hz is an Es/N0 of 5 dB
-COSTAS_TICKS = 50_000
-MOD_BPSK = 1
+
+def power_of(modulation):
+    return 4 if modulation == MOD_QPSK else 2
 
 
-def costas_case(cn0_db):
-    """Four channels in COSTAS on BPSK symbols, phase offset held."""
+def esn0_of(cn0_db):
+    return cn0_db - 10 * np.log10(SC_RATE_OF_CN0)
+
+
+def costas_phase(modulation):
+    """Held phase of a COSTAS channel, the same share of the stable range."""
+    return GAIN_PHASE * 2 / power_of(modulation)
+
+
+def sc_offset(mode, rate, modulation, sign):
+    """Carrier offset in Hz of one suppressed-carrier channel."""
+    if mode == FLL_WIDE:
+        return sign * WIDE_TURN * rate
+    if mode == FLL_NARROW:
+        return sign * NARROW_TURN * rate / power_of(modulation)
+    return 0.0
+
+
+def sc_case(kind, cn0_db):
+    """Four channels with the loop open on symbols of one Es/N0."""
+    mode, rate, plan = SC_PLANS[kind]
     sched = Schedule()
-    esn0 = cn0_db - 10 * np.log10(COSTAS_RATE)
-    for c in range(NUM_CHAN):
+    for c, (modulation, sign) in enumerate(plan):
         sched.add(0, "bw", c, BW300)
         sched.add(0, "cn0", c, int(round(cn0_db * 100)))
         sched.add(0, "open", c, 1)
-        sched.add(0, "phase", c, micro(GAIN_PHASE / (2 * np.pi)))
-        sched.add(0, "mod", c, MOD_BPSK)
-        sched.add(0, "symrate", c, COSTAS_RATE)
-        sched.add(0, "esn0", c, int(round(esn0 * 100)))
-        sched.add(3 + c, "freq", c, 0)
-        sched.add(3 + c, "rate", c, 0)
-        sched.add(3 + c, "mode", c, HOLD)
-        sched.add(3 + c, "load", c, 1)
-        sched.add(40 + c, "mode", c, COSTAS)
+        if mode == COSTAS:
+            sched.add(0, "phase", c, micro(costas_phase(modulation) / (2 * np.pi)))
+        else:
+            sched.add(0, "carrier", c, micro(sc_offset(mode, rate, modulation, sign)))
+        sched.add(0, "mod", c, modulation)
+        sched.add(0, "qdown", c, int(round(UQPSK_DOWN_DB * 100)))
+        sched.add(0, "symrate", c, rate)
+        sched.add(0, "esn0", c, int(round(esn0_of(cn0_db) * 100)))
+        sched.add(SC_LOAD + c, "freq", c, 0)
+        sched.add(SC_LOAD + c, "rate", c, 0)
+        sched.add(SC_LOAD + c, "mode", c, HOLD if mode == COSTAS else mode)
+        sched.add(SC_LOAD + c, "load", c, 1)
+        if mode == COSTAS:
+            sched.add(40 + c, "mode", c, COSTAS)
     return sched
-
-
-def costas_reference(cn0_db, phase=GAIN_PHASE):
-    """Mean BPSK COSTAS term gB Im(y) sign(Re y) at a held phase."""
-    rho = 10 ** ((cn0_db - 10 * np.log10(COSTAS_RATE)) / 10)
-    return float(np.sin(phase) * erf(np.cos(phase) * np.sqrt(rho)) / erf(np.sqrt(rho)))
 
 
 def gain_case(cn0_db, ticks):
@@ -480,6 +525,114 @@ def check_fll(directory, checker, seed):
 
 
 # =============================================================================
+# Symbol discriminators
+# =============================================================================
+
+KAY_WEIGHTS = np.array([11, 18, 23, 24, 23, 18, 11])
+SYM_REFERENCE_SYMBOLS = 8_000_000
+SYM_REFERENCE_BLOCK = 1_000_000
+
+
+def uqpsk_share():
+    return 1.0 / (1.0 + 10 ** (UQPSK_DOWN_DB / 10))
+
+
+def arm_factor():
+    """UQPSK r = (P_I - P_Q) / (P_I + P_Q)."""
+    return 1.0 - 2.0 * uqpsk_share()
+
+
+def sym_halves(rng, modulation, esn0_db, count, turn, phase):
+    """Half-symbol integrals at unit amplitude S, each at the phase of its
+    centre, the carrier turning by turn cycles per symbol."""
+    first = rng.choice([-1.0, 1.0], count)
+    second = rng.choice([-1.0, 1.0], count)
+    if modulation == MOD_QPSK:
+        data = (first + 1j * second) / np.sqrt(2)
+    elif modulation == MOD_UQPSK:
+        share = uqpsk_share()
+        data = np.sqrt(1 - share) * first + 1j * np.sqrt(share) * second
+    else:
+        data = first + 0j
+    sigma = 0.5 / np.sqrt(10 ** (esn0_db / 10))
+    centre = 2 * np.pi * (phase + turn * np.arange(count))
+    halves = []
+    for shift in (-0.25, 0.25):
+        noise = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        halves.append(data / 2 * np.exp(1j * (centre + 2 * np.pi * shift * turn)) + noise)
+    return halves
+
+
+def clip_complex(x, limit):
+    return np.clip(x.real, -limit, limit) + 1j * np.clip(x.imag, -limit, limit)
+
+
+def qpsk_slope(rho):
+    x = np.sqrt(rho / 2)
+    return np.sqrt(2) * (erf(x) - 2 * x * np.exp(-x * x) / np.sqrt(np.pi))
+
+
+def sym_terms(mode, modulation, esn0_db, h1, h2):
+    """Terms of the specification's symbol table, before the conversion to
+    the loop-branch units, with the saturations of y, z, X and the narrow term."""
+    rho = 10 ** (esn0_db / 10)
+    y = clip_complex(h1 + h2, 8.0)
+    if mode == COSTAS:
+        if modulation == MOD_BPSK:
+            return np.imag(y) * np.sign(np.real(y)) / erf(np.sqrt(rho))
+        if modulation == MOD_QPSK:
+            return ((np.imag(y) * np.sign(np.real(y)) - np.real(y) * np.sign(np.imag(y)))
+                    / qpsk_slope(rho))
+        return np.real(y) * np.imag(y) / arm_factor()
+    if mode == FLL_WIDE:
+        return 4 * np.imag(h2 * np.conj(h1))
+    z = clip_complex(-y ** 4 if modulation == MOD_QPSK else y ** 2, 256.0)
+    lag = clip_complex(z[1:] * np.conj(z[:-1]), 256.0)
+    blocks = len(lag) // 7
+    term = lag.imag[:blocks * 7].reshape(blocks, 7) @ KAY_WEIGHTS / 128
+    if modulation == MOD_UQPSK:
+        term = term / arm_factor() ** 2
+    return np.clip(term, -64.0, 64.0)
+
+
+def sym_turn(mode, rate, modulation, sign):
+    return sc_offset(mode, rate, modulation, sign) / rate
+
+
+def sym_reference(mode, modulation, esn0_db, turn, seed=7):
+    """Mean symbol term on model symbols and its 1-sigma error."""
+    rng = np.random.default_rng(seed)
+    phase = costas_phase(modulation) / (2 * np.pi) if mode == COSTAS else 0.0
+    parts = []
+    for _ in range(SYM_REFERENCE_SYMBOLS // SYM_REFERENCE_BLOCK):
+        h1, h2 = sym_halves(rng, modulation, esn0_db, SYM_REFERENCE_BLOCK, turn, phase)
+        parts.append(sym_terms(mode, modulation, esn0_db, h1, h2))
+    terms = np.concatenate(parts)
+    return float(np.mean(terms)), float(np.std(terms) / np.sqrt(len(terms)))
+
+
+def sym_small_signal(mode, modulation, turn):
+    """Term of a small error, phi or the sine of the specification's table."""
+    if mode == COSTAS:
+        return costas_phase(modulation)
+    if mode == FLL_WIDE:
+        return np.pi * turn
+    return 2 * np.pi * power_of(modulation) * turn
+
+
+def sym_factor(mode, rate, modulation):
+    """Conversion of a symbol term to the loop-branch units, from bits 28:12
+    of the symbol-rate word as the specification takes T Rs."""
+    word = int(rate / (R_BB / 8) * 2.0 ** 32 + 0.5)
+    t_rs = ((word >> 12) << 12) * 2.0 ** -26
+    if mode == FLL_WIDE:
+        return 16 * t_rs
+    if mode == FLL_NARROW:
+        return 32 * t_rs / power_of(modulation)
+    return 1.0
+
+
+# =============================================================================
 # Gain measurement
 # =============================================================================
 
@@ -524,13 +677,11 @@ def measured_outputs(track, mode, skip):
     return term_inverse(step[keep], FLL_K2[mode]) / E_ONE
 
 
-def run_gain_one(bench, out, kind, cn0_db, seed, ticks):
-    if kind == "costas":
-        directory = Path(out) / f"costas_cn0_{cn0_db:g}_seed{seed}"
-        write_case(directory, costas_case(cn0_db), COSTAS_TICKS, seed)
-    else:
-        directory = Path(out) / f"cn0_{cn0_db:g}_seed{seed}"
-        write_case(directory, gain_case(cn0_db, ticks), ticks, seed)
+def run_gain_one(bench, out, kind, cn0_db, seed):
+    ticks = GAIN_TICKS[kind][cn0_db]
+    directory = Path(out) / f"{kind}_cn0_{cn0_db:g}_seed{seed}"
+    sched = gain_case(cn0_db, ticks) if kind == "loop" else sc_case(kind, cn0_db)
+    write_case(directory, sched, ticks, seed)
     cmd = [bench, "+verilator+rand+reset+2", f"+test_dir={directory.resolve()}", f"+seed={seed}"]
     with open(directory / "log", "w") as log:
         code = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode
@@ -538,70 +689,95 @@ def run_gain_one(bench, out, kind, cn0_db, seed, ticks):
     return directory, kind, cn0_db, code == 0 and "TEST PASSED" in text and "%Error" not in text
 
 
-# FLL_WIDE gain is specified from 38 dB-Hz, PLL and FLL_NARROW from 35 dB-Hz
-SPEC_FROM = {PLL: 35.0, FLL_WIDE: 38.0, FLL_NARROW: 35.0, COSTAS: 35.0}
+def gain_rows(kinds):
+    """Every reported figure: its name, the kind of run and the channels."""
+    rows = []
+    if "loop" in kinds:
+        for mode in (PLL, FLL_WIDE, FLL_NARROW):
+            rows.append((MODE_NAMES[mode], "loop",
+                         [c for c, (m, _) in enumerate(GAIN_PLAN) if m == mode]))
+    for kind in kinds:
+        if kind == "loop":
+            continue
+        mode, _, plan = SC_PLANS[kind]
+        for modulation in sorted({m for m, _ in plan}):
+            rows.append((f"{MODE_NAMES[mode]} {MOD_NAMES[modulation]}", kind,
+                         [c for c, (m, _) in enumerate(plan) if m == modulation]))
+    return rows
+
+
+def channel_ratio(kind, track, c, cn0, references):
+    """Outputs of one channel over the model's mean output, and the model's
+    mean over the small-signal value."""
+    if kind == "loop":
+        mode, offset = GAIN_PLAN[c]
+        reference = noiseless_output(mode, offset)
+        return (measured_outputs(track, mode, GAIN_SKIP) / reference,
+                reference / small_signal(mode, offset), 0.0)
+    mode, rate, plan = SC_PLANS[kind]
+    modulation, sign = plan[c]
+    turn = sym_turn(mode, rate, modulation, sign)
+    key = (mode, modulation, cn0, turn)
+    if key not in references:
+        references[key] = sym_reference(mode, modulation, esn0_of(cn0), turn)
+    mean, error = references[key]
+    factor = sym_factor(mode, rate, modulation)
+    return (measured_outputs(track, mode, GAIN_SKIP) / (factor * mean),
+            mean / sym_small_signal(mode, modulation, turn), error / abs(mean))
+
+
+# PM gains are specified from 35 dB-Hz and the symbol gains from an Es/N0 of 5 dB
+SPEC_FROM_CN0 = 35.0
 
 
 def gain(opts):
     kinds = opts.kinds.split(",")
-    runs = [(kind, cn0, 1 + s) for kind in kinds for cn0 in GAIN_CN0
-            for s in range(opts.seeds if kind == "loop" else 1)]
+    runs = [(kind, cn0, opts.first_seed + s) for kind in kinds for cn0 in GAIN_CN0
+            for s in range(opts.seeds)]
+    # longest runs first, so the two jobs end together
+    runs.sort(key=lambda r: -GAIN_TICKS[r[0]][r[1]])
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, r[0], r[1], r[2],
-                                                       opts.ticks), runs))
+        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, *r), runs))
     checker = Checker(opts.target)
     pooled = {}
+    slopes = {}
+    references = {}
+    rows = gain_rows(kinds)
     for directory, kind, cn0, ok in results:
         if not checker.true(f"simulation {directory.name}", ok):
             continue
         tracks = load_updates(directory)
-        if kind == "costas":
-            # the symbol normalizer runs from reset over 2^10 symbols
-            skip = GAIN_SKIP + 4096
-            for c in range(NUM_CHAN):
-                outputs = measured_outputs(tracks[c], COSTAS, skip)
-                pooled.setdefault((COSTAS, cn0), []).append(outputs / costas_reference(cn0))
-            continue
-        for c, (mode, offset) in enumerate(GAIN_PLAN):
-            outputs = measured_outputs(tracks[c], mode, GAIN_SKIP)
-            reference = noiseless_output(mode, offset)
-            pooled.setdefault((mode, cn0), []).append(outputs / reference)
-    figures = {}
-    for (mode, cn0), parts in sorted(pooled.items()):
-        ratios = np.concatenate(parts)
-        value, sigma = batch_mean(ratios)
-        figures[(mode, cn0)] = (value, sigma, len(ratios))
-    for mode in (PLL, FLL_WIDE, FLL_NARROW, COSTAS):
-        if mode == COSTAS:
-            if "costas" not in kinds:
+        for name, row_kind, channels in rows:
+            if row_kind != kind:
                 continue
-            slope = None
-        else:
-            if "loop" not in kinds:
-                continue
-            offsets = [o for m, o in GAIN_PLAN if m == mode]
-            reference = noiseless_output(mode, abs(offsets[0]))
-            slope = reference / small_signal(mode, abs(offsets[0]))
-        top = figures.get((mode, 60.0))
+            for c in channels:
+                ratios, slope, model_error = channel_ratio(kind, tracks[c], c, cn0, references)
+                pooled.setdefault((name, cn0), []).append(ratios)
+                slopes.setdefault((name, cn0), []).append((slope, model_error))
+    for name, kind, _ in rows:
+        top = None
+        figures = {}
         for cn0 in GAIN_CN0:
-            if (mode, cn0) not in figures:
-                checker.true(f"{MODE_NAMES[mode]} at {cn0:g} dB-Hz measured", False)
+            if (name, cn0) not in pooled:
+                checker.true(f"{name} at {cn0:g} dB-Hz measured", False)
                 continue
-            value, sigma, count = figures[(mode, cn0)]
-            if mode == COSTAS:
-                slope = costas_reference(cn0) / GAIN_PHASE
-            specified = cn0 >= SPEC_FROM[mode]
-            print(f"{opts.target}: {MODE_NAMES[mode]} at {cn0:g} dB-Hz: gain {value:.4f} of the "
+            ratios = np.concatenate(pooled[(name, cn0)])
+            value, sigma = batch_mean(ratios)
+            slope = float(np.mean([s for s, _ in slopes[(name, cn0)]]))
+            model_error = float(np.max([e for _, e in slopes[(name, cn0)]]))
+            figures[cn0] = value
+            where = "" if kind == "loop" else f", Es/N0 {esn0_of(cn0):g} dB"
+            print(f"{opts.target}: {name} at {cn0:g} dB-Hz{where}: gain {value:.4f} of the "
                   f"model ({value * slope:.4f} of the small-signal gain), 1 sigma {sigma:.4f}, "
-                  f"{count} updates{'' if specified else ', outside the specified range'}")
-            checker.below(f"{MODE_NAMES[mode]} {cn0:g} dB-Hz: 1 sigma of the mean",
-                          sigma / abs(value), 0.03)
-            if specified:
-                checker.within(f"{MODE_NAMES[mode]} {cn0:g} dB-Hz: gain against the model",
-                               value, 1.0, 0.10)
-                if top is not None:
-                    checker.within(f"{MODE_NAMES[mode]} {cn0:g} dB-Hz: gain against 60 dB-Hz",
-                                   value / top[0], 1.0, 0.10)
+                  f"model mean 1 sigma {model_error:.4f}, {len(ratios)} updates")
+            checker.below(f"{name} {cn0:g} dB-Hz: 1 sigma of the mean", sigma / abs(value), 0.03)
+            if cn0 >= SPEC_FROM_CN0:
+                checker.within(f"{name} {cn0:g} dB-Hz: gain against the model", value, 1.0, 0.10)
+        top = figures.get(60.0)
+        for cn0, value in figures.items():
+            if top is not None and cn0 != 60.0:
+                checker.within(f"{name} {cn0:g} dB-Hz: gain against 60 dB-Hz", value / top,
+                               1.0, 0.10)
     return checker.finish()
 
 
@@ -627,9 +803,9 @@ def main(argv=None):
     run.add_argument("--bench", required=True)
     run.add_argument("--out", required=True)
     run.add_argument("--seeds", type=int, default=2)
-    run.add_argument("--ticks", type=int, default=120_000)
+    run.add_argument("--first-seed", type=int, default=1)
     run.add_argument("--jobs", type=int, default=2)
-    run.add_argument("--kinds", default="loop,costas")
+    run.add_argument("--kinds", default="loop," + ",".join(SC_PLANS))
     run.add_argument("--target", default="cloop-gain")
     opts = parser.parse_args(argv)
 

@@ -58,23 +58,25 @@ module tb_cloop;
   // Schedule entries are keyed by the channel's own sample index and carry
   // the channel as the last character of the name.
 
-  longint   chan_at      [NumChan]                                 [$];
-  string    chan_name    [NumChan]                                 [$];
-  longint   chan_value   [NumChan]                                 [$];
+  longint   chan_at      [NumChan]                                               [$];
+  string    chan_name    [NumChan]                                               [$];
+  longint   chan_value   [NumChan]                                               [$];
 
   real      carrier_hz   [NumChan];
   real      phase_error  [NumChan];  // carrier against NCO, cycles
-  real      word_hz      [NumChan]                                 [3];
+  real      word_hz      [NumChan]                                               [3];
   bit       open_loop    [NumChan];
   real      noise_sigma  [NumChan];
   longint   sample_count [NumChan];
   tb_random noise        [NumChan];
   real      amplitude;
 
-  // BPSK symbols of tg_demod, halves of the symbol integral
+  // symbols of tg_demod, halves of the symbol integral
   real      symbol_period[NumChan];  // cycles, 0 for none
   real      symbol_due   [NumChan];
   real      symbol_sigma [NumChan];  // per half and part
+  real      symbol_share [NumChan];  // UQPSK Q arm share of the power
+  real      offset_hz    [NumChan];  // carrier against NCO since the last sample
   tb_random symbol_source[NumChan];
   real      symbol_amp;
 
@@ -109,6 +111,11 @@ module tb_cloop;
       "freq":    cmd[c].freq = value[FreqW-1:0];
       "rate":    cmd[c].rate = value[RateW-1:0];
       "load":    cmd[c].load = 1'b1;
+      "restore": cmd[c].restore = 1'b1;
+      "step": begin
+        cmd[c].step      = 1'b1;
+        cmd[c].step_freq = value[FreqW-1:0];
+      end
       "bw":      cfg[c].loop.bw = loop_bw_e'(value[2:0]);
       "dwell":   cfg[c].loop.narrow_dwell = value[15:0];
       "carrier": carrier_hz[c] = real'(value) * 1.0e-6;
@@ -122,6 +129,7 @@ module tb_cloop;
         cfg[c].demod.sym_rate = SymRateW'(longint'(real'(value) / RateCh * TwoP32 + 0.5));
       end
       "esn0":    symbol_sigma[c] = symbol_amp / 2.0 / $sqrt(db_to_lin(real'(value) / 100.0));
+      "qdown":   symbol_share[c] = 1.0 / (1.0 + db_to_lin(real'(value) / 100.0));
       default: begin
         $display("TEST FAILED: unknown schedule entry %s", name);
         errors++;
@@ -152,7 +160,8 @@ module tb_cloop;
     end
 
     nco_hz = open_loop[c] ? 0.0 : LateShare * word_hz[c][2] + (1.0 - LateShare) * word_hz[c][1];
-    phase_error[c] += (carrier_hz[c] - nco_hz) * TickPeriod;
+    offset_hz[c] = carrier_hz[c] - nco_hz;
+    phase_error[c] += offset_hz[c] * TickPeriod;
     phase_error[c] -= $floor(phase_error[c] + 0.5);
 
     re = amplitude * $cos(TwoPi * phase_error[c]);
@@ -187,31 +196,69 @@ module tb_cloop;
   function automatic void drive_symbol();
     sym.valid = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
-      real half_re;
-      real half_im;
-      real data;
+      real data_re;
+      real data_im;
+      real phase;
+      real turn;
+      real h1_phase;
+      real h2_phase;
       int  h1_re;
       int  h1_im;
       int  h2_re;
       int  h2_im;
       if (symbol_period[c] == 0.0 || real'(cycle) < symbol_due[c]) continue;
-      data            = symbol_source[c].sign();
-      half_re         = data * symbol_amp / 2.0 * $cos(TwoPi * phase_error[c]);
-      half_im         = data * symbol_amp / 2.0 * $sin(TwoPi * phase_error[c]);
-      h1_re           = to_symbol(half_re + symbol_sigma[c] * symbol_source[c].gauss());
-      h1_im           = to_symbol(half_im + symbol_sigma[c] * symbol_source[c].gauss());
-      h2_re           = to_symbol(half_re + symbol_sigma[c] * symbol_source[c].gauss());
-      h2_im           = to_symbol(half_im + symbol_sigma[c] * symbol_source[c].gauss());
-      sym.valid       = 1'b1;
-      sym.chan        = ChanW'(c);
+
+      // data at unit symbol energy
+      data_re = real'(symbol_source[c].sign());
+      data_im = 0.0;
+      if (cfg[c].modulation == ModQpsk) begin
+        data_re = data_re / $sqrt(2.0);
+        data_im = real'(symbol_source[c].sign()) / $sqrt(2.0);
+      end else if (cfg[c].modulation == ModUqpsk) begin
+        data_re = data_re * $sqrt(1.0 - symbol_share[c]);
+        data_im = real'(symbol_source[c].sign()) * $sqrt(symbol_share[c]);
+      end
+
+      // The symbol ends now, so its halves are centred 3Ts/4 and Ts/4 back.
+      phase = phase_error[c] + offset_hz[c] * real'(cycle - pending_cycle[c]) / Fs;
+      turn = offset_hz[c] * symbol_period[c] / Fs;
+      h1_phase = TwoPi * (phase - 0.75 * turn);
+      h2_phase = TwoPi * (phase - 0.25 * turn);
+      h1_re = to_symbol(
+          symbol_amp / 2.0 * (data_re * $cos(
+              h1_phase
+          ) - data_im * $sin(
+              h1_phase)) + symbol_sigma[c] * symbol_source[c].gauss()
+      );
+      h1_im = to_symbol(
+          symbol_amp / 2.0 * (data_re * $sin(
+              h1_phase
+          ) + data_im * $cos(
+              h1_phase)) + symbol_sigma[c] * symbol_source[c].gauss()
+      );
+      h2_re = to_symbol(
+          symbol_amp / 2.0 * (data_re * $cos(
+              h2_phase
+          ) - data_im * $sin(
+              h2_phase)) + symbol_sigma[c] * symbol_source[c].gauss()
+      );
+      h2_im = to_symbol(
+          symbol_amp / 2.0 * (data_re * $sin(
+              h2_phase
+          ) + data_im * $cos(
+              h2_phase)) + symbol_sigma[c] * symbol_source[c].gauss()
+      );
+
+      sym.valid = 1'b1;
+      sym.chan = ChanW'(c);
       sym.timing_lock = 1'b1;
-      sym.h1_i        = SymIqW'(h1_re);
-      sym.h1_q        = SymIqW'(h1_im);
-      sym.h2_i        = SymIqW'(h2_re);
-      sym.h2_q        = SymIqW'(h2_im);
-      sym.i           = SymIqW'(to_symbol(real'(h1_re + h2_re)));
-      sym.q           = SymIqW'(to_symbol(real'(h1_im + h2_im)));
-      sym.t_end       = 32'(cycle);
+      sym.h1_i = SymIqW'(h1_re);
+      sym.h1_q = SymIqW'(h1_im);
+      sym.h2_i = SymIqW'(h2_re);
+      sym.h2_q = SymIqW'(h2_im);
+      sym.i = SymIqW'(to_symbol(real'(h1_re + h2_re)));
+      sym.q = SymIqW'(to_symbol(real'(h1_im + h2_im)));
+      sym.t_end = 32'(cycle);
       symbol_due[c] += symbol_period[c];
       return;
     end
@@ -323,26 +370,29 @@ module tb_cloop;
     cmd        = '0;
     time_count = '0;
     for (int c = 0; c < NumChan; c++) begin
-      cfg[c].enable          = 1'b1;
-      cfg[c].modulation      = ModPm;
-      cfg[c].loop.bw         = Bw300;
-      cfg[c].loop.lock_thr   = 16'd8192;
-      cfg[c].loop.flock_thr  = 16'd11469;
-      cfg[c].loop.lock_count = 8'd4;
-      cmd[c].mode            = LoopHold;
-      carrier_hz[c]          = 0.0;
-      phase_error[c]         = 0.0;
-      word_hz[c]             = '{0.0, 0.0, 0.0};
-      open_loop[c]           = 1'b0;
-      noise_sigma[c]         = 0.0;
-      sample_count[c]        = 0;
-      pending[c]             = 1'b0;
-      noise[c]               = new(longint'(seed) * 64'd1000 + longint'(c));
-      symbol_source[c]       = new(longint'(seed) * 64'd1000 + longint'(c) + 64'd100);
-      symbol_period[c]       = 0.0;
-      symbol_sigma[c]        = 0.0;
-      demod[c].amp           = SymIqW'(longint'(symbol_amp));
-      demod[c].timing_lock   = 1'b1;
+      cfg[c].enable            = 1'b1;
+      cfg[c].modulation        = ModPm;
+      cfg[c].loop.bw           = Bw300;
+      cfg[c].loop.lock_thr     = 16'd8192;
+      cfg[c].loop.flock_thr    = 16'd11469;
+      cfg[c].loop.lock_count   = 8'd4;
+      cfg[c].acq.line_min_rate = '1;
+      cmd[c].mode              = LoopHold;
+      carrier_hz[c]            = 0.0;
+      phase_error[c]           = 0.0;
+      word_hz[c]               = '{0.0, 0.0, 0.0};
+      open_loop[c]             = 1'b0;
+      noise_sigma[c]           = 0.0;
+      sample_count[c]          = 0;
+      pending[c]               = 1'b0;
+      noise[c]                 = new(longint'(seed) * 64'd1000 + longint'(c));
+      symbol_source[c]         = new(longint'(seed) * 64'd1000 + longint'(c) + 64'd100);
+      symbol_period[c]         = 0.0;
+      symbol_sigma[c]          = 0.0;
+      symbol_share[c]          = 1.0 / 11.0;
+      offset_hz[c]             = 0.0;
+      demod[c].amp             = SymIqW'(longint'(symbol_amp));
+      demod[c].timing_lock     = 1'b1;
     end
 
     while (sample_count[NumChan-1] < ticks || pending[NumChan-1]) begin
@@ -353,8 +403,10 @@ module tb_cloop;
 
       // strobes last for the tick that samples them
       if (loop_smp.valid) begin
-        cmd[loop_smp.chan].load = 1'b0;
-        loop_smp.valid          = 1'b0;
+        cmd[loop_smp.chan].load    = 1'b0;
+        cmd[loop_smp.chan].restore = 1'b0;
+        cmd[loop_smp.chan].step    = 1'b0;
+        loop_smp.valid             = 1'b0;
       end
 
       drive_symbol();
