@@ -111,6 +111,12 @@ and carry only the carrier power. The floor keeps the normalization finite when 
 1/P and 1/sqrt(P) come from 256-entry and 512-entry tables indexed by the 8 bits below the leading one
 of P (and the parity of its position), accurate to 0.2 %.
 
+The FLL lag product Im(X) enters the normalizing multiply as Im(X) 2^12 / 2^n, where 2^n is the leading
+power of two of P, and is saturated to s18 there. The operand thus holds ratios Im(X) / P up to 16 to
+32, so every output below the limit of +-16 rad is formed exactly. At 35 dB-Hz of carrier C/N0 one
+FLL_WIDE output has a noise of about 3 rad rms, and a limit near 4 rad would remove enough of its
+tails to lower the mean gain by about 18 %.
+
 The discriminators are listed in the following table, each with its gain for a small error.
 
 ============= ================================ ====================== ===================================
@@ -131,10 +137,12 @@ correct sign up to 5.69 kHz, so its pull-in range covers +-1.5 kHz. The narrow F
 In BPSK, QPSK and UQPSK the FLL and COSTAS discriminators are formed from symbols instead (3.4.10).
 
 The gain of every discriminator is independent of C/N0 within +-10 % over 35 to 60 dB-Hz of carrier
-C/N0 for PLL and FLL_NARROW, and over 38 to 60 dB-Hz for FLL_WIDE. The limits come from the floors
-(at 35 dB-Hz of carrier C/N0 the carrier-to-total ratio of a 32-tick block is 0.28, above 1/4) and from the noise of
-the power estimate (at 35 dB-Hz, 9 % rms for xn with shift 8). Below these C/N0 values the gain falls
-with the floor and the loops still converge.
+C/N0. At 35 dB-Hz the carrier-to-total ratio of a 32-tick block is 0.28, above the floor of 1/4, and that
+of an 8-tick block 0.22, above 1/16. The normalizers are then set by abs(xw) and abs(xn), whose noise
+(at 35 dB-Hz about 0.4 of the carrier power per part for xw with shift 5, and 0.2 for xn with shift
+4 in the FLL modes) raises the mean of 1/P. In the model this lifts the FLL_WIDE and FLL_NARROW gains at 35 dB-Hz by
+about 5 % over their 60 dB-Hz values (``make cloop-gain``, 3.4.13). Below 35 dB-Hz the gain falls with
+the floor and the loops still converge.
 
 3.4.5 Loop Filters
 ------------------
@@ -564,10 +572,32 @@ symbol), phase_lock fell within 311 to 820 symbols in every model run, which cov
 modulations at 5, 5.9 and 15.9 dB. The set level of E corresponds to P df Ts = 0.005, so phase_lock
 is the tighter frequency test. After phase_lock has fallen, freq_lock follows the hold on E.
 
-In QPSK near 5 dB the set condition refuses a frequency error only in the mean. At P df Ts = 0.04
-(E = 0.25, eight times the set level) abs(E) and the cos metric pass the set at 8.0 % of the symbols
-with f = 12 and 4.7 % with f = 4. Such a freq_lock is held only by the hold on E, because phase_lock
-does not stay set at that error, and that hold fails at most symbols at this noise.
+In QPSK near 5 dB the set condition cannot refuse a frequency error of P df Ts = 0.04 (E = 0.25,
+eight times the set level), because the noise of E is of the same size. A longer E filter does not
+help at 1 ksym/s, where the noise of E comes from the 2^8 symbols of the lag filter. The following
+table gives the freq_lock of this section on model QPSK symbols with the loop open (``make
+cloop-freq-lock-set``, 4 x 10^5 symbols per point, thresholds 0.5). A run is a stretch of symbols with
+freq_lock set, and a lock update of tg_sup is 32 ticks (0.35 symbol at 1 ksym/s, 90 symbols at
+256 ksym/s).
+
+=========== ==== ======== ============ ========== ========= ====== =====================
+Rate        f    Es/N0    P df Ts      Set passes freq_lock Runs   Median and longest
+                                                  high             run (lock updates)
+=========== ==== ======== ============ ========== ========= ====== =====================
+1 ksym/s    4    5 dB     0            0.057      0.999     1      whole run
+1 ksym/s    4    5 dB     0.04         0.048      0.070     1241   37 and 618
+1 ksym/s    4    5.9 dB   0.04         0.054      0.081     1026   60 and 521
+256 ksym/s  12   5 dB     0            0.182      0.996     1      whole run
+256 ksym/s  12   5 dB     0.04         0.047      0.064     56     0.8 and 27.6
+256 ksym/s  12   5.9 dB   0.04         0          0         0      none
+=========== ==== ======== ============ ========== ========= ====== =====================
+
+phase_lock set in every run without an error and in none at P df Ts = 0.04, so such a freq_lock is
+held by the hold on E alone. That hold ends a run after a median of 13 symbols at 1 ksym/s and
+70 symbols at 256 ksym/s. At 256 ksym/s this is shorter than one lock update, and at 5.9 dB no run
+occurred. At 1 ksym/s the runs span tens of lock updates, so the FLL condition of tg_sup can hold for
+a run of lc and let a channel enter COSTAS with this error. Without phase_lock it then returns to the
+wide FLL through the phase sub-mode of tg_sup (3.5).
 
 Because E is a sine, it also passes near df = k Rs / P. The cos metric rejects the odd multiples, and
 the FLLs of 3.4.10.1 keep the correct sign only up to Rs / (2P), so the narrow FLL never settles at an
@@ -656,6 +686,13 @@ those copies. The results are written back in fixed cycles of the update. Each p
 path holds at most one multiplier of up to 18 x 18 bits or one adder wider than 16 bits, and each
 first-order filter of 3.4.4 is formed in three stages (difference, shift and sum). The symbol path of
 3.4.10 reads its per-channel state at fixed stages of its own pipeline.
+
+The engine is divided into modules. tg_cloop holds the sequencer, the per-channel loop state, the
+bandwidth control, the coast memory and the outputs. tg_cloop_disc holds the loop-branch discriminators
+and lock detectors of 3.4.4 and 3.4.8, and tg_cloop_filt the gain products, the integrators, the
+smoother and the phase deviation, which it forms from the working registers and returns for the
+write-back. The symbol path is formed by tg_cloop_sym, tg_cloop_symind, tg_cloop_snr and
+tg_cloop_symerr.
 
 The following table gives the cycle, counted from the cycle in which ``loop_i.valid`` is high, in which
 each field of ``status_o[c]`` first shows the result of the update. Fields not listed follow the symbol

@@ -9,6 +9,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
+from scipy.signal import lfilter
 from scipy.special import erf
 
 from tgmodel.dsp import R_BB, R_LOOP, Checker, write_plusargs
@@ -677,16 +678,25 @@ def measured_outputs(track, mode, skip):
     return term_inverse(step[keep], FLL_K2[mode]) / E_ONE
 
 
-def run_gain_one(bench, out, kind, cn0_db, seed):
+def run_gain_one(bench, out, kind, cn0_db, seed, reuse=False):
     ticks = GAIN_TICKS[kind][cn0_db]
     directory = Path(out) / f"{kind}_cn0_{cn0_db:g}_seed{seed}"
-    sched = gain_case(cn0_db, ticks) if kind == "loop" else sc_case(kind, cn0_db)
-    write_case(directory, sched, ticks, seed)
-    cmd = [bench, "+verilator+rand+reset+2", f"+test_dir={directory.resolve()}", f"+seed={seed}"]
-    with open(directory / "log", "w") as log:
-        code = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode
-    text = (directory / "log").read_text(errors="replace")
-    return directory, kind, cn0_db, code == 0 and "TEST PASSED" in text and "%Error" not in text
+    log_path = directory / "log"
+    # a finished run of the same bench is kept when asked to
+    kept = (reuse and log_path.exists()
+            and log_path.stat().st_mtime > Path(bench).stat().st_mtime
+            and "TEST PASSED" in log_path.read_text(errors="replace"))
+    if not kept:
+        sched = gain_case(cn0_db, ticks) if kind == "loop" else sc_case(kind, cn0_db)
+        write_case(directory, sched, ticks, seed)
+        cmd = [bench, "+verilator+rand+reset+2", f"+test_dir={directory.resolve()}",
+               f"+seed={seed}"]
+        with open(log_path, "w") as log:
+            code = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode
+        if code != 0:
+            return directory, kind, cn0_db, False
+    text = log_path.read_text(errors="replace")
+    return directory, kind, cn0_db, "TEST PASSED" in text and "%Error" not in text
 
 
 def gain_rows(kinds):
@@ -737,7 +747,8 @@ def gain(opts):
     # longest runs first, so the two jobs end together
     runs.sort(key=lambda r: -GAIN_TICKS[r[0]][r[1]])
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, *r), runs))
+        results = list(pool.map(lambda r: run_gain_one(opts.bench, opts.out, *r, opts.reuse),
+                                runs))
     checker = Checker(opts.target)
     pooled = {}
     slopes = {}
@@ -781,6 +792,73 @@ def gain(opts):
     return checker.finish()
 
 
+# =============================================================================
+# freq_lock at a frequency error beyond the set level
+# =============================================================================
+
+SYM_LAG_SHIFT = 8
+SYM_LOCK_SHIFT = 9
+LOCK_RESTART_SYMBOLS = 256
+
+
+def first_order(x, shift):
+    gain = 2.0 ** -shift
+    return lfilter([gain], [1, gain - 1], x)
+
+
+def freq_lock_runs(esn0_db, shift, turn, count, rng, lock_thr=0.5, flock_thr=0.5):
+    """freq_lock of the specification on model QPSK symbols with the loop open,
+    the carrier turning by turn cycles of z per symbol. Returns the flag per
+    symbol, whether phase_lock ever set, and the share of symbols passing the
+    set conditions."""
+    h1, h2 = sym_halves(rng, MOD_QPSK, esn0_db, count, turn / 4, 0.0)
+    y = clip_complex(h1 + h2, 8.0)
+    z = clip_complex(-y ** 4, 256.0)
+    lag = clip_complex(z[1:] * np.conj(z[:-1]), 256.0)
+    lag_filtered = first_order(lag, SYM_LAG_SHIFT)
+    cos_metric = lag_filtered.real / np.abs(lag_filtered)
+    error = first_order(lag_filtered.imag / np.abs(lag_filtered), shift)
+    lock = first_order(np.clip(z.real[1:], -128, 128), SYM_LOCK_SHIFT)
+    warm = 2 ** (shift + 2)
+    set_ok = (np.abs(error) <= 2 ** -5) & (cos_metric >= flock_thr)
+    hold_ok = (np.abs(error) <= 2 ** -4) & (cos_metric >= flock_thr)
+    flag = np.zeros(len(error), dtype=bool)
+    phase = np.zeros(len(error), dtype=bool)
+    phase_lock = freq_lock = False
+    for k in range(warm, len(error)):
+        if phase_lock:
+            phase_lock = lock[k] >= lock_thr - lock_thr / 4
+        else:
+            phase_lock = k >= LOCK_RESTART_SYMBOLS and lock[k] >= lock_thr
+        freq_lock = (phase_lock or hold_ok[k]) if freq_lock else bool(set_ok[k])
+        flag[k] = freq_lock
+        phase[k] = phase_lock
+    return flag[warm:], bool(phase[warm:].any()), float(np.mean(set_ok[warm:]))
+
+
+def freq_lock_set(opts):
+    """Runs of a freq_lock set at P df Ts = 0.04 in QPSK near 5 dB, against a
+    carrier without error, in symbols and in the lock updates of tg_sup."""
+    rng = np.random.default_rng(opts.seed)
+    print(f"freq_lock set test, QPSK, {opts.symbols} model symbols per point, seed {opts.seed}")
+    for rate, shift in ((1000.0, 4), (256000.0, 12)):
+        per_update = 32 * TICK * rate
+        for esn0_db in (5.0, 5.9):
+            for turn in (0.0, 0.04):
+                flag, phase_set, set_share = freq_lock_runs(esn0_db, shift, turn, opts.symbols, rng)
+                edges = np.diff(np.concatenate(([0], flag.astype(int), [0])))
+                lengths = np.flatnonzero(edges == -1) - np.flatnonzero(edges == 1)
+                median = float(np.median(lengths)) if len(lengths) else 0.0
+                longest = int(np.max(lengths)) if len(lengths) else 0
+                print(f"  {rate / 1000:g} ksym/s, f = {shift}, Es/N0 {esn0_db:g} dB, P df Ts = "
+                      f"{turn:g}: set passes at {set_share:.3f} of the symbols, freq_lock high at "
+                      f"{np.mean(flag):.3f}, {len(lengths)} runs, median {median:.0f} and longest "
+                      f"{longest} symbols ({median / per_update:.1f} and "
+                      f"{longest / per_update:.1f} lock updates), phase_lock "
+                      f"{'set' if phase_set else 'never set'}")
+    return 0
+
+
 CHECKS = {"narrow": check_narrow, "narrow_first": check_narrow_first, "fll": check_fll}
 
 
@@ -807,6 +885,11 @@ def main(argv=None):
     run.add_argument("--jobs", type=int, default=2)
     run.add_argument("--kinds", default="loop," + ",".join(SC_PLANS))
     run.add_argument("--target", default="cloop-gain")
+    run.add_argument("--reuse", action="store_true",
+                     help="keep runs that passed on the present bench")
+    flock = sub.add_parser("freq-lock-set", help="freq_lock runs beyond the set level, QPSK")
+    flock.add_argument("--symbols", type=int, default=400_000)
+    flock.add_argument("--seed", type=int, default=3)
     opts = parser.parse_args(argv)
 
     if opts.command == "vectors":
@@ -819,6 +902,8 @@ def main(argv=None):
         checker = Checker(f"cloop_{opts.case}")
         CHECKS[opts.case](opts.dir, checker, int(settings["seed"]))
         return checker.finish()
+    if opts.command == "freq-lock-set":
+        return freq_lock_set(opts)
     return gain(opts)
 
 

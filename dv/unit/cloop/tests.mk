@@ -37,4 +37,12 @@ CLOOP_GAIN_JOBS ?= 2
 .PHONY: cloop-gain
 cloop-gain: $(BUILD)/trial/cloop/stamp
 	$(PYTHON) -m tgmodel.cloop gain --bench $(BUILD)/trial/cloop/Vtb --out $(BUILD)/trials/cloop_gain \
-	  --seeds $(or $(N),2) --jobs $(CLOOP_GAIN_JOBS) --target cloop-gain
+	  --seeds $(or $(N),2) --jobs $(CLOOP_GAIN_JOBS) --target cloop-gain $(CLOOP_GAIN_ARGS)
+
+# ============================================================================
+# freq_lock beyond its set level, model symbols
+# ============================================================================
+
+.PHONY: cloop-freq-lock-set
+cloop-freq-lock-set:
+	$(PYTHON) -m tgmodel.cloop freq-lock-set
