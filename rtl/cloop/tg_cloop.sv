@@ -23,11 +23,10 @@ module tg_cloop
   `include "tg_assert.svh"
 
   // ===========================================================================
-  // Parameters
+  // Schedule
   // ===========================================================================
 
-
-  // schedule, cycles after the sample register
+  // cycles after the sample register, cycles after the sample register
   localparam logic [5:0] CycStart = 6'd0;
   localparam logic [5:0] CycSetup = 6'd1;
   localparam logic [5:0] CycBw = 6'd2;
@@ -38,7 +37,6 @@ module tg_cloop
   localparam logic [5:0] CycSmooth = 6'd22;
   localparam logic [5:0] CycPsiLeak = 6'd26;
   localparam logic [5:0] CycHist = 6'd27;
-
 
   // ===========================================================================
   // Sequencer and sample register
