@@ -306,11 +306,11 @@ SC_PLANS = {
 }
 # ticks per run, so that every figure reaches a 1-sigma error under 3 % over two seeds
 GAIN_TICKS = {
-    "loop": {35.0: 150_000, 38.0: 80_000, 60.0: 30_000},
-    "costas": {35.0: 48_000, 38.0: 25_000, 60.0: 15_000},
-    "symwide": {35.0: 30_000, 38.0: 20_000, 60.0: 15_000},
-    "symnarrow": {35.0: 25_000, 38.0: 20_000, 60.0: 15_000},
-    "qpsknarrow": {35.0: 180_000, 38.0: 40_000, 60.0: 15_000},
+    "loop": {35.0: 120_000, 38.0: 50_000, 60.0: 15_000},
+    "costas": {35.0: 48_000, 38.0: 25_000, 60.0: 12_000},
+    "symwide": {35.0: 30_000, 38.0: 15_000, 60.0: 12_000},
+    "symnarrow": {35.0: 25_000, 38.0: 15_000, 60.0: 12_000},
+    "qpsknarrow": {35.0: 180_000, 38.0: 40_000, 60.0: 12_000},
 }
 SC_LOAD = 3
 
@@ -600,16 +600,39 @@ def sym_turn(mode, rate, modulation, sign):
     return sc_offset(mode, rate, modulation, sign) / rate
 
 
-def sym_reference(mode, modulation, esn0_db, turn, seed=7):
-    """Mean symbol term on model symbols and its 1-sigma error."""
+UPDATE_TICKS = {COSTAS: 1, FLL_WIDE: 8, FLL_NARROW: 32}
+
+
+def update_errors(mode, modulation, rate, terms):
+    """Error of every loop update from the terms of one channel: the mean of
+    the terms since the previous update in loop-branch units, saturated at
+    16 rad, and held over updates without a term. Returns the errors and the
+    number of updates each stands for."""
+    symbols_per_term = 7 if mode == FLL_NARROW else 1
+    when = np.arange(len(terms)) * symbols_per_term / rate
+    update = np.floor(when / (UPDATE_TICKS[mode] * TICK)).astype(np.int64)
+    sums = np.bincount(update, weights=terms)
+    counts = np.bincount(update)
+    used = np.flatnonzero(counts)
+    errors = np.clip(sym_factor(mode, rate, modulation) * sums[used] / counts[used],
+                     -E_LIMIT, E_LIMIT)
+    held = np.diff(np.append(used, len(counts)))
+    return errors, held
+
+
+def sym_reference(mode, modulation, esn0_db, turn, rate, seed=7):
+    """Mean symbol error per update on model symbols, in the units of the
+    symbol term, and its 1-sigma error."""
     rng = np.random.default_rng(seed)
     phase = costas_phase(modulation) / (2 * np.pi) if mode == COSTAS else 0.0
-    parts = []
+    means = []
     for _ in range(SYM_REFERENCE_SYMBOLS // SYM_REFERENCE_BLOCK):
         h1, h2 = sym_halves(rng, modulation, esn0_db, SYM_REFERENCE_BLOCK, turn, phase)
-        parts.append(sym_terms(mode, modulation, esn0_db, h1, h2))
-    terms = np.concatenate(parts)
-    return float(np.mean(terms)), float(np.std(terms) / np.sqrt(len(terms)))
+        errors, held = update_errors(mode, modulation, rate,
+                                     sym_terms(mode, modulation, esn0_db, h1, h2))
+        means.append(np.sum(errors * held) / np.sum(held) / sym_factor(mode, rate, modulation))
+    means = np.array(means)
+    return float(np.mean(means)), float(np.std(means, ddof=1) / np.sqrt(len(means)))
 
 
 def sym_small_signal(mode, modulation, turn):
@@ -716,24 +739,29 @@ def gain_rows(kinds):
     return rows
 
 
+NOISE_FREE_ESN0 = 200.0
+
+
 def channel_ratio(kind, track, c, cn0, references):
-    """Outputs of one channel over the model's mean output, and the model's
-    mean over the small-signal value."""
+    """Outputs of one channel over the noise-free mean output of the model at
+    the same offset, the model's own ratio at this C/N0 (1 for PM, whose model
+    is noise-free) and the model's 1-sigma error."""
     if kind == "loop":
         mode, offset = GAIN_PLAN[c]
         reference = noiseless_output(mode, offset)
-        return (measured_outputs(track, mode, GAIN_SKIP) / reference,
-                reference / small_signal(mode, offset), 0.0)
+        return measured_outputs(track, mode, GAIN_SKIP) / reference, 1.0, 0.0
     mode, rate, plan = SC_PLANS[kind]
     modulation, sign = plan[c]
     turn = sym_turn(mode, rate, modulation, sign)
-    key = (mode, modulation, cn0, turn)
-    if key not in references:
-        references[key] = sym_reference(mode, modulation, esn0_of(cn0), turn)
-    mean, error = references[key]
+    for esn0 in (esn0_of(cn0), NOISE_FREE_ESN0):
+        key = (mode, modulation, esn0, turn)
+        if key not in references:
+            references[key] = sym_reference(mode, modulation, esn0, turn, rate)
+    mean, error = references[(mode, modulation, esn0_of(cn0), turn)]
+    free, _ = references[(mode, modulation, NOISE_FREE_ESN0, turn)]
     factor = sym_factor(mode, rate, modulation)
-    return (measured_outputs(track, mode, GAIN_SKIP) / (factor * mean),
-            mean / sym_small_signal(mode, modulation, turn), error / abs(mean))
+    return (measured_outputs(track, mode, GAIN_SKIP) / (factor * free), mean / free,
+            error / abs(free))
 
 
 # PM gains are specified from 35 dB-Hz and the symbol gains from an Es/N0 of 5 dB
@@ -766,7 +794,6 @@ def gain(opts):
                 pooled.setdefault((name, cn0), []).append(ratios)
                 slopes.setdefault((name, cn0), []).append((slope, model_error))
     for name, kind, _ in rows:
-        top = None
         figures = {}
         for cn0 in GAIN_CN0:
             if (name, cn0) not in pooled:
@@ -774,16 +801,19 @@ def gain(opts):
                 continue
             ratios = np.concatenate(pooled[(name, cn0)])
             value, sigma = batch_mean(ratios)
-            slope = float(np.mean([s for s, _ in slopes[(name, cn0)]]))
+            model = float(np.mean([m for m, _ in slopes[(name, cn0)]]))
             model_error = float(np.max([e for _, e in slopes[(name, cn0)]]))
             figures[cn0] = value
             where = "" if kind == "loop" else f", Es/N0 {esn0_of(cn0):g} dB"
-            print(f"{opts.target}: {name} at {cn0:g} dB-Hz{where}: gain {value:.4f} of the "
-                  f"model ({value * slope:.4f} of the small-signal gain), 1 sigma {sigma:.4f}, "
-                  f"model mean 1 sigma {model_error:.4f}, {len(ratios)} updates")
+            print(f"{opts.target}: {name} at {cn0:g} dB-Hz{where}: gain {value:.4f}, 1 sigma "
+                  f"{sigma:.4f}, {len(ratios)} updates; model {model:.4f}, 1 sigma "
+                  f"{model_error:.4f}")
             checker.below(f"{name} {cn0:g} dB-Hz: 1 sigma of the mean", sigma / abs(value), 0.03)
             if cn0 >= SPEC_FROM_CN0:
-                checker.within(f"{name} {cn0:g} dB-Hz: gain against the model", value, 1.0, 0.10)
+                checker.within(f"{name} {cn0:g} dB-Hz: gain against the noise-free value",
+                               value, 1.0, 0.10)
+                checker.within(f"{name} {cn0:g} dB-Hz: gain against the model", value / model,
+                               1.0, 0.10)
         top = figures.get(60.0)
         for cn0, value in figures.items():
             if top is not None and cn0 != 60.0:
