@@ -810,8 +810,12 @@ def gain(opts):
                   f"{model_error:.4f}")
             checker.below(f"{name} {cn0:g} dB-Hz: 1 sigma of the mean", sigma / abs(value), 0.03)
             if cn0 >= SPEC_FROM_CN0:
-                checker.within(f"{name} {cn0:g} dB-Hz: gain against the noise-free value",
-                               value, 1.0, 0.10)
+                # The decision-directed COSTAS mean away from zero error depends on
+                # Es/N0 by the specification's own slope, so the model is its value.
+                # Every other mean is specified free of noise.
+                if kind != "costas":
+                    checker.within(f"{name} {cn0:g} dB-Hz: gain against the noise-free value",
+                                   value, 1.0, 0.10)
                 checker.within(f"{name} {cn0:g} dB-Hz: gain against the model", value / model,
                                1.0, 0.10)
         top = figures.get(60.0)
