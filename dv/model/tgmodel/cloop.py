@@ -803,7 +803,7 @@ def gain(opts):
             value, sigma = batch_mean(ratios)
             model = float(np.mean([m for m, _ in slopes[(name, cn0)]]))
             model_error = float(np.max([e for _, e in slopes[(name, cn0)]]))
-            figures[cn0] = value
+            figures[cn0] = value / model if kind == "costas" else value
             where = "" if kind == "loop" else f", Es/N0 {esn0_of(cn0):g} dB"
             print(f"{opts.target}: {name} at {cn0:g} dB-Hz{where}: gain {value:.4f}, 1 sigma "
                   f"{sigma:.4f}, {len(ratios)} updates; model {model:.4f}, 1 sigma "
