@@ -297,13 +297,17 @@ README until it has.
        integrators, so the loop runs to the 45° boundary and loses lock.
      - One sign convention, Q·sign(I) - I·sign(Q) for QPSK, and every form
        normalized to the same slope.
-     - make trials-sc-commit: BPSK to QPSK commit and back in TRACK at
-       256 ksym/s and 60 dB-Hz. Two of four channels kept TRACK with a phase
-       excursion of 0.0048 cycles, and two lost lock 7.8 and 12 ms into QPSK
-       with freq_lock low while the phase held. freq_lock is now also
-       held while phase_lock is set (model: the hold on E alone failed at
-       43 % of QPSK symbols at 5.9 dB Es/N0, the new hold at none). Not
-       rerun with that rule. Open.
+     - make trials-sc-commit (seed 1): BPSK to QPSK commit and back in
+       TRACK at 256 ksym/s and 60 dB-Hz, run on the RTL before the PM FLL
+       output limit and the tg_cloop module split, which leave the
+       suppressed-carrier path unchanged. With freq_lock held while
+       phase_lock is set, all four channels kept TRACK in COSTAS with no
+       lock-loss or slip event and 1 ms phase excursions of 0.0051 to
+       0.0094 cycles, and both lock flags stayed set from 400 to 750 ms.
+       Channel 0 reported no commit event (a tg_sup matter). The earlier
+       run without that rule lost lock on two channels. make cloop-gain
+       measures the COSTAS gains of BPSK, QPSK and UQPSK with the loop open,
+       each with the slope +1. Other seeds have not been run.
    * - DR23
      - Serious
      - One tone near 1.4 rad. J_0² and J_1² lie within 0.4 dB, so the

@@ -650,6 +650,15 @@ The gains are specified down to an Es/N0 of 5 dB. Below it the means
 of the UQPSK and FLL terms stay unbiased, while the decision-directed slopes of BPSK and QPSK depend on
 an ever steeper part of the slope table, so their gains follow the estimate of 1/rho less closely.
 
+The error of an update is the mean of the terms since the previous update, saturated at +-16 rad
+(3.4.10.3). Below the line-search crossover its noise grows with the square root of the symbol rate,
+and in QPSK at 5 dB the FLL_NARROW error reaches the limit. At 48 ksym/s, with 2.4 terms per update,
+the error of one update has a noise of about 12 rad against a mean of 2.4 rad, and the limit lowers the
+FLL_NARROW gain to 0.75 (model 0.750, ``make cloop-gain``). At 1 ksym/s, where 35 dB-Hz gives this
+Es/N0, an update holds at most one term and the limit is not reached. The model gives 0.97 at
+8 ksym/s, 0.88 at 16 ksym/s and 0.78 at 32 ksym/s, so below the crossover the QPSK FLL_NARROW gain at
+5 dB misses its tolerance of +-15 % above about 20 ksym/s.
+
 3.4.11 Limits and Assertions
 ----------------------------
 
