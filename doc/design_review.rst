@@ -31,9 +31,16 @@ README until it has.
      - Linear PLL discriminator, Q times the reciprocal of a slow in-phase
        amplitude estimate. FLL cross-product normalized by the slow power
        estimate. Gain independent of C/N0 over the stated range.
-     - Not yet run. make trials-rms, trials-hold35 and trials-gain are
-       defined on the back-end bench. backend_quick (make test) checks phase
-       lock and tone phase at 50 dB-Hz only.
+     - make cloop-gain, with the loop open on the tg_cloop unit bench, two
+       seeds, 1-sigma under 2 %: PLL 0.987, 1.006 and 1.000 and FLL_NARROW
+       1.075, 1.039 and 1.002 of the noise-free model at 35, 38 and
+       60 dB-Hz. FLL_WIDE read 0.824 at 35 dB-Hz because its output
+       saturated at 4 to 8 rad instead of 16 inside the normalizing
+       multiply. With that fixed it reads 1.073, 1.049 and 1.000, so every
+       PM gain is within 10 % from 35 dB-Hz. make trials-rms, trials-hold35
+       and trials-gain on the back-end bench have not been rerun.
+       backend_quick (make test) checks phase lock and tone phase at
+       50 dB-Hz only.
    * - DR2
      - Serious
      - Two carriers 3 kHz apart start together. With equal power the
@@ -236,8 +243,15 @@ README until it has.
        S = (2·M2² - M4)^(1/4) from slow means of abs(y)² and abs(y)⁴, which
        is unbiased for constant-envelope PSK. The PM FLLs use a carrier power
        estimate that noise does not bias.
-     - Not yet run. FLL gain for BPSK and QPSK at 35, 45 and 60 dB-Hz, and
-       PM FLL gain at 35, 38 and 60 dB-Hz.
+     - make cloop-gain, loop open on the tg_cloop unit bench at the Es/N0 of
+       5, 8 and 30 dB that 35, 38 and 60 dB-Hz give at 1 ksym/s, symbols
+       sent at 32 and 48 ksym/s: FLL_WIDE 0.983 to 1.012 of the noise-free
+       value in BPSK, QPSK and UQPSK, FLL_NARROW 0.979 to 1.006 in BPSK and
+       UQPSK, and in QPSK 0.938 and 0.984 at 8 and 30 dB but 0.744 at 5 dB,
+       where the 16 rad limit of the error per update clips (model 0.748).
+       At 1 ksym/s that limit is not reached, and it has not been measured
+       there. PM FLLs as in DR1. make trials-sc-fll has not been run.
+       Open for QPSK FLL_NARROW at 5 dB above about 20 ksym/s.
    * - DR18
      - Serious
      - A decision-directed UQPSK Costas error that weighs the arms by power

@@ -141,7 +141,7 @@ C/N0. At 35 dB-Hz the carrier-to-total ratio of a 32-tick block is 0.28, above t
 of an 8-tick block 0.22, above 1/16. The normalizers are then set by abs(xw) and abs(xn), whose noise
 (at 35 dB-Hz about 0.4 of the carrier power per part for xw with shift 5, and 0.2 for xn with shift
 4 in the FLL modes) raises the mean of 1/P. In the model this lifts the FLL_WIDE and FLL_NARROW gains at 35 dB-Hz by
-about 5 % over their 60 dB-Hz values (``make cloop-gain``, 3.4.13). Below 35 dB-Hz the gain falls with
+about 5 % over their 60 dB-Hz values, and ``make cloop-gain`` measured 7 % (3.4.13). Below 35 dB-Hz the gain falls with
 the floor and the loops still converge.
 
 3.4.5 Loop Filters
@@ -718,3 +718,41 @@ amplitude (PM)                                25
 freq_lock, phase_lock, phase_var (PM)         26
 phase_dev                                     28
 ============================================= =========
+
+3.4.13 Measured Discriminator Gains
+-----------------------------------
+
+The gains were measured with the loop open on the unit testbench (``make cloop-gain``, two seeds per
+point). The plant holds the carrier at a fixed phase or frequency offset from the NCO, the
+discriminator output of every update is recovered from the K1 or K2 term, and its mean is divided by
+the noise-free mean of the reference model at the same offset. The PM loops run at 35, 38 and 60 dB-Hz
+of carrier C/N0 with 0.5 rad (PLL), +-1200 Hz (FLL_WIDE) and 300 Hz (FLL_NARROW). The symbol loops run
+at the Es/N0 that these C/N0 give at 1 ksym/s (5, 8 and 30 dB), with the symbols sent at 32 ksym/s
+(COSTAS, FLL_WIDE) and 48 ksym/s (FLL_NARROW) so that enough terms are averaged. COSTAS holds 0.5 rad
+(0.25 rad in QPSK), FLL_WIDE an offset of +-0.2 Rs and FLL_NARROW P df Ts = +-0.1. Each half-symbol
+integral is sent at the phase of its centre. Every figure has a 1-sigma error below 2 %.
+
+The following table gives the measured gains. A COSTAS figure is given against the model at its
+Es/N0, because the decision-directed mean away from zero error depends on Es/N0 by the slope of
+3.4.10.2 (the model gives 0.876 and 0.921 of the noise-free QPSK value at 5 and 8 dB).
+
+======================= =========== =========== =========== ==============================
+Discriminator           35 dB-Hz    38 dB-Hz    60 dB-Hz    Reference
+======================= =========== =========== =========== ==============================
+PLL                     0.987       1.006       1.000       noise-free
+FLL_WIDE                1.073       1.049       1.000       noise-free
+FLL_NARROW              1.075       1.039       1.002       noise-free
+COSTAS BPSK             0.997       0.999       0.997       model at the Es/N0
+COSTAS QPSK             0.956       0.984       0.996       model at the Es/N0
+COSTAS UQPSK            1.021       1.009       1.018       model at the Es/N0
+FLL_WIDE BPSK           0.983       0.987       0.995       noise-free
+FLL_WIDE QPSK           1.012       1.002       0.998       noise-free
+FLL_WIDE UQPSK          0.983       0.986       0.996       noise-free
+FLL_NARROW BPSK         0.981       0.999       0.991       noise-free
+FLL_NARROW QPSK         0.744       0.938       0.984       noise-free
+FLL_NARROW UQPSK        0.979       1.000       1.006       noise-free
+======================= =========== =========== =========== ==============================
+
+Every gain but one lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW
+gain at 5 dB (0.744, model 0.748) is lowered by the error limit as described in 3.4.10.7 and misses
+both. The symbol loops have not been measured at 1 ksym/s itself.
