@@ -111,6 +111,12 @@ and carry only the carrier power. The floor keeps the normalization finite when 
 1/P and 1/sqrt(P) come from 256-entry and 512-entry tables indexed by the 8 bits below the leading one
 of P (and the parity of its position), accurate to 0.2 %.
 
+The FLL lag product Im(X) enters the normalizing multiply as Im(X) 2^12 / 2^n, where 2^n is the leading
+power of two of P, and is saturated to s18 there. The operand thus holds ratios Im(X) / P up to 16 to
+32, so every output below the limit of +-16 rad is formed exactly. At 35 dB-Hz of carrier C/N0 one
+FLL_WIDE output has a noise of about 3 rad rms, and a limit near 4 rad would remove enough of its
+tails to lower the mean gain by about 18 %.
+
 The discriminators are listed in the following table, each with its gain for a small error.
 
 ============= ================================ ====================== ===================================
@@ -131,10 +137,12 @@ correct sign up to 5.69 kHz, so its pull-in range covers +-1.5 kHz. The narrow F
 In BPSK, QPSK and UQPSK the FLL and COSTAS discriminators are formed from symbols instead (3.4.10).
 
 The gain of every discriminator is independent of C/N0 within +-10 % over 35 to 60 dB-Hz of carrier
-C/N0 for PLL and FLL_NARROW, and over 38 to 60 dB-Hz for FLL_WIDE. The limits come from the floors
-(at 35 dB-Hz of carrier C/N0 the carrier-to-total ratio of a 32-tick block is 0.28, above 1/4) and from the noise of
-the power estimate (at 35 dB-Hz, 9 % rms for xn with shift 8). Below these C/N0 values the gain falls
-with the floor and the loops still converge.
+C/N0. At 35 dB-Hz the carrier-to-total ratio of a 32-tick block is 0.28, above the floor of 1/4, and that
+of an 8-tick block 0.22, above 1/16. The normalizers are then set by abs(xw) and abs(xn), whose noise
+(at 35 dB-Hz about 0.4 of the carrier power per part for xw with shift 5, and 0.2 for xn with shift
+4 in the FLL modes) raises the mean of 1/P. In the model this lifts the FLL_WIDE and FLL_NARROW gains at 35 dB-Hz by
+about 5 % over their 60 dB-Hz values, and ``make cloop-gain`` measured 7 % (3.4.13). Below 35 dB-Hz the gain falls with
+the floor and the loops still converge.
 
 3.4.5 Loop Filters
 ------------------
@@ -564,10 +572,32 @@ symbol), phase_lock fell within 311 to 820 symbols in every model run, which cov
 modulations at 5, 5.9 and 15.9 dB. The set level of E corresponds to P df Ts = 0.005, so phase_lock
 is the tighter frequency test. After phase_lock has fallen, freq_lock follows the hold on E.
 
-In QPSK near 5 dB the set condition refuses a frequency error only in the mean. At P df Ts = 0.04
-(E = 0.25, eight times the set level) abs(E) and the cos metric pass the set at 8.0 % of the symbols
-with f = 12 and 4.7 % with f = 4. Such a freq_lock is held only by the hold on E, because phase_lock
-does not stay set at that error, and that hold fails at most symbols at this noise.
+In QPSK near 5 dB the set condition cannot refuse a frequency error of P df Ts = 0.04 (E = 0.25,
+eight times the set level), because the noise of E is of the same size. A longer E filter does not
+help at 1 ksym/s, where the noise of E comes from the 2^8 symbols of the lag filter. The following
+table gives the freq_lock of this section on model QPSK symbols with the loop open (``make
+cloop-freq-lock-set``, 4 x 10^5 symbols per point, thresholds 0.5). A run is a stretch of symbols with
+freq_lock set, and a lock update of tg_sup is 32 ticks (0.35 symbol at 1 ksym/s, 90 symbols at
+256 ksym/s).
+
+=========== ==== ======== ============ ========== ========= ====== =====================
+Rate        f    Es/N0    P df Ts      Set passes freq_lock Runs   Median and longest
+                                                  high             run (lock updates)
+=========== ==== ======== ============ ========== ========= ====== =====================
+1 ksym/s    4    5 dB     0            0.057      0.999     1      whole run
+1 ksym/s    4    5 dB     0.04         0.048      0.070     1241   37 and 618
+1 ksym/s    4    5.9 dB   0.04         0.054      0.081     1026   60 and 521
+256 ksym/s  12   5 dB     0            0.182      0.996     1      whole run
+256 ksym/s  12   5 dB     0.04         0.047      0.064     56     0.8 and 27.6
+256 ksym/s  12   5.9 dB   0.04         0          0         0      none
+=========== ==== ======== ============ ========== ========= ====== =====================
+
+phase_lock set in every run without an error and in none at P df Ts = 0.04, so such a freq_lock is
+held by the hold on E alone. That hold ends a run after a median of 13 symbols at 1 ksym/s and
+70 symbols at 256 ksym/s. At 256 ksym/s this is shorter than one lock update, and at 5.9 dB no run
+occurred. At 1 ksym/s the runs span tens of lock updates, so the FLL condition of tg_sup can hold for
+a run of lc and let a channel enter COSTAS with this error. Without phase_lock it then returns to the
+wide FLL through the phase sub-mode of tg_sup (3.5).
 
 Because E is a sine, it also passes near df = k Rs / P. The cos metric rejects the odd multiples, and
 the FLLs of 3.4.10.1 keep the correct sign only up to Rs / (2P), so the narrow FLL never settles at an
@@ -620,6 +650,15 @@ The gains are specified down to an Es/N0 of 5 dB. Below it the means
 of the UQPSK and FLL terms stay unbiased, while the decision-directed slopes of BPSK and QPSK depend on
 an ever steeper part of the slope table, so their gains follow the estimate of 1/rho less closely.
 
+The error of an update is the mean of the terms since the previous update, saturated at +-16 rad
+(3.4.10.3). Below the line-search crossover its noise grows with the square root of the symbol rate,
+and in QPSK at 5 dB the FLL_NARROW error reaches the limit. At 48 ksym/s, with 2.4 terms per update,
+the error of one update has a noise of about 12 rad against a mean of 2.4 rad, and the limit lowers the
+FLL_NARROW gain to 0.75 (model 0.750, ``make cloop-gain``). At 1 ksym/s, where 35 dB-Hz gives this
+Es/N0, an update holds at most one term and the limit is not reached. The model gives 0.97 at
+8 ksym/s, 0.88 at 16 ksym/s and 0.78 at 32 ksym/s, so below the crossover the QPSK FLL_NARROW gain at
+5 dB misses its tolerance of +-15 % above about 20 ksym/s.
+
 3.4.11 Limits and Assertions
 ----------------------------
 
@@ -657,6 +696,13 @@ path holds at most one multiplier of up to 18 x 18 bits or one adder wider than 
 first-order filter of 3.4.4 is formed in three stages (difference, shift and sum). The symbol path of
 3.4.10 reads its per-channel state at fixed stages of its own pipeline.
 
+The engine is divided into modules. tg_cloop holds the sequencer, the per-channel loop state, the
+bandwidth control, the coast memory and the outputs. tg_cloop_disc holds the loop-branch discriminators
+and lock detectors of 3.4.4 and 3.4.8, and tg_cloop_filt the gain products, the integrators, the
+smoother and the phase deviation, which it forms from the working registers and returns for the
+write-back. The symbol path is formed by tg_cloop_sym, tg_cloop_symind, tg_cloop_snr and
+tg_cloop_symerr.
+
 The following table gives the cycle, counted from the cycle in which ``loop_i.valid`` is high, in which
 each field of ``status_o[c]`` first shows the result of the update. Fields not listed follow the symbol
 path.
@@ -672,3 +718,41 @@ amplitude (PM)                                25
 freq_lock, phase_lock, phase_var (PM)         26
 phase_dev                                     28
 ============================================= =========
+
+3.4.13 Measured Discriminator Gains
+-----------------------------------
+
+The gains were measured with the loop open on the unit testbench (``make cloop-gain``, two seeds per
+point). The plant holds the carrier at a fixed phase or frequency offset from the NCO, the
+discriminator output of every update is recovered from the K1 or K2 term, and its mean is divided by
+the noise-free mean of the reference model at the same offset. The PM loops run at 35, 38 and 60 dB-Hz
+of carrier C/N0 with 0.5 rad (PLL), +-1200 Hz (FLL_WIDE) and 300 Hz (FLL_NARROW). The symbol loops run
+at the Es/N0 that these C/N0 give at 1 ksym/s (5, 8 and 30 dB), with the symbols sent at 32 ksym/s
+(COSTAS, FLL_WIDE) and 48 ksym/s (FLL_NARROW) so that enough terms are averaged. COSTAS holds 0.5 rad
+(0.25 rad in QPSK), FLL_WIDE an offset of +-0.2 Rs and FLL_NARROW P df Ts = +-0.1. Each half-symbol
+integral is sent at the phase of its centre. Every figure has a 1-sigma error below 2 %.
+
+The following table gives the measured gains. A COSTAS figure is given against the model at its
+Es/N0, because the decision-directed mean away from zero error depends on Es/N0 by the slope of
+3.4.10.2 (the model gives 0.876 and 0.921 of the noise-free QPSK value at 5 and 8 dB).
+
+======================= =========== =========== =========== ==============================
+Discriminator           35 dB-Hz    38 dB-Hz    60 dB-Hz    Reference
+======================= =========== =========== =========== ==============================
+PLL                     0.987       1.006       1.000       noise-free
+FLL_WIDE                1.073       1.049       1.000       noise-free
+FLL_NARROW              1.075       1.039       1.002       noise-free
+COSTAS BPSK             0.997       0.999       0.997       model at the Es/N0
+COSTAS QPSK             0.956       0.984       0.996       model at the Es/N0
+COSTAS UQPSK            1.021       1.009       1.018       model at the Es/N0
+FLL_WIDE BPSK           0.983       0.987       0.995       noise-free
+FLL_WIDE QPSK           1.012       1.002       0.998       noise-free
+FLL_WIDE UQPSK          0.983       0.986       0.996       noise-free
+FLL_NARROW BPSK         0.981       0.999       0.991       noise-free
+FLL_NARROW QPSK         0.744       0.938       0.984       noise-free
+FLL_NARROW UQPSK        0.979       1.000       1.006       noise-free
+======================= =========== =========== =========== ==============================
+
+Every gain but one lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW
+gain at 5 dB (0.744, model 0.748) is lowered by the error limit as described in 3.4.10.7 and misses
+both. The symbol loops have not been measured at 1 ksym/s itself.
