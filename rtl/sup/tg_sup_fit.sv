@@ -1,11 +1,11 @@
 // -----------------------------------------------------------------------------
-// tg_sup_fit.sv : sideband pattern fit against Bessel line patterns
+// tg_sup_fit.sv : least-squares fit of the sideband line hypotheses
 // -----------------------------------------------------------------------------
 
 module tg_sup_fit
   import tg_pkg::*;
 #(
-    parameter int unsigned NumPos = 2 * NumTone + 1,
+    parameter int unsigned NumPos = 4 * NumTone + 9,
     parameter int unsigned PowW   = 48
 ) (
     input logic clk_i,
@@ -30,46 +30,44 @@ module tg_sup_fit
   // Parameters
   // ===========================================================================
 
+  localparam int unsigned NumLine = 4 * NumTone + 5;  // positions of lines
+  localparam int unsigned NumFloor = NumPos - NumLine;
+  localparam int unsigned NumHyp = 1 + 2 * NumTone + 2 * NumTone * (NumTone - 1) + 2 * NumTone;
+  localparam int unsigned PosW = 5;
+  localparam int unsigned HypW = 6;
   localparam int unsigned MulW = 34;
   localparam int unsigned MulLat = 4;
-  localparam int unsigned ValW = 16;  // normalized powers and table values, Q0.16
-  localparam int unsigned XW = 24;  // pattern values, Q0.24
-  localparam int unsigned SumW = 28;
-  localparam int unsigned ScoreW = 34;
-  localparam int unsigned PosW = 4;
-  localparam int unsigned MantW = 32;  // num^2 mantissa
+  localparam int unsigned ValW = 16;  // table values, Q0.16
+  localparam int unsigned EW = 24;  // pattern values, Q0.24
+  localparam int unsigned XW = 18;  // scaled floor-free powers
+  localparam int unsigned CrossW = 48;
+  localparam int unsigned EnergyW = 30;
+  localparam int unsigned ResW = 40;
+  localparam int unsigned CrossShift = 14;
+  localparam int unsigned OffW = 36;
+  localparam int unsigned MinPos = 3;
 
   typedef enum logic [4:0] {
-    FitIdle       = 5'd0,
-    FitMax        = 5'd1,
-    FitNorm       = 5'd2,
-    FitHyp        = 5'd3,
-    FitTone       = 5'd4,
-    FitSquare     = 5'd5,
-    FitWeight     = 5'd6,
-    FitNumA       = 5'd7,
-    FitNumB       = 5'd8,
-    FitDenA       = 5'd9,
-    FitDenB       = 5'd10,
-    FitScore      = 5'd11,
-    FitCmpA       = 5'd12,
-    FitCmpB       = 5'd13,
-    FitNext       = 5'd14,
-    FitDone       = 5'd15,
-    FitLead       = 5'd16,
-    FitNormSq     = 5'd17,
-    FitCmpLead    = 5'd18,
-    FitCmpDecide  = 5'd19,
-    FitCarrierSq  = 5'd20,
-    FitCarrierRef = 5'd21,
-    FitCarrierCmp = 5'd22
+    FitIdle     = 5'd0,
+    FitPosOuter = 5'd1,
+    FitPosInner = 5'd2,
+    FitHypOuter = 5'd3,
+    FitHypInner = 5'd4,
+    FitFloor    = 5'd5,
+    FitLead     = 5'd6,
+    FitScale    = 5'd7,
+    FitEnergy   = 5'd8,
+    FitHyp      = 5'd9,
+    FitTone     = 5'd10,
+    FitShift    = 5'd11,
+    FitCross    = 5'd12,
+    FitSquare   = 5'd13,
+    FitExplain  = 5'd14,
+    FitDivide   = 5'd15,
+    FitKeep     = 5'd16,
+    FitNext     = 5'd17,
+    FitDone     = 5'd18
   } fit_state_e;
-
-  typedef enum logic [1:0] {
-    HypCarrier = 2'd0,
-    HypSide    = 2'd1,
-    HypCross   = 2'd2
-  } hyp_kind_e;
 
   // ===========================================================================
   // Shared multiplier
@@ -95,15 +93,258 @@ module tg_sup_fit
   assign mready = mbusy_q && mcount_q == '0;
 
   // ===========================================================================
-  // Tables
+  // Lines of positions and hypotheses
   // ===========================================================================
 
-  logic [        2:0] tone_q;
-  logic [        1:0] order;
-  logic [   ValW-1:0] bessel;
+  logic       pair_valid;
+  logic [2:0] pair_first;
+  logic [2:0] pair_second;
+
+  tg_sup_pair u_pair (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(tone_i.enable),
+      .index_i (tone_i.index),
+      .valid_o (pair_valid),
+      .first_o (pair_first),
+      .second_o(pair_second)
+  );
+
   logic [NumTone-1:0] en;
 
   assign en = tone_i.enable;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [1:0][2:0]        tone;
+    logic signed [1:0][2:0] order;
+  } line_t;
+
+  // the valid flag of a line and the top bit of the offsets are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Positions: 0 the carrier, 1 + 2k and 2 + 2k at +-f_k, 11 + 2k and
+  // 12 + 2k at +-2 f_k, then +f_j +f_k, -f_j -f_k, +f_j -f_k and -f_j +f_k
+  // for the pair, and the floor positions last.
+  function automatic line_t pos_line(input logic [PosW-1:0] pos);
+    line_t line;
+    logic [PosW-1:0] rel;
+    line = '0;
+    if (pos == '0) begin
+      line.valid = 1'b1;
+    end else if (pos <= PosW'(2 * NumTone)) begin
+      rel           = pos - 1'b1;
+      line.tone[0]  = rel[3:1];
+      line.order[0] = rel[0] ? -3'sd1 : 3'sd1;
+      line.valid    = en[rel[3:1]];
+    end else if (pos <= PosW'(4 * NumTone)) begin
+      rel           = pos - PosW'(2 * NumTone + 1);
+      line.tone[0]  = rel[3:1];
+      line.order[0] = rel[0] ? -3'sd2 : 3'sd2;
+      line.valid    = en[rel[3:1]];
+    end else if (pos < PosW'(NumLine)) begin
+      rel           = pos - PosW'(4 * NumTone + 1);
+      line.tone[0]  = pair_first;
+      line.tone[1]  = pair_second;
+      line.order[0] = rel[0] ? -3'sd1 : 3'sd1;
+      line.order[1] = (rel[0] ^ rel[1]) ? -3'sd1 : 3'sd1;
+      line.valid    = pair_valid;
+    end
+    return line;
+  endfunction
+
+  // Hypotheses in code order: the carrier, the first sidebands, the
+  // cross-products of every pair and the lines at +-2 f_k.
+  function automatic line_t hyp_line(input logic [HypW-1:0] hyp);
+    line_t line;
+    logic [HypW-1:0] rel;
+    logic [2:0] j;
+    logic [2:0] k;
+    line = '0;
+    if (hyp == '0) begin
+      line.valid = 1'b1;
+    end else if (hyp <= HypW'(2 * NumTone)) begin
+      rel           = hyp - 1'b1;
+      line.tone[0]  = rel[3:1];
+      line.order[0] = rel[0] ? -3'sd1 : 3'sd1;
+      line.valid    = en[rel[3:1]];
+    end else if (hyp < HypW'(NumHyp - 2 * NumTone)) begin
+      rel = hyp - HypW'(2 * NumTone + 1);
+      unique case (rel[5:2])
+        4'd0:    {j, k} = {3'd0, 3'd1};
+        4'd1:    {j, k} = {3'd0, 3'd2};
+        4'd2:    {j, k} = {3'd0, 3'd3};
+        4'd3:    {j, k} = {3'd0, 3'd4};
+        4'd4:    {j, k} = {3'd1, 3'd2};
+        4'd5:    {j, k} = {3'd1, 3'd3};
+        4'd6:    {j, k} = {3'd1, 3'd4};
+        4'd7:    {j, k} = {3'd2, 3'd3};
+        4'd8:    {j, k} = {3'd2, 3'd4};
+        default: {j, k} = {3'd3, 3'd4};
+      endcase
+      line.tone[0]  = j;
+      line.tone[1]  = k;
+      line.order[0] = rel[1] ? -3'sd1 : 3'sd1;
+      line.order[1] = rel[0] ? -3'sd1 : 3'sd1;
+      line.valid    = en[j] && en[k];
+    end else begin
+      rel           = hyp - HypW'(NumHyp - 2 * NumTone);
+      line.tone[0]  = rel[3:1];
+      line.order[0] = rel[0] ? -3'sd2 : 3'sd2;
+      line.valid    = en[rel[3:1]];
+    end
+    return line;
+  endfunction
+
+  function automatic logic [7:0] hyp_code(input logic [HypW-1:0] hyp);
+    return hyp <= HypW'(2 * NumTone) ? 8'(hyp) : 8'(hyp) + 8'd5;
+  endfunction
+
+  // order of tone t at a position with the NCO on a hypothesis line
+  function automatic logic [2:0] order_at(input line_t hyp, input line_t pos, input logic [2:0] t);
+    logic signed [3:0] sum;
+    sum = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (hyp.tone[i] == t) sum = sum + 4'($signed(hyp.order[i]));
+      if (pos.tone[i] == t) sum = sum + 4'($signed(pos.order[i]));
+    end
+    return sum[3] ? 3'(-sum) : sum[2:0];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Counters and banks
+  // ===========================================================================
+
+  fit_state_e                        state_q;
+  logic        [   PosW-1:0]         pos_q;
+  logic        [ NumPos-1:0]         pos_oh_q;
+  logic        [   PosW-1:0]         other_q;
+  logic        [   HypW-1:0]         hyp_q;
+  logic        [   HypW-1:0]         prior_q;
+  logic        [        2:0]         tone_q;
+  logic        [NumLine-1:0]         pos_ok_q;
+  logic        [ NumHyp-1:0]         kept_q;
+  logic        [        4:0]         npos_q;
+  logic        [   PowW+1:0]         floor_q;
+  logic        [     PowW:0]         xmax_q;
+  logic        [        5:0]         lead_q;
+  logic        [NumLine-1:0][XW-1:0] x_q;
+  logic        [NumLine-1:0][EW-1:0] e_q;
+  logic        [     EW-1:0]         emax_q;
+  logic        [        4:0]         eshift_q;
+  logic        [     EW-1:0]         value_q;
+  logic        [   ResW-1:0]         energy_q;
+  logic signed [ CrossW-1:0]         cross_q;
+  logic        [EnergyW-1:0]         pattern_q;
+  logic        [   ResW-1:0]         carrier_q;
+  logic                              carrier_valid_q;
+  logic        [   ResW-1:0]         best_q;
+  logic                              have_best_q;
+  logic        [        7:0]         best_code_q;
+  logic signed [   OffW-1:0]         best_offset_q;
+  logic        [   ResW-1:0]         explained;
+  logic                              div_done;
+  logic                              div_busy;
+
+  line_t                             cur_pos;
+  line_t                             cur_hyp;
+  line_t                             inner_line;
+  logic                              last_pos;
+  logic                              last_line;
+
+  assign cur_pos   = pos_line(pos_q);
+  assign cur_hyp   = hyp_line(hyp_q);
+  assign last_pos  = pos_q == PosW'(NumPos - 1);
+  assign last_line = pos_q == PosW'(NumLine - 1);
+
+  // one-hot reads, so that no position register drives the whole bank
+  logic [PowW-1:0] pow_pick;
+  logic [  XW-1:0] x_pick;
+  logic [  EW-1:0] e_pick;
+  logic            pos_ok;
+
+  always_comb begin
+    pow_pick = '0;
+    x_pick   = '0;
+    e_pick   = '0;
+    for (int p = 0; p < NumPos; p++) begin
+      pow_pick |= pos_oh_q[p] ? pow_i[p] : '0;
+    end
+    for (int p = 0; p < NumLine; p++) begin
+      x_pick |= pos_oh_q[p] ? x_q[p] : '0;
+      e_pick |= pos_oh_q[p] ? e_q[p] : '0;
+    end
+  end
+
+  assign pos_ok = |(pos_oh_q[NumLine-1:0] & pos_ok_q);
+
+  // ===========================================================================
+  // Offsets
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_t                  outer_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [OffW-1:0] outer_offset;
+  logic                   outer_in_band;
+  logic                   near;
+
+  assign outer_line = (state_q == FitPosOuter || state_q == FitPosInner) ? cur_pos : cur_hyp;
+  assign inner_line = state_q == FitPosInner ? pos_line(other_q) : hyp_line(prior_q);
+
+  tg_sup_fit_step #(
+      .OffW(OffW)
+  ) u_step (
+      .freq_i     (tone_i.freq),
+      .a_tone_i   (outer_line.tone),
+      .a_order_i  (outer_line.order),
+      .b_tone_i   (inner_line.tone),
+      .b_order_i  (inner_line.order),
+      .a_offset_o (outer_offset),
+      .a_in_band_o(outer_in_band),
+      .near_o     (near)
+  );
+
+  // ===========================================================================
+  // Floor-free powers
+  // ===========================================================================
+
+  logic [PowW:0] magnitude;
+  logic [XW-1:0] x_scaled;
+
+  tg_sup_fit_norm #(
+      .PowW(PowW),
+      .XW  (XW)
+  ) u_norm (
+      .pow_i      (pow_pick),
+      .floor_i    (floor_q),
+      .lead_i     (lead_q),
+      .magnitude_o(magnitude),
+      .x_o        (x_scaled)
+  );
+
+  function automatic logic [5:0] leading_one(input logic [63:0] value);
+    logic [5:0] pos;
+    pos = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) begin
+        pos = 6'(i);
+      end
+    end
+    return pos;
+  endfunction
+
+  // ===========================================================================
+  // Pattern values
+  // ===========================================================================
+
+  logic [     2:0] order;
+  logic [ValW-1:0] bessel;
+  logic [  EW-1:0] e_scaled;
+
+  assign order    = order_at(cur_hyp, cur_pos, tone_q);
+  assign e_scaled = e_pick << eshift_q;
 
   tg_sup_bessel_rom u_bessel (
       .order_i(order),
@@ -112,136 +353,37 @@ module tg_sup_fit
   );
 
   // ===========================================================================
-  // Hypothesis and position
+  // Explained energy
   // ===========================================================================
 
-  fit_state_e                    state_q;
-  hyp_kind_e                     kind_q;
-  logic       [        2:0]      hj_q;
-  logic       [        2:0]      hk_q;
-  logic       [        1:0]      hs_q;
-  logic       [        3:0]      pair_q;
-  logic       [   PosW-1:0]      pos_q;
-  logic       [NumTone-1:0][1:0] nvec;  // -1, 0 or +1 per tone, two's complement
-  logic                          hyp_valid;
-  logic       [        7:0]      code;
+  // (sum x E)^2 / sum E^2, with the cross sum cut to 34 bits before it is
+  // squared
+  logic signed [MulW-1:0] cross_cut;
 
-  always_comb begin
-    nvec      = '0;
-    hyp_valid = 1'b1;
-    code      = '0;
-    unique case (kind_q)
-      HypSide: begin
-        nvec[hk_q] = hs_q[0] ? 2'b11 : 2'b01;
-        hyp_valid  = en[hk_q];
-        code       = 8'd1 + {4'd0, hk_q, 1'b0} + 8'(hs_q[0]);
-      end
-      HypCross: begin
-        nvec[hj_q] = hs_q[1] ? 2'b11 : 2'b01;
-        nvec[hk_q] = hs_q[0] ? 2'b11 : 2'b01;
-        hyp_valid  = en[hj_q] && en[hk_q];
-        code       = 8'd16 + {2'd0, pair_q, 2'b00} + 8'(hs_q);
-      end
-      default: begin
-      end
-    endcase
-  end
+  assign cross_cut = MulW'(cross_q >>> CrossShift);
 
-  // order of tone t at the current position, |n_t + d_t|
-  function automatic logic [1:0] order_at(input logic [1:0] n, input logic [PosW-1:0] pos,
-                                          input logic [2:0] t);
-    logic signed [2:0] v;
-    v = 3'($signed(n));
-    if (pos == PosW'(1 + 2 * t)) begin
-      v = v + 3'sd1;
-    end else if (pos == PosW'(2 + 2 * t)) begin
-      v = v - 3'sd1;
-    end
-    return v[2] ? 2'(-v) : v[1:0];
-  endfunction
-
-  assign order = order_at(nvec[tone_q], pos_q, tone_q);
-
-  logic pos_enabled;
-
-  logic [2:0] pos_tone;
-
-  assign pos_tone    = 3'((pos_q - 1'b1) >> 1);
-  assign pos_enabled = pos_q == '0 || (pos_q <= PosW'(2 * NumTone) && en[pos_tone[2:0]]);
+  tg_sup_fit_div #(
+      .NumW(2 * MulW),
+      .DenW(EnergyW),
+      .QuoW(ResW)
+  ) u_div (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(state_q == FitExplain && mready),
+      .num_i  ($unsigned(mp) << 4),
+      .den_i  (pattern_q),
+      .busy_o (div_busy),
+      .done_o (div_done),
+      .quo_o  (explained)
+  );
 
   // ===========================================================================
-  // Sequencer
+  // Multiplier operands
   // ===========================================================================
-
-  logic        [   PowW-1:0]           max_q;
-  logic        [        5:0]           lead_q;
-  logic        [ NumPos-1:0][ValW-1:0] w_q;
-  logic        [   SumW-1:0]           w1_q;
-  logic        [   PosW-1:0]           npos_q;
-  logic        [   SumW-1:0]           ww_q;
-  logic                                carrier_fit_q;
-  logic        [   SumW-1:0]           ww_ref;
-  logic        [     XW-1:0]           x_q;
-  logic        [ NumPos-1:0][  XW-1:0] e_q;
-  logic        [     XW-1:0]           emax_q;
-  logic        [        4:0]           eshift_q;
-  logic        [     XW-1:0]           xs;
-  logic        [   SumW-1:0]           s1_q;
-  logic        [   SumW-1:0]           s2_q;
-  logic        [   SumW-1:0]           sw_q;
-  logic signed [ ScoreW-1:0]           num_q;
-  logic signed [ ScoreW-1:0]           den_q;
-  logic        [  MantW-1:0]           nsq_q;
-  logic        [        6:0]           nexp_q;
-  logic        [  MantW-1:0]           best_nsq_q;
-  logic        [        6:0]           best_exp_q;
-  logic        [ ScoreW-1:0]           best_den_q;
-  logic        [ 2*MulW-1:0]           cmp_q;
-  logic        [ 2*MulW-1:0]           cmp_b_q;
-  logic        [        6:0]           cmp_lead_q;
-  logic        [        6:0]           cmp_b_lead_q;
-  logic        [  MantW-1:0]           nsq_norm;
-  logic                                cmp_greater;
-  logic        [        7:0]           lead_a_q;
-  logic        [        7:0]           lead_b_q;
-  logic                                have_best_q;
-  logic        [        7:0]           best_code_q;
-  logic        [NumTone-1:0][     1:0] best_n_q;
-
-  function automatic logic [6:0] leading_one(input logic [2*MulW-1:0] value);
-    logic [6:0] pos;
-    pos = '0;
-    for (int i = 0; i < 2 * MulW; i++) begin
-      if (value[i]) begin
-        pos = 7'(i);
-      end
-    end
-    return pos;
-  endfunction
-
-  // running maximum with the current position, for its leading one
-  logic [PowW-1:0] max_seen;
-
-  assign max_seen = pos_enabled ? max_q | pow_i[pos_q] : max_q;
-  assign xs       = e_q[pos_q] << eshift_q;
-  assign ww_ref   = ww_q - (ww_q >> 4);
-  assign nsq_norm = MantW'((cmp_q << (7'(2 * MulW - 1) - cmp_lead_q)) >> (2 * MulW - MantW));
-
-  // the normalized products compared in two halves
-  localparam int unsigned CmpHalfW = MulW;
-
-  logic cmp_high_greater;
-  logic cmp_high_equal;
-  logic cmp_low_greater;
-
-  assign cmp_high_greater = cmp_q[2*MulW-1:CmpHalfW] > cmp_b_q[2*MulW-1:CmpHalfW];
-  assign cmp_high_equal   = cmp_q[2*MulW-1:CmpHalfW] == cmp_b_q[2*MulW-1:CmpHalfW];
-  assign cmp_low_greater  = cmp_q[CmpHalfW-1:0] > cmp_b_q[CmpHalfW-1:0];
-  assign cmp_greater      = cmp_high_greater || (cmp_high_equal && cmp_low_greater);
 
   // Operands of the state's product, issued while the multiplier is free.
   // Between issues the last operands are held, so that the product stays
-  // valid after its result cycle as the single multiplier's did.
+  // valid after its result cycle.
   logic signed [MulW-1:0] op_a_q;
   logic signed [MulW-1:0] op_b_q;
 
@@ -256,71 +398,38 @@ module tg_sup_fit
     op_b  = op_b_q;
     if (!mbusy_q) begin
       unique case (state_q)
-        FitTone: begin
-          if (pos_enabled && tone_q != 3'(NumTone) && en[tone_q]) begin
+        FitEnergy: begin
+          if (pos_ok) begin
             issue = 1'b1;
-            op_a  = MulW'(x_q);
+            op_a  = MulW'($signed(x_scaled));
+            op_b  = MulW'($signed(x_scaled));
+          end
+        end
+        FitTone: begin
+          if (pos_ok && tone_q != 3'(NumTone) && en[tone_q]) begin
+            issue = 1'b1;
+            op_a  = MulW'(value_q);
             op_b  = MulW'(bessel);
           end
         end
+        FitCross: begin
+          if (pos_ok) begin
+            issue = 1'b1;
+            op_a  = MulW'($signed(x_pick));
+            op_b  = MulW'(e_scaled);
+          end
+        end
         FitSquare: begin
-          if (pos_enabled) begin
+          issue = 1'b1;
+          op_a  = MulW'(e_scaled);
+          op_b  = MulW'(e_scaled);
+        end
+        FitExplain: begin
+          if (cross_q > 0) begin
             issue = 1'b1;
-            op_a  = MulW'(xs);
-            op_b  = MulW'(xs);
+            op_a  = cross_cut;
+            op_b  = cross_cut;
           end
-        end
-        FitWeight: begin
-          issue = 1'b1;
-          op_a  = MulW'(xs);
-          op_b  = MulW'(w_q[pos_q]);
-        end
-        FitCarrierSq: begin
-          issue = 1'b1;
-          op_a  = MulW'(sw_q);
-          op_b  = MulW'(sw_q);
-        end
-        FitCarrierRef: begin
-          issue = 1'b1;
-          op_a  = MulW'(s2_q);
-          op_b  = MulW'(ww_ref);
-        end
-        FitNumA: begin
-          issue = 1'b1;
-          op_a  = MulW'(npos_q);
-          op_b  = MulW'(sw_q);
-        end
-        FitNumB: begin
-          issue = 1'b1;
-          op_a  = MulW'(w1_q);
-          op_b  = MulW'(s1_q);
-        end
-        FitDenA: begin
-          issue = 1'b1;
-          op_a  = MulW'(npos_q);
-          op_b  = MulW'(s2_q);
-        end
-        FitDenB: begin
-          issue = 1'b1;
-          op_a  = MulW'(s1_q);
-          op_b  = MulW'(s1_q);
-        end
-        FitScore: begin
-          if (num_q > 0 && den_q > 0) begin
-            issue = 1'b1;
-            op_a  = MulW'(num_q);
-            op_b  = MulW'(num_q);
-          end
-        end
-        FitCmpA: begin
-          issue = 1'b1;
-          op_a  = MulW'(nsq_q);
-          op_b  = MulW'(best_den_q);
-        end
-        FitCmpB: begin
-          issue = 1'b1;
-          op_a  = MulW'(best_nsq_q);
-          op_b  = MulW'(den_q);
         end
         default: begin
         end
@@ -328,65 +437,25 @@ module tg_sup_fit
     end
   end
 
-  // advance to the next hypothesis in code order
-  logic            last_hyp;
-  hyp_kind_e       kind_next;
-  logic      [2:0] hj_next;
-  logic      [2:0] hk_next;
-  logic      [1:0] hs_next;
-
-  always_comb begin
-    kind_next = kind_q;
-    hj_next   = hj_q;
-    hk_next   = hk_q;
-    hs_next   = hs_q;
-    last_hyp  = 1'b0;
-    unique case (kind_q)
-      HypCarrier: begin
-        kind_next = HypSide;
-        hk_next   = '0;
-        hs_next   = '0;
-      end
-      HypSide: begin
-        if (hs_q == 2'd0) begin
-          hs_next = 2'd1;
-        end else if (hk_q != 3'(NumTone - 1)) begin
-          hs_next = 2'd0;
-          hk_next = hk_q + 1'b1;
-        end else begin
-          kind_next = HypCross;
-          hj_next   = 3'd0;
-          hk_next   = 3'd1;
-          hs_next   = 2'd0;
-        end
-      end
-      default: begin
-        if (hs_q != 2'd3) begin
-          hs_next = hs_q + 1'b1;
-        end else if (hk_q != 3'(NumTone - 1)) begin
-          hs_next = 2'd0;
-          hk_next = hk_q + 1'b1;
-        end else if (hj_q != 3'(NumTone - 2)) begin
-          hs_next = 2'd0;
-          hj_next = hj_q + 1'b1;
-          hk_next = hj_q + 3'd2;
-        end else begin
-          last_hyp = 1'b1;
-        end
-      end
-    endcase
-  end
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= FitIdle;
-      mbusy_q     <= 1'b0;
-      mcount_q    <= '0;
-      done_o      <= 1'b0;
-      false_o     <= 1'b0;
-      code_o      <= '0;
-      have_best_q <= 1'b0;
-      kind_q      <= HypCarrier;
+      state_q         <= FitIdle;
+      mbusy_q         <= 1'b0;
+      mcount_q        <= '0;
+      done_o          <= 1'b0;
+      false_o         <= 1'b0;
+      code_o          <= '0;
+      have_best_q     <= 1'b0;
+      carrier_valid_q <= 1'b0;
+      pos_q           <= '0;
+      pos_oh_q        <= '0;
+      hyp_q           <= '0;
+      best_code_q     <= '0;
+      best_offset_q   <= '0;
     end else begin
       done_o <= 1'b0;
       if (issue) begin
@@ -398,262 +467,250 @@ module tg_sup_fit
       unique case (state_q)
         FitIdle: begin
           if (start_i) begin
-            state_q       <= FitMax;
-            pos_q         <= '0;
-            max_q         <= '0;
-            have_best_q   <= 1'b0;
-            carrier_fit_q <= 1'b0;
-            best_code_q   <= '0;
-            best_n_q      <= '0;
+            state_q         <= FitPosOuter;
+            pos_q           <= '0;
+            pos_oh_q        <= NumPos'(1);
+            have_best_q     <= 1'b0;
+            carrier_valid_q <= 1'b0;
+            best_code_q     <= '0;
+            best_offset_q   <= '0;
+            npos_q          <= '0;
           end
         end
 
-        // largest enabled power sets the normalization
-        FitMax: begin
-          if (pos_enabled && pow_i[pos_q] > max_q) begin
-            max_q <= pow_i[pos_q];
+        // position kept when enabled, in band and apart from every other
+        FitPosOuter: begin
+          other_q <= '0;
+          if (cur_pos.valid && outer_in_band) begin
+            state_q <= FitPosInner;
+          end else begin
+            pos_ok_q[pos_q] <= 1'b0;
+            pos_q           <= pos_q + 1'b1;
+            pos_oh_q        <= pos_oh_q << 1;
+            if (last_line) begin
+              state_q <= FitHypOuter;
+              hyp_q   <= '0;
+            end
           end
-          pos_q <= pos_q + 1'b1;
-          if (pos_q == PosW'(NumPos - 1)) begin
-            state_q <= FitNorm;
-            pos_q   <= '0;
-            npos_q  <= '0;
-          end
-          lead_q <= 6'(leading_one((2 * MulW)'(max_seen)));
         end
 
-        FitNorm: begin
-          if (pos_enabled) begin
-            npos_q <= npos_q + 1'b1;
+        FitPosInner: begin
+          other_q <= other_q + 1'b1;
+          if (other_q != pos_q && inner_line.valid && near) begin
+            pos_ok_q[pos_q] <= 1'b0;
+            state_q         <= last_line ? FitHypOuter : FitPosOuter;
+            hyp_q           <= '0;
+            pos_q           <= pos_q + 1'b1;
+            pos_oh_q        <= pos_oh_q << 1;
+          end else if (other_q == PosW'(NumLine - 1)) begin
+            pos_ok_q[pos_q] <= 1'b1;
+            npos_q          <= npos_q + 1'b1;
+            state_q         <= last_line ? FitHypOuter : FitPosOuter;
+            hyp_q           <= '0;
+            pos_q           <= pos_q + 1'b1;
+            pos_oh_q        <= pos_oh_q << 1;
           end
-          pos_q <= pos_q + 1'b1;
-          if (pos_q == PosW'(NumPos - 1)) begin
-            state_q <= FitHyp;
-            kind_q  <= HypCarrier;
-            hj_q    <= '0;
-            hk_q    <= '0;
-            hs_q    <= '0;
-            pair_q  <= '0;
+        end
+
+        // hypotheses of one offset merged into the first in code order
+        FitHypOuter: begin
+          prior_q <= '0;
+          if (!cur_hyp.valid) begin
+            kept_q[hyp_q] <= 1'b0;
+            hyp_q         <= hyp_q + 1'b1;
+            if (hyp_q == HypW'(NumHyp - 1)) begin
+              state_q  <= FitFloor;
+              pos_q    <= '0;
+              pos_oh_q <= NumPos'(1);
+              floor_q  <= '0;
+            end
+          end else begin
+            state_q <= FitHypInner;
+          end
+        end
+
+        FitHypInner: begin
+          prior_q <= prior_q + 1'b1;
+          if (prior_q == hyp_q || (kept_q[prior_q] && near)) begin
+            kept_q[hyp_q] <= prior_q == hyp_q;
+            hyp_q         <= hyp_q + 1'b1;
+            state_q       <= FitHypOuter;
+            if (hyp_q == HypW'(NumHyp - 1)) begin
+              state_q  <= FitFloor;
+              pos_q    <= '0;
+              pos_oh_q <= NumPos'(1);
+              floor_q  <= '0;
+            end
+          end
+        end
+
+        // floor, the mean of the floor positions
+        FitFloor: begin
+          if (pos_q >= PosW'(NumLine)) begin
+            floor_q <= floor_q + (PowW + 2)'(pow_pick);
+          end
+          pos_q    <= pos_q + 1'b1;
+          pos_oh_q <= pos_oh_q << 1;
+          if (last_pos) begin
+            floor_q  <= (floor_q + (PowW + 2)'(pow_pick)) >> 2;
+            state_q  <= npos_q < 5'(MinPos) ? FitDone : FitLead;
+            pos_q    <= '0;
+            pos_oh_q <= NumPos'(1);
+            xmax_q   <= '0;
+          end
+        end
+
+        FitLead: begin
+          if (pos_ok) begin
+            xmax_q <= xmax_q | magnitude;
+          end
+          pos_q    <= pos_q + 1'b1;
+          pos_oh_q <= pos_oh_q << 1;
+          if (last_line) begin
+            state_q  <= FitScale;
+            pos_q    <= '0;
+            pos_oh_q <= NumPos'(1);
+          end
+        end
+
+        FitScale: begin
+          lead_q   <= leading_one(64'(xmax_q));
+          state_q  <= FitEnergy;
+          energy_q <= '0;
+        end
+
+        // scaled powers stored, and their energy X
+        FitEnergy: begin
+          if (!pos_ok) begin
+            pos_q    <= pos_q + 1'b1;
+            pos_oh_q <= pos_oh_q << 1;
+            if (last_line) begin
+              state_q <= FitHyp;
+              hyp_q   <= '0;
+            end
+          end else if (mready) begin
+            mbusy_q  <= 1'b0;
+            energy_q <= energy_q + ResW'(mp);
+            pos_q    <= pos_q + 1'b1;
+            pos_oh_q <= pos_oh_q << 1;
+            if (last_line) begin
+              state_q <= FitHyp;
+              hyp_q   <= '0;
+            end
           end
         end
 
         FitHyp: begin
-          if (hyp_valid) begin
-            state_q <= FitTone;
-            pos_q   <= '0;
-            tone_q  <= '0;
-            x_q     <= XW'((1 << XW) - 1);
-            emax_q  <= '0;
-            s1_q    <= '0;
-            s2_q    <= '0;
-            sw_q    <= '0;
-          end else begin
-            state_q <= FitNext;
-          end
+          pos_q    <= '0;
+          pos_oh_q <= NumPos'(1);
+          tone_q   <= '0;
+          value_q  <= EW'((1 << EW) - 1);
+          emax_q   <= '0;
+          state_q  <= kept_q[hyp_q] ? FitTone : FitNext;
         end
 
         // pattern value per position, product of J^2 over the enabled tones
         FitTone: begin
-          if (!pos_enabled) begin
-            pos_q <= pos_q + 1'b1;
-            if (pos_q == PosW'(NumPos - 1)) begin
-              state_q <= FitLead;
+          if (!pos_ok) begin
+            pos_q    <= pos_q + 1'b1;
+            pos_oh_q <= pos_oh_q << 1;
+            if (last_line) begin
+              state_q <= FitShift;
             end
           end else if (tone_q == 3'(NumTone)) begin
-            emax_q <= emax_q | x_q;
-            x_q    <= XW'((1 << XW) - 1);
-            tone_q <= '0;
-            pos_q  <= pos_q + 1'b1;
-            if (pos_q == PosW'(NumPos - 1)) begin
-              state_q <= FitLead;
+            emax_q   <= emax_q | value_q;
+            value_q  <= EW'((1 << EW) - 1);
+            tone_q   <= '0;
+            pos_q    <= pos_q + 1'b1;
+            pos_oh_q <= pos_oh_q << 1;
+            if (last_line) begin
+              state_q <= FitShift;
             end
           end else if (!en[tone_q]) begin
             tone_q <= tone_q + 1'b1;
           end else if (mready) begin
             mbusy_q <= 1'b0;
-            x_q     <= XW'(mp >> ValW);
+            value_q <= EW'(mp >> ValW);
             tone_q  <= tone_q + 1'b1;
           end
         end
 
-        // scale the pattern so that its largest value has its top bit set,
-        // which keeps the score precise for weak patterns
-        FitLead: begin
-          eshift_q <= 5'(XW - 1) - 5'(leading_one((2 * MulW)'(emax_q)));
-          pos_q    <= '0;
-          state_q  <= FitSquare;
+        // the pattern scaled so that its largest value has its top bit set
+        FitShift: begin
+          eshift_q  <= 5'(EW - 1) - 5'(leading_one(64'(emax_q)));
+          pos_q     <= '0;
+          pos_oh_q  <= NumPos'(1);
+          cross_q   <= '0;
+          pattern_q <= '0;
+          state_q   <= emax_q == '0 ? FitNext : FitCross;
+        end
+
+        FitCross: begin
+          if (!pos_ok) begin
+            pos_q    <= pos_q + 1'b1;
+            pos_oh_q <= pos_oh_q << 1;
+            if (last_line) begin
+              state_q <= FitExplain;
+            end
+          end else if (mready) begin
+            mbusy_q <= 1'b0;
+            cross_q <= cross_q + CrossW'(mp);
+            state_q <= FitSquare;
+          end
         end
 
         FitSquare: begin
-          if (!pos_enabled) begin
-            pos_q <= pos_q + 1'b1;
-            if (pos_q == PosW'(NumPos - 1)) begin
-              state_q <= (kind_q == HypCarrier) ? FitCarrierSq : FitNumA;
-            end
-          end else if (mready) begin
-            mbusy_q <= 1'b0;
-            s1_q    <= s1_q + SumW'(xs);
-            s2_q    <= s2_q + SumW'(mp >> XW);
-            state_q <= FitWeight;
-          end
-        end
-
-        FitWeight: begin
           if (mready) begin
-            mbusy_q <= 1'b0;
-            sw_q    <= sw_q + SumW'(mp >> ValW);
-            pos_q   <= pos_q + 1'b1;
-            if (pos_q != PosW'(NumPos - 1)) begin
-              state_q <= FitSquare;
-            end else begin
-              state_q <= (kind_q == HypCarrier) ? FitCarrierSq : FitNumA;
-            end
+            mbusy_q   <= 1'b0;
+            pattern_q <= pattern_q + EnergyW'(mp >> EW);
+            pos_q     <= pos_q + 1'b1;
+            pos_oh_q  <= pos_oh_q << 1;
+            state_q   <= last_line ? FitExplain : FitCross;
           end
         end
 
-        // The centred score below removes a common floor, so near 1.4 rad,
-        // where the carrier pattern is almost flat, noise alone can make a
-        // first sideband win. The carrier is kept when its pattern scaled
-        // alone explains 15/16 of the measured power, Sw^2 >= 15/16 S2 Ww.
-        FitCarrierSq: begin
-          if (mready) begin
-            mbusy_q <= 1'b0;
-            cmp_q   <= $unsigned(mp);
-            state_q <= FitCarrierRef;
-          end
-        end
-
-        FitCarrierRef: begin
-          if (mready) begin
-            mbusy_q <= 1'b0;
-            cmp_b_q <= $unsigned(mp);
-            state_q <= FitCarrierCmp;
-          end
-        end
-
-        // S2 Ww is at least 2^44, so the low 20 bits of both are dropped
-        FitCarrierCmp: begin
-          carrier_fit_q <= cmp_q[2*MulW-1-:48] >= cmp_b_q[2*MulW-1-:48];
-          state_q       <= FitNumA;
-        end
-
-        // centred correlation, num = P Sw - W1 S1, den = P S2 - S1^2
-        FitNumA: begin
-          if (mready) begin
-            mbusy_q <= 1'b0;
-            num_q   <= ScoreW'(mp);
-            state_q <= FitNumB;
-          end
-        end
-
-        FitNumB: begin
-          if (mready) begin
-            mbusy_q <= 1'b0;
-            num_q   <= num_q - ScoreW'(mp >> ValW);
-            state_q <= FitDenA;
-          end
-        end
-
-        FitDenA: begin
-          if (mready) begin
-            mbusy_q <= 1'b0;
-            den_q   <= ScoreW'(mp);
-            state_q <= FitDenB;
-          end
-        end
-
-        FitDenB: begin
-          if (mready) begin
-            mbusy_q <= 1'b0;
-            den_q   <= den_q - ScoreW'(mp >> XW);
-            state_q <= FitScore;
-          end
-        end
-
-        // num^2 kept as a normalized mantissa and exponent
-        FitScore: begin
-          if (num_q <= 0 || den_q <= 0) begin
+        // a hypothesis whose cross sum is not positive has no residual
+        FitExplain: begin
+          if (cross_q <= 0) begin
             state_q <= FitNext;
           end else if (mready) begin
-            mbusy_q    <= 1'b0;
-            cmp_q      <= $unsigned(mp);
-            cmp_lead_q <= leading_one(mp);
-            state_q    <= FitNormSq;
+            mbusy_q <= 1'b0;
+            state_q <= FitDivide;
           end
         end
 
-        FitNormSq: begin
-          nsq_q   <= nsq_norm;
-          nexp_q  <= cmp_lead_q;
-          state_q <= have_best_q ? FitCmpA : FitNext;
-          if (!have_best_q) begin
-            have_best_q <= 1'b1;
-            best_nsq_q  <= nsq_norm;
-            best_exp_q  <= cmp_lead_q;
-            best_den_q  <= ScoreW'(den_q);
-            best_code_q <= code;
-            best_n_q    <= nvec;
+        FitDivide: begin
+          if (div_done) begin
+            state_q <= FitKeep;
           end
         end
 
-        // num^2 / den > best, by cross-multiplication of the mantissas
-        FitCmpA: begin
-          if (mready) begin
-            mbusy_q    <= 1'b0;
-            cmp_q      <= $unsigned(mp);
-            cmp_lead_q <= leading_one(mp);
-            state_q    <= FitCmpB;
-          end
-        end
-
-        FitCmpB: begin
-          if (mready) begin
-            mbusy_q      <= 1'b0;
-            cmp_b_q      <= $unsigned(mp);
-            cmp_b_lead_q <= leading_one(mp);
-            state_q      <= FitCmpLead;
-          end
-        end
-
-        FitCmpLead: begin
-          lead_a_q <= 8'(cmp_lead_q) + 8'(nexp_q);
-          lead_b_q <= 8'(cmp_b_lead_q) + 8'(best_exp_q);
-          cmp_q    <= cmp_q << (7'(2 * MulW - 1) - cmp_lead_q);
-          cmp_b_q  <= cmp_b_q << (7'(2 * MulW - 1) - cmp_b_lead_q);
-          state_q  <= FitCmpDecide;
-        end
-
-        FitCmpDecide: begin
+        // the least residual is the largest explained energy
+        FitKeep: begin
           state_q <= FitNext;
-          if (lead_a_q > lead_b_q || (lead_a_q == lead_b_q && cmp_greater)) begin
-            best_nsq_q  <= nsq_q;
-            best_exp_q  <= nexp_q;
-            best_den_q  <= ScoreW'(den_q);
-            best_code_q <= code;
-            best_n_q    <= nvec;
+          if (hyp_q == '0) begin
+            carrier_q       <= explained;
+            carrier_valid_q <= 1'b1;
+          end else if (!have_best_q || explained > best_q) begin
+            have_best_q   <= 1'b1;
+            best_q        <= explained;
+            best_code_q   <= hyp_code(hyp_q);
+            best_offset_q <= outer_offset;
           end
         end
 
         FitNext: begin
-          if (last_hyp) begin
-            state_q <= FitDone;
-          end else begin
-            state_q <= FitHyp;
-            kind_q  <= kind_next;
-            hj_q    <= hj_next;
-            hk_q    <= hk_next;
-            hs_q    <= hs_next;
-            if (kind_q == HypCross && hs_q == 2'd3) begin
-              pair_q <= pair_q + 1'b1;
-            end
-          end
+          hyp_q   <= hyp_q + 1'b1;
+          state_q <= hyp_q == HypW'(NumHyp - 1) ? FitDone : FitHyp;
         end
 
+        // false when R* <= R_0 / 2, that is X + S_0 <= 2 S*
         FitDone: begin
           state_q <= FitIdle;
-          done_o  <= 1'b1;
-          false_o <= have_best_q && best_code_q != '0 && !carrier_fit_q;
-          code_o  <= best_code_q;
+          done_o <= 1'b1;
+          false_o <= npos_q >= 5'(MinPos) && have_best_q &&
+                     (!carrier_valid_q || {1'b0, energy_q} + {1'b0, carrier_q} <= {best_q, 1'b0});
+          code_o <= best_code_q;
         end
 
         default: state_q <= FitIdle;
@@ -661,65 +718,35 @@ module tg_sup_fit
     end
   end
 
-  // pattern values, zero at disabled positions
-  for (genvar p = 0; p < NumPos; p++) begin : g_pattern
+  // banks written at the one-hot position
+  for (genvar p = 0; p < NumLine; p++) begin : g_bank
     always_ff @(posedge clk_i) begin
-      if (state_q == FitTone && pos_q == PosW'(p)) begin
-        if (!pos_enabled) begin
-          e_q[p] <= '0;
-        end else if (tone_q == 3'(NumTone)) begin
-          e_q[p] <= x_q;
+      if (pos_oh_q[p]) begin
+        if (state_q == FitEnergy) begin
+          x_q[p] <= pos_ok ? x_scaled : '0;
+        end
+        if (state_q == FitTone) begin
+          if (!pos_ok) begin
+            e_q[p] <= '0;
+          end else if (tone_q == 3'(NumTone)) begin
+            e_q[p] <= value_q;
+          end
         end
       end
     end
   end
 
-  // ===========================================================================
-  // Measured power sum of squares, Q0.24
-  // ===========================================================================
-
-  logic norm_busy;
-
-  tg_sup_fit_norm #(
-      .NumPos(NumPos),
-      .PowW  (PowW),
-      .ValW  (ValW),
-      .SumW  (SumW),
-      .PosW  (PosW)
-  ) u_norm (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (state_q == FitMax),
-      .take_i   (state_q == FitNorm),
-      .enabled_i(pos_enabled),
-      .pos_i    (pos_q),
-      .pow_i    (pow_i[pos_q]),
-      .lead_i   (lead_q),
-      .w_o      (w_q),
-      .w1_o     (w1_q),
-      .ww_o     (ww_q),
-      .busy_o   (norm_busy)
-  );
-
-  // ===========================================================================
-  // Implied step, minus the offset of the fitted line
-  // ===========================================================================
-
-  // The fit keeps its result for two cycles before done_o, which covers the
-  // two stages of the step.
-  tg_sup_fit_step u_step (
-      .clk_i (clk_i),
-      .n_i   (best_n_q),
-      .freq_i(tone_i.freq),
-      .step_o(step_o)
-  );
+  assign step_o = FreqW'(-best_offset_q) <<< 13;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `TG_ASSERT(a_no_restart, !(start_i && state_q != FitIdle))
-  `TG_ASSERT(a_squares_settled, state_q != FitCarrierRef || !norm_busy)
+  `TG_ASSERT(a_divide_in_turn, !div_busy || state_q == FitDivide)
+  `TG_ASSERT_INIT(a_four_floors, NumFloor == 4)
+  `TG_ASSERT(a_position_onehot, $onehot0(pos_oh_q))
+  `TG_ASSERT(a_position_matches, state_q == FitIdle || pos_oh_q[pos_q])
   `TG_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

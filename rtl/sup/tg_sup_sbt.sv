@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tg_sup_sbt.sv : sideband test correlators and power integration
+// tg_sup_sbt.sv : sideband test position correlators and powers
 // -----------------------------------------------------------------------------
 
 module tg_sup_sbt
@@ -26,47 +26,62 @@ module tg_sup_sbt
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned NumPos = 2 * NumTone + 1;
+  localparam int unsigned NumPos = 4 * NumTone + 9;
+  localparam int unsigned PosW = 5;
+  localparam int unsigned NumSlot = 2 * NumTone + 5;
+  localparam int unsigned RingLen = 16;
   localparam int unsigned AccW = 48;
   localparam int unsigned AmpW = 24;
   localparam int unsigned PowW = 48;
-  localparam int unsigned BlockLen = 2048;
-  localparam int unsigned BlockCntW = 11;
-  localparam int unsigned AmpShift = 20;
+  localparam int unsigned TestLen = 145_833;
+  localparam int unsigned CountW = 18;
+  localparam int unsigned LineShift = 2;
+  localparam int unsigned AmpShift = 22;
+  localparam int unsigned LineLat = SinCosLat + 3;
+
+  // floor positions at +-750 and +-850 kHz
+  localparam logic [TonePhaseW-1:0] FloorWordA = 32'd552_210_083;
+  localparam logic [TonePhaseW-1:0] FloorWordB = 32'd625_838_094;
+
+  // slots of the sample frame
+  localparam int unsigned SlotDouble = NumTone;
+  localparam int unsigned SlotSum = 2 * NumTone;
+  localparam int unsigned SlotDiff = 2 * NumTone + 1;
+  localparam int unsigned SlotFloorA = 2 * NumTone + 2;
+  localparam int unsigned SlotFloorB = 2 * NumTone + 3;
+  localparam int unsigned SlotCarrier = 2 * NumTone + 4;
 
   typedef enum logic [1:0] {
     SbtIdle = 2'd0,
     SbtRun  = 2'd1,
-    SbtFit  = 2'd2
+    SbtDump = 2'd2,
+    SbtFit  = 2'd3
   } sbt_state_e;
 
   // ===========================================================================
   // Channel selection
   // ===========================================================================
 
-  sbt_state_e              state_q;
-  logic        [ChanW-1:0] chan_q;
-  logic        [ChanW-1:0] next_q;
-  tone_cfg_t               tone_q;
-  logic        [     15:0] blocks_q;
-  logic        [     15:0] block_limit;
-  logic                    abort;
-  logic                    block_end;
-  logic                    fit_start;
-  logic                    fit_done;
-  logic                    fit_busy_q;
-  logic                    drained;
-  logic        [      7:0] fit_code;
-  logic                    fit_false;
-  logic signed [FreqW-1:0] fit_step;
-
-  assign block_limit = (cfg_i[chan_q].loop.sbt_window >> 5) == '0 ? 16'd1 :
-                       cfg_i[chan_q].loop.sbt_window >> 5;
+  sbt_state_e                state_q;
+  logic        [  ChanW-1:0] chan_q;
+  logic        [  ChanW-1:0] next_q;
+  tone_cfg_t                 tone_q;
+  logic        [ CountW-1:0] count_q;
+  logic                      abort;
+  logic                      fit_start_q;
+  logic                      fit_done;
+  logic                      fit_busy_q;
+  logic                      drained;
+  logic                      read_done;
+  logic        [        7:0] fit_code;
+  logic                      fit_false;
+  logic signed [  FreqW-1:0] fit_step;
+  logic                      take;
 
   // Every channel's tone set is compared with the held one and the channel
   // select follows the comparison, because a select ahead of it would drive
   // the whole set's width from one register.
-  logic [NumChan-1:0] tone_moved;
+  logic        [NumChan-1:0] tone_moved;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_moved
     assign tone_moved[c] = cfg_i[c].tone != tone_q;
@@ -106,30 +121,37 @@ module tg_sup_sbt
       chan_q     <= '0;
       next_q     <= '0;
       tone_q     <= '0;
-      blocks_q   <= '0;
+      count_q    <= '0;
       fit_code_o <= '0;
       fit_step_o <= '0;
     end else begin
       unique case (state_q)
         SbtIdle: begin
+          count_q <= '0;
           if (drained) begin
             next_q <= next_q + 1'b1;
             if (wanted[next_q]) begin
-              state_q  <= SbtRun;
-              chan_q   <= next_q;
-              tone_q   <= cfg_i[next_q].tone;
-              blocks_q <= '0;
+              state_q <= SbtRun;
+              chan_q  <= next_q;
+              tone_q  <= cfg_i[next_q].tone;
             end
           end
         end
         SbtRun: begin
           if (abort) begin
             state_q <= SbtIdle;
-          end else if (block_end) begin
-            blocks_q <= blocks_q + 1'b1;
-            if (blocks_q + 1'b1 >= block_limit) begin
-              state_q <= SbtFit;
+          end else if (take) begin
+            count_q <= count_q + 1'b1;
+            if (count_q == CountW'(TestLen - 1)) begin
+              state_q <= SbtDump;
             end
+          end
+        end
+        SbtDump: begin
+          if (abort) begin
+            state_q <= SbtIdle;
+          end else if (read_done) begin
+            state_q <= SbtFit;
           end
         end
         SbtFit: begin
@@ -157,59 +179,29 @@ module tg_sup_sbt
   end
 
   // ===========================================================================
-  // Correlators
+  // Slot sequence
   // ===========================================================================
 
-  // One sine and cosine serves the upper and lower position of a tone, so
-  // five tones take five cycles of the sixteen between samples of a channel.
-  logic                                        take;
-  logic signed [      CsW-1:0]                 re_q;
-  logic signed [      CsW-1:0]                 im_q;
-  logic        [  NumTone-1:0][TonePhaseW-1:0] phase_q;
-  logic        [          2:0]                 tone_seq_q;
-  logic                                        tone_busy_q;
-  logic        [BlockCntW-1:0]                 count_q;
-  logic        [          3:0]                 dump_wait_q;
+  // Each sample of the channel is turned to every position in one slot per
+  // cycle. A slot serves the upper and lower position of one mixer phase, so
+  // fifteen slots fit the sixteen cycles between samples of a channel.
+  logic        [NumSlot-1:0] slot_q;
+  logic                      slot_busy_q;
+  logic signed [    CsW-1:0] re_q;
+  logic signed [    CsW-1:0] im_q;
 
-  assign take = cs_i.valid && cs_i.chan == chan_q && state_q == SbtRun && !abort &&
-                dump_wait_q == '0;
+  assign take = cs_i.valid && cs_i.chan == chan_q && state_q == SbtRun && !abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tone_seq_q  <= '0;
-      tone_busy_q <= 1'b0;
-      count_q     <= '0;
+      slot_q      <= '0;
+      slot_busy_q <= 1'b0;
+    end else if (take) begin
+      slot_q      <= NumSlot'(1);
+      slot_busy_q <= 1'b1;
     end else begin
-      if (state_q == SbtIdle) begin
-        count_q <= '0;
-      end
-      if (take) begin
-        tone_seq_q  <= '0;
-        tone_busy_q <= 1'b1;
-        count_q     <= count_q + 1'b1;
-      end else if (tone_busy_q) begin
-        tone_seq_q  <= tone_seq_q + 1'b1;
-        tone_busy_q <= tone_seq_q != 3'(NumTone - 1);
-      end
-    end
-  end
-
-  // tone phases, one add on the phase and frequency of the tone in turn
-  logic                  phase_step;
-  logic [TonePhaseW-1:0] phase_sum;
-
-  assign phase_step = tone_busy_q && !take;
-  assign phase_sum  = phase_q[tone_seq_q] + tone_q.freq[tone_seq_q];
-
-  for (genvar k = 0; k < NumTone; k++) begin : g_phase
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        phase_q[k] <= '0;
-      end else if (phase_step && tone_seq_q == 3'(k)) begin
-        phase_q[k] <= phase_sum;
-      end else if (state_q == SbtIdle) begin
-        phase_q[k] <= '0;
-      end
+      slot_q      <= slot_q << 1;
+      slot_busy_q <= !slot_q[NumSlot-1] && slot_busy_q;
     end
   end
 
@@ -220,37 +212,140 @@ module tg_sup_sbt
     end
   end
 
+  // ===========================================================================
+  // Mixer phases
+  // ===========================================================================
+
+  // the cross slots run on any pair, and the fit leaves them out when there
+  // is none
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       pair_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] pair_first;
+  logic [2:0] pair_second;
+
+  tg_sup_pair u_pair (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(tone_q.enable),
+      .index_i (tone_q.index),
+      .valid_o (pair_valid),
+      .first_o (pair_first),
+      .second_o(pair_second)
+  );
+
+  // tone phases step in the slot of their doubled phase, the floor phases in
+  // their own slot
+  logic [   NumTone-1:0][TonePhaseW-1:0] phase_q;
+  logic [           1:0][TonePhaseW-1:0] floor_phase_q;
+  logic [   NumTone-1:0]                 step_tone;
+  logic [TonePhaseW-1:0]                 step_phase;
+  logic [TonePhaseW-1:0]                 step_freq;
+  logic [TonePhaseW-1:0]                 step_sum;
+
+  assign step_tone = slot_q[SlotDouble+:NumTone];
+
+  always_comb begin
+    step_phase = '0;
+    step_freq  = '0;
+    for (int k = 0; k < NumTone; k++) begin
+      step_phase |= step_tone[k] ? phase_q[k] : '0;
+      step_freq |= step_tone[k] ? tone_q.freq[k] : '0;
+    end
+  end
+
+  assign step_sum = step_phase + step_freq;
+
+  for (genvar k = 0; k < NumTone; k++) begin : g_phase
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[k] <= '0;
+      end else if (state_q == SbtIdle) begin
+        phase_q[k] <= '0;
+      end else if (step_tone[k]) begin
+        phase_q[k] <= step_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_phase_q <= '0;
+    end else if (state_q == SbtIdle) begin
+      floor_phase_q <= '0;
+    end else begin
+      if (slot_q[SlotFloorA]) begin
+        floor_phase_q[0] <= floor_phase_q[0] + FloorWordA;
+      end
+      if (slot_q[SlotFloorB]) begin
+        floor_phase_q[1] <= floor_phase_q[1] + FloorWordB;
+      end
+    end
+  end
+
+  // the pair of largest index, as the sum and the difference of its phases
+  logic [TonePhaseW-1:0] first_phase;
+  logic [TonePhaseW-1:0] second_phase;
+  logic [TonePhaseW-1:0] mix_phase;
+
+  assign first_phase  = phase_q[pair_first];
+  assign second_phase = phase_q[pair_second];
+
+  always_comb begin
+    mix_phase = '0;
+    for (int k = 0; k < NumTone; k++) begin
+      mix_phase |= slot_q[k] ? phase_q[k] : '0;
+      mix_phase |= slot_q[SlotDouble+k] ? phase_q[k] << 1 : '0;
+    end
+    mix_phase |= slot_q[SlotSum] ? first_phase + second_phase : '0;
+    mix_phase |= slot_q[SlotDiff] ? first_phase - second_phase : '0;
+    mix_phase |= slot_q[SlotFloorA] ? floor_phase_q[0] : '0;
+    mix_phase |= slot_q[SlotFloorB] ? floor_phase_q[1] : '0;
+  end
+
   logic signed [SinCosW-1:0] sin_w;
   logic signed [SinCosW-1:0] cos_w;
 
   tg_sincos u_sincos (
       .clk_i  (clk_i),
-      .phase_i(phase_q[tone_seq_q][TonePhaseW-1-:SinCosPhaseW]),
+      .phase_i(mix_phase[TonePhaseW-1-:SinCosPhaseW]),
       .sin_o  (sin_w),
       .cos_o  (cos_w)
   );
 
-  // tone index and valid alongside the sine pipeline
-  logic [SinCosLat:0]      sc_valid_q;
-  logic [SinCosLat:0][2:0] sc_tone_q;
+  // sample and valid alongside the sine pipeline
+  logic [SinCosLat-1:0]          sc_valid_q;
+  logic [SinCosLat-1:0][CsW-1:0] sc_re_q;
+  logic [SinCosLat-1:0][CsW-1:0] sc_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sc_valid_q <= '0;
-      sc_tone_q  <= '0;
     end else begin
-      sc_valid_q <= {sc_valid_q[SinCosLat-1:0], tone_busy_q && !take};
-      sc_tone_q  <= {sc_tone_q[SinCosLat-1:0], tone_seq_q};
+      sc_valid_q <= {sc_valid_q[SinCosLat-2:0], slot_busy_q};
     end
   end
 
-  // I cos, Q sin, Q cos, I sin
-  logic signed [3:0][CsW+SinCosW-1:0] prod;
-  logic signed [3:0][        CsW-1:0] pa;
-  logic signed [3:0][    SinCosW-1:0] pb;
+  always_ff @(posedge clk_i) begin
+    sc_re_q <= {sc_re_q[SinCosLat-2:0], re_q};
+    sc_im_q <= {sc_im_q[SinCosLat-2:0], im_q};
+  end
 
-  assign pa = {re_q, im_q, im_q, re_q};
-  assign pb = {cos_w, sin_w, cos_w, sin_w};
+  // ===========================================================================
+  // Mixers
+  // ===========================================================================
+
+  // I cos, Q sin, Q cos, I sin
+  logic signed [    3:0][CsW+SinCosW-1:0] prod;
+  logic signed [    3:0][        CsW-1:0] pa;
+  logic signed [    3:0][    SinCosW-1:0] pb;
+  logic signed [CsW-1:0]                  mix_re;
+  logic signed [CsW-1:0]                  mix_im;
+
+  assign mix_re = sc_re_q[SinCosLat-1];
+  assign mix_im = sc_im_q[SinCosLat-1];
+  assign pa     = {mix_re, mix_im, mix_im, mix_re};
+  assign pb     = {cos_w, sin_w, cos_w, sin_w};
 
   for (genvar i = 0; i < 4; i++) begin : g_mul
     tg_mul #(
@@ -265,72 +360,20 @@ module tg_sup_sbt
     );
   end
 
-  logic [1:0]      mv_q;
-  logic [1:0][2:0] mt_q;
+  logic [1:0] mv_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mv_q <= '0;
-      mt_q <= '0;
     end else begin
       mv_q <= {mv_q[0], sc_valid_q[SinCosLat-1]};
-      mt_q <= {mt_q[0], sc_tone_q[SinCosLat-1]};
     end
   end
 
-  logic                        mul_valid;
-  logic        [          2:0] mul_tone;
-  logic signed [CsW+SinCosW:0] ic;
-  logic signed [CsW+SinCosW:0] qs;
-  logic signed [CsW+SinCosW:0] qc;
-  logic signed [CsW+SinCosW:0] is;
+  // upper and lower position of the slot, (I + jQ) e^(-+j phase)
+  localparam int unsigned LineW = CsW + SinCosW + 1;
 
-  assign mul_valid = mv_q[1];
-  assign mul_tone  = mt_q[1];
-  assign ic        = (CsW + SinCosW + 1)'($signed(prod[3]));
-  assign qs        = (CsW + SinCosW + 1)'($signed(prod[2]));
-  assign qc        = (CsW + SinCosW + 1)'($signed(prod[1]));
-  assign is        = (CsW + SinCosW + 1)'($signed(prod[0]));
-
-  // position 0 is the carrier, 1 + 2k the upper and 2 + 2k the lower of tone k
-  logic [NumPos-1:0][AccW-1:0] acc_re_q;
-  logic [NumPos-1:0][AccW-1:0] acc_im_q;
-  logic [NumPos-1:0][AccW-1:0] blk_re_q;
-  logic [NumPos-1:0][AccW-1:0] blk_im_q;
-  logic                        dump_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dump_q      <= 1'b0;
-      dump_wait_q <= '0;
-    end else begin
-      dump_q <= 1'b0;
-      if (state_q == SbtIdle) begin
-        dump_wait_q <= '0;
-      end else if (take && count_q == BlockCntW'(BlockLen - 1)) begin
-        dump_wait_q <= 4'd12;
-      end else if (dump_wait_q != '0) begin
-        dump_wait_q <= dump_wait_q - 1'b1;
-        dump_q      <= dump_wait_q == 4'd1;
-      end
-    end
-  end
-
-  assign block_end = dump_q;
-
-  logic clear;
-
-  assign clear = state_q == SbtIdle || dump_q;
-
-  // Each sum is added one cycle after its operands, and an add whose cycle
-  // would have cleared the sums is dropped, so the sums at a dump are those
-  // of adds in the cycle of the operands. The last products of a block arrive
-  // one cycle ahead of the dump, which leaves room for this stage.
-  localparam int unsigned LineW = CsW + SinCosW + 2;
-
-  logic                    sample_add_q;
   logic                    line_add_q;
-  logic        [      2:0] line_tone_q;
   logic signed [LineW-1:0] upper_re_q;
   logic signed [LineW-1:0] upper_im_q;
   logic signed [LineW-1:0] lower_re_q;
@@ -338,74 +381,100 @@ module tg_sup_sbt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sample_add_q <= 1'b0;
-      line_add_q   <= 1'b0;
-      line_tone_q  <= '0;
+      line_add_q <= 1'b0;
     end else begin
-      sample_add_q <= take && !clear;
-      line_add_q   <= mul_valid && !clear;
-      line_tone_q  <= mul_tone;
+      line_add_q <= mv_q[1] && state_q != SbtIdle;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    upper_re_q <= LineW'(ic) + LineW'(qs);
-    upper_im_q <= LineW'(qc) - LineW'(is);
-    lower_re_q <= LineW'(ic) - LineW'(qs);
-    lower_im_q <= LineW'(qc) + LineW'(is);
+    upper_re_q <= LineW'(prod[3]) + LineW'(prod[2]);
+    upper_im_q <= LineW'(prod[1]) - LineW'(prod[0]);
+    lower_re_q <= LineW'(prod[3]) - LineW'(prod[2]);
+    lower_im_q <= LineW'(prod[1]) + LineW'(prod[0]);
   end
 
-  // carrier, as the plain sum of the samples
+  // ===========================================================================
+  // Rotating accumulator bank
+  // ===========================================================================
+
+  // The bank turns by one entry in every cycle, and the slot whose products
+  // arrive is always at its head, because samples of the channel come every
+  // sixteen cycles. The head's id is counted to find slot 0 for the read-out.
+  typedef struct packed {
+    logic signed [AccW-1:0] upper_re;
+    logic signed [AccW-1:0] upper_im;
+    logic signed [AccW-1:0] lower_re;
+    logic signed [AccW-1:0] lower_im;
+  } acc_entry_t;
+
+  acc_entry_t [RingLen-1:0] ring_q;
+  acc_entry_t               head_sum;
+  logic       [        3:0] rot_q;
+  logic       [        3:0] base_q;
+  logic                     first_q;
+
+  assign head_sum.upper_re = ring_q[0].upper_re + AccW'(upper_re_q >>> LineShift);
+  assign head_sum.upper_im = ring_q[0].upper_im + AccW'(upper_im_q >>> LineShift);
+  assign head_sum.lower_re = ring_q[0].lower_re + AccW'(lower_re_q >>> LineShift);
+  assign head_sum.lower_im = ring_q[0].lower_im + AccW'(lower_im_q >>> LineShift);
+
   always_ff @(posedge clk_i) begin
-    if (clear) begin
-      acc_re_q[0] <= '0;
-      acc_im_q[0] <= '0;
-    end else if (sample_add_q) begin
-      acc_re_q[0] <= acc_re_q[0] + AccW'(re_q);
-      acc_im_q[0] <= acc_im_q[0] + AccW'(im_q);
+    if (state_q == SbtIdle) begin
+      ring_q <= '0;
+    end else begin
+      for (int e = 0; e < RingLen - 1; e++) begin
+        ring_q[e] <= ring_q[e+1];
+      end
+      ring_q[RingLen-1] <= line_add_q ? head_sum : ring_q[0];
     end
   end
 
-  // sidebands, the pair of the tone in turn
-  logic [AccW-1:0] upper_re_sum;
-  logic [AccW-1:0] upper_im_sum;
-  logic [AccW-1:0] lower_re_sum;
-  logic [AccW-1:0] lower_im_sum;
-
-  assign upper_re_sum = acc_re_q[1+2*line_tone_q] + AccW'(upper_re_q);
-  assign upper_im_sum = acc_im_q[1+2*line_tone_q] + AccW'(upper_im_q);
-  assign lower_re_sum = acc_re_q[2+2*line_tone_q] + AccW'(lower_re_q);
-  assign lower_im_sum = acc_im_q[2+2*line_tone_q] + AccW'(lower_im_q);
-
-  for (genvar k = 0; k < NumTone; k++) begin : g_line
-    always_ff @(posedge clk_i) begin
-      if (clear) begin
-        acc_re_q[1+2*k] <= '0;
-        acc_im_q[1+2*k] <= '0;
-        acc_re_q[2+2*k] <= '0;
-        acc_im_q[2+2*k] <= '0;
-      end else if (line_add_q && line_tone_q == 3'(k)) begin
-        acc_re_q[1+2*k] <= upper_re_sum;
-        acc_im_q[1+2*k] <= upper_im_sum;
-        acc_re_q[2+2*k] <= lower_re_sum;
-        acc_im_q[2+2*k] <= lower_im_sum;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_q   <= '0;
+      base_q  <= '0;
+      first_q <= 1'b0;
+    end else begin
+      rot_q <= rot_q + 1'b1;
+      if (state_q == SbtIdle) begin
+        first_q <= 1'b1;
+      end else if (take && first_q) begin
+        first_q <= 1'b0;
+        base_q  <= rot_q + 4'(LineLat + 1);
       end
     end
   end
 
-  // the carrier scaled by 2^15 - 1 at the dump, as the samples were
-  always_ff @(posedge clk_i) begin
-    if (dump_q) begin
-      blk_re_q    <= acc_re_q;
-      blk_im_q    <= acc_im_q;
-      blk_re_q[0] <= (acc_re_q[0] << 15) - acc_re_q[0];
-      blk_im_q[0] <= (acc_im_q[0] << 15) - acc_im_q[0];
+  // ===========================================================================
+  // Read-out
+  // ===========================================================================
+
+  // Once the last products are in, the bank is read from slot 0 over two
+  // turns, the upper positions in the first and the lower in the second.
+  logic       read_busy_q;
+  logic [4:0] read_q;
+  logic       read_slot_ok;
+  logic       flushed;
+
+  assign flushed = !slot_busy_q && sc_valid_q == '0 && mv_q == '0 && !line_add_q;
+  assign read_slot_ok = read_q[3:0] < 4'(SlotCarrier) ||
+                        (read_q[3:0] == 4'(SlotCarrier) && !read_q[4]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= 1'b0;
+      read_q      <= '0;
+    end else if (state_q != SbtDump || abort) begin
+      read_busy_q <= 1'b0;
+      read_q      <= '0;
+    end else if (read_busy_q) begin
+      read_q      <= read_q + 1'b1;
+      read_busy_q <= read_q != 5'd31;
+    end else if (read_q == '0 && flushed && rot_q + 1'b1 == base_q) begin
+      read_busy_q <= 1'b1;
     end
   end
-
-  // ===========================================================================
-  // Block powers
-  // ===========================================================================
 
   function automatic logic signed [AmpW-1:0] amp(input logic signed [AccW-1:0] value);
     logic signed [AccW-1:0] shifted;
@@ -418,36 +487,29 @@ module tg_sup_sbt
     return shifted[AmpW-1:0];
   endfunction
 
-  logic        [       3:0]           pow_idx_q;
-  logic                               pow_busy_q;
-  logic signed [  AmpW-1:0]           sq_re_q;
-  logic signed [  AmpW-1:0]           sq_im_q;
-  logic        [       2:0]           pv_q;
-  logic        [       2:0][     3:0] pi_q;
-  logic        [NumPos-1:0][PowW-1:0] pow_q;
+  // position of the value read, 0 for the carrier
+  logic [PosW-1:0] read_pos;
+
+  assign read_pos = read_q[3:0] == 4'(SlotCarrier) ? '0 : PosW'({read_q[3:0], read_q[4]}) + 1'b1;
+
+  logic signed [AmpW-1:0]           sq_re_q;
+  logic signed [AmpW-1:0]           sq_im_q;
+  logic        [     4:0]           pv_q;
+  logic        [     4:0][PosW-1:0] pi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pow_idx_q  <= '0;
-      pow_busy_q <= 1'b0;
-      pv_q       <= '0;
-      pi_q       <= '0;
+      pv_q <= '0;
+      pi_q <= '0;
     end else begin
-      if (dump_q) begin
-        pow_idx_q  <= '0;
-        pow_busy_q <= 1'b1;
-      end else if (pow_busy_q) begin
-        pow_idx_q  <= pow_idx_q + 1'b1;
-        pow_busy_q <= pow_idx_q != 4'(NumPos - 1);
-      end
-      pv_q <= {pv_q[1:0], pow_busy_q && !dump_q};
-      pi_q <= {pi_q[1:0], pow_idx_q};
+      pv_q <= {pv_q[3:0], read_busy_q && read_slot_ok && state_q == SbtDump && !abort};
+      pi_q <= {pi_q[3:0], read_pos};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sq_re_q <= amp(blk_re_q[pow_idx_q]);
-    sq_im_q <= amp(blk_im_q[pow_idx_q]);
+    sq_re_q <= amp(read_q[4] ? ring_q[0].lower_re : ring_q[0].upper_re);
+    sq_im_q <= amp(read_q[4] ? ring_q[0].lower_im : ring_q[0].upper_im);
   end
 
   // Squares from half-width products, a^2 = h^2 2^24 + 2 h l 2^12 + l^2 with
@@ -533,54 +595,38 @@ module tg_sup_sbt
   // h^2 and l^2 do not overlap, so they are joined and the cross term added
   logic [PowW-1:0] square_re_q;
   logic [PowW-1:0] square_im_q;
-  logic [PowW-1:0] block_pow_q;
+  logic [PowW-1:0] pos_pow_q;
 
   always_ff @(posedge clk_i) begin
     square_re_q <= {re_hh, re_ll[2*SqHalfW-1:0]} + (PowW'(re_hl) << (SqHalfW + 1));
     square_im_q <= {im_hh, im_ll[2*SqHalfW-1:0]} + (PowW'(im_hl) << (SqHalfW + 1));
-    block_pow_q <= square_re_q + square_im_q;
+    pos_pow_q   <= square_re_q + square_im_q;
   end
 
-  // A power is written two cycles after the cycle that gates it, and is
-  // dropped if the powers are cleared in between.
-  logic [1:0]      pow_add_q;
-  logic [1:0][3:0] pow_pos_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pow_add_q <= '0;
-      pow_pos_q <= '0;
-    end else begin
-      pow_add_q <= {
-        pow_add_q[0] && state_q != SbtIdle, pv_q[2] && !fit_busy_q && state_q != SbtIdle
-      };
-      pow_pos_q <= {pow_pos_q[0], pi_q[2]};
-    end
-  end
-
-  // saturating sum of the block powers
-  logic [PowW:0] pow_sum;
-
-  assign pow_sum = {1'b0, pow_q[pow_pos_q[1]]} + (PowW + 1)'(block_pow_q >> 16);
+  logic [NumPos-1:0][PowW-1:0] pow_q;
 
   for (genvar p = 0; p < NumPos; p++) begin : g_pow
     always_ff @(posedge clk_i) begin
-      if (state_q == SbtIdle) begin
-        pow_q[p] <= '0;
-      end else if (pow_add_q[1] && pow_pos_q[1] == 4'(p)) begin
-        pow_q[p] <= pow_sum[PowW] ? '1 : pow_sum[PowW-1:0];
+      if (pv_q[4] && pi_q[4] == PosW'(p)) begin
+        pow_q[p] <= pos_pow_q;
       end
     end
   end
+
+  // the last power, of -g1, is written from the last read cycle on
+  assign read_done = pv_q[4] && pi_q[4] == PosW'(NumPos - 1);
 
   // ===========================================================================
   // Pattern fit
   // ===========================================================================
 
-  // The fit starts as the last power enters its two write cycles. It reads
-  // the powers in order from its second cycle, the last one in its twelfth.
-  assign fit_start = state_q == SbtFit && !abort && !fit_busy_q && pv_q[2] &&
-                     pi_q[2] == 4'(NumPos - 1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_start_q <= 1'b0;
+    end else begin
+      fit_start_q <= state_q == SbtDump && read_done && !abort;
+    end
+  end
 
   // A fit runs to its end once started, so the busy flag outlives an
   // abandoned test and holds the next one off until the fit is done.
@@ -589,15 +635,18 @@ module tg_sup_sbt
       fit_busy_q <= 1'b0;
     end else if (fit_done) begin
       fit_busy_q <= 1'b0;
-    end else if (fit_start) begin
+    end else if (fit_start_q) begin
       fit_busy_q <= 1'b1;
     end
   end
 
-  tg_sup_fit u_fit (
+  tg_sup_fit #(
+      .NumPos(NumPos),
+      .PowW  (PowW)
+  ) u_fit (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .start_i(fit_start),
+      .start_i(fit_start_q),
       .tone_i (tone_q),
       .pow_i  (pow_q),
       .done_o (fit_done),
@@ -610,25 +659,21 @@ module tg_sup_sbt
   // Drain
   // ===========================================================================
 
-  // An abandoned test leaves its tone steps, power writes and fit running,
-  // and only its pending dump is dropped. The next test starts once all of
-  // them are done, because a sample taken earlier would restart a
-  // half-finished step and the late writes would land in the cleared sums
-  // and powers of the next channel.
-  assign drained = !tone_busy_q && sc_valid_q == '0 && mv_q == '0 && !line_add_q &&
-                   !sample_add_q && dump_wait_q == '0 && !dump_q && !pow_busy_q &&
-                   pv_q == '0 && pow_add_q == '0 && !fit_busy_q;
+  // An abandoned test leaves its slots, read-out and fit running. The next
+  // test starts once all of them are done, because a sample taken earlier
+  // would land in the cleared bank beside the late products of the last one.
+  assign drained = flushed && !read_busy_q && pv_q == '0 && !fit_start_q && !fit_busy_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `TG_ASSERT(a_no_sample_while_busy, !(take && tone_busy_q))
+  `TG_ASSERT(a_no_sample_while_busy, !(take && slot_busy_q))
+  `TG_ASSERT(a_slot_onehot, $onehot0(slot_q))
+  `TG_ASSERT(a_bank_aligned, !(take && !first_q) || rot_q + 4'(LineLat + 1) == base_q)
   `TG_ASSERT_ONEHOT0(a_one_verdict, false_lock_o)
   `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
-  `TG_ASSERT(a_tone_seq_range, !tone_busy_q || tone_seq_q < 3'(NumTone))
-  `TG_ASSERT(a_pow_idx_range, !pow_busy_q || pow_idx_q < 4'(NumPos))
-  `TG_ASSERT(a_dump_wait_range, dump_wait_q <= 4'd12)
+  `TG_ASSERT_INIT(a_slots_fit_frame, NumSlot < RingLen)
 
 `ifndef SYNTHESIS
   // nothing of an earlier test is in flight from a start to its first sample

@@ -12,23 +12,29 @@ from scipy.special import jv
 from tgmodel import dsp
 
 NUM_TONE = 5
-NUM_POS = 2 * NUM_TONE + 1
+NUM_LINE = 4 * NUM_TONE + 5
+NUM_FLOOR = 4
+NUM_POS = NUM_LINE + NUM_FLOOR
 POW_W = 48
 FREQ_W = 48
-BLOCK = 2048
+TEST_LEN = 145_833
 TONE_A_HZ = 100.0e3
 TONE_B_HZ = 30.0e3
 PAIR_INDEX = 1.8
+FLOOR_HZ = (750.0e3, 850.0e3)
 
-# first-order error allowed for the fixed-point forms, which the specification
-# leaves open: 2^-15 of full scale for each scaled power and pattern value, one
-# 2^-16 LSB per Bessel factor and product, and 2^-12 on each score comparison
-POW_EPS = 2.0 ** -15
-LSB = 2.0 ** -16
-SCORE_EPS = 2.0 ** -12
+# fixed-point forms of the fit (sideband test section)
+BAND_WORD = 736_280_111      # 1.0 MHz
+NEAR_WORD = 117_805          # 4/T, 160 Hz
+E_W = 24
+X_LEAD = 16
+CROSS_SHIFT = 14
+QUO_W = 40
+MIN_POS = 3
+FIT_CYCLES = 100_000
 
 # =============================================================================
-# Hypotheses and patterns
+# Positions, hypotheses and patterns
 # =============================================================================
 
 PAIRS = [(j, k) for j in range(NUM_TONE) for k in range(j + 1, NUM_TONE)]
@@ -45,52 +51,107 @@ def index_word(rad):
 def bessel_sq(order, index_q313):
     """J_order^2 from the table, Q0.16, at the middle of the 1/32 rad step."""
     point = ((index_q313 >> 8) & 0xFF) + 0.5
-    return min(65535, int(math.floor(65536.0 * jv(order, point / 32.0) ** 2 + 0.5)))
+    return min(65535, int(round(65536.0 * jv(order, point / 32.0) ** 2)))
 
 
 def enabled(tones):
     return [k for k in range(NUM_TONE) if tones["enable"] >> k & 1]
 
 
-def positions(tones):
-    """(pow_i index, tone, sign) of every used position, carrier first."""
-    used = [(0, None, 0)]
-    for k in enabled(tones):
-        used += [(1 + 2 * k, k, 1), (2 + 2 * k, k, -1)]
-    return used
+def pair(tones):
+    """The two enabled tones of largest peak index, lower number first on a tie."""
+    on = sorted(enabled(tones), key=lambda k: (-tones["index"][k], k))
+    return tuple(sorted(on[:2])) if len(on) > 1 else None
+
+
+def position_lines(tones):
+    """Line of each of the NUM_LINE line positions as {tone: order}, or None
+    when its tones are not enabled, in pow_i order."""
+    on = enabled(tones)
+    lines = [{}]
+    for order in (1, 2):
+        for k in range(NUM_TONE):
+            for sign in (1, -1):
+                lines.append({k: sign * order} if k in on else None)
+    duo = pair(tones)
+    for a, b in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+        lines.append({duo[0]: a, duo[1]: b} if duo else None)
+    return lines
+
+
+def floor_words():
+    words = []
+    for hertz in FLOOR_HZ:
+        words += [tone_word(hertz), -tone_word(hertz)]
+    return words
 
 
 def hypotheses(tones):
-    """(code, n) over the enabled tones, in code order."""
+    """(code, n) of every hypothesis of the extended test, None for n when
+    its tones are not enabled, in code order."""
     on = enabled(tones)
     result = [(0, {})]
-    for k in on:
-        result += [(1 + 2 * k, {k: 1}), (2 + 2 * k, {k: -1})]
+    for k in range(NUM_TONE):
+        for s, sign in enumerate((1, -1)):
+            result.append((1 + 2 * k + s, {k: sign} if k in on else None))
     for i, (j, k) in enumerate(PAIRS):
-        if j in on and k in on:
-            for s, (a, b) in enumerate(((1, 1), (1, -1), (-1, 1), (-1, -1))):
-                result.append((16 + 4 * i + s, {j: a, k: b}))
+        for s, (a, b) in enumerate(((1, 1), (1, -1), (-1, 1), (-1, -1))):
+            result.append((16 + 4 * i + s, {j: a, k: b} if j in on and k in on else None))
+    for k in range(NUM_TONE):
+        for s, sign in enumerate((2, -2)):
+            result.append((56 + 2 * k + s, {k: sign} if k in on else None))
     return result
 
 
-def pattern(tones, n):
-    """Expected powers E_hp as exact integers (16 fraction bits per factor)."""
-    on = enabled(tones)
+def offset_word(tones, line):
+    return sum(n * tones["freq"][k] for k, n in line.items())
+
+
+def layout(tones):
+    """Kept positions (indices) and kept hypotheses (code, n)."""
+    lines = position_lines(tones)
+    kept = []
+    for p, line in enumerate(lines):
+        if line is None or abs(offset_word(tones, line)) > BAND_WORD:
+            continue
+        here = offset_word(tones, line)
+        if any(q != p and other is not None and abs(here - offset_word(tones, other)) <= NEAR_WORD
+               for q, other in enumerate(lines)):
+            continue
+        kept.append(p)
+    hyps = []
+    for code, n in hypotheses(tones):
+        if n is None:
+            continue
+        if any(abs(offset_word(tones, n) - offset_word(tones, m)) <= NEAR_WORD for _, m in hyps):
+            continue
+        hyps.append((code, n))
+    return kept, hyps
+
+
+def pattern(tones, n, kept):
+    """Expected powers E_hp of the kept positions, Q0.24, before scaling."""
+    lines = position_lines(tones)
     values = []
-    for _, tone, sign in positions(tones):
-        value = 1
-        for k in on:
-            order = abs(n.get(k, 0) + (sign if tone == k else 0))
-            value *= bessel_sq(order, tones["index"][k])
+    for p in kept:
+        value = (1 << E_W) - 1
+        for k in enabled(tones):
+            order = abs(n.get(k, 0) + lines[p].get(k, 0))
+            value = (value * bessel_sq(order, tones["index"][k])) >> 16
         values.append(value)
-    return values, len(on)
+    return values
 
 
 def step_word(tones, n):
-    total = 0
-    for k, value in n.items():
-        total -= value * (tones["freq"][k] << 13)
-    return dsp.to_signed(total, FREQ_W)
+    return dsp.to_signed(-offset_word(tones, n) << 13, FREQ_W)
+
+
+def _lead(value):
+    return value.bit_length() - 1 if value > 0 else 0
+
+
+def _wrap(value, width):
+    return dsp.to_signed(value & ((1 << width) - 1), width)
 
 
 # =============================================================================
@@ -98,112 +159,88 @@ def step_word(tones, n):
 # =============================================================================
 
 
-def _score_terms(w, e):
-    p = len(w)
-    num = p * sum(a * b for a, b in zip(w, e)) - sum(w) * sum(e)
-    den = p * sum(b * b for b in e) - sum(e) ** 2
-    return num, den
-
-
-def _score_interval(w, e, factors):
-    """Score of one pattern with its first-order bound, in float."""
-    p = len(w)
-    wmax = max(w) or 1
-    emax = max(e) or 1
-    wn = [v / wmax for v in w]
-    en = [v / emax for v in e]
-    scale = 2.0 ** (16 * factors)
-    de = POW_EPS + (2 * factors - 1) * LSB * scale / emax
-    sw = sum(wn)
-    se = sum(en)
-    num = p * sum(a * b for a, b in zip(wn, en)) - sw * se
-    den = p * sum(b * b for b in en) - se * se
-    d_num = sum(abs(p * b - se) for b in en) * POW_EPS + sum(abs(p * a - sw) for a in wn) * de
-    d_den = sum(2 * abs(p * b - se) for b in en) * de
-    return num, d_num, den, d_den
-
-
-def _carrier_interval(w, e, factors):
-    """Carrier share (sum w E)^2 / (sum E^2 sum w^2) and its relative bound."""
-    wmax = max(w) or 1
-    emax = max(e) or 1
-    wn = [v / wmax for v in w]
-    en = [v / emax for v in e]
-    de = POW_EPS + (2 * factors - 1) * LSB * 2.0 ** (16 * factors) / emax
-    a = sum(x * y for x, y in zip(wn, en))
-    b = sum(y * y for y in en)
-    c = sum(x * x for x in wn)
-    if a <= 0 or c <= 0:
-        return 0.0, 0.0
-    d_a = sum(en) * POW_EPS + sum(wn) * de
-    d_b = 2 * sum(en) * de
-    d_c = 2 * sum(wn) * POW_EPS
-    return a * a / (b * c), 2 * d_a / a + d_b / b + d_c / c + SCORE_EPS
-
-
 def fit(tones, pow_words):
-    """Verdict of the specification's fit with exact integers.
+    """Verdict of the fit in the fixed-point forms of the specification.
 
-    Returns a dict with the verdict (false lock or not), the code and step of
-    the fit, and the set of outcomes that the fixed-point bound allows, each
-    outcome being a code or None for no false lock.
+    Returns the verdict (false lock or not), the code and step of the fitted
+    hypothesis, and the terms of the decision for the report.
     """
-    used = positions(tones)
-    w = [int(pow_words[index]) for index, _, _ in used]
-    hyps = hypotheses(tones)
-
-    # carrier pattern scaled alone
-    e0, factors = pattern(tones, {})
-    a = sum(x * y for x, y in zip(w, e0))
-    carrier_holds = 16 * a * a >= 15 * sum(y * y for y in e0) * sum(x * x for x in w)
-    share, d_share = _carrier_interval(w, e0, factors)
-    if share > 0:
-        carrier_sure = math.log(share / (15 / 16)) > d_share
-        carrier_open = abs(math.log(share / (15 / 16))) <= d_share
+    kept, hyps = layout(tones)
+    none = {"false": False, "code": None, "step": 0, "kept": kept, "margin": None}
+    if len(kept) < MIN_POS:
+        return none
+    w = [int(v) for v in pow_words]
+    floor = sum(w[NUM_LINE:NUM_POS]) >> 2
+    x = [w[p] - floor for p in kept]
+    spread = 0
+    for v in x:
+        spread |= abs(v)
+    lead = _lead(spread)
+    if lead >= X_LEAD:
+        xn = [v >> (lead - X_LEAD) for v in x]
     else:
-        carrier_sure = carrier_holds
-        carrier_open = False
+        xn = [v << (X_LEAD - lead) for v in x]
+    xn = [_wrap(v, X_LEAD + 2) for v in xn]
+    energy = sum(v * v for v in xn)
 
-    # scores by cross-multiplication
+    carrier = None
     best = None
-    intervals = []
     for code, n in hyps:
-        e, _ = pattern(tones, n)
-        num, den = _score_terms(w, e)
-        f_num, f_dnum, f_den, f_dden = _score_interval(w, e, factors)
-        intervals.append((code, f_num, f_dnum, f_den, f_dden))
-        if num <= 0:
+        e = pattern(tones, n, kept)
+        top = int(np.bitwise_or.reduce(e)) if e else 0
+        if top == 0:
             continue
-        if best is None or num * num * best[2] > best[1] * best[1] * den:
-            best = (code, num, den, n)
+        shift = E_W - 1 - _lead(top)
+        e = [v << shift for v in e]
+        cross = sum(a * b for a, b in zip(xn, e))
+        total = sum((v * v) >> E_W for v in e)
+        if cross <= 0:
+            continue
+        cut = cross >> CROSS_SHIFT
+        num = (cut * cut) << 4
+        if (num >> QUO_W) >= total:
+            explained = (1 << QUO_W) - 1
+        else:
+            explained = num // total
+        if code == 0:
+            carrier = explained
+        elif best is None or explained > best[1]:
+            best = (code, explained, n)
 
-    # outcomes within the bound
-    lows = []
-    for code, num, d_num, den, d_den in intervals:
-        if num - d_num > 0 and den - d_den > 0:
-            lows.append((num - d_num) ** 2 / (den + d_den) * (1 - SCORE_EPS))
-    floor = max(lows) if lows else 0.0
-    allowed = set()
-    if carrier_holds or carrier_open:
-        allowed.add(None)
-    if not carrier_sure:
-        if not lows:
-            allowed.add(None)
-        for code, num, d_num, den, d_den in intervals:
-            if num + d_num <= 0:
-                continue
-            high = math.inf if den - d_den <= 0 else \
-                (num + d_num) ** 2 / (den - d_den) * (1 + SCORE_EPS)
-            if high >= floor:
-                allowed.add(None if code == 0 else code)
+    if best is None:
+        return none
+    false_lock = carrier is None or energy + carrier <= 2 * best[1]
+    margin = None if carrier is None else (2 * best[1] - energy - carrier) / max(energy, 1)
+    return {"false": false_lock, "code": best[0] if false_lock else None,
+            "step": step_word(tones, best[2]) if false_lock else 0, "kept": kept,
+            "margin": margin, "best": best[0]}
 
-    false_lock = not carrier_holds and best is not None and best[0] != 0
-    code = best[0] if false_lock else None
-    step = step_word(tones, best[3]) if false_lock else 0
-    hyp_n = dict(hyps)
-    steps = {c: step_word(tones, hyp_n[c]) for c in allowed if c is not None}
-    return {"false": false_lock, "code": code, "step": step, "allowed": allowed,
-            "steps": steps, "carrier": carrier_holds}
+
+def ideal_fit(tones, powers):
+    """Verdict of the specification's fit in floating point, from position
+    powers in pow_i order, for comparison with the fixed-point forms."""
+    kept, hyps = layout(tones)
+    if len(kept) < MIN_POS:
+        return None
+    lines = position_lines(tones)
+    floor = float(np.mean(powers[NUM_LINE:NUM_POS]))
+    x = np.array([powers[p] - floor for p in kept])
+    total = float(x @ x)
+    residual = {}
+    for code, n in hyps:
+        e = np.array([np.prod([jv(abs(n.get(k, 0) + lines[p].get(k, 0)),
+                                  tones["index"][k] / 8192.0) ** 2 for k in enabled(tones)])
+                      for p in kept])
+        cross = float(x @ e)
+        if cross > 0:
+            residual[code] = total - cross ** 2 / float(e @ e)
+    others = {c: r for c, r in residual.items() if c != 0}
+    if not others:
+        return None
+    code = min(others, key=lambda c: (others[c], c))
+    if 0 in residual and others[code] > residual[0] / 2:
+        return None
+    return code
 
 
 # =============================================================================
@@ -211,30 +248,39 @@ def fit(tones, pow_words):
 # =============================================================================
 
 
-def line_amplitude(tones, line, tone, sign):
-    """Amplitude of the line at offset sum line_k f_k + sign f_tone, true Bessel."""
+def line_amplitude(tones, line):
+    """Amplitude of a line of the tone set, true Bessel."""
     value = 1.0
     for k in enabled(tones):
-        order = line.get(k, 0) + (sign if tone == k else 0)
-        value *= jv(order, tones["index"][k] / 8192.0)
+        value *= jv(line.get(k, 0), tones["index"][k] / 8192.0)
     return value
 
 
-def line_powers(tones, line):
-    return [line_amplitude(tones, line, tone, sign) ** 2 for _, tone, sign in positions(tones)]
+def shifted(lock, line):
+    return {k: lock.get(k, 0) + line.get(k, 0) for k in set(lock) | set(line)}
 
 
-def to_words(tones, powers, rng, top_bits, junk):
-    """Power words with the largest near 2^top_bits, and junk in unused positions."""
-    words = [0] * NUM_POS
-    peak = max(powers) or 1.0
+def line_powers(tones, lock, floor=0.0):
+    """Position powers in pow_i order with the NCO on the lock line, each the
+    power of the one line there plus a floor; None at unused positions."""
+    powers = []
+    for line in position_lines(tones):
+        powers.append(None if line is None else
+                      line_amplitude(tones, shifted(lock, line)) ** 2 + floor)
+    return powers + [floor] * NUM_FLOOR
+
+
+def to_words(powers, rng, top_bits, junk):
+    """Power words with the largest near 2^top_bits, and junk or zero in
+    unused positions."""
+    peak = max(v for v in powers if v is not None) or 1.0
     scale = (2.0 ** top_bits) * (0.5 + 0.5 * rng.random()) / peak
-    for (index, _, _), value in zip(positions(tones), powers):
-        words[index] = min((1 << POW_W) - 1, int(value * scale))
-    used = {index for index, _, _ in positions(tones)}
-    for index in range(NUM_POS):
-        if index not in used and junk:
-            words[index] = int(rng.integers(0, 1 << POW_W))
+    words = []
+    for value in powers:
+        if value is None:
+            words.append(int(rng.integers(0, 1 << POW_W)) if junk else 0)
+        else:
+            words.append(min((1 << POW_W) - 1, int(value * scale)))
     return words
 
 
@@ -254,40 +300,46 @@ def tone_set(enable, freqs_hz, indices_rad):
 
 
 def _lock_lines(tones):
-    return [n for _, n in hypotheses(tones)]
+    return [n for _, n in hypotheses(tones) if n is not None]
+
+
+def _sets():
+    return [tone_set(1, [TONE_A_HZ], [0.8]), tone_set(1, [TONE_A_HZ], [1.0]),
+            tone_set(1, [TONE_A_HZ], [1.4]),
+            tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX]),
+            tone_set(0b10110, [0, 8.0e3, 40.0e3, 0, 160.0e3], [0, 0.7, 1.2, 0, 0.5]),
+            tone_set(3, [TONE_A_HZ, 50.0e3], [1.0, 1.0]),
+            tone_set(1, [600.0e3], [1.4])]
 
 
 def case_patterns(rng):
-    """Noise-free line powers for a lock on every hypothesis line of the
-    single tones of 0.8, 1.0 and 1.4 rad, the tone pair of 1.8 rad and a
-    three-tone set, and for the lines 2 f_k and +-f_j +-2 f_k of the pair."""
+    """Noise-free powers for a lock on every hypothesis line of the single
+    tones of 0.8, 1.0 and 1.4 rad, the tone pair of 1.8 rad, a three-tone set,
+    a harmonic pair and a tone whose second lines are out of band, with and
+    without a floor, and for some third-order lines of the pair."""
     cases = []
-    sets = [tone_set(1, [TONE_A_HZ], [0.8]), tone_set(1, [TONE_A_HZ], [1.0]),
-            tone_set(1, [TONE_A_HZ], [1.4]),
-            tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX]),
-            tone_set(0b10110, [0, 8.0e3, 40.0e3, 0, 160.0e3], [0, 0.7, 1.2, 0, 0.5])]
-    for tones in sets:
+    for tones in _sets():
         lines = _lock_lines(tones)
         if tones["enable"] == 3:
-            lines += [{0: 2}, {1: 2}, {1: -2}, {0: 1, 1: 2}, {0: 1, 1: -2}, {0: -1, 1: 2}]
+            lines += [{0: 1, 1: 2}, {0: 1, 1: -2}, {0: -1, 1: 2}, {1: 3}]
         for line in lines:
-            for top in (47, 30):
-                powers = line_powers(tones, line)
-                cases.append((tones, to_words(tones, powers, rng, top, junk=False), line))
+            for top, floor in ((47, 0.0), (30, 0.0), (44, 0.002)):
+                powers = line_powers(tones, line, floor)
+                cases.append((tones, to_words(powers, rng, top, junk=False), line))
     return cases
 
 
-def noisy_powers(tones, line, rng, blocks, snr):
-    """Block powers of the positions for a line lock, summed over blocks, with
-    complex Gaussian noise of unit power per block and a line power of snr
-    times the pattern."""
-    total = []
-    for _, tone, sign in positions(tones):
-        amp = line_amplitude(tones, line, tone, sign) * math.sqrt(snr)
-        noise = (rng.standard_normal(blocks) + 1j * rng.standard_normal(blocks)) / math.sqrt(2)
-        phase = np.exp(2j * np.pi * rng.random(blocks))
-        total.append(float(np.sum(np.abs(amp * phase + noise) ** 2)))
-    return total
+def noisy_powers(tones, lock, rng, snr):
+    """Coherent position powers for a line lock with complex Gaussian noise of
+    unit power and a line power of snr times the pattern."""
+    powers = []
+    for value in line_powers(tones, lock):
+        if value is None:
+            powers.append(None)
+            continue
+        noise = (rng.standard_normal() + 1j * rng.standard_normal()) / math.sqrt(2)
+        powers.append(float(abs(math.sqrt(snr * value) + noise) ** 2))
+    return powers
 
 
 def random_tones(rng):
@@ -301,7 +353,7 @@ def random_tones(rng):
 
 
 def case_noise(rng, count=400, junk=False):
-    """Random tone sets and line locks with block noise, 1 to 80 blocks."""
+    """Random tone sets and line locks with noise, SNR 0 to 50 dB."""
     cases = []
     for _ in range(count):
         tones = random_tones(rng)
@@ -309,11 +361,10 @@ def case_noise(rng, count=400, junk=False):
             tones["enable"] &= ~(1 << int(rng.integers(NUM_TONE)))
         lines = _lock_lines(tones)
         line = lines[int(rng.integers(len(lines)))] if rng.random() < 0.8 else {}
-        blocks = int(rng.integers(1, 81))
-        snr = 10.0 ** rng.uniform(0.0, 3.5)
-        powers = noisy_powers(tones, line, rng, blocks, snr)
+        snr = 10.0 ** rng.uniform(0.0, 5.0)
+        powers = noisy_powers(tones, line, rng, snr)
         top = int(rng.integers(12, POW_W))
-        cases.append((tones, to_words(tones, powers, rng, top, junk=junk), line))
+        cases.append((tones, to_words(powers, rng, top, junk=junk), line))
     return cases
 
 
@@ -321,26 +372,21 @@ def case_scale(rng):
     """Extreme power words: all zero, one position set, full scale, small
     words and equal words, over the tone pair and single tones."""
     cases = []
-    pair = tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX])
+    duo = tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX, PAIR_INDEX])
     single = tone_set(1, [TONE_A_HZ], [1.0])
-    for tones in (pair, single, random_tones(rng)):
-        used = [index for index, _, _ in positions(tones)]
-        words = [0] * NUM_POS
-        cases.append((tones, list(words), None))
-        for index in used:
-            words = [0] * NUM_POS
-            words[index] = (1 << POW_W) - 1
-            cases.append((tones, words, None))
-            words = [0] * NUM_POS
-            words[index] = 1
-            cases.append((tones, words, None))
-        cases.append((tones, [5 if i in used else 0 for i in range(NUM_POS)], None))
+    for tones in (duo, single, random_tones(rng)):
+        cases.append((tones, [0] * NUM_POS, None))
+        for index in range(NUM_POS):
+            for value in ((1 << POW_W) - 1, 1):
+                words = [0] * NUM_POS
+                words[index] = value
+                cases.append((tones, words, None))
+        cases.append((tones, [5] * NUM_POS, None))
+        cases.append((tones, [(1 << POW_W) - 1] * NUM_POS, None))
         for line in _lock_lines(tones):
-            powers = line_powers(tones, line)
             for top in (0, 3, 8, 48):
-                words = to_words(tones, powers, rng, top, junk=False)
-                if top == 48:
-                    words = [min(v, (1 << POW_W) - 1) for v in words]
+                words = to_words(line_powers(tones, line), rng, top, junk=False)
+                words = [min(v, (1 << POW_W) - 1) for v in words]
                 cases.append((tones, words, line))
     return cases
 
@@ -385,31 +431,40 @@ def _name(code):
 
 
 def check_fit(directory):
+    """Verdict, code and step of every case against the fixed-point fit, and
+    for the noise-free cases the fixed-point verdict against the ideal one."""
     checker = dsp.Checker("sbfit")
+    directory = Path(directory)
     cases = read_fit_cases(directory)
-    path = Path(directory) / "fit_out.txt"
-    if not path.exists():
-        checker.true("fit_out.txt present", False)
+    name = dsp.read_params(directory)["case"]
+    path = directory / "fit_out.txt"
+    if not checker.true("fit_out.txt present", path.exists()):
         return checker
     seen = dsp.read_samples(path, 5)
     checker.equal("verdicts recorded", len(seen), len(cases))
-    decided = 0
+    flagged = 0
+    slow = 0
     for row in seen[:len(cases)]:
         number, false_lock, code, step, cycles = (int(v) for v in row)
         tones, words = cases[number]
         expect = fit(tones, words)
-        outcome = code if false_lock else None
         label = f"case {number} enable {tones['enable']:#x}"
-        if len(expect["allowed"]) == 1:
-            decided += 1
-        allowed = " ".join(sorted(_name(c) for c in expect["allowed"]))
-        if not checker.true(f"{label} verdict", outcome in expect["allowed"],
-                            f"seen {_name(outcome)} expected {_name(expect['code'])} "
-                            f"(allowed {allowed})"):
-            continue
-        if false_lock:
-            checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["steps"][code])
-    checker.above("cases decided by the bound", decided, len(cases) // 2)
+        outcome = code if false_lock else None
+        checker.true(f"{label} verdict", outcome == expect["code"],
+                     f"seen {_name(outcome)} expected {_name(expect['code'])}")
+        if false_lock and expect["false"]:
+            checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["step"])
+        flagged += bool(expect["false"])
+        slow = max(slow, cycles)
+        if name == "patterns" and expect["margin"] is not None and abs(expect["margin"]) > 2 ** -8:
+            ideal = ideal_fit(tones, [float(v) for v in words])
+            checker.true(f"{label} fixed-point verdict as the ideal fit",
+                         ideal == expect["code"],
+                         f"fixed point {_name(expect['code'])}, ideal {_name(ideal)}")
+    print(f"sbfit: {flagged} of {len(cases)} cases flagged, longest fit {slow} cycles")
+    checker.below("longest fit, cycles", slow, FIT_CYCLES + 1)
+    if name in ("patterns", "noise"):
+        checker.above("cases flagged", flagged, len(cases) // 10)
     return checker
 
 

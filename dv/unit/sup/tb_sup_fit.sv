@@ -9,9 +9,9 @@ module tb_sup_fit;
   timeunit 1ns; timeprecision 1ps;
 
   localparam real ClockPeriod = 10.714;
-  localparam int unsigned NumPos = 2 * NumTone + 1;
+  localparam int unsigned NumPos = 4 * NumTone + 9;
   localparam int unsigned PowW = 48;
-  localparam int unsigned FitCycles = 40_000;
+  localparam int unsigned FitCycles = 100_000;
   localparam int unsigned MaxLate = 1;
 
   // ===========================================================================
@@ -28,7 +28,10 @@ module tb_sup_fit;
   logic        [       7:0]           code;
   logic signed [ FreqW-1:0]           step;
 
-  tg_sup_fit u_dut (
+  tg_sup_fit #(
+      .NumPos(NumPos),
+      .PowW  (PowW)
+  ) u_dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
       .start_i(start),
