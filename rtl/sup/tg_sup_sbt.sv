@@ -388,10 +388,10 @@ module tg_sup_sbt
   end
 
   always_ff @(posedge clk_i) begin
-    upper_re_q <= LineW'(prod[3]) + LineW'(prod[2]);
-    upper_im_q <= LineW'(prod[1]) - LineW'(prod[0]);
-    lower_re_q <= LineW'(prod[3]) - LineW'(prod[2]);
-    lower_im_q <= LineW'(prod[1]) + LineW'(prod[0]);
+    upper_re_q <= LineW'($signed(prod[3])) + LineW'($signed(prod[2]));
+    upper_im_q <= LineW'($signed(prod[1])) - LineW'($signed(prod[0]));
+    lower_re_q <= LineW'($signed(prod[3])) - LineW'($signed(prod[2]));
+    lower_im_q <= LineW'($signed(prod[1])) + LineW'($signed(prod[0]));
   end
 
   // ===========================================================================

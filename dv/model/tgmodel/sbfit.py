@@ -486,17 +486,29 @@ def sbt_tones():
 
 
 def sbt_channels(name):
-    """Channel setups of a case: the channel of backend_falselock with the
-    +f1+f2 line on the NCO alone, or every channel of that test eligible. A
-    carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream near the
-    -22 dBFS rms of tg_chan's output."""
+    """Channel setups of a case. A carrier amplitude of 1000 with noise at
+    60 dB-Hz puts the stream near the -22 dBFS rms of tg_chan's output. The
+    falselock cases hold the +f1+f2 line of backend_falselock on the NCO of
+    one channel. The lines case locks on the 2f_k lines and cross-products of
+    the pair, the carrier case on the carrier of four tone sets."""
     idle = _channel(sbt_tones(), {}, 0.0, None, eligible=False)
     if name == "falselock":
-        pair = _channel(sbt_tones(), {0: 1, 1: 1}, 6000.0, None)
-        return [idle, idle, pair, idle]
+        duo = _channel(sbt_tones(), {0: 1, 1: 1}, 6000.0, None)
+        return [idle, idle, duo, idle]
     if name == "falselock_noise":
-        pair = _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0)
-        return [idle, idle, pair, idle]
+        duo = _channel(sbt_tones(), {0: 1, 1: 1}, 1000.0, 60.0)
+        return [idle, idle, duo, idle]
+    if name == "lines":
+        # the channels tell their tests apart by their indices
+        sets = [tone_set(3, [TONE_A_HZ, TONE_B_HZ], [PAIR_INDEX + d, PAIR_INDEX + d])
+                for d in (0.0, 0.03, 0.06, 0.09)]
+        locks = [{0: 2}, {1: -2}, {0: -1, 1: 1}, {0: 1, 1: -1}]
+        return [_channel(t, n, 1000.0, 60.0) for t, n in zip(sets, locks)]
+    if name == "carrier":
+        return [_channel(_single(1.0), {}, 1000.0, 60.0),
+                _channel(_single(1.4), {}, 1000.0, 45.0),
+                _channel(sbt_tones(), {}, 1000.0, 45.0),
+                _channel(tone_set(3, [TONE_A_HZ, 50.0e3], [1.0, 1.0]), {}, 1000.0, 60.0)]
     # the discard case tells the channels of a fit apart by their tone sets
     third = sbt_tones() if name != "discard" else \
         tone_set(3, [TONE_A_HZ, TONE_B_HZ], [1.7, 1.7])
@@ -506,12 +518,20 @@ def sbt_channels(name):
             _channel(third, {0: 1, 1: -1}, 1000.0, 60.0)]
 
 
-SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard")
-SBT_WINDOW = 2304
+def expected_code(spec):
+    """Code of the hypothesis on the lock line, None for the carrier."""
+    for code, n in hypotheses(spec["tones"]):
+        if n is not None and n == {k: v for k, v in spec["lock"].items() if v}:
+            return None if code == 0 else code
+    return "unlisted"
+
+
+SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard", "lines", "carrier")
+TEST_GAP = 6000              # samples of a fit and the drain after a test
 
 
 def sbt_tests(name):
-    return {"rotate": 8, "discard": 10}.get(name, 3)
+    return {"rotate": 8, "discard": 10, "lines": 4, "carrier": 4}.get(name, 3)
 
 
 def eligibility(name, frames, rng):
@@ -568,8 +588,7 @@ def write_sbt_case(name, out, seed):
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     channels = sbt_channels(name)
-    blocks = max(1, SBT_WINDOW >> 5)
-    count = (sbt_tests(name) * blocks + 4) * BLOCK
+    count = sbt_tests(name) * (TEST_LEN + TEST_GAP) + TEST_GAP
     columns = []
     for spec in channels:
         columns += list(pm_stream(spec, count, rng))
@@ -577,7 +596,7 @@ def write_sbt_case(name, out, seed):
     changes = eligibility(name, count, rng)
     Path(out / "schedule.txt").write_text(
         "".join(f"{frame} c{c}_eligible {value}\n" for frame, c, value in changes))
-    settings = {"samples": count, "sbt_window": SBT_WINDOW,
+    settings = {"samples": count, "sbt_window": 0, "tail_cycles": 150_000,
                 "react_drop": 500 if name == "discard" else 0}
     for c, spec in enumerate(channels):
         settings[f"c{c}_eligible"] = int(spec["eligible"])
@@ -589,35 +608,43 @@ def write_sbt_case(name, out, seed):
     dsp.write_params(out, {"bench": "sbt", "case": name, "seed": seed})
 
 
-def position_products(x, tones):
-    """Running sums of the stream turned to DC at every position."""
-    n = np.arange(len(x))
-    sums = []
-    for _, tone, sign in positions(tones):
-        f = 0.0 if tone is None else sign * tones["freq"][tone] / 2.0 ** 32
-        sums.append(np.concatenate(([0], np.cumsum(x * np.exp(-2j * np.pi * f * n)))))
-    return sums
+def position_words(tones):
+    """Mixer word of every position in pow_i order, 0 where unused."""
+    words = [offset_word(tones, line) if line is not None else 0
+             for line in position_lines(tones)]
+    return words + floor_words()
 
 
-def block_powers(sums, first, blocks):
-    """Sum of block powers at every position for blocks from sample first."""
-    edges = first + BLOCK * np.arange(blocks + 1)
-    return np.array([float(np.sum(np.abs(np.diff(s[edges])) ** 2)) for s in sums])
+def window_powers(x, words, first):
+    """Coherent power at every position over TEST_LEN samples from first."""
+    n = np.arange(first, first + TEST_LEN)
+    seg = x[first:first + TEST_LEN]
+    freqs = np.array(words, dtype=float) / 2.0 ** 32
+    return np.abs(np.exp(-2j * np.pi * np.outer(freqs, n)) @ seg) ** 2
 
 
-def _match(sums, tones, seen, sample, blocks, total):
-    """Block start within a short range before the fit start that fits the
-    seen powers best, as the largest error in dB of the relative powers."""
+def _match(x, tones, seen, sample):
+    """Window start shortly before the fit start that fits the seen powers
+    best, as the largest difference of relative powers in dB over the
+    positions above 10^-4 of the total."""
+    words = position_words(tones)
+    used = [p for p, line in enumerate(position_lines(tones)) if line is not None] + \
+        list(range(NUM_LINE, NUM_POS))
     best = None
-    for first in range(max(0, sample - blocks * BLOCK - 320),
-                       max(1, sample - blocks * BLOCK + 1)):
-        if first + blocks * BLOCK > total:
+    last = sample - TEST_LEN
+    for first in range(max(0, last - 24), max(1, last + 1)):
+        if first + TEST_LEN > len(x):
             break
-        model = block_powers(sums, first, blocks)
-        err = 10 * np.log10(np.maximum(seen, 1) / seen.sum() * model.sum() / model)
-        cost = float(np.max(np.abs(err)))
+        model = window_powers(x, words, first)[used]
+        got = seen[used]
+        share_seen = got / max(got.sum(), 1.0)
+        share_model = model / model.sum()
+        big = share_model > 1e-4
+        err = 10 * np.log10(np.maximum(share_seen[big], 1e-30) / share_model[big])
+        small = np.abs(share_seen[~big] - share_model[~big])
+        cost = max(float(np.max(np.abs(err))), float(small.max(initial=0.0)) * 1e4 * 0.1)
         if best is None or cost < best[0]:
-            best = (cost, first, model, err)
+            best = (cost, first, model, used)
     return best
 
 
@@ -626,71 +653,47 @@ def check_sbt(directory):
     directory = Path(directory)
     name = dsp.read_params(directory)["case"]
     channels = sbt_channels(name)
-    blocks = max(1, SBT_WINDOW >> 5)
     cs = dsp.read_samples(directory / "cs_in.txt", 2 * len(channels))
-    sums = {}
+    streams = {}
     for c, spec in enumerate(channels):
         if spec["eligible"]:
-            x = cs[:, 2 * c].astype(float) + 1j * cs[:, 2 * c + 1].astype(float)
-            sums[c] = position_products(x, spec["tones"])
-    starts = dsp.read_samples(directory / "fit_start.txt", 3 + NUM_POS) \
-        if (directory / "fit_start.txt").exists() else np.zeros((0, 3 + NUM_POS))
+            streams[c] = cs[:, 2 * c].astype(float) + 1j * cs[:, 2 * c + 1].astype(float)
+    width = 3 + NUM_POS + NUM_TONE
+    starts = dsp.read_samples(directory / "fit_start.txt", width) \
+        if (directory / "fit_start.txt").exists() else np.zeros((0, width))
     flags = dsp.read_samples(directory / "false_out.txt", 4) \
         if (directory / "false_out.txt").exists() else np.zeros((0, 4))
     tests = sbt_tests(name)
     changes = _read_changes(directory)
     if not checker.true("eligible_out.txt present", changes is not None):
         return checker
-    span = 16 * blocks * BLOCK
-    checker.above("fit starts recorded", len(starts), tests - 1)
+    checker.above("fit starts recorded", len(starts), min_fits(name, tests) - 1)
     fits = []
     for number, row in enumerate(starts):
-        cycle, sample, enable = (int(v) for v in row[:3])
-        words = [int(v) for v in row[3:]]
-        best = None
-        for c in sums:
-            tones = channels[c]["tones"]
-            if tones["enable"] != enable:
-                continue
-            used = [index for index, _, _ in positions(tones)]
-            seen = np.array([words[i] for i in used], dtype=float)
-            found = _match(sums[c], tones, seen, sample, blocks, len(cs))
-            if found is not None and (best is None or found[0] < best[0][0]):
-                best = (found, c)
-        if best is None:
-            checker.true(f"test {number}: a channel and samples for the model", False)
+        cycle, sample = (int(v) for v in row[:2])
+        index = [int(v) for v in row[3:3 + NUM_POS]]
+        seen = np.array(index, dtype=float)
+        c = fit_channel(channels, row)
+        if c is None or c not in streams:
+            checker.true(f"test {number}: a channel of the fit's tone set", False)
             continue
-        (cost, first, model, err), c = best
         tones = channels[c]["tones"]
-        used = [index for index, _, _ in positions(tones)]
-        seen = np.array([words[i] for i in used], dtype=float)
+        cost, first, model, used = _match(streams[c], tones, seen, sample)
         start = 16 * first + 4 * c
         valid = eligible_over(changes, c, start, cycle)
-        if cost > 0.1:
-            # a discarded test may still run its fit on the blocks it has
-            dropped = [d for d in sums if channels[d]["tones"]["enable"] == enable
-                       and not eligible_over(changes, d, cycle - span - 16 * 320, cycle)]
-            if checker.true(f"test {number} at cycle {cycle}: powers of no whole test, "
-                            f"so of a discarded one", bool(dropped),
-                            f"closest channel {c}, {cost:.3f} dB"):
-                fits.append((cycle, None, None, 0))
-            continue
-        names = ["0"] + [f"{'+' if s > 0 else '-'}f{t + 1}" for _, t, s in positions(tones)[1:]]
         print(f"  test {number}: channel {c}, first sample {first}, fit start cycle {cycle}, "
-              f"{'valid' if valid else 'discarded'}, powers relative to their sum, dB")
-        for label, s_p, m_p, e in zip(names, seen / seen.sum(), model / model.sum(), err):
-            print(f"    {label:4s} seen {10 * np.log10(max(s_p, 1e-30)):8.3f} "
-                  f"model {10 * np.log10(m_p):8.3f} diff {e:+.3f}")
-        for label, e in zip(names, err):
-            checker.within(f"test {number} channel {c} position {label} power, dB",
-                           float(e), 0.0, 0.1)
-        unused = [words[i] for i in range(NUM_POS) if i not in used]
-        print(f"  test {number}: words of the unused positions {unused}, largest used "
-              f"{int(seen.max())}")
-        expect = fit(tones, _scatter(model, used))
-        print(f"  test {number}: fit of the model powers {_name(expect['code'])} "
-              f"(allowed {' '.join(sorted(_name(a) for a in expect['allowed']))}), "
-              f"of the powers seen {_name(fit(tones, words)['code'])}")
+              f"{'valid' if valid else 'discarded'}, worst power difference {cost:.4f} dB")
+        if not checker.true(f"test {number} channel {c} position powers within 0.1 dB",
+                            cost <= 0.1, f"{cost:.3f} dB"):
+            fits.append((cycle, None, None, start))
+            continue
+        expect = fit(tones, index)
+        scattered = [0] * NUM_POS
+        for p, value in zip(used, model):
+            scattered[p] = int(value / model.max() * 2.0 ** 46)
+        print(f"  test {number}: fit of the powers seen {_name(expect['code'])}, "
+              f"of the model powers {_name(fit(tones, scattered)['code'])}, "
+              f"lock line {_name(expected_code(channels[c]))}")
         fits.append((cycle, c if valid else None, expect, start))
 
     # a flag belongs to the last fit started before it
@@ -707,20 +710,39 @@ def check_sbt(directory):
         if not checker.true(f"{label}: from a valid test of the channel", c == chan,
                             f"last fit of channel {c}"):
             continue
-        # a test whose channel left TRACK before its verdict is discarded
         if not checker.true(f"{label}: channel eligible from the test start to the flag",
                             eligible_over(changes, c, start, cycle - 2)):
             continue
         flagged.add(index)
-        checker.true(f"{label} code", code in expect["allowed"],
-                     f"seen {code} expected {_name(expect['code'])}")
-        if code in expect["steps"]:
-            checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["steps"][code])
+        checker.equal(f"{label} code", code, expect["code"])
+        checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["step"])
+        if name in ("lines", "carrier", "falselock", "falselock_noise"):
+            checker.equal(f"{label} code of the lock line", code,
+                          expected_code(channels[chan]))
     for index, (cycle, c, expect, start) in enumerate(fits):
-        if c is not None and None not in expect["allowed"] and \
-                eligible_over(changes, c, start, cycle + 40000):
-            checker.true(f"fit at cycle {cycle} of channel {c} flagged", index in flagged)
+        if c is None or not eligible_over(changes, c, start, cycle + FIT_CYCLES):
+            continue
+        checker.equal(f"fit at cycle {cycle} of channel {c} flagged", index in flagged,
+                      bool(expect["false"]))
+        if name in ("lines", "carrier"):
+            checker.equal(f"fit at cycle {cycle} of channel {c}, code of the lock line",
+                          expect["code"], expected_code(channels[c]))
     return checker
+
+
+def min_fits(name, tests):
+    return tests
+
+
+def fit_channel(channels, row):
+    """Channel whose tone set the fit probe recorded."""
+    enable = int(row[2])
+    for c, spec in enumerate(channels):
+        tones = spec["tones"]
+        if spec["eligible"] and tones["enable"] == enable and \
+                all(tones["index"][k] == int(row[3 + NUM_POS + k]) for k in enabled(tones)):
+            return c
+    return None
 
 
 def _read_changes(directory):
@@ -729,14 +751,6 @@ def _read_changes(directory):
         return None
     rows = dsp.read_samples(path, 4) if path.read_text().strip() else np.zeros((0, 4))
     return [(int(cycle), int(c), int(value)) for cycle, _, c, value in rows]
-
-
-def _scatter(values, used):
-    words = [0] * NUM_POS
-    peak = max(values)
-    for index, value in zip(used, values):
-        words[index] = int(value / peak * 2.0 ** 46)
-    return words
 
 
 # =============================================================================

@@ -20,7 +20,7 @@ endpackage
 module tb_sup_sbt_probe
   import tg_pkg::*;
 #(
-    parameter int unsigned NumPos = 2 * NumTone + 1,
+    parameter int unsigned NumPos = 4 * NumTone + 9,
     parameter int unsigned PowW   = 48
 ) (
     input logic                             clk_i,
@@ -35,6 +35,7 @@ module tb_sup_sbt_probe
       $fwrite(tb_sup_sbt_pkg::start_fd, "%0d %0d %0d", tb_sup_sbt_pkg::cycle, tb_sup_sbt_pkg::sent,
               tone_i.enable);
       for (int p = 0; p < NumPos; p++) $fwrite(tb_sup_sbt_pkg::start_fd, " %0d", pow_i[p]);
+      for (int k = 0; k < NumTone; k++) $fwrite(tb_sup_sbt_pkg::start_fd, " %0d", tone_i.index[k]);
       $fwrite(tb_sup_sbt_pkg::start_fd, "\n");
       tb_sup_sbt_pkg::fit_tone = tone_i;
       tb_sup_sbt_pkg::fit_starts++;
@@ -289,7 +290,9 @@ module tb_sup_sbt;
       tb_sup_sbt_pkg::cycle = cycle;
     end
     cs = '0;
-    repeat (50_000) begin
+    repeat (int'(get(
+        "tail_cycles", 50_000
+    ))) begin
       @(negedge clk);
       cycle++;
       tb_sup_sbt_pkg::cycle = cycle;
