@@ -37,12 +37,14 @@ $(foreach case,$(SUP_FIT_CASES),$(eval $(call sup_fit_test,$(case))))
 # Sideband test powers on a synthetic channel stream
 # ============================================================================
 
-SUP_SBT_CASES := falselock falselock_noise rotate discard
+SUP_SBT_CASES := falselock falselock_noise rotate discard lines carrier
 
 sup_sbt_falselock_SEED       := 64
 sup_sbt_falselock_noise_SEED := 65
 sup_sbt_rotate_SEED          := 67
 sup_sbt_discard_SEED         := 68
+sup_sbt_lines_SEED           := 69
+sup_sbt_carrier_SEED         := 70
 
 define sup_sbt_test
 TESTS += sup_sbt_$(1)
