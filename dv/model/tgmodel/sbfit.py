@@ -667,18 +667,23 @@ def check_sbt(directory):
     changes = _read_changes(directory)
     if not checker.true("eligible_out.txt present", changes is not None):
         return checker
-    checker.above("fit starts recorded", len(starts), min_fits(name, tests) - 1)
+    scheduled = [(int(line.split()[0]), int(line.split()[1][1]), int(line.split()[2]))
+                 for line in (directory / "schedule.txt").read_text().splitlines() if line.strip()]
+    least = min_fits(changes, scheduled, len(cs)) if name == "discard" else tests
+    print(f"sbt: at least {least} fits from the test order on this run's eligibility record")
+    checker.above("fit starts recorded", len(starts), least if name == "discard" else least - 1)
     fits = []
     for number, row in enumerate(starts):
         cycle, sample = (int(v) for v in row[:2])
         index = [int(v) for v in row[3:3 + NUM_POS]]
         seen = np.array(index, dtype=float)
-        c = fit_channel(channels, row)
-        if c is None or c not in streams:
+        found = [(_match(streams[c], channels[c]["tones"], seen, sample), c)
+                 for c in fit_channels(channels, row)]
+        if not found:
             checker.true(f"test {number}: a channel of the fit's tone set", False)
             continue
+        (cost, first, model, used), c = min(found, key=lambda f: f[0][0])
         tones = channels[c]["tones"]
-        cost, first, model, used = _match(streams[c], tones, seen, sample)
         start = 16 * first + 4 * c
         valid = eligible_over(changes, c, start, cycle)
         print(f"  test {number}: channel {c}, first sample {first}, fit start cycle {cycle}, "
@@ -730,19 +735,92 @@ def check_sbt(directory):
     return checker
 
 
-def min_fits(name, tests):
-    return tests
+READ_CYCLES = 64             # last product to fit start, at most
 
 
-def fit_channel(channels, row):
-    """Channel whose tone set the fit probe recorded."""
+def order_fits(scheduled, samples, fit_cycles):
+    """Fit starts of the specification's test order on the scheduled TRACK
+    exits and entries, with every fit taking fit_cycles. Channels not tested
+    since they entered TRACK go first, round robin among them as among the
+    others, and a test whose channel leaves TRACK before its fit starts is
+    lost."""
+    chans = 4
+    events = sorted([(0, c, 1) for c in range(chans)] +
+                    [(16 * frame, c, value) for frame, c, value in scheduled])
+    exits = [(when, c) for when, c, value in events if not value]
+    def eligible_at(c, cycle):
+        state = False
+        for when, d, value in events:
+            if when > cycle:
+                break
+            if d == c:
+                state = bool(value)
+        return state
+    def drop_in(c, first, last):
+        return next((when for when, d in exits if d == c and first < when <= last), None)
+    tested = [False] * chans
+    pointer = 0
+    cycle = 0
+    count = 0
+    stream_end = 16 * samples
+    while cycle < stream_end:
+        now = [eligible_at(c, cycle) for c in range(chans)]
+        for c in range(chans):
+            if not now[c]:
+                tested[c] = False
+        untested = [now[c] and not tested[c] for c in range(chans)]
+        wanted = untested if any(untested) else now
+        if not any(wanted):
+            later = [when for when, _, _ in events if when > cycle]
+            if not later:
+                break
+            cycle = later[0]
+            continue
+        while not wanted[pointer]:
+            pointer = (pointer + 1) % chans
+            cycle += 1
+        c = pointer
+        pointer = (pointer + 1) % chans
+        first = cycle + 1 + (4 * c - cycle - 1) % 16
+        start = first + 16 * (TEST_LEN - 1) + READ_CYCLES
+        if start > stream_end + READ_CYCLES:
+            break
+        lost = drop_in(c, cycle, start)
+        if lost is not None:
+            cycle = lost + 1
+            continue
+        count += 1
+        end = start + fit_cycles
+        if drop_in(c, cycle, end) is None:
+            tested[c] = True
+        cycle = end + 2
+    return count
+
+
+def min_fits(changes, scheduled, samples):
+    """Least fit count of the test order over fit times up to FIT_CYCLES,
+    less one for every exit that the bench makes after a fit start. Such an
+    exit cannot end a test early, but it can turn the order towards a
+    channel whose scheduled exit then ends that channel's test."""
+    planned = {(16 * frame, c) for frame, c, value in scheduled if not value}
+    reactions = sum(1 for when, c, value in changes
+                    if not value and when > 0 and
+                    not any(abs(when - at) <= 16 and c == d for at, d in planned))
+    least = min(order_fits(scheduled, samples, f)
+                for f in (1_000, 3_000, 10_000, 30_000, 70_000, FIT_CYCLES))
+    return max(0, least - reactions)
+
+
+def fit_channels(channels, row):
+    """Channels whose tone set the fit probe recorded."""
     enable = int(row[2])
+    found = []
     for c, spec in enumerate(channels):
         tones = spec["tones"]
         if spec["eligible"] and tones["enable"] == enable and \
                 all(tones["index"][k] == int(row[3 + NUM_POS + k]) for k in enabled(tones)):
-            return c
-    return None
+            found.append(c)
+    return found
 
 
 def _read_changes(directory):
