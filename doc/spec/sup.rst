@@ -298,71 +298,38 @@ then re-enters TRACK on the line the step reached, and in plain round robin it w
 every other tracking channel (up to three test windows) before its own, once for every further line
 that a wrong choice leads to.
 
-A test takes the channel-stream samples of its channel, correlates them at the positions 0 and +-f_k for
-every enabled tone k (f_k = ``cfg.tone.freq[k]``), integrates coherently over blocks of 2048 channel
-samples and adds the block powers over W = max(1, ``cfg.loop.sbt_window`` >> 5) blocks. The
-correlators use every channel sample of the channel. The fit reads the powers in the order given in the
-following table, where +f_k is the frequency +f_k in the channel stream (the line n + e_k).
+A test measures the power at each position of the table below, relative to the NCO. A position is
+measured by mixing the channel stream of the tested channel to its offset and integrating coherently
+for T = 145,833 channel samples (25 ms), and its power is w_p = abs(y_p)^2. Every position of one test
+is integrated over the same samples. The loop branch cannot serve as the input, because it passes only
++-45.6 kHz, and its CIC leaves a 100 kHz line 42 dB down and aliased to 8.85 kHz. The test length is
+fixed, and ``cfg.loop.sbt_window`` is not used.
 
-============ =====================
-Index        Position
-============ =====================
-0            0 (the locked line)
-1 + 2k       +f_k
-2 + 2k       -f_k
-============ =====================
+The fit reads the powers in the order given in the following table, where +f_k is the frequency +f_k
+in the channel stream (the line n + e_k) and (j, k) is the pair of the two enabled tones of largest
+peak index, the lower tone number first when indices are equal and j < k.
 
-The measured powers w_p are compared with the expected pattern of every hypothesis h. A hypothesis is a
-lock on the line at offset o_h = sum n_k f_k from the carrier, with n = 0 (carrier), n = +-e_k (either
-first sideband of tone k) and n = +-e_j +-e_k for j < k (every two-tone cross-product). Its expected power
-at position p is E_hp = prod_k J_{n_k + d_kp}(m_k)^2, where d_kp is +-1 for the tone of position p and
-m_k is the programmed peak index. J^2 comes from a constant table of J_0^2, J_1^2 and J_2^2 (Q0.16) over
-0 to 8 rad in steps of 1/32 rad, each entry taken at the middle of its step, addressed by bits 15:8 of
-the Q3.13 index. With P positions, the fit score is
+=========== ======================= ==========================================================
+Index       Position                Taken for
+=========== ======================= ==========================================================
+0           0 (the locked line)     every test
+1 + 2k      +f_k                    every enabled tone
+2 + 2k      -f_k                    every enabled tone
+11 + 2k     +2 f_k                  every enabled tone
+12 + 2k     -2 f_k                  every enabled tone
+21, 22      +f_j +f_k, -f_j -f_k    the pair
+23, 24      +f_j -f_k, -f_j +f_k    the pair
+25, 26      +750 kHz, -750 kHz      every test (floor)
+27, 28      +850 kHz, -850 kHz      every test (floor)
+=========== ======================= ==========================================================
 
-    S_h = (P sum_p w_p E_hp - sum_p w_p sum_p E_hp)^2 / (P sum_p E_hp^2 - (sum_p E_hp)^2),
+3.5.6.1 Positions and Hypotheses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-taken only when the bracket in the numerator is positive. This is the squared correlation of the
-centred patterns, so a common noise floor and the unknown scale drop out. The measured powers of the
-enabled positions are scaled by one power of two so that the largest has its top bit set, and so is each
-pattern. Powers at the positions of disabled tones take no part in the fit. The squared
-numerator is kept as a mantissa and exponent, and the comparison is made by cross-multiplication, so no
-division is formed. The hypothesis with the highest score is the fit. A test in which no hypothesis has
-a positive numerator gives no verdict. The fit takes at most 40,000 cycles after the last block.
-
-With one tone near 1.4 rad J_0^2 and J_1^2 differ by 0.4 dB, so the carrier pattern is almost flat and
-its centred form is small. At 50 dB-Hz the centred measured powers of a carrier lock are then of the
-order of the noise of a 25 ms test, and a first sideband often wins the score. The carrier is therefore
-also tested against its pattern scaled alone, with no floor removed. The carrier fit holds when
-
-    (sum_p w_p E_0p)^2 >= 15/16 sum_p E_0p^2 sum_p w_p^2,
-
-that is when the carrier pattern explains at least 15/16 of the measured power, with w_p and E_0p in the
-scaled forms above. A carrier fit that holds overrides the score, and the test gives no false lock. A
-first sideband puts its J_2 line on one side of the carrier position, so its measured powers fail this
-test at every index from 0.2 to 1.4 rad while the lines are well above the noise. The noise floor adds
-the same power at every position, which moves the measured powers towards the flat carrier pattern near
-1.4 rad. A false lock there can then go unflagged at low C/N0, but a carrier lock is not moved.
-
-At a peak index near 1.8 rad J_0 and J_2 are nearly equal, so two hypotheses that differ only in the
-sign of one tone give similar patterns, and the positions +-f_k of that tone read swapped powers. A
-wrong choice among them steps the NCO onto another line, which need not be in the hypothesis set (the
-2f_k line, when +f_j +f_k is read as +f_j -f_k), and later tests must bring it to the carrier. The
-choice rests on the two positions of that tone, whose expected powers differ by only 0.9 dB (J_0^2 against
-J_2^2 at 1.8 rad), so in a short test at moderate C/N0 the noise of the test decides it in a fair share
-of tests. A test that spans a change of the locked line adds the patterns of both lines, which can bring the
-two powers of that tone closer together.
-
-If the fit is not the carrier, the lock is false. The supervisor raises EvFalseLock with the
-hypothesis code as its argument, counts it, steps the NCO by -o_h (``cmd.step``, step_freq = -sum n_k
-(f_k << 13) in frequency units) and re-enters PULL_IN at FLL_NARROW. A test whose channel left TRACK
-or changed its configuration before the end is discarded. Its pending block dump is dropped, but the
-tone steps, power writes and fit that it has begun run to their end. The next test starts only after
-all of them are done, so that no sample, sum or power of the discarded test reaches the next channel.
-The wait is at most the fit time.
-
-The hypothesis codes are listed below. Codes run in this order over the enabled tones, skipping
-disabled ones.
+A hypothesis is a lock on the line at offset o_h = sum n_k f_k from the carrier. The hypotheses are
+the carrier (n = 0), either first sideband of every enabled tone (n = +-e_k), every two-tone
+cross-product (n = +-e_j +-e_k for j < k) and the lines at +-2 f_k of every enabled tone. Their codes
+run in the order of the following table over the enabled tones, skipping disabled ones.
 
 =============== =========================================================
 Code            Hypothesis
@@ -372,91 +339,139 @@ Code            Hypothesis
 2 + 2k          lower sideband of tone k (n = -e_k)
 16 + 4 i + s    cross-product of pair i (pairs (0,1), (0,2) ... (3,4)), s = 0 for +j+k, 1 for +j-k,
                 2 for -j+k, 3 for -j-k
-=============== =========================================================
-
-3.5.6.1 Extended Sideband Test
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-This subsection defines the sideband test that the RTL is to implement. It is not built yet, and the
-present RTL implements the test described above in 3.5.6. The figures below come from the reference
-model (``make sb-model``), not from the RTL.
-
-The extended test measures the power at each position of the table below, relative to the NCO.
-A position is measured by mixing the channel stream of the tested channel to its offset and
-integrating coherently for T = 25 ms (145,833 channel samples), and its power is w_p = abs(y_p)^2.
-Every position of one test is integrated over the same samples, so a test takes T plus the fit. The
-loop branch cannot serve as the input, because it passes only +-45.6 kHz, and its CIC leaves a
-100 kHz line 42 dB down and aliased to 8.85 kHz.
-
-The positions are listed in the following table.
-
-=========== ======================= ==========================================================
-Position    Offset from the NCO     Taken for
-=========== ======================= ==========================================================
-carrier     0                       every test
-first       +-f_k                   every enabled tone
-second      +-2 f_k                 every enabled tone
-cross       +-f_j +-f_k             the two enabled tones of largest peak index, the lower tone
-                                    number first when indices are equal
-floor       four line-free offsets  every test
-=========== ======================= ==========================================================
-
-With five tones this gives 25 line positions and four floor positions. A position is left out of the
-measurement and of every hypothesis when its offset lies outside the channel-stream passband
-(+-1.0 MHz). It is also left out when, with the NCO on the centre of any hypothesis, another line of
-the tone set lies within 4/T (160 Hz) of the hypothesis line there and can move its power by 2 % or
-more of that pattern's largest value. Two lines of unknown relative phase then add at the position,
-and no pattern predicts its power. Hypotheses whose offsets lie within 4/T of each other call for the
-same step, and only the first in code order is kept. These rules depend on the tone set alone and are
-evaluated when it is committed.
-
-The floor positions are the middles of the four widest gaps between the lines of up to fourth order
-seen from every hypothesis centre, within +-1.0 MHz. The floor F is the mean of their four powers, and
-x_p = w_p - F is used in the fit.
-
-The hypotheses are those of 3.5.6, together with a lock on the line at +-2 f_k of every enabled tone.
-Their expected patterns E_hp are formed as in 3.5.6, with orders now up to 4, so the table of J^2
-holds J_0^2 to J_4^2 with the same addressing. The following table lists the codes added to those of
-3.5.6.
-
-=============== =========================================================
-Code            Hypothesis
-=============== =========================================================
 56 + 2k         line at +2 f_k (n = 2 e_k)
 57 + 2k         line at -2 f_k (n = -2 e_k)
 =============== =========================================================
 
-Each hypothesis is fitted with one free amplitude. Its residual is
+A line position is kept when its tones are enabled, its offset lies within the channel-stream
+passband (abs(offset) <= 1.0 MHz, 736,280,111 in tone words), and no other line position whose tones
+are enabled lies within 4/T (160 Hz, 117,805 in tone words) of it. Two lines of unknown relative phase
+then add at the position, and no pattern predicts its power. A position that is not kept takes no
+part in the fit or in any hypothesis. Hypotheses whose offsets lie within 4/T of each other call for
+the same step, and only the first in code order is kept. A test with fewer than three kept positions
+gives no verdict.
 
-    R_h = sum_p x_p^2 - (sum_p x_p E_hp)^2 / sum_p E_hp^2,
+The specification's full rule also leaves out a position when, with the NCO on the centre of any
+hypothesis, any line of the tone set up to eighth order lies within 4/T of the hypothesis line there
+and can move its power by 2 % or more of that pattern's largest value. It also places the floor
+positions in the middles of the four widest gaps between the lines of up to fourth order seen from
+every hypothesis centre, and it gives no verdict when a hypothesis pattern differs from the carrier
+pattern by less than 5 % of its own energy. These three rules are not built. The RTL compares the
+line positions only, and its floor positions are fixed. Tones in a ratio of small integers (2, 3 or 5)
+at 1.8 rad, which the full rule leaves without a verdict, are therefore tested on positions that
+carry a second line.
+
+3.5.6.2 Fit
+~~~~~~~~~~~
+
+The floor F is the mean of the four floor powers, and x_p = w_p - F is used at every kept position.
+The expected power of hypothesis h at position p is E_hp = prod_k J_{abs(n_k + d_kp)}(m_k)^2, where
+d_p is the line of position p and m_k the programmed peak index of every enabled tone. Each
+hypothesis is fitted with one free amplitude. Its residual is
+
+    R_h = X - S_h, with X = sum_p x_p^2 and S_h = (sum_p x_p E_hp)^2 / sum_p E_hp^2,
 
 taken only when sum_p x_p E_hp is positive. The best hypothesis h* other than the carrier is the one
-with the least residual. The lock is false when R_h* <= R_0 / 2, or when no residual of the carrier
-exists, and the supervisor then acts as in 3.5.6 with the code of h*. Otherwise the carrier holds,
-and so it does when no hypothesis other than the carrier has a residual. The
-comparisons are made by cross-multiplication, as in 3.5.6, so no division is formed. The carrier
-override of 3.5.6 (15/16 of the measured power) is not used.
+with the least residual, the first in code order on a tie. The lock is false when R_h* <= R_0 / 2,
+that is X + S_0 <= 2 S_h*, or when no residual of the carrier exists. Otherwise the carrier holds,
+and so it does when no hypothesis other than the carrier has a residual.
 
-A tone set keeps a verdict when at least three positions remain and every hypothesis pattern differs
-from the carrier pattern by at least 5 % of its own energy (the share that a least-squares fit of the
-carrier pattern leaves unexplained). A channel whose tone set has no verdict is not tested.
+The fit works in the fixed-point forms of the following table, and the reference model follows
+them exactly.
 
-A channel waits for at most three other channels' tests, so its tests are at most 4T = 100 ms apart.
-On the back-end bench a forced false lock was back in TRACK on the carrier at most 137 ms after the
-force (``make run-test T=backend_falselock``, 25 ms tests), and 150 ms is allowed for the step and the
-pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the carrier within
-2 (100 + 150) = 500 ms, half the 1 s of use case 2. An engine that measures the positions in g groups
-of its own takes g T per test, and two tests still fit within 1 s for g up to 3.
+===================== ===========================================================================
+Quantity              Form
+===================== ===========================================================================
+J^2                   table of J_0^2 to J_4^2, Q0.16, over 0 to 8 rad in steps of 1/32 rad, each
+                      entry at the middle of its step, addressed by bits 15:8 of the Q3.13 index
+F                     (w_25 + w_26 + w_27 + w_28) >> 2
+x_p                   w_p - F, shifted so that the largest abs(x_p) has its leading one at bit 16
+                      (right shifts round towards minus infinity), 18-bit signed
+E_hp                  2^24 - 1, then for every enabled tone in tone order (E J^2) >> 16
+E_hp, scaled          shifted left so that the largest E_hp of the hypothesis has bit 23 set, and a
+                      hypothesis whose E_hp are all zero is skipped
+X                     sum of x_p^2
+C_h                   sum of x_p E_hp
+B_h                   sum of (E_hp^2 >> 24)
+S_h                   floor(((C_h >> 14)^2 << 4) / B_h), saturated at 2^40 - 1
+===================== ===========================================================================
 
-3.5.6.2 Error Probabilities of the Sideband Tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+If the lock is false, the supervisor raises EvFalseLock with the code of h* as its argument, counts
+it, steps the NCO by -o_h* (``cmd.step``, step_freq = -(sum n_k f_k) << 13 in frequency units) and
+re-enters PULL_IN at FLL_NARROW. A test whose channel left TRACK or changed its tone set before the
+end is discarded. The mixers, read-out and fit that it has begun run to their end, and the next test
+starts only after all of them are done, so that no sample, sum or power of the discarded test
+reaches the next channel. The wait is at most the fit time.
+
+3.5.6.3 Test Engine
+~~~~~~~~~~~~~~~~~~~
+
+The engine measures all positions of a test in one pass over the samples. A sample of the tested
+channel arrives every 16 cycles, and in the following cycles one slot per cycle turns it by one mixer
+phase. A slot gives the upper and the lower position of its phase, (I + jQ) e^(-j phase) and
+(I + jQ) e^(+j phase), so fifteen slots serve all 29 positions. The slots are listed below.
+
+=========== ============================ ===========================
+Slot        Mixer phase                  Positions
+=========== ============================ ===========================
+k (0 to 4)  phi_k = n f_k                1 + 2k, 2 + 2k
+5 + k       2 phi_k                      11 + 2k, 12 + 2k
+10          phi_j + phi_k                21, 22
+11          phi_j - phi_k                23, 24
+12, 13      the floor phases             25 to 28
+14          0                            0
+=========== ============================ ===========================
+
+The phase of tone k is stepped by f_k in slot 5 + k, after its own and its doubled use, so the pair
+slots use the phases of the next sample. That turns their sums by a constant phase and leaves their
+powers unchanged. The carrier is mixed with phase 0 through the same sine table and multipliers, so
+every position has the same gain. Each product sum is shifted right by 2 and added into a rotating
+bank of sixteen entries of four 48-bit sums. The bank turns by one entry in every cycle, so the entry
+of the slot whose products arrive is always at its head, and no position select is needed.
+
+After the last sample the bank is read from slot 0 over two turns (upper positions, then lower), each
+sum is shifted right by 22 and saturated to 24 bits, and its power is written to the position's
+48-bit register. The fit then reads the powers and its own banks through one-hot position selects,
+and every step of the fit uses the one shared multiplier, whose next product is issued only after the
+last one has been taken.
+
+The following table gives the engine's sizes and times.
+
+============================================ =================================================
+Quantity                                     Value
+============================================ =================================================
+Positions per test                           25 line positions and 4 floor positions
+Test window                                  145,833 samples of the channel, 25.0 ms
+Read-out, last product to fit start          at most 64 cycles
+Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), 71,494 seen
+Mixer multipliers                            4 of 16 x 16 (one complex turn per cycle)
+Power multipliers                            6 of 12 x 13 (one power per cycle)
+Fit multiplier                               1 of 34 x 34 from four 17 x 18 partial products
+Adders per cycle                             one 32-bit phase step, one 32-bit pair phase, two
+                                             floor phase steps, four 48-bit bank sums
+Rotating bank                                16 x 4 x 48 = 3072 bits
+Position powers                              29 x 48 = 1392 bits
+Fit banks                                    25 x 18 (x_p) and 25 x 24 (E_hp) bits
+============================================ =================================================
+
+A test takes at most 25.0 ms and 1.1 ms of fit, and a channel waits for at most three other
+channels' tests, so its tests are at most 4 (25.0 + 1.1) = 105 ms apart. On the back-end bench a
+forced false lock was back in TRACK on the carrier at most 137 ms after the force with the earlier
+centred-score test (``make run-test T=backend_falselock``, 25 ms tests), and 150 ms is allowed for the
+step and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the
+carrier within 2 (105 + 150) = 510 ms, about half the 1 s of use case 2.
+
+3.5.6.4 Error Probabilities
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reference model measures every position as the test does. Each line of the PM tone set (Bessel
 amplitudes up to eighth order, with random tone phases in each trial) leaks into each position
 through the response of an integrate-and-dump of T R_CH samples. Every position carries complex noise
-of N0/T, correlated between positions as the overlap of their mixers gives. The present test is
-modelled as 3.5.6 specifies, with blocks of 2048 channel samples, block powers added over the test,
-the centred score, the carrier override and the table's quantized index. The model leaves out the loop
+of N0/T, correlated between positions as the overlap of their mixers gives. The model's extended test
+applies the full position rules of 3.5.6.1, including the ones the RTL does not build. For comparison
+it also models the earlier centred test, which measured 0 and +-f_k only in blocks of 2048 channel
+samples, added the block powers, scored the squared correlation of centred patterns and kept the
+carrier when its pattern explained 15/16 of the measured power. The model leaves out the loop
 phase noise, the fixed-point widths, tone Doppler (the tone aiding is taken as exact) and any change
 of level during a test. Its position powers agree with those of sampled channel-stream PM to within
 four standard errors at every position, and its floor with N0/T to within 20 % (``make sb-model``,
@@ -470,7 +485,7 @@ a carrier lock, with fixed seeds (``make sb-model SB_TRIALS=5000 SB_ARGS=--lines
 single tone is at 100 kHz and the two tones are at 100 and 30 kHz, as in the use case 2 trials, where
 one tone runs at 45 dB-Hz and two tones at 55 dB-Hz.
 
-The following table compares the two tests. The carrier column gives the share of tests that move a
+The following table compares the two tests in the model. The carrier column gives the share of tests that move a
 carrier lock. The sideband column gives the largest share, over the locks on +-f_k and +-f_j +-f_k,
 of tests that do not step onto the carrier. The 2f column gives the largest share of locks on a 2f_k
 line that the test keeps as a carrier lock. The last column gives the least share, over every line, of
@@ -479,29 +494,29 @@ locks that are on the carrier after two tests.
 =================== ===== =============== ======== =============== ======= ==============
 Tone set            C/N0  Test            Carrier  Sideband        2f kept Cleared in two
 =================== ===== =============== ======== =============== ======= ==============
-0.8, 1.0 or 1.2 rad 45    present, 25 ms  0        0               \-      100 %
+0.8, 1.0 or 1.2 rad 45    centred, 25 ms  0        0               \-      100 %
 0.8, 1.0 or 1.2 rad 45    extended        0        0               \-      100 %
-0.8, 1.0 or 1.2 rad 60    present, 25 ms  0        0               0       100 %
+0.8, 1.0 or 1.2 rad 60    centred, 25 ms  0        0               0       100 %
 0.8, 1.0 or 1.2 rad 60    extended        0        0               0       100 %
-1.4 rad             40    present, 25 ms  0        65.3 % (+f1)    \-      57.4 %
-1.4 rad             40    present, 100 ms 0        84.6 % (-f1)    \-      28.4 %
+1.4 rad             40    centred, 25 ms  0        65.3 % (+f1)    \-      57.4 %
+1.4 rad             40    centred, 100 ms 0        84.6 % (-f1)    \-      28.4 %
 1.4 rad             40    extended        0        0.08 % (-f1)    \-      100 %
-1.4 rad             45    present, 25 ms  0        0.06 % (+f1)    0       99.94 %
+1.4 rad             45    centred, 25 ms  0        0.06 % (+f1)    0       99.94 %
 1.4 rad             45    extended        0        0               0       100 %
-1.4 rad             60    present, 25 ms  0        0               0       100 %
+1.4 rad             60    centred, 25 ms  0        0               0       100 %
 1.4 rad             60    extended        0        0               0       100 %
-two, 1.8 rad rms    45    present, 25 ms  19.7 %   59.9 % (-f1-f2) \-      32.3 %
-two, 1.8 rad rms    45    present, 100 ms 1.58 %   42.4 % (-f1+f2) \-      56.7 %
+two, 1.8 rad rms    45    centred, 25 ms  19.7 %   59.9 % (-f1-f2) \-      32.3 %
+two, 1.8 rad rms    45    centred, 100 ms 1.58 %   42.4 % (-f1+f2) \-      56.7 %
 two, 1.8 rad rms    45    extended        0        0               \-      100 %
-two, 1.8 rad rms    55    present, 25 ms  0        28.3 % (-f2)    37.1 %  50.0 %
-two, 1.8 rad rms    55    present, 100 ms 0        13.0 % (-f2)    22.5 %  74.2 %
+two, 1.8 rad rms    55    centred, 25 ms  0        28.3 % (-f2)    37.1 %  50.0 %
+two, 1.8 rad rms    55    centred, 100 ms 0        13.0 % (-f2)    22.5 %  74.2 %
 two, 1.8 rad rms    55    extended        0        0               0       100 %
-two, 1.8 rad rms    60    present, 25 ms  0        13.5 % (+f2)    24.4 %  72.5 %
-two, 1.8 rad rms    60    present, 100 ms 0        1.36 % (+f2)    8.26 %  91.7 %
+two, 1.8 rad rms    60    centred, 25 ms  0        13.5 % (+f2)    24.4 %  72.5 %
+two, 1.8 rad rms    60    centred, 100 ms 0        1.36 % (+f2)    8.26 %  91.7 %
 two, 1.8 rad rms    60    extended        0        0               0       100 %
 =================== ===== =============== ======== =============== ======= ==============
 
-A dash marks lines below 30 dB-Hz, which are taken as too weak to hold a lock. The present test has no
+A dash marks lines below 30 dB-Hz, which are taken as too weak to hold a lock. The centred test has no
 hypothesis for the 2f_k lines, so a lock there needs two tests at least. With the register reset value
 (a 100 ms test) and four channels only one test fits within 1 s. Its two-test column therefore shows
 the separation alone and not the use case 2 clearing.

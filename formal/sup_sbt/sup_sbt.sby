@@ -19,7 +19,7 @@ prove: depth 20
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top tb_sup_sbt tg_pkg.sv tg_mul_model.sv tg_sincos_free.sv tg_sup_fit_free.sv tg_sup_sbt.sv tb_sup_sbt.sv
+read_slang -D FORMAL -U SYNTHESIS --top tb_sup_sbt tg_pkg.sv tg_mul_model.sv tg_sincos_free.sv tg_sup_fit_free.sv tg_sup_pair.sv tg_sup_sbt.sv tb_sup_sbt.sv
 prep -top tb_sup_sbt
 async2sync
 setundef -undriven -anyseq
@@ -31,5 +31,6 @@ chformal -remove -cover
 ../sup_exit/tg_mul_model.sv
 tg_sincos_free.sv
 tg_sup_fit_free.sv
+../../rtl/sup/tg_sup_pair.sv
 ../../rtl/sup/tg_sup_sbt.sv
 tb_sup_sbt.sv

@@ -745,7 +745,7 @@ module tg_sup_fit
   `TG_ASSERT(a_no_restart, !(start_i && state_q != FitIdle))
   `TG_ASSERT(a_divide_in_turn, !div_busy || state_q == FitDivide)
   `TG_ASSERT_INIT(a_four_floors, NumFloor == 4)
-  `TG_ASSERT(a_position_onehot, $onehot0(pos_oh_q))
+  `TG_ASSERT_ONEHOT0(a_position_onehot, pos_oh_q)
   `TG_ASSERT(a_position_matches, state_q == FitIdle || pos_oh_q[pos_q])
   `TG_ASSERT_KNOWN(a_state_known, state_q)
 
