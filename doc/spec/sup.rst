@@ -665,8 +665,12 @@ and the proof treats them as free inputs like the others. The assertions that de
 acquisition and event handshakes, and the mode assertions, are left to simulation, because the proof
 drives those inputs freely.
 
-``tg_sup_sbt`` asserts that no sample is taken while the tone steps of the sample before run, and that
-nothing of a discarded test is in flight when the next test starts. The proof in ``formal/sup_sbt``
-takes ``tg_sup_sbt`` alone, with the channel stream in the slot timing of tg_chan and every other input
-free, and the pattern fit and the sine generator replaced by free outputs. It proves both properties
-by k-induction of depth 20.
+``tg_sup_sbt`` asserts that no sample is taken while the slots of the sample before run, that the
+slot register is one-hot or empty, that at most one channel gets a verdict in a cycle, and that
+nothing of a discarded test is in flight when the next test starts. It also asserts that every
+sample of a test meets the bank with the same rotation as the first, which is left to simulation.
+``tg_sup_fit`` asserts that the position select is one-hot and matches the position count, and that
+the divider runs only in its own step. The proof in ``formal/sup_sbt`` takes ``tg_sup_sbt`` alone,
+with the channel stream in the slot timing of tg_chan and every other input free, and the pattern fit
+and the sine generator replaced by free outputs. It proves the slot and drain properties by
+k-induction of depth 20.

@@ -85,7 +85,9 @@ function automatic int bad_code(int c);
       else second = k;
     end
   end
-  if (used == 1) begin
+  if (used == 1 && (bad_force_n[c][first] == 2 || bad_force_n[c][first] == -2)) begin
+    code = bad_force_n[c][first] > 0 ? 56 + 2 * first : 57 + 2 * first;
+  end else if (used == 1) begin
     code = bad_force_n[c][first] > 0 ? 1 + 2 * first : 2 + 2 * first;
   end else if (used == 2) begin
     pair = 0;
@@ -126,10 +128,31 @@ function automatic void bad_tones(int c, bit pair, real index_rad);
   end
 endfunction
 
-// a random first sideband or cross-product of the channel's tones
+// C/N0 of the line n of the channel's tones, dB-Hz
+function automatic real bad_line_cn0(int c, int n[MaxTone]);
+  real power;
+  power = 1.0;
+  for (int k = 0; k < signal[c].tones; k++) begin
+    power *= pm_bessel(n[k] < 0 ? -n[k] : n[k], signal[c].tone_index[k]) ** 2;
+  end
+  return signal[c].cn0_db + 10.0 * $log10(power);
+endfunction
+
+// A random first sideband, 2f line or cross-product of the channel's tones. A 2f
+// line below 30 dB-Hz is too weak to hold a lock, and a first sideband is taken
+// in its place.
 function automatic void bad_pick_line(tb_random rng, int c);
-  bad_force_n[c][0] = rng.uniform() < 0.5 ? 1 : -1;
-  if (signal[c].tones > 1) bad_force_n[c][1] = rng.uniform() < 0.5 ? 1 : -1;
+  int sign;
+  int tone;
+  sign = rng.uniform() < 0.5 ? 1 : -1;
+  tone = signal[c].tones > 1 && rng.uniform() < 0.5 ? 1 : 0;
+  if (signal[c].tones > 1 && rng.uniform() < 0.5) begin
+    bad_force_n[c][0] = sign;
+    bad_force_n[c][1] = rng.uniform() < 0.5 ? 1 : -1;
+  end else begin
+    bad_force_n[c][tone] = rng.uniform() < 0.5 ? sign : 2 * sign;
+    if (bad_line_cn0(c, bad_force_n[c]) < 30.0) bad_force_n[c][tone] = sign;
+  end
 endfunction
 
 // ===========================================================================
@@ -158,14 +181,18 @@ function automatic bit configure_bad(string name, tb_random rng, inout real run_
       end
     end
 
-    // lock forced onto a first sideband (channels 0 and 2) or a cross-product (1
-    // and 3), in TRACK (0 and 1) or in PULL_IN (2 and 3), default registers
+    // lock forced onto a first sideband or 2f line of one tone of 0.8, 1.0 or 1.4
+    // rad (channels 0 and 2), or onto a first sideband, 2f line or cross-product of
+    // two tones of 1.8 rad (1 and 3), in TRACK (0 and 1) or in PULL_IN (2 and 3),
+    // at the set's C/N0 in even trials and at 60 dB-Hz in odd ones
     "falselock": begin
       run_ms      = 1500.0;
       case_k_log2 = 1;
       if (bad_stop_hold_s == 0.0) bad_stop_hold_s = 0.06;
       for (int c = 0; c < NumChan; c++) begin
-        bad_tones(c, c % 2 == 1, 0.8 + 0.6 * rng.uniform());
+        trial = int'(seed) * NumChan + c;
+        bad_tones(c, c % 2 == 1, trial % 3 == 0 ? 0.8 : trial % 3 == 1 ? 1.0 : 1.4);
+        if (seed % 2 == 1) signal[c].cn0_db = 60.0;
         pm_doppler(rng, c, 60.0e3, 10.0e3);
         bad_pick_line(rng, c);
         bad_force_state[c]   = c < 2 ? SupTrack : SupPullIn;
@@ -173,22 +200,26 @@ function automatic bit configure_bad(string name, tb_random rng, inout real run_
       end
     end
 
-    // make test: as falselock at 60 dB-Hz with one frame per look and 25 ms tests,
-    // upper and lower sideband at 1.0 and 1.4 rad and two cross-products
+    // make test: forces in TRACK with one frame per look, the lower sideband of one
+    // tone of 1.4 rad at 45 dB-Hz, the +2f line of one tone of 1.4 rad, and +f1+f2
+    // and -2f2 of two tones of 1.8 rad, at 60 dB-Hz
     "falselock_short": begin
       run_ms      = 450.0;
       case_k_log2 = 0;
       if (bad_stop_hold_s == 0.0) bad_stop_hold_s = 0.05;
       for (int c = 0; c < NumChan; c++) begin
-        bad_tones(c, c >= 2, c == 0 ? 1.0 : 1.4);
-        signal[c].cn0_db       = 60.0;
+        bad_tones(c, c >= 2, 1.4);
+        signal[c].cn0_db       = c == 0 ? 45.0 : 60.0;
         cfg[c].loop.sbt_window = 16'(ShortSbtTicks);
         pm_doppler(rng, c, 60.0e3, 10.0e3);
-        bad_force_n[c][0] = c == 1 ? -1 : 1;
-        if (c >= 2) bad_force_n[c][1] = c == 2 ? 1 : -1;
-        bad_force_state[c]   = c == 3 ? SupPullIn : SupTrack;
-        bad_force_after_s[c] = c == 3 ? 0.004 : 0.01;
+        bad_force_state[c]   = SupTrack;
+        bad_force_after_s[c] = 0.01;
       end
+      bad_force_n[0][0] = -1;
+      bad_force_n[1][0] = 2;
+      bad_force_n[2][0] = 1;
+      bad_force_n[2][1] = 1;
+      bad_force_n[3][1] = -2;
     end
 
     // one cycle of phase while locked in the 1 kHz loop at 60 dB-Hz, positive on
@@ -264,7 +295,7 @@ function automatic void bad_apply_force(int c);
         (signal[c].tone_freq[k] + signal[c].tone_aid[k] * plant[c].doppler) +
         0.5 * step_s * signal[c].tone_aid[k] * jump;
     phase += real'(bad_force_n[c][k]) * tone_end;
-    if (bad_force_n[c][k] > 0) upper++;
+    if (bad_force_n[c][k] > 0 && bad_force_n[c][k] % 2 != 0) upper++;
   end
   phase = phase + 0.5 * real'(upper % 2) - 0.5 * step_s * jump;
   phase = phase - $floor(phase + 0.5);

@@ -98,7 +98,8 @@ trials-uc2: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case uc2 --n $(or $(N),200) --out $(BUILD)/trials/uc2 --target trials-uc2 \
 	  --plusargs "$(TRIALS_ARGS)"
 
-# lock forced onto a first sideband or a cross-product in TRACK or PULL_IN
+# lock forced onto a first sideband, a 2f line or a cross-product in TRACK or
+# PULL_IN, at the tone set's C/N0 and at 60 dB-Hz
 trials-falselock: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case falselock --n $(or $(N),100) --out $(BUILD)/trials/falselock \
 	  --target trials-falselock --plusargs "$(TRIALS_ARGS)"
@@ -113,7 +114,8 @@ trials-slip: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case slip --n $(or $(N),8) --out $(BUILD)/trials/slip --target trials-slip \
 	  --plusargs "$(TRIALS_ARGS)"
 
-# make test: forced false locks on four lines at 60 dB-Hz, and a slip each way
+# make test: forced false locks in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on
+# +2f1 at 1.4 rad, +f1+f2 and -2f2 at 60 dB-Hz, and a slip each way
 TESTS += backend_falselock backend_slip
 backend_falselock_BENCH   := backend_long
 backend_falselock_ARGS    := +seed=1 +case=falselock_short

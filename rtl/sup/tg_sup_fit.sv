@@ -456,6 +456,23 @@ module tg_sup_fit
       hyp_q           <= '0;
       best_code_q     <= '0;
       best_offset_q   <= '0;
+      other_q         <= '0;
+      prior_q         <= '0;
+      tone_q          <= '0;
+      pos_ok_q        <= '0;
+      kept_q          <= '0;
+      npos_q          <= '0;
+      floor_q         <= '0;
+      xmax_q          <= '0;
+      lead_q          <= '0;
+      emax_q          <= '0;
+      eshift_q        <= '0;
+      value_q         <= '0;
+      energy_q        <= '0;
+      cross_q         <= '0;
+      pattern_q       <= '0;
+      carrier_q       <= '0;
+      best_q          <= '0;
     end else begin
       done_o <= 1'b0;
       if (issue) begin

@@ -488,7 +488,8 @@ def plant_tones(params):
 
 def line_offsets(params):
     """NCO offset from the carrier of the carrier and of every hypothesis of
-    the sideband test: first sidebands and two-tone cross-products."""
+    the sideband test: first sidebands, two-tone cross-products and the lines
+    at +-2 f_k."""
     freqs = [f for f, _ in plant_tones(params)]
     lines = {0: 0.0}
     for k, f in enumerate(freqs):
@@ -501,6 +502,9 @@ def line_offsets(params):
                 for s, (a, b) in enumerate(((1, 1), (1, -1), (-1, 1), (-1, -1))):
                     lines[16 + 4 * pair + s] = a * freqs[j] + b * freqs[k]
             pair += 1
+    for k, f in enumerate(freqs):
+        lines[56 + 2 * k] = 2 * f
+        lines[57 + 2 * k] = -2 * f
     return lines
 
 
