@@ -316,8 +316,15 @@ README until it has.
        amplitude per hypothesis and a margin of 1/2 against the carrier,
        carrier override dropped.
      - make sb-model SB_TRIALS=5000 (model only): 0.08 % not stepped onto
-       the carrier at 40 dB-Hz, none at 45 and 60 dB-Hz. The RTL part is not built, and
-       the RTL still has the present test.
+       the carrier at 40 dB-Hz, none at 45 and 60 dB-Hz. The RTL builds the
+       extended test (tg_sup_sbt, tg_sup_fit). The sup_fit tests agree with
+       the fixed-point forms of the model on every case, and the sup_sbt
+       powers lie within 0.005 dB of the model. backend_falselock with the
+       earlier four forces (+f1 at 1.0 rad, -f1 at 1.4 rad, +f1+f2 in TRACK
+       and +f1-f2 in PULL_IN at 60 dB-Hz) flagged each with the forced
+       line's code, and each was in TRACK on the carrier 63 to 233 ms after
+       the force. Open until make trials-falselock has run over its full
+       set.
    * - DR24
      - Serious
      - Two tones of 1.8 rad. J_0 and J_2 are nearly equal, so hypotheses
@@ -339,8 +346,10 @@ README until it has.
        tests at 55 dB-Hz and 24 % at 60 dB-Hz.
      - Hypotheses for the lines at ±2f_k (codes 56 + 2k and 57 + 2k).
      - make sb-model SB_TRIALS=5000 (model only): none kept, every such
-       lock stepped onto the carrier by one test. The RTL part is not
-       built.
+       lock stepped onto the carrier by one test. RTL: sup_sbt_lines flags
+       +2f1 (56), -2f2 (59), -f1+f2 (18) and +f1-f2 (17) of two tones of
+       1.8 rad at 60 dB-Hz, and sup_fit_patterns every 2f lock of its tone
+       sets without noise.
    * - DR26
      - Moderate
      - A position outside the channel-stream passband, or one where a
@@ -354,7 +363,14 @@ README until it has.
      - make sb-model, coverage stage (model only): the use case 2 tone sets
        keep all positions. One tone above 1 MHz, and 100 with 50, 33.3 or
        20 kHz at 1.8 rad, keep none and have no verdict, so such channels
-       have no false-lock protection. The RTL part is not built.
+       have no false-lock protection. The RTL builds the passband rule, the
+       merging of hypotheses within 4/T and the three-position minimum, and
+       it compares line positions with each other only. The interference
+       rule over the whole spectrum, the widest-gap floor positions (the RTL
+       takes +-750 and +-850 kHz) and the 5 % separation rule are not built.
+       sup_sbt_carrier: carrier locks of 100 and 50 kHz at 1.0 rad and of
+       three other sets give no verdict. sup_fit_patterns: a 600 kHz tone
+       keeps 3 positions. Open.
    * - DR27
      - Moderate
      - Test time against the 1 s clearing of use case 2. The engine serves

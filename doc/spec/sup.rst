@@ -456,9 +456,9 @@ Fit banks                                    25 x 18 (x_p) and 25 x 24 (E_hp) bi
 
 A test takes at most 25.0 ms and 1.1 ms of fit, and a channel waits for at most three other
 channels' tests, so its tests are at most 4 (25.0 + 1.1) = 105 ms apart. On the back-end bench a
-forced false lock was back in TRACK on the carrier at most 137 ms after the force with the earlier
-centred-score test (``make run-test T=backend_falselock``, 25 ms tests), and 150 ms is allowed for the
-step and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the
+lock forced in TRACK was flagged 35 to 63 ms after the force and was back in TRACK on the carrier 28
+to 48 ms after the flag (``make run-test T=backend_falselock``), and 150 ms is allowed for the step
+and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the
 carrier within 2 (105 + 150) = 510 ms, about half the 1 s of use case 2.
 
 3.5.6.4 Error Probabilities
