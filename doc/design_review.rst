@@ -319,12 +319,15 @@ README until it has.
        the carrier at 40 dB-Hz, none at 45 and 60 dB-Hz. The RTL builds the
        extended test (tg_sup_sbt, tg_sup_fit). The sup_fit tests agree with
        the fixed-point forms of the model on every case, and the sup_sbt
-       powers lie within 0.005 dB of the model. backend_falselock with the
-       earlier four forces (+f1 at 1.0 rad, -f1 at 1.4 rad, +f1+f2 in TRACK
-       and +f1-f2 in PULL_IN at 60 dB-Hz) flagged each with the forced
-       line's code, and each was in TRACK on the carrier 63 to 233 ms after
-       the force. Open until make trials-falselock has run over its full
-       set.
+       powers lie within 0.005 dB of the model. backend_falselock (forces
+       in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on +2f1 at 1.4 rad,
+       +f1+f2 and -2f2 of two tones of 1.8 rad at 60 dB-Hz) flagged each
+       force with the forced line's code in its first test, and each was in
+       TRACK on the carrier 58 to 114 ms after the force. An earlier run of
+       the former four forces (+f1 at 1.0 rad, -f1 at 1.4 rad, +f1+f2 in
+       TRACK and +f1-f2 in PULL_IN at 60 dB-Hz) on this RTL did the same
+       within 63 to 233 ms. Open until make trials-falselock has run over
+       its full set.
    * - DR24
      - Serious
      - Two tones of 1.8 rad. J_0 and J_2 are nearly equal, so hypotheses
@@ -349,7 +352,8 @@ README until it has.
        lock stepped onto the carrier by one test. RTL: sup_sbt_lines flags
        +2f1 (56), -2f2 (59), -f1+f2 (18) and +f1-f2 (17) of two tones of
        1.8 rad at 60 dB-Hz, and sup_fit_patterns every 2f lock of its tone
-       sets without noise.
+       sets without noise. backend_falselock flagged forces on +2f1 at
+       1.4 rad (56) and -2f2 of two tones of 1.8 rad (59) in one test.
    * - DR26
      - Moderate
      - A position outside the channel-stream passband, or one where a

@@ -456,8 +456,8 @@ Fit banks                                    25 x 18 (x_p) and 25 x 24 (E_hp) bi
 
 A test takes at most 25.0 ms and 1.1 ms of fit, and a channel waits for at most three other
 channels' tests, so its tests are at most 4 (25.0 + 1.1) = 105 ms apart. On the back-end bench a
-lock forced in TRACK was flagged 35 to 63 ms after the force and was back in TRACK on the carrier 28
-to 48 ms after the flag (``make run-test T=backend_falselock``), and 150 ms is allowed for the step
+lock forced in TRACK was flagged 30 to 77 ms after the force and was back in TRACK on the carrier 28
+to 37 ms after the flag (``make run-test T=backend_falselock``), and 150 ms is allowed for the step
 and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the
 carrier within 2 (105 + 150) = 510 ms, about half the 1 s of use case 2.
 
