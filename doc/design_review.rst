@@ -326,8 +326,11 @@ README until it has.
        TRACK on the carrier 58 to 114 ms after the force. An earlier run of
        the former four forces (+f1 at 1.0 rad, -f1 at 1.4 rad, +f1+f2 in
        TRACK and +f1-f2 in PULL_IN at 60 dB-Hz) on this RTL did the same
-       within 63 to 233 ms. Open until make trials-falselock has run over
-       its full set.
+       within 63 to 233 ms. make trials-falselock N=4 (one run, seed 1000:
+       -f1 at 0.8 rad and +2f2 of two tones in PULL_IN, +f1 at 1.0 rad and
+       -f1-f2 in TRACK, 45 and 55 dB-Hz) flagged 4 of 4 with the forced
+       line's code, in TRACK on the carrier 48 to 289 ms after the force.
+       Open until the full set of make trials-falselock has run.
    * - DR24
      - Serious
      - Two tones of 1.8 rad. J_0 and J_2 are nearly equal, so hypotheses
