@@ -154,29 +154,60 @@ class ChanCfg:
                 self.tones.append((i, f_bins, g(f"tone{i}_index")))
 
 
-def template_search(p, cfg, searched):
-    """Sliding main-lobe sum of 3.3.15 in place of the line search."""
-    width = min(1024, max(1, (cfg.sym_rate + (1 << 15)) >> 16))
-    padded = np.concatenate([np.zeros(width, dtype=np.int64), p, p])
-    sums = np.convolve(padded, np.ones(width, dtype=np.int64))
+def template_shape(sym_rate):
+    """Moving-sum width R, interpolation step h and scaling shift L of 3.3.15."""
+    lobe = min(1024, max(1, (sym_rate + (1 << 15)) >> 16))
+    span = (lobe + 1) >> 1
+    return span, max(1, span >> 1), 2 * (span - 1).bit_length()
+
+
+def template_sums(p, span):
+    """Triangle sums B_j, j = 0 to 4093 + 2R, from two cascaded moving sums."""
+    count = N - 2 + 2 * span
+    stream = np.asarray(p, dtype=np.int64)[np.arange(count) % N]
+    first = np.convolve(stream, np.ones(span, dtype=np.int64))[:count]
+    return np.convolve(first, np.ones(span, dtype=np.int64))[:count]
+
+
+def template_pass(p, cfg, searched):
+    """Both template passes of 3.3.15 with the interpolated peak."""
+    span, step, shift = template_shape(cfg.sym_rate)
+    sums = template_sums(p, span)
     allowed = set(searched)
+    by_centre = {}
     windows = []
-    for j in range(width - 1, N - 1 + width):
-        c = (j - (width >> 1)) % N
+    for j in range(2 * span - 2, len(sums)):
+        c = (j - span + 1) % N
         o = c if c < 2048 else c - N
+        by_centre[c] = int(sums[j])
         if o in allowed:
-            windows.append((int(sums[j + width]), j, o))
-    if not windows:
-        return "none", None, None, 0, False
-    s_peak = max(w[0] for w in windows)
+            windows.append((int(sums[j]), j, o))
+    out = {"span": span, "step": step, "shift": shift, "kind": "none", "x": None,
+           "delta": 0, "peak": 0, "second": 0, "passed": False}
+    s_peak = max((w[0] for w in windows), default=0)
+    if s_peak == 0:
+        return out
     x = min(w for w in windows if w[0] == s_peak)[2]
+    out.update(x=x, peak=s_peak)
     if GUARD < abs(x) <= USABLE:
-        return "recentre", x, x, 0, False
-    others = [w[0] for w in windows if abs(w[2] - x) >= width]
-    s_second = max(others) if others else 0
-    shift = (width - 1).bit_length()
+        out["kind"] = "recentre"
+        return out
+    s_second = max((w[0] for w in windows if abs(w[2] - x) >= 2 * span), default=0)
+    upper = max(0, s_peak - by_centre[(x + step) % N])
+    lower = max(0, s_peak - by_centre[(x - step) % N])
+    total = upper + lower
+    q = (4096 * abs(lower - upper)) // total if total else 0
+    delta = (q * step) >> 9
+    delta = delta if lower >= upper else -delta
     passed = 256 * (s_peak >> shift) > cfg.ratio_thr * (s_second >> shift)
-    return "look", x, x, 0, passed
+    out.update(kind="look", delta=delta, second=s_second, passed=passed, quotient=q)
+    return out
+
+
+def template_search(p, cfg, searched):
+    """Template search in place of the line search, as process_look returns it."""
+    look = template_pass(p, cfg, searched)
+    return look["kind"], look["x"], look["x"], look["delta"], look["passed"]
 
 
 FRACTION = [int(round(16 * np.sqrt(q / 32) / (1 + np.sqrt(q / 32)))) for q in range(33)]
@@ -718,6 +749,34 @@ CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
          "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
          "claimlines": case_claimlines, "edge": case_edge, "pmpair": case_pmpair,
          "probe": case_probe}
+
+
+def case_template_low(rng):
+    """Template search on swept BPSK at 1 ksym/s and 38 dB-Hz, BPSK at
+    4 ksym/s and 44 dB-Hz, and noise alone, four frames per look."""
+    noise = 1000.0
+    drift = 10e3 / dsp.R_ACQ / (dsp.R_ACQ / N)       # bins per sample at 10 kHz/s
+
+    def amplitude(cn0_db):
+        return noise * np.sqrt(2 * 10 ** (cn0_db / 10) / dsp.R_ACQ)
+
+    settings = {}
+    for c, (rate, looks) in enumerate(((1000.0, 6), (4000.0, 4), (1000.0, 2))):
+        word = int(round(rate / dsp.R_CH * 2.0 ** 32))
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_nominal": 0,
+                         f"c{c}_search_bins": 1792, f"c{c}_k_log2": 2, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 0x140 if rate < 2000 else 0x124,
+                         f"c{c}_var_thr": 0x400 if rate < 2000 else 0x1000,
+                         f"c{c}_looks": looks, f"c{c}_req_start": 100 + c,
+                         f"c{c}_sym_rate": word, f"c{c}_line_min_rate": 16 * word})
+    start = -803.4
+    signals = {0: [((start, drift), amplitude(38.0), 0.4, [], 1000.0)],
+               1: [(612.7, amplitude(44.0), 1.9, [], 4000.0)]}
+    cycles = 12 * (4 * N * 128 + 84_000) + 1_500_000
+    return settings, signals, noise, cycles, [], [(0, start, drift)]
+
+
+CASES["template_low"] = case_template_low
 SPACING = 32
 ACQ_START = 64
 

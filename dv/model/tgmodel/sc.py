@@ -42,6 +42,14 @@ FADE_S = 12.0              # qpsk_hold fade of channel 3
 SYM_LAG_SHIFT = 8          # lag filter of the symbol indicators
 SYM_LOCK_SHIFT = 9         # lock filter of the symbol indicators
 
+# template search: ratio and variance thresholds (Q8.8) at 1, 4, 16 and
+# 32 ksym/s, and the cycles from t_ref to the result besides the two passes
+# (last transform, setup, claim erasure, and 41 cycles of pipeline, choice,
+# interpolation and ratio test, as measured in acq_template at R = 11)
+TEMPLATE_RATIO_THR = [0x140, 0x124, 0x114, 0x110]
+TEMPLATE_VAR_THR = [0x400, 0x1000, 0x8000, 0xFFFF]
+TEMPLATE_RESULT_BASE = 57_399 + 3 + 91 + 41
+
 # =============================================================================
 # Theory
 # =============================================================================
@@ -1129,60 +1137,127 @@ def evaluate_top(directory, checker):
 # =============================================================================
 
 
+def template_frames(rng, cn0_db, sym_rate, frames, freq, rate, start_s):
+    """Integer periodogram of one look of BPSK frames at the acquisition rate,
+    the carrier at freq + rate t from start_s, noise alone when freq is None."""
+    from tgmodel import acq
+    rate_acq = FS / 16 / 8
+    length = acq.N * frames
+    t = start_s + np.arange(length) / rate_acq
+    x = np.zeros(length, dtype=complex)
+    if freq is not None:
+        data = rng.choice([-1.0, 1.0], size=int(t[-1] * sym_rate) - int(t[0] * sym_rate) + 2)
+        index = np.floor(t * sym_rate).astype(int) - int(t[0] * sym_rate)
+        x = data[index] * np.exp(2j * np.pi * (freq * t + 0.5 * rate * t * t + rng.uniform()))
+    x = x + np.sqrt(10 ** (-cn0_db / 10) * rate_acq / 2) * (
+        rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    power = np.zeros(acq.N)
+    for k in range(frames):
+        power += np.abs(np.fft.fft(x[k * acq.N:(k + 1) * acq.N]) / acq.N) ** 2
+    return np.round(power * 2 ** 30 / np.max(power)).astype(np.int64)
+
+
 def template_looks(opts):
-    """Looks of the template search of the reference model on BPSK frames at
-    the acquisition rate with Doppler and rate, and on noise alone: ratio of
-    the peak to the second window, ratio-test passes and the look frequency
-    against the carrier at the look's middle."""
+    """Template search of the reference model on model BPSK frames with Doppler
+    and rate, and on noise alone: peak-to-second ratio, ratio-test passes,
+    look frequency and detected frequency against the carrier, false
+    detections on noise, and the pass time."""
     from tgmodel import acq
     rng = np.random.default_rng(opts.seed)
     rate_acq = FS / 16 / 8
     frames = 1 << opts.k_log2
-    length = acq.N * frames
-    t = np.arange(length) / rate_acq
-    sym_word = int(round(opts.sym_rate / (FS / 16) * 2 ** 32))
-    width = min(1024, max(1, (sym_word + (1 << 15)) >> 16))
-    searched = list(range(-1405, 1406))
-    config = argparse.Namespace(sym_rate=sym_word, ratio_thr=opts.ratio_thr)
-    positions = np.fft.fftfreq(acq.N, 1 / acq.N).astype(int)
+    look_s = acq.N * frames / rate_acq
+    bin_hz = rate_acq / acq.N
+    limit = 1405
+    searched = list(range(-limit, limit + 1))
+    m = 4
+    print(f"template looks: K = {frames}, M = {m}, "
+          f"carrier within +-{limit} bins at 10 kHz/s, looks {opts.interval:g} look lengths "
+          f"apart, {opts.looks} looks per point, seed {opts.seed}")
+    for sym_rate, ratio_thr, var_thr in zip(opts.sym_rate, opts.ratio_thr, opts.var_thr):
+        word = int(round(sym_rate / (FS / 16) * 2 ** 32))
+        config = argparse.Namespace(sym_rate=word, ratio_thr=ratio_thr)
+        span, step, shift = acq.template_shape(word)
+        pass_cycles = 3 * (acq.N - 2 + 2 * span)
+        print(f"{sym_rate:g} sym/s: R {span} bins, h {step}, L {shift}, ratio_thr "
+              f"{ratio_thr / 256:g}, var_thr {var_thr / 256:g} bins^2, two passes {2 * pass_cycles} cycles "
+              f"({2 * pass_cycles / FS * 1e3:.3f} ms), the result {TEMPLATE_RESULT_BASE + 2 * pass_cycles} "
+              f"cycles after t_ref, against a frame of {acq.N / rate_acq * 1e3:.3f} ms")
 
-    def look(cn0_db, with_signal):
-        offset = rng.uniform(-200e3, 200e3) if with_signal else 0.0
-        rate = 10e3 * rng.choice([-1.0, 1.0])
-        data = rng.choice([-1.0, 1.0], size=int(length / rate_acq * opts.sym_rate) + 2)
-        index = np.floor(t * opts.sym_rate + rng.uniform()).astype(int)
-        x = data[index] * np.exp(2j * np.pi * (offset * t + 0.5 * rate * t * t))
-        x = x * with_signal + np.sqrt(10 ** (-cn0_db / 10) * rate_acq / 2) * (
-            rng.standard_normal(length) + 1j * rng.standard_normal(length))
-        power = np.zeros(acq.N)
-        for k in range(frames):
-            power += np.abs(np.fft.fft(x[k * acq.N:(k + 1) * acq.N]) / acq.N) ** 2
-        words = np.round(power * 2 ** 30 / np.max(power)).astype(np.int64)
-        kind, found, _, _, passed = acq.template_search(words, config, searched)
-        sums = np.array([power[np.arange(j - width // 2, j - width // 2 + width) % acq.N].sum()
-                         for j in range(acq.N)])
-        inside = np.abs(positions) <= 1405
-        peak = int(np.argmax(np.where(inside, sums, -1.0)))
-        apart = inside & (np.abs(positions - positions[peak]) >= width)
-        middle = offset + rate * length / rate_acq / 2
-        error = None if found is None else found * rate_acq / acq.N - middle
-        return sums[peak] / np.max(sums[apart]), passed and kind == "look", error
+        # looks in runs of M with the carrier swept through them
+        for cn0_db in opts.cn0:
+            ratios, passes, errors, residuals = [], 0, [], []
+            runs = (opts.looks + m - 1) // m
+            for _ in range(runs):
+                freq = rng.uniform(-200e3, 200e3)
+                rate = 10e3 * rng.choice([-1.0, 1.0])
+                window = acq.Window()
+                decision = None
+                for k in range(m):
+                    start_s = k * opts.interval * look_s
+                    words = template_frames(rng, cn0_db, sym_rate, frames, freq, rate, start_s)
+                    look = acq.template_pass(words, config, searched)
+                    if look["kind"] != "look":
+                        continue
+                    ratios.append(look["peak"] / max(1, look["second"]))
+                    passes += look["passed"]
+                    middle = freq + rate * (start_s + look_s / 2)
+                    errors.append((look["x"] + look["delta"] / 16) * bin_hz - middle)
+                    window.add(acq.wrap40((16 * look["x"] + look["delta"]) << 18),
+                               int(round(start_s * FS)), look["passed"], m)
+                    end = int(round((start_s + look_s) * FS))
+                    decision = window.decide(m, var_thr, end, 0)
+                if decision is not None:
+                    t_ref = ((m - 1) * opts.interval + 1) * look_s
+                    found = decision[0] / acq.BIN_FREQ * bin_hz
+                    residuals.append(found - (freq + rate * t_ref))
+            ratios, errors = np.array(ratios), np.array(errors)
+            gross = np.abs(errors) >= sym_rate
+            fine = errors[~gross]
+            text = (f"  {cn0_db:g} dB-Hz: ratio 5/50/95 % {np.percentile(ratios, 5):.3f} "
+                    f"{np.median(ratios):.3f} {np.percentile(ratios, 95):.3f}, ratio test "
+                    f"passed {passes} of {len(ratios)}, look frequency "
+                    f"{np.sqrt(np.mean(fine ** 2)) if len(fine) else float('nan'):.0f} Hz rms "
+                    f"within Rs, beyond Rs/4 {int(np.sum(np.abs(errors) > sym_rate / 4))}, "
+                    f"beyond Rs {int(np.sum(gross))}")
+            residuals = np.array(residuals)
+            if len(residuals):
+                text += (f"; detected in {len(residuals)} of {runs} runs, "
+                         f"{np.sqrt(np.mean(residuals ** 2)):.0f} Hz rms, largest "
+                         f"{np.max(np.abs(residuals)):.0f} Hz")
+            else:
+                text += f"; detected in 0 of {runs} runs"
+            print(text)
 
-    print(f"template looks: {opts.sym_rate:g} sym/s, window {width} bins, K = {frames}, "
-          f"ratio_thr {opts.ratio_thr / 256:g}, {opts.looks} looks per C/N0, seed {opts.seed}")
-    for cn0_db in opts.cn0:
-        found = [look(cn0_db, 1.0) for _ in range(opts.looks)]
-        ratios = np.array([r for r, _, _ in found])
-        errors = np.array([e for _, _, e in found if e is not None and abs(e) < opts.sym_rate])
-        print(f"  {cn0_db:g} dB-Hz: ratio 5/50/95 % {np.percentile(ratios, 5):.3f} "
-              f"{np.median(ratios):.3f} {np.percentile(ratios, 95):.3f}, ratio test passed "
-              f"{sum(1 for _, ok, _ in found if ok)} of {opts.looks}, look frequency against "
-              f"the carrier {np.mean(errors):+.0f} Hz mean and "
-              f"{np.sqrt(np.mean(errors ** 2)):.0f} Hz rms, beyond Rs/4 in "
-              f"{int(np.sum(np.abs(errors) > opts.sym_rate / 4))} of {len(errors)}")
-    noise = np.array([look(opts.cn0[0], 0.0)[0] for _ in range(opts.looks)])
-    print(f"  noise alone: ratio 50/95 % {np.median(noise):.3f} {np.percentile(noise, 95):.3f}, "
-          f"largest {np.max(noise):.3f}")
+        # noise alone: ratio statistics and the chance of a false detection
+        noise, positions, passes = [], [], 0
+        for _ in range(opts.noise_looks):
+            words = template_frames(rng, opts.cn0[0], sym_rate, frames, None, 0.0, 0.0)
+            look = acq.template_pass(words, config, searched)
+            if look["kind"] != "look":
+                continue
+            noise.append(look["peak"] / max(1, look["second"]))
+            positions.append(16 * look["x"] + look["delta"])
+            passes += look["passed"]
+        noise = np.array(noise)
+        p_ratio = passes / len(noise)
+        trials = 200000
+        picks = rng.choice(np.array(positions), size=(trials, m))
+        hits = 0
+        for row in picks:
+            window = acq.Window()
+            for k, position in enumerate(row):
+                window.add(acq.wrap40(int(position) << 18),
+                           int(round(k * opts.interval * look_s * FS)), True, m)
+            hits += window.decide(m, var_thr, int(round(
+                ((m - 1) * opts.interval + 1) * look_s * FS)), 0) is not None
+        p_var = (hits + 1) / (trials + 1) if hits == 0 else hits / trials
+        bound = "below " if hits == 0 else ""
+        print(f"  noise alone: ratio 50/99/99.9 % {np.median(noise):.3f} "
+              f"{np.percentile(noise, 99):.3f} {np.percentile(noise, 99.9):.3f}, largest "
+              f"{np.max(noise):.3f} in {len(noise)} looks, ratio test passed {passes}, variance "
+              f"test on {m} noise positions passed {hits} of {trials}; false detection per look "
+              f"{bound}{max(p_ratio, 1.0 / len(noise)) ** m * p_var:.1e}")
     return 0
 
 
@@ -1350,10 +1425,14 @@ def main(argv=None):
     looks = sub.add_parser("template-looks",
                            help="template-search looks of the reference model on model frames")
     looks.add_argument("--cn0", type=float, nargs="+", default=[35.0, 38.0, 41.0])
-    looks.add_argument("--sym-rate", type=float, default=1e3)
+    looks.add_argument("--sym-rate", type=float, nargs="+", default=[1e3, 4e3, 16e3, 32e3])
+    looks.add_argument("--ratio-thr", type=int, nargs="+",
+                       default=TEMPLATE_RATIO_THR)
     looks.add_argument("--k-log2", type=int, default=2)
-    looks.add_argument("--ratio-thr", type=int, default=0x300)
-    looks.add_argument("--looks", type=int, default=60)
+    looks.add_argument("--var-thr", type=int, nargs="+", default=TEMPLATE_VAR_THR)
+    looks.add_argument("--interval", type=float, default=4.0)
+    looks.add_argument("--looks", type=int, default=200)
+    looks.add_argument("--noise-looks", type=int, default=2000)
     looks.add_argument("--seed", type=int, default=1)
     noise = sub.add_parser("freq-lock-noise",
                            help="noise of the frequency error E on model symbols")
