@@ -320,19 +320,20 @@ module tg_acq_search
   // Template search
   // ===========================================================================
 
-  logic                template_q;
-  logic                tissue;
-  logic [FftLog2N-1:0] taddr;
-  logic                tfresh;
-  logic                tempty;
-  logic                tjudge;
-  logic [FftLog2N-1:0] tbin;
-  logic                tallowed;
-  logic                teval;
-  logic                tfound;
-  logic [FftLog2N-1:0] tbest_bin;
-  logic [    PgmW-1:0] tbest;
-  logic [    PgmW-1:0] tsecond;
+  logic                       template_q;
+  logic                       tissue;
+  logic        [FftLog2N-1:0] taddr;
+  logic                       tfresh;
+  logic                       tempty;
+  logic                       tjudge;
+  logic        [FftLog2N-1:0] tbin;
+  logic                       tallowed;
+  logic                       teval;
+  logic                       tfound;
+  logic        [FftLog2N-1:0] tbest_bin;
+  logic        [    PgmW-1:0] tbest;
+  logic        [    PgmW-1:0] tsecond;
+  logic signed [        12:0] tfraction;
 
   tg_acq_template #(
       .PosW     (PosW),
@@ -369,7 +370,8 @@ module tg_acq_search
       .found_o       (tfound),
       .best_bin_o    (tbest_bin),
       .best_o        (tbest),
-      .second_o      (tsecond)
+      .second_o      (tsecond),
+      .fraction_o    (tfraction)
   );
 
   // ===========================================================================
@@ -673,7 +675,8 @@ module tg_acq_search
 
   always_ff @(posedge clk_i) begin
     if (state_q == SrchDone) begin
-      carrier_fine_q <= ((PosW + 4)'(carrier_q) <<< 4) + (frac_valid_q ? (PosW + 4)'(fraction) : '0);
+      carrier_fine_q <= ((PosW + 4)'(carrier_q) <<< 4) + (frac_valid_q ? (PosW + 4)'(fraction) : '0)
+          + (template_q ? (PosW + 4)'(tfraction) : '0);
     end
   end
 
