@@ -59,8 +59,11 @@ function automatic void sc_channel(int c, tb_random rng, mod_e modulation, real 
   cfg[c].acq.line_min_rate = per_ch_word(ScCrossover);
   cfg[c].loop.bw           = sym_rate >= ScCrossover ? Bw100 : Bw30;
 
-  // the template peak stands about 1.6 times the second peak at 35 dB-Hz
-  if (sym_rate < ScCrossover) cfg[c].acq.ratio_thr = 16'h0180;
+  // template thresholds of the specification at 1 ksym/s
+  if (sym_rate < ScCrossover) begin
+    cfg[c].acq.ratio_thr = 16'h0140;
+    cfg[c].acq.var_thr   = 16'h0400;
+  end
 
   // symbol clock coherent with a 2.2 GHz carrier
   signal[c].sym_aid    = 1.0 / 2.2e9;
