@@ -71,11 +71,13 @@ trials-sc-template: $(BUILD)/trial/backend/stamp
 	    --plusargs "$(SC_ARGS)" --target trials-sc-template || status=1; \
 	done; exit $$status
 
-# template-search looks of the reference model on model BPSK frames at 1 ksym/s,
-# K = 4 and the bench's ratio threshold, against the carrier and on noise alone
+# template-search looks of the reference model on model BPSK frames at 1, 4, 16
+# and 32 ksym/s, K = 4 and the specified thresholds, against the carrier and on
+# noise alone, about three minutes
 .PHONY: sc-template-looks
 sc-template-looks:
-	$(PYTHON) -m tgmodel.sc template-looks --looks 60 --cn0 35 38 41 $(SC_LOOKS_ARGS)
+	$(PYTHON) -m tgmodel.sc template-looks --looks 200 --noise-looks 2000 --cn0 35 38 41 \
+	  $(SC_LOOKS_ARGS)
 
 # noise of the symbol frequency error E, the cos metric and the lock metric
 # against the freq_lock hold terms, on model symbols at Es/N0 5, 5.9 and 15.9 dB
