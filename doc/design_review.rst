@@ -368,6 +368,25 @@ README until it has.
      - make sb-model (model only), with the pull-in time of
        backend_falselock. Clearing within 1 s on the RTL with the extended
        test has not run, because the RTL part is not built.
+   * - DR28
+     - Serious
+     - BPSK at 32 ksym/s, where the template beats the x² line below about
+       50 dB-Hz. The sinc² lobe spans 360 bins, so a weighted sum per bin
+       needs 360 multiply-adds per cycle, and a sequential pass over the
+       single-port periodogram takes 15.8 ms against about 6 ms before the
+       next look needs it.
+     - Triangle of base 2Rs from two cascaded moving sums, each Rs wide, with
+       one addition and one subtraction per bin and sum and no multiplier.
+       The lagging sum is formed again from a third read per bin, so a pass
+       takes 3 cycles per bin and no history memory.
+     - make sc-template-looks (model): the two passes take 24,636, 24,840,
+       25,644 and 26,724 cycles (0.26 to 0.29 ms) at 1, 4, 16 and
+       32 ksym/s, and at most 30,708 at the widest template.
+       acq_template_low (make test) measures 82,170 and 82,374 cycles from
+       t_ref to the result at 1 and 4 ksym/s against the 100,000 of the
+       specification, and acq_template 82,230 at 2 ksym/s. The residual per
+       look at each rate is given in the specification (3.3.15). The
+       template at 16 and 32 ksym/s has not been run on the RTL.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered

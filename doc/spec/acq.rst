@@ -412,8 +412,8 @@ The look passes the ratio test when 256·P_peak > ratio_thr·P_second
 
 Each look that is not a recentre adds an entry to the channel's M-window
 (M = 8 if ``cfg.acq.m8``, else 4). The entry holds the look frequency
-F = centre + (((16·x_c + δ) << 18) >>> log2 p) (NCO word, 40-bit, δ of
-3.3.15 in the template search), the start time
+F = centre + (((16·x_c + δ) << 18) >>> log2 p) (NCO word, 40-bit, with the
+δ of 3.3.15 in the template search), the start time
 T = (look start >> 14) mod 2^24 and the ratio-test flag. A look with no
 candidate enters with the flag clear and F of the centre. The window is
 cleared on a detection, a recentre, an abandoned look and while the
@@ -457,8 +457,8 @@ look reports AcqNone.
 ``result_o`` pulses once at the end of every look that is not abandoned, for
 the channel just served, at most 100,000 cycles after t_ref (about 67,800
 with no tone, 83,100 with five tones and 82,100 to 88,600 in the template
-search). ``grant_o`` stays high in the cycle
-of the pulse and falls in the next. Its fields are given below.
+search). ``grant_o`` stays high in the cycle of the pulse and falls in the
+next. Its fields are given below.
 
 .. list-table::
    :header-rows: 1
@@ -851,8 +851,8 @@ the supervisor expects the template search to leave at most Rs/4.
      - 2324 Hz, 5890 Hz
 
 On the model the template search therefore reaches 35 dB-Hz at 1 ksym/s,
-about 38 dB-Hz at 4 and 16 ksym/s and about 41 dB-Hz at 32 ksym/s, where
-32 ksym/s at 38 dB-Hz detected in 5 of 50 runs. Every detection lies within
+38 dB-Hz at 4 ksym/s and 41 dB-Hz at 16 and 32 ksym/s. At 38 dB-Hz it
+detected in 28 of 50 runs at 16 ksym/s and in 5 of 50 at 32 ksym/s. Every detection lies within
 the wide FLL's correct-sign range of Rs. At 4 ksym/s and above every
 detection lies within Rs/4, except at 4 ksym/s and 35 dB-Hz (largest
 1321 Hz against 1000 Hz), and at 1 ksym/s and 35 dB-Hz the largest is 251 Hz
