@@ -710,7 +710,7 @@ erasure and 41 cycles of pipeline, choice, interpolation and ratio test
 the 100,000 cycles of 3.3.12 and well inside the 5.617 ms frame after which
 the next look's first transform overwrites the periodogram.
 
-The ratio thresholds lie near the 99.9 % point of the peak-to-second ratio on
+The ratio thresholds lie near the 99.8 % point of the peak-to-second ratio on
 noise alone at 1 and 4 ksym/s and near the 99 % point at 16 and 32 ksym/s. A
 false detection needs M noise looks in a row that pass the ratio test and
 four noise positions that pass the variance test. Its probability per look
