@@ -269,15 +269,23 @@ README until it has.
      - QPSK at 1 ksym/s, 35 dB-Hz and 10 kHz/s. A flat template leaves the
        peak about 530 Hz rms off, where the Gardner gain is negative and an
        FLL on y⁴ covers only ±125 Hz, so pull-in never closes.
-     - Template weighted by the sinc² main lobe with an interpolated peak.
-       The wide FLL runs on successive half-symbol integrals (about ±Rs/2,
-       independent of data and timing phase) while timing is acquired, and
-       y^P is kept for the narrow FLL.
-     - The sinc²-weighted template is not built; the specification and the
-       model use a flat template. make trials-sc-template: BPSK at 1 ksym/s
-       and 35 dB-Hz stayed in SEARCH for 466 ms on 4 of 4 channels, and make
-       sc-template-looks gives a median peak ratio of 1.59 and 333 Hz rms
-       per look. The 256 ksym/s line search passes (DR13). Open.
+     - Template weighted by a triangle of base 2Rs, which comes within
+       about 0.15 dB of the sinc² main lobe, with the peak interpolated
+       between bins (DR28). The wide FLL runs on successive half-symbol
+       integrals (about ±Rs/2, independent of data and timing phase) while
+       timing is acquired, and y^P is kept for the narrow FLL.
+     - make sc-template-looks (model, BPSK frames, K = 4, M = 4): at
+       1 ksym/s the look residual is 93, 63 and 53 Hz rms at 35, 38 and
+       41 dB-Hz (the flat template gave 333, 244 and 194 Hz), the median
+       peak ratio at 35 dB-Hz is 1.77, and 46 of 50 runs detect with 99 Hz
+       rms. acq_template_low (make test) matches the RTL's peak, sub-bin
+       offset and ratio decisions to the model at 1 and 4 ksym/s. make
+       trials-sc-template, BPSK at 1 ksym/s and 35 dB-Hz (seed 1): all
+       four channels detected between 0.35 and 0.47 s with loop residuals of
+       36 to 123 Hz at the PULL_IN entry, but none left FLL_WIDE, whose
+       error swung by about ±400 Hz (one channel ran away to 9 kHz), and
+       all four returned to SEARCH on the pull-in time-out. The run had not
+       ended when this was written. QPSK and UQPSK have not been run. Open.
    * - DR21
      - Serious
      - The lock indicator (I² - Q²)/(I² + Q²) of y^P reads cos 2Pφ. For QPSK
