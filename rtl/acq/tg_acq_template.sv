@@ -101,6 +101,7 @@ module tg_acq_template
     end else if (start_i) begin
       span_q  <= span;
       half_q  <= (span > SpanW'(1)) ? (span >> 1) : SpanW'(1);
+      // 2 bitlen(W - 1) - 2 equals L for W = 2R - 1 and W = 2R
       shift_q <= (width_log_i > 4'd1) ? {width_log_i - 4'd1, 1'b0} : 5'd0;
     end
   end
