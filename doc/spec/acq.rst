@@ -858,8 +858,57 @@ detection lies within Rs/4, except at 4 ksym/s and 35 dB-Hz (largest
 1321 Hz against 1000 Hz), and at 1 ksym/s and 35 dB-Hz the largest is 251 Hz
 against 250 Hz. The flat template that the triangle
 replaces left 333, 244 and 194 Hz rms per look at 1 ksym/s and 35, 38 and
-41 dB-Hz. The model frames are BPSK. QPSK has the same spectrum, and UQPSK
-with Q 10 dB below I keeps the I lobe, but neither has been run on the model.
+41 dB-Hz. The figures above are for BPSK frames. At 1 ksym/s the same runs with QPSK
+frames and with UQPSK frames (Q 10 dB below I at half the I rate) give the
+figures below (``make sc-template-looks SC_LOOKS_ARGS="--modulation qpsk
+--sym-rate 1000 --ratio-thr 320 --var-thr 1024 --noise-looks 200"``, and
+likewise with uqpsk).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - C/N0
+     - ratio, 5 / 50 / 95 %
+     - look residual rms, beyond Rs/4
+     - runs detected
+     - detection residual rms, largest
+   * - QPSK
+     - 35 dB-Hz
+     - 1.341 / 1.746 / 2.258
+     - 105 Hz, 3 looks
+     - 46 of 50
+     - 105 Hz, 259 Hz
+   * - QPSK
+     - 38 dB-Hz
+     - 2.375 / 2.946 / 3.550
+     - 73 Hz, 0
+     - 50 of 50
+     - 63 Hz, 129 Hz
+   * - QPSK
+     - 41 dB-Hz
+     - 4.329 / 5.188 / 6.344
+     - 61 Hz, 0
+     - 50 of 50
+     - 54 Hz, 121 Hz
+   * - UQPSK
+     - 35 dB-Hz
+     - 1.417 / 1.837 / 2.337
+     - 95 Hz, 2 looks
+     - 46 of 50
+     - 93 Hz, 291 Hz
+   * - UQPSK
+     - 38 dB-Hz
+     - 2.383 / 2.939 / 3.699
+     - 72 Hz, 0
+     - 50 of 50
+     - 66 Hz, 224 Hz
+   * - UQPSK
+     - 41 dB-Hz
+     - 4.185 / 5.233 / 6.301
+     - 49 Hz, 0
+     - 50 of 50
+     - 46 Hz, 91 Hz
 
 The line search reaches about 35 dB-Hz only at symbol rates where the squared
 line keeps enough power per bin, and the template search covers the lower

@@ -73,7 +73,7 @@ trials-sc-template: $(BUILD)/trial/backend/stamp
 
 # template-search looks of the reference model on model BPSK frames at 1, 4, 16
 # and 32 ksym/s, K = 4 and the specified thresholds, against the carrier and on
-# noise alone, about three minutes
+# noise alone, about three minutes (SC_LOOKS_ARGS="--modulation qpsk" for QPSK)
 .PHONY: sc-template-looks
 sc-template-looks:
 	$(PYTHON) -m tgmodel.sc template-looks --looks 200 --noise-looks 2000 --cn0 35 38 41 \

@@ -1137,18 +1137,29 @@ def evaluate_top(directory, checker):
 # =============================================================================
 
 
-def template_frames(rng, cn0_db, sym_rate, frames, freq, rate, start_s):
-    """Integer periodogram of one look of BPSK frames at the acquisition rate,
-    the carrier at freq + rate t from start_s, noise alone when freq is None."""
+def template_symbols(rng, modulation, t, sym_rate):
+    """Unit-power BPSK, QPSK or UQPSK (Q 10 dB below I at half the rate)."""
+    def stream(rate):
+        index = np.floor(t * rate).astype(int) - int(t[0] * rate)
+        return rng.choice([-1.0, 1.0], size=int(t[-1] * rate) - int(t[0] * rate) + 2)[index]
+    if modulation == "bpsk":
+        return stream(sym_rate)
+    if modulation == "qpsk":
+        return (stream(sym_rate) + 1j * stream(sym_rate)) / np.sqrt(2)
+    return (np.sqrt(10) * stream(sym_rate) + 1j * stream(sym_rate / 2)) / np.sqrt(11)
+
+
+def template_frames(rng, cn0_db, sym_rate, frames, freq, rate, start_s, modulation="bpsk"):
+    """Integer periodogram of one look of frames at the acquisition rate, the
+    carrier at freq + rate t from start_s, noise alone when freq is None."""
     from tgmodel import acq
     rate_acq = FS / 16 / 8
     length = acq.N * frames
     t = start_s + np.arange(length) / rate_acq
     x = np.zeros(length, dtype=complex)
     if freq is not None:
-        data = rng.choice([-1.0, 1.0], size=int(t[-1] * sym_rate) - int(t[0] * sym_rate) + 2)
-        index = np.floor(t * sym_rate).astype(int) - int(t[0] * sym_rate)
-        x = data[index] * np.exp(2j * np.pi * (freq * t + 0.5 * rate * t * t + rng.uniform()))
+        data = template_symbols(rng, modulation, t, sym_rate)
+        x = data * np.exp(2j * np.pi * (freq * t + 0.5 * rate * t * t + rng.uniform()))
     x = x + np.sqrt(10 ** (-cn0_db / 10) * rate_acq / 2) * (
         rng.standard_normal(length) + 1j * rng.standard_normal(length))
     power = np.zeros(acq.N)
@@ -1171,7 +1182,7 @@ def template_looks(opts):
     limit = 1405
     searched = list(range(-limit, limit + 1))
     m = 4
-    print(f"template looks: K = {frames}, M = {m}, "
+    print(f"template looks: {opts.modulation.upper()}, K = {frames}, M = {m}, "
           f"carrier within +-{limit} bins at 10 kHz/s, looks {opts.interval:g} look lengths "
           f"apart, {opts.looks} looks per point, seed {opts.seed}")
     for sym_rate, ratio_thr, var_thr in zip(opts.sym_rate, opts.ratio_thr, opts.var_thr):
@@ -1195,7 +1206,8 @@ def template_looks(opts):
                 decision = None
                 for k in range(m):
                     start_s = k * opts.interval * look_s
-                    words = template_frames(rng, cn0_db, sym_rate, frames, freq, rate, start_s)
+                    words = template_frames(rng, cn0_db, sym_rate, frames, freq, rate, start_s,
+                                            opts.modulation)
                     look = acq.template_pass(words, config, searched)
                     if look["kind"] != "look":
                         continue
@@ -1428,6 +1440,7 @@ def main(argv=None):
     looks.add_argument("--sym-rate", type=float, nargs="+", default=[1e3, 4e3, 16e3, 32e3])
     looks.add_argument("--ratio-thr", type=int, nargs="+",
                        default=TEMPLATE_RATIO_THR)
+    looks.add_argument("--modulation", default="bpsk", choices=["bpsk", "qpsk", "uqpsk"])
     looks.add_argument("--k-log2", type=int, default=2)
     looks.add_argument("--var-thr", type=int, nargs="+", default=TEMPLATE_VAR_THR)
     looks.add_argument("--interval", type=float, default=4.0)
