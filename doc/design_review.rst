@@ -285,7 +285,9 @@ README until it has.
        36 to 123 Hz at the PULL_IN entry, but none left FLL_WIDE, whose
        error swung by about ±400 Hz (one channel ran away to 9 kHz), and
        all four returned to SEARCH on the pull-in time-out. The run had not
-       ended when this was written. QPSK and UQPSK have not been run. Open.
+       ended when this was written. On the model QPSK and UQPSK frames
+       leave 105 and 95 Hz rms per look at 1 ksym/s and 35 dB-Hz, and their
+       trials have not been run. Open.
    * - DR21
      - Serious
      - The lock indicator (I² - Q²)/(I² + Q²) of y^P reads cos 2Pφ. For QPSK
