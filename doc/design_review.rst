@@ -280,14 +280,15 @@ README until it has.
        peak ratio at 35 dB-Hz is 1.77, and 46 of 50 runs detect with 99 Hz
        rms. acq_template_low (make test) matches the RTL's peak, sub-bin
        offset and ratio decisions to the model at 1 and 4 ksym/s. make
-       trials-sc-template, BPSK at 1 ksym/s and 35 dB-Hz (seed 1): all
-       four channels detected between 0.35 and 0.47 s with loop residuals of
-       36 to 123 Hz at the PULL_IN entry, but none left FLL_WIDE, whose
-       error swung by about ±400 Hz (one channel ran away to 9 kHz), and
-       all four returned to SEARCH on the pull-in time-out. The run had not
-       ended when this was written. On the model QPSK and UQPSK frames
-       leave 105 and 95 Hz rms per look at 1 ksym/s and 35 dB-Hz, and their
-       trials have not been run. Open.
+       trials-sc-template, BPSK at 1 ksym/s and 35 dB-Hz (seed 1) fails:
+       the search detected three times on each channel, first between 0.35
+       and 0.47 s, with loop residuals of 77 Hz rms (largest 160 Hz) at the
+       PULL_IN entry. No channel reached TRACK. FLL_WIDE swung by about
+       ±400 Hz (one channel ran away to 9 kHz), every PULL_IN ended on the
+       time-out, and the bench's cycle watchdog ended the run at 2.14 s of
+       the 3 s case. On the model QPSK and UQPSK frames leave 105 and 95 Hz
+       rms per look at 1 ksym/s and 35 dB-Hz, and their trials have not been
+       run. Open.
    * - DR21
      - Serious
      - The lock indicator (I² - Q²)/(I² + Q²) of y^P reads cos 2Pφ. For QPSK
