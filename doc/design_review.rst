@@ -287,15 +287,26 @@ README until it has.
      - QPSK at 1 ksym/s, 35 dB-Hz and 10 kHz/s. A flat template leaves the
        peak about 530 Hz rms off, where the Gardner gain is negative and an
        FLL on y⁴ covers only ±125 Hz, so pull-in never closes.
-     - Template weighted by the sinc² main lobe with an interpolated peak.
-       The wide FLL runs on successive half-symbol integrals (about ±Rs/2,
-       independent of data and timing phase) while timing is acquired, and
-       y^P is kept for the narrow FLL.
-     - The sinc²-weighted template is not built; the specification and the
-       model use a flat template. make trials-sc-template: BPSK at 1 ksym/s
-       and 35 dB-Hz stayed in SEARCH for 466 ms on 4 of 4 channels, and make
-       sc-template-looks gives a median peak ratio of 1.59 and 333 Hz rms
-       per look. The 256 ksym/s line search passes (DR13). Open.
+     - Template weighted by a triangle of base 2Rs, which comes within
+       about 0.15 dB of the sinc² main lobe, with the peak interpolated
+       between bins (DR28). The wide FLL runs on successive half-symbol
+       integrals (about ±Rs/2, independent of data and timing phase) while
+       timing is acquired, and y^P is kept for the narrow FLL.
+     - make sc-template-looks (model, BPSK frames, K = 4, M = 4): at
+       1 ksym/s the look residual is 93, 63 and 53 Hz rms at 35, 38 and
+       41 dB-Hz (the flat template gave 333, 244 and 194 Hz), the median
+       peak ratio at 35 dB-Hz is 1.77, and 46 of 50 runs detect with 99 Hz
+       rms. acq_template_low (make test) matches the RTL's peak, sub-bin
+       offset and ratio decisions to the model at 1 and 4 ksym/s. make
+       trials-sc-template, BPSK at 1 ksym/s and 35 dB-Hz (seed 1) fails:
+       the search detected three times on each channel, first between 0.35
+       and 0.47 s, with loop residuals of 77 Hz rms (largest 160 Hz) at the
+       PULL_IN entry. No channel reached TRACK. FLL_WIDE swung by about
+       ±400 Hz (one channel ran away to 9 kHz), every PULL_IN ended on the
+       time-out, and the bench's cycle watchdog ended the run at 2.14 s of
+       the 3 s case. On the model QPSK and UQPSK frames leave 105 and 95 Hz
+       rms per look at 1 ksym/s and 35 dB-Hz, and their trials have not been
+       run. Open.
    * - DR21
      - Serious
      - The lock indicator (I² - Q²)/(I² + Q²) of y^P reads cos 2Pφ. For QPSK
@@ -413,6 +424,25 @@ README until it has.
      - make sb-model (model only), with the pull-in time of
        backend_falselock. Clearing within 1 s on the RTL with the extended
        test has not run, because the RTL part is not built.
+   * - DR28
+     - Serious
+     - BPSK at 32 ksym/s, where the template beats the x² line below about
+       50 dB-Hz. The sinc² lobe spans 360 bins, so a weighted sum per bin
+       needs 360 multiply-adds per cycle, and a sequential pass over the
+       single-port periodogram takes 15.8 ms against about 6 ms before the
+       next look needs it.
+     - Triangle of base 2Rs from two cascaded moving sums, each Rs wide, with
+       one addition and one subtraction per bin and sum and no multiplier.
+       The lagging sum is formed again from a third read per bin, so a pass
+       takes 3 cycles per bin and no history memory.
+     - make sc-template-looks (model): the two passes take 24,636, 24,840,
+       25,644 and 26,724 cycles (0.26 to 0.29 ms) at 1, 4, 16 and
+       32 ksym/s, and at most 30,708 at the widest template.
+       acq_template_low (make test) measures 82,170 and 82,374 cycles from
+       t_ref to the result at 1 and 4 ksym/s against the 100,000 of the
+       specification, and acq_template 82,230 at 2 ksym/s. The residual per
+       look at each rate is given in the specification (3.3.15). The
+       template at 16 and 32 ksym/s has not been run on the RTL.
    * - DR29
      - Moderate
      - At the top-level rate that gives one use case 1 trial in 15 minutes
