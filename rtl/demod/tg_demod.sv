@@ -5,6 +5,7 @@
 module tg_demod
   import tg_pkg::*;
   import tg_demod_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -117,13 +118,25 @@ module tg_demod
   logic signed [ProdW-1:0] re_sin;
   rot_tag_t    [ MulLat:1] tag_q;
 
+  // Each product takes its sample component from its own register, loaded in
+  // step with the last tag stage, so synthesis keeps the operand registers of
+  // the four multipliers apart.
+  logic signed [1:0][CsW-1:0] rot_re_q;
+  logic signed [1:0][CsW-1:0] rot_im_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    rot_re_q <= {2{data_q[DataLat-1].re}};
+    rot_im_q <= {2{data_q[DataLat-1].im}};
+  end
+
   tg_mul #(
       .AW    (CsW),
       .BW    (SinCosW),
       .Stages(MulLat)
   ) u_mul_re_cos (
       .clk_i(clk_i),
-      .a_i  (data_q[DataLat].re),
+      .a_i  (rot_re_q[0]),
       .b_i  (cos_val),
       .p_o  (re_cos)
   );
@@ -134,7 +147,7 @@ module tg_demod
       .Stages(MulLat)
   ) u_mul_im_sin (
       .clk_i(clk_i),
-      .a_i  (data_q[DataLat].im),
+      .a_i  (rot_im_q[0]),
       .b_i  (sin_val),
       .p_o  (im_sin)
   );
@@ -145,7 +158,7 @@ module tg_demod
       .Stages(MulLat)
   ) u_mul_im_cos (
       .clk_i(clk_i),
-      .a_i  (data_q[DataLat].im),
+      .a_i  (rot_im_q[1]),
       .b_i  (cos_val),
       .p_o  (im_cos)
   );
@@ -156,7 +169,7 @@ module tg_demod
       .Stages(MulLat)
   ) u_mul_re_sin (
       .clk_i(clk_i),
-      .a_i  (data_q[DataLat].re),
+      .a_i  (rot_re_q[1]),
       .b_i  (sin_val),
       .p_o  (re_sin)
   );
@@ -173,22 +186,22 @@ module tg_demod
   // Round and saturate
   // ===========================================================================
 
-  function automatic logic signed [PmW-1:0] round_sat(logic signed [RotW-1:0] value);
-    logic signed [RotW-1:0] scaled;
-    scaled = (value + RotW'(1 << (RotShift - 1))) >>> RotShift;
-    if (scaled > RotW'(2 ** (PmW - 1) - 1)) begin
-      return {1'b0, {(PmW - 1) {1'b1}}};
-    end else if (scaled < -RotW'(2 ** (PmW - 1))) begin
-      return {1'b1, {(PmW - 1) {1'b0}}};
-    end
-    return scaled[PmW-1:0];
-  endfunction
+  localparam logic signed [RotW-1:0] RotRound = RotW'(1 << (RotShift - 1));
 
-  logic                    out_valid_q;
-  logic        [ChanW-1:0] out_chan_q;
-  logic                    out_epoch_q;
-  logic signed [  PmW-1:0] out_re_q;
-  logic signed [  PmW-1:0] out_im_q;
+  logic signed [RotW-1:0] rot_re;
+  logic signed [RotW-1:0] rot_im;
+
+  assign rot_re = (RotW'(re_cos) + RotW'(im_sin) + RotRound) >>> RotShift;
+  assign rot_im = (RotW'(im_cos) - RotW'(re_sin) + RotRound) >>> RotShift;
+
+  logic                                         out_valid_q;
+  logic        [        ChanW-1:0]              out_chan_q;
+  logic        [      NumChan-1:0]              resid_sel_q;
+  logic        [      NumChan-1:0]              out_sel;
+  logic        [SubcSelCopies-1:0][NumChan-1:0] subc_sel_q;
+  logic                                         out_epoch_q;
+  logic signed [          PmW-1:0]              out_re_q;
+  logic signed [          PmW-1:0]              out_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,9 +215,34 @@ module tg_demod
     end
   end
 
+  assign out_sel = NumChan'(1) << tag_q[MulLat].chan;
+
+  // The residual-phase loop and the subcarrier NCO read the channel from
+  // one-hot copies of the output channel, each kept apart by the flow, so
+  // no register drives their per-channel selects alone.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resid_sel_q <= NumChan'(1);
+    end else begin
+      resid_sel_q <= out_sel;
+    end
+  end
+
+  for (genvar k = 0; k < SubcSelCopies; k++) begin : g_subc_sel
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        subc_sel_q[k] <= NumChan'(1);
+      end else begin
+        subc_sel_q[k] <= out_sel;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    out_re_q <= round_sat(RotW'(re_cos) + RotW'(im_sin));
-    out_im_q <= round_sat(RotW'(im_cos) - RotW'(re_sin));
+    out_re_q <= PmW'(sat_full(MathW'(rot_re), PmW));
+    out_im_q <= PmW'(sat_full(MathW'(rot_im), PmW));
   end
 
   // ===========================================================================
@@ -219,6 +257,7 @@ module tg_demod
       .active_i(active),
       .valid_i (out_valid_q),
       .chan_i  (out_chan_q),
+      .sel_i   (resid_sel_q),
       .re_i    (out_re_q),
       .im_i    (out_im_q),
       .phase_o (resid_phase)
@@ -259,13 +298,15 @@ module tg_demod
   end
 
   tg_demod_subc u_subc (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .pm_i  (pm_o),
-      .cfg_i (cfg_i),
-      .sym_i (sym_o),
-      .tel_o (subc_tel),
-      .lock_o(subc_lock)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .pm_i     (pm_o),
+      .sel_i    (subc_sel_q),
+      .cfg_i    (cfg_i),
+      .sym_i    (sym_o),
+      .sym_sel_i(sym_sel),
+      .tel_o    (subc_tel),
+      .lock_o   (subc_lock)
   );
 
   // unrotated stream delayed to the subcarrier output
@@ -312,6 +353,7 @@ module tg_demod
 
   tel_sample_t                             sync_tel;
   sym_iq_t                                 sym;
+  logic        [        1:0][ NumChan-1:0] sym_sel;
   logic        [NumChan-1:0]               timing_lock;
   logic        [NumChan-1:0][SymRateW-1:0] sym_rate;
   qsym_t                                   qsym;
@@ -334,6 +376,7 @@ module tg_demod
       .rate_i  (sym_rate),
       .time_i  (time_i),
       .sym_o   (sym),
+      .sym_sel_o(sym_sel),
       .lock_o  (timing_lock)
   );
 
@@ -405,6 +448,8 @@ module tg_demod
   end
 
   `TG_ASSERT_KNOWN(a_pm_valid_known, pm_o.valid)
+  `TG_ASSERT(a_rot_copies,
+             rot_re_q == {2{data_q[DataLat].re}} && rot_im_q == {2{data_q[DataLat].im}})
   `TG_ASSERT_IMPL(a_epoch_with_valid, pm_o.epoch, pm_o.valid)
   `TG_ASSERT_NEXT(a_suppressed_no_rotation, cs_i.valid && !active[cs_i.chan], phase_q == '0)
   `TG_ASSERT_IMPL(a_subc_aligned, subc_tel.valid,

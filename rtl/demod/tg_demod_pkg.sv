@@ -17,6 +17,13 @@ package tg_demod_pkg;
   localparam int unsigned QarmLatency = 5;  // sym_o to qsym_o
 
   // ===========================================================================
+  // Select copies
+  // ===========================================================================
+
+  localparam int unsigned SubcSelCopies = 4;  // one-hot channel, subcarrier NCO read
+  localparam int unsigned SymSelCopies = 4;  // one-hot channel of sym_o
+
+  // ===========================================================================
   // Symbol synchronizer
   // ===========================================================================
 

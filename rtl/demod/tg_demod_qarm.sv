@@ -297,6 +297,20 @@ module tg_demod_qarm
     end
   end
 
+  // The position that selects the updated sum is copied for either half of
+  // its bits, so no register drives the whole select.
+  localparam int unsigned CorrLoW = CorrW / 2;
+
+  logic [      1:0][QPosW-1:0] w_pos_sel_q;
+  logic [CorrW-1:0]            w_sel;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    w_pos_sel_q <= {2{corr_pos_q}};
+  end
+
+  assign w_sel = {w_sums_q[w_pos_sel_q[1]][CorrW-1:CorrLoW], w_sums_q[w_pos_sel_q[0]][CorrLoW-1:0]};
+
   logic                                u_valid_q;
   logic        [ ChanW-1:0]            u_chan_q;
   logic        [ QPosW-1:0]            u_pos_q;
@@ -317,8 +331,8 @@ module tg_demod_qarm
     u_chan_q <= w_chan_q;
     u_pos_q  <= w_pos_q;
     u_log2_q <= w_log2_q;
-    u_old_q  <= w_sums_q[w_pos_q];
-    u_step_q <= w_prod_q - $signed(w_sums_q[w_pos_q]);
+    u_old_q  <= $signed(w_sel);
+    u_step_q <= w_prod_q - $signed(w_sel);
     u_sums_q <= w_sums_q;
   end
 
@@ -449,6 +463,7 @@ module tg_demod_qarm
   // ===========================================================================
 
   `TG_ASSERT_KNOWN(a_qsym_valid_known, qsym_o.valid)
+  `TG_ASSERT(a_pos_copies, w_pos_sel_q == {2{w_pos_q}})
   `TG_ASSERT_KNOWN(a_offset_known, offset_o)
   `TG_ASSERT_NEXT(a_qsym_spacing, qsym_o.valid, !qsym_o.valid)
   `TG_ASSERT_INIT(a_tree_size, NumPos == 8)

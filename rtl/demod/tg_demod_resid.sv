@@ -13,6 +13,7 @@ module tg_demod_resid
     input logic        [NumChan-1:0] active_i,
     input logic                      valid_i,
     input logic        [  ChanW-1:0] chan_i,
+    input logic        [NumChan-1:0] sel_i,
     input logic signed [    PmW-1:0] re_i,
     input logic signed [    PmW-1:0] im_i,
 
@@ -35,25 +36,44 @@ module tg_demod_resid
   // Block sums
   // ===========================================================================
 
-  logic        [NumChan-1:0][     SumW-1:0] sum_re_q;
-  logic        [NumChan-1:0][     SumW-1:0] sum_im_q;
-  logic        [NumChan-1:0][BlockLog2-1:0] count_q;
-  logic signed [   SumW-1:0]                next_re;
-  logic signed [   SumW-1:0]                next_im;
-  logic                                     block_end;
-  logic                                     det_valid_q;
-  logic signed [   SumW-1:0]                det_re_q;
-  logic signed [   SumW-1:0]                det_im_q;
-  logic        [  ChanW-1:0]                det_chan_q;
+  logic        [  NumChan-1:0][     SumW-1:0] sum_re_q;
+  logic        [  NumChan-1:0][     SumW-1:0] sum_im_q;
+  logic        [  NumChan-1:0][BlockLog2-1:0] count_q;
+  logic signed [     SumW-1:0]                next_re;
+  logic signed [     SumW-1:0]                next_im;
+  logic                                       block_end;
+  logic                                       det_valid_q;
+  logic signed [     SumW-1:0]                det_re_q;
+  logic signed [     SumW-1:0]                det_im_q;
+  logic        [    ChanW-1:0]                det_chan_q;
 
-  assign next_re   = $signed(sum_re_q[chan_i]) + SumW'(re_i);
-  assign next_im   = $signed(sum_im_q[chan_i]) + SumW'(im_i);
-  assign block_end = &count_q[chan_i];
+  logic        [     SumW-1:0]                sel_re;
+  logic        [     SumW-1:0]                sel_im;
+  logic        [BlockLog2-1:0]                sel_count;
+
+  // the sums are read through the one-hot copy of the channel, so the
+  // channel register drives no wide select
+  always_comb begin
+    sel_re    = '0;
+    sel_im    = '0;
+    sel_count = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (sel_i[c]) begin
+        sel_re |= sum_re_q[c];
+        sel_im |= sum_im_q[c];
+        sel_count |= count_q[c];
+      end
+    end
+  end
+
+  assign next_re   = $signed(sel_re) + SumW'(re_i);
+  assign next_im   = $signed(sel_im) + SumW'(im_i);
+  assign block_end = &sel_count;
 
   logic [NumChan-1:0] take;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_sum
-    assign take[c] = valid_i && active_i[c] && chan_i == ChanW'(c);
+    assign take[c] = valid_i && active_i[c] && sel_i[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -152,6 +172,7 @@ module tg_demod_resid
   assign phase_o = phase_q;
 
   `TG_ASSERT_INIT(a_gain_fits, StepShift < PhaseW)
+  `TG_ASSERT(a_sel_matches, sel_i == NumChan'(1) << chan_i)
   `TG_ASSERT_KNOWN(a_phase_known, phase_o)
   `TG_ASSERT_IMPL(a_detector_range, cordic_valid,
                   (error >= -(32'sd1 <<< 30)) && (error < (32'sd1 <<< 30)))

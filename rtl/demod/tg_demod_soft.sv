@@ -5,6 +5,7 @@
 module tg_demod_soft
   import tg_pkg::*;
   import tg_demod_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -38,8 +39,6 @@ module tg_demod_soft
   localparam int unsigned CountW = PtrW + 1;
   localparam int unsigned NumPush = 3;
 
-  localparam logic signed [SoftW-1:0] SoftMax = 8'sd127;
-  localparam logic signed [SoftW-1:0] SoftMin = -8'sd127;
 
   typedef struct packed {
     logic [ChanW-1:0]         chan;
@@ -195,13 +194,7 @@ module tg_demod_soft
       soft_o.valid    <= valid_pipe_q[2];
       soft_o.chan     <= entry_pipe_q[2].chan;
       soft_o.q_branch <= entry_pipe_q[2].q_branch;
-      if (rounded_q > ProdW'(SoftMax)) begin
-        soft_o.value <= SoftMax;
-      end else if (rounded_q < ProdW'(SoftMin)) begin
-        soft_o.value <= SoftMin;
-      end else begin
-        soft_o.value <= rounded_q[SoftW-1:0];
-      end
+      soft_o.value    <= SoftW'(sat_sym(MathW'(rounded_q), SoftW));
     end
   end
 

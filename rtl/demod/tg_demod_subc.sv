@@ -5,13 +5,16 @@
 module tg_demod_subc
   import tg_pkg::*;
   import tg_demod_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input pm_sample_t               pm_i,
-    input chan_cfg_t  [NumChan-1:0] cfg_i,
-    input sym_iq_t                  sym_i,
+    input pm_sample_t                                  pm_i,
+    input logic       [SubcSelCopies-1:0][NumChan-1:0] sel_i,
+    input chan_cfg_t  [      NumChan-1:0]              cfg_i,
+    input sym_iq_t                                     sym_i,
+    input logic       [              1:0][NumChan-1:0] sym_sel_i,
 
     output tel_sample_t               tel_o,
     output logic        [NumChan-1:0] lock_o
@@ -149,12 +152,43 @@ module tg_demod_subc
   end
 
   // a pending proportional step is taken once, by the channel's next sample
+  // The state of the sample's channel is read through one-hot copies of its
+  // channel, one per operand, so no select register drives the four reads.
+  logic              nco_active;
+  logic [PhaseW-1:0] nco_phase;
+  logic [PhaseW-1:0] nco_sc;
+  logic [PhaseW-1:0] nco_freq;
+  logic [PhaseW-1:0] nco_step;
+
+  always_comb begin
+    nco_active = 1'b0;
+    nco_phase  = '0;
+    nco_sc     = '0;
+    nco_freq   = '0;
+    nco_step   = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (sel_i[0][c]) begin
+        nco_active |= active[c];
+        nco_phase |= active[c] ? phase_q[c] : '0;
+      end
+      if (sel_i[1][c]) begin
+        nco_sc |= cfg_i[c].demod.sc_freq;
+      end
+      if (sel_i[2][c]) begin
+        nco_freq |= freq_int_q[c][ScFreqW-1:FreqShift];
+      end
+      if (sel_i[3][c] && (step_seq_q[c] != step_done_q[c])) begin
+        nco_step |= step_q[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    nco_active_q    <= active[pm_i.chan];
-    nco_phase_q     <= active[pm_i.chan] ? phase_q[pm_i.chan] : '0;
-    nco_sc_q        <= cfg_i[pm_i.chan].demod.sc_freq;
-    nco_freq_q      <= freq_int_q[pm_i.chan][ScFreqW-1:FreqShift];
-    nco_step_q      <= (step_seq_q[pm_i.chan] != step_done_q[pm_i.chan]) ? step_q[pm_i.chan] : '0;
+    nco_active_q    <= nco_active;
+    nco_phase_q     <= nco_phase;
+    nco_sc_q        <= nco_sc;
+    nco_freq_q      <= nco_freq;
+    nco_step_q      <= nco_step;
     advance_phase_q <= nco_phase_q + nco_step_q;
     advance_freq_q  <= nco_sc_q + nco_freq_q;
   end
@@ -207,13 +241,22 @@ module tg_demod_subc
     end
   end
 
+  // each product takes the sample from its own register, loaded in step with
+  // the last tag stage
+  logic signed [1:0][PmW-1:0] mix_value_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    mix_value_q <= {2{data_q[SinCosLat-1].value}};
+  end
+
   tg_mul #(
       .AW    (PmW),
       .BW    (SinCosW),
       .Stages(MulLat)
   ) u_mul_cos (
       .clk_i(clk_i),
-      .a_i  (data_q[SinCosLat].value),
+      .a_i  (mix_value_q[0]),
       .b_i  (cos_val),
       .p_o  (prod_cos)
   );
@@ -224,21 +267,18 @@ module tg_demod_subc
       .Stages(MulLat)
   ) u_mul_sin (
       .clk_i(clk_i),
-      .a_i  (data_q[SinCosLat].value),
+      .a_i  (mix_value_q[1]),
       .b_i  (sin_val),
       .p_o  (prod_sin)
   );
 
-  function automatic logic signed [CsW-1:0] round_sat(logic signed [MixProdW:0] value);
-    logic signed [MixProdW:0] scaled;
-    scaled = (value + (MixProdW + 1)'(1 << (MixShift - 1))) >>> MixShift;
-    if (scaled > (MixProdW + 1)'(2 ** (CsW - 1) - 1)) begin
-      return {1'b0, {(CsW - 1) {1'b1}}};
-    end else if (scaled < -(MixProdW + 1)'(2 ** (CsW - 1))) begin
-      return {1'b1, {(CsW - 1) {1'b0}}};
-    end
-    return scaled[CsW-1:0];
-  endfunction
+  localparam logic signed [MixProdW:0] MixRound = (MixProdW + 1)'(1 << (MixShift - 1));
+
+  logic signed [MixProdW:0] mix_re;
+  logic signed [MixProdW:0] mix_im;
+
+  assign mix_re = ((MixProdW + 1)'(prod_cos) + MixRound) >>> MixShift;
+  assign mix_im = (-(MixProdW + 1)'(prod_sin) + MixRound) >>> MixShift;
 
   logic                    out_valid_q;
   logic        [ChanW-1:0] out_chan_q;
@@ -259,8 +299,8 @@ module tg_demod_subc
   end
 
   always_ff @(posedge clk_i) begin
-    out_re_q <= round_sat((MixProdW + 1)'(prod_cos));
-    out_im_q <= round_sat(-(MixProdW + 1)'(prod_sin));
+    out_re_q <= CsW'(sat_full(MathW'(mix_re), CsW));
+    out_im_q <= CsW'(sat_full(MathW'(mix_im), CsW));
   end
 
   assign tel_o.valid = out_valid_q;
@@ -276,19 +316,19 @@ module tg_demod_subc
   // symbol tag, stage 1 to the last write-back
   localparam int unsigned TagLen = 12;
 
-  logic        [     TagLen:1]            sym_valid_q;
-  logic        [     TagLen:1][ChanW-1:0] sym_chan_q;
-  logic signed [     SymIqW:0]            q_signed_q;
-  logic        [   SymIqW-1:0]            abs_i_q;
-  logic        [   SymIqW-1:0]            abs_q_q;
-  logic        [ArmRecipW-1:0]            recip_q;
-  logic signed [   SymIqW-1:0]            h1_i_q;
-  logic signed [   SymIqW-1:0]            h1_q_q;
-  logic signed [   SymIqW-1:0]            h2_i_q;
-  logic signed [   SymIqW-1:0]            h2_q_q;
-  logic        [     AmpW-1:0]            amp_i_sel_q;
-  logic        [     AmpW-1:0]            amp_q_sel_q;
-  logic        [   ShiftW-1:0]            amp_shift_q;
+  logic        [  TagLen:1]                sym_valid_q;
+  logic        [  TagLen:1][    ChanW-1:0] sym_chan_q;
+  logic signed [  SymIqW:0]                q_signed_q;
+  logic        [SymIqW-1:0]                abs_i_q;
+  logic        [SymIqW-1:0]                abs_q_q;
+  logic        [       4:0][ArmRecipW-1:0] recip_q;
+  logic signed [SymIqW-1:0]                h1_i_q;
+  logic signed [SymIqW-1:0]                h1_q_q;
+  logic signed [SymIqW-1:0]                h2_i_q;
+  logic signed [SymIqW-1:0]                h2_q_q;
+  logic        [  AmpW-1:0]                amp_i_sel_q;
+  logic        [  AmpW-1:0]                amp_q_sel_q;
+  logic        [ShiftW-1:0]                amp_shift_q;
 
   // the filters start as running means, so the loop gain is right from the first symbols
   function automatic logic [ShiftW-1:0] gear_shift(logic [SettleW-1:0] count);
@@ -311,12 +351,48 @@ module tg_demod_subc
     return wide[SymIqW] ? {SymIqW{1'b1}} : wide[SymIqW-1:0];
   endfunction
 
+  // the channel's loop state is read through the one-hot copies of its channel
+  logic                 sym_active;
+  logic [ArmRecipW-1:0] sym_recip;
+  logic [  SettleW-1:0] sym_settle;
+  logic [  ScRateW-1:0] sym_rate;
+  logic [     AmpW-1:0] sym_amp_i;
+  logic [     AmpW-1:0] sym_amp_q;
+
+  always_comb begin
+    sym_active = 1'b0;
+    sym_recip  = '0;
+    sym_settle = '0;
+    sym_rate   = '0;
+    sym_amp_i  = '0;
+    sym_amp_q  = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (sym_sel_i[0][c]) begin
+        sym_active |= active[c];
+        sym_recip |= recip[c];
+        sym_settle |= settle_q[c];
+        sym_rate |= cfg_i[c].demod.sym_rate[RateLsb+:ScRateW];
+      end
+      if (sym_sel_i[1][c]) begin
+        sym_amp_i |= amp_i_q[c];
+        sym_amp_q |= amp_q_q[c];
+      end
+    end
+  end
+
+  // one copy of the reciprocal for each of the five products it scales, so
+  // synthesis keeps their operand registers apart
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    recip_q <= {5{sym_recip}};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sym_valid_q <= '0;
       sym_chan_q  <= '0;
     end else begin
-      sym_valid_q <= {sym_valid_q[TagLen-1:1], sym_i.valid && active[sym_i.chan]};
+      sym_valid_q <= {sym_valid_q[TagLen-1:1], sym_i.valid && sym_active};
       sym_chan_q  <= {sym_chan_q[TagLen-1:1], sym_i.chan};
     end
   end
@@ -325,39 +401,37 @@ module tg_demod_subc
     q_signed_q  <= sym_i.i[SymIqW-1] ? -(SymIqW + 1)'(sym_i.q) : (SymIqW + 1)'(sym_i.q);
     abs_i_q     <= magnitude(sym_i.i);
     abs_q_q     <= magnitude(sym_i.q);
-    recip_q     <= recip[sym_i.chan];
     h1_i_q      <= sym_i.h1_i;
     h1_q_q      <= sym_i.h1_q;
     h2_i_q      <= sym_i.h2_i;
     h2_q_q      <= sym_i.h2_q;
-    amp_i_sel_q <= amp_i_q[sym_i.chan];
-    amp_q_sel_q <= amp_q_q[sym_i.chan];
-    amp_shift_q <= gear_shift(settle_q[sym_i.chan]);
+    amp_i_sel_q <= sym_amp_i;
+    amp_q_sel_q <= sym_amp_q;
+    amp_shift_q <= gear_shift(sym_settle);
   end
 
   // ===========================================================================
   // Arm amplitudes and lock indicator
   // ===========================================================================
 
-  logic signed [    AmpW:0] amp_i_diff_q;
-  logic signed [    AmpW:0] amp_q_diff_q;
-  logic        [  AmpW-1:0] amp_i_base_q;
-  logic        [  AmpW-1:0] amp_q_base_q;
-  logic        [ShiftW-1:0] amp_diff_shift_q;
-  logic        [  AmpW-1:0] amp_i_next;
-  logic        [  AmpW-1:0] amp_q_next;
-  logic        [  AmpW-1:0] amp_i_new_q;
-  logic        [  AmpW-1:0] amp_q_new_q;
-  logic        [  AmpW+3:0] lock_on_q;
-  logic        [  AmpW+3:0] lock_off_q;
-  logic        [  AmpW+3:0] amp_q_x8_q;
+  logic signed [  AmpW:0]             amp_i_diff_q;
+  logic signed [  AmpW:0]             amp_q_diff_q;
+  logic        [AmpW-1:0]             amp_i_base_q;
+  logic        [AmpW-1:0]             amp_q_base_q;
+  logic        [     1:0][ShiftW-1:0] amp_diff_shift_q;
+  logic        [AmpW-1:0]             amp_i_next;
+  logic        [AmpW-1:0]             amp_q_next;
+  logic        [AmpW-1:0]             amp_i_new_q;
+  logic        [AmpW-1:0]             amp_q_new_q;
+  logic        [AmpW+3:0]             lock_on_q;
+  logic        [AmpW+3:0]             lock_off_q;
+  logic        [AmpW+3:0]             amp_q_x8_q;
 
   always_ff @(posedge clk_i) begin
     amp_i_diff_q <= $signed({1'b0, abs_i_q, AmpFracW'(0)}) - $signed({1'b0, amp_i_sel_q});
     amp_q_diff_q <= $signed({1'b0, abs_q_q, AmpFracW'(0)}) - $signed({1'b0, amp_q_sel_q});
     amp_i_base_q <= amp_i_sel_q;
     amp_q_base_q <= amp_q_sel_q;
-    amp_diff_shift_q <= amp_shift_q;
     amp_i_new_q  <= amp_i_next;
     amp_q_new_q  <= amp_q_next;
     lock_on_q    <= ((AmpW + 4)'(amp_i_new_q) << 2) + (AmpW + 4)'(amp_i_new_q);
@@ -365,8 +439,14 @@ module tg_demod_subc
     amp_q_x8_q   <= (AmpW + 4)'(amp_q_new_q) << 3;
   end
 
-  assign amp_i_next = AmpW'($signed({1'b0, amp_i_base_q}) + (amp_i_diff_q >>> amp_diff_shift_q));
-  assign amp_q_next = AmpW'($signed({1'b0, amp_q_base_q}) + (amp_q_diff_q >>> amp_diff_shift_q));
+  // a copy of the filter shift for each arm
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    amp_diff_shift_q <= {2{amp_shift_q}};
+  end
+
+  assign amp_i_next = AmpW'($signed({1'b0, amp_i_base_q}) + (amp_i_diff_q >>> amp_diff_shift_q[0]));
+  assign amp_q_next = AmpW'($signed({1'b0, amp_q_base_q}) + (amp_q_diff_q >>> amp_diff_shift_q[1]));
 
   for (genvar c = 0; c < NumChan; c++) begin : g_amp
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,7 +505,7 @@ module tg_demod_subc
   ) u_mul_err (
       .clk_i(clk_i),
       .a_i  (q_signed_q),
-      .b_i  ({1'b0, recip_q}),
+      .b_i  ({1'b0, recip_q[0]}),
       .p_o  (err_prod)
   );
 
@@ -436,7 +516,7 @@ module tg_demod_subc
   ) u_mul_h1_i (
       .clk_i(clk_i),
       .a_i  (h1_i_q),
-      .b_i  ({1'b0, recip_q}),
+      .b_i  ({1'b0, recip_q[1]}),
       .p_o  (h1_i_norm)
   );
 
@@ -447,7 +527,7 @@ module tg_demod_subc
   ) u_mul_h1_q (
       .clk_i(clk_i),
       .a_i  (h1_q_q),
-      .b_i  ({1'b0, recip_q}),
+      .b_i  ({1'b0, recip_q[2]}),
       .p_o  (h1_q_norm)
   );
 
@@ -458,7 +538,7 @@ module tg_demod_subc
   ) u_mul_h2_i (
       .clk_i(clk_i),
       .a_i  (h2_i_q),
-      .b_i  ({1'b0, recip_q}),
+      .b_i  ({1'b0, recip_q[3]}),
       .p_o  (h2_i_norm)
   );
 
@@ -469,31 +549,9 @@ module tg_demod_subc
   ) u_mul_h2_q (
       .clk_i(clk_i),
       .a_i  (h2_q_q),
-      .b_i  ({1'b0, recip_q}),
+      .b_i  ({1'b0, recip_q[4]}),
       .p_o  (h2_q_norm)
   );
-
-  function automatic logic signed [ArmHalfW-1:0] half_sat(logic signed [HalfProdW-1:0] value);
-    logic signed [HalfProdW-1:0] scaled;
-    scaled = value >>> HalfShift;
-    if (scaled > HalfProdW'(2 ** (ArmHalfW - 1) - 1)) begin
-      return {1'b0, {(ArmHalfW - 1) {1'b1}}};
-    end else if (scaled < -HalfProdW'(2 ** (ArmHalfW - 1) - 1)) begin
-      return {1'b1, {(ArmHalfW - 2) {1'b0}}, 1'b1};
-    end
-    return scaled[ArmHalfW-1:0];
-  endfunction
-
-  function automatic logic signed [ErrW-1:0] err_sat(logic signed [ErrProdW-1:0] value);
-    logic signed [ErrProdW-1:0] scaled;
-    scaled = value >>> ErrShift;
-    if (scaled > ErrProdW'(ErrLimit)) begin
-      return ErrLimit;
-    end else if (scaled < -ErrProdW'(ErrLimit)) begin
-      return -ErrLimit;
-    end
-    return scaled[ErrW-1:0];
-  endfunction
 
   logic signed [ErrW-1:0] err4_q;
   logic signed [ArmHalfW-1:0] h1_i_n_q;
@@ -502,11 +560,11 @@ module tg_demod_subc
   logic signed [ArmHalfW-1:0] h2_q_n_q;
 
   always_ff @(posedge clk_i) begin
-    err4_q   <= err_sat(err_prod);
-    h1_i_n_q <= half_sat(h1_i_norm);
-    h1_q_n_q <= half_sat(h1_q_norm);
-    h2_i_n_q <= half_sat(h2_i_norm);
-    h2_q_n_q <= half_sat(h2_q_norm);
+    err4_q   <= ErrW'(sat_limit(MathW'(err_prod >>> ErrShift), MathW'(ErrLimit)));
+    h1_i_n_q <= ArmHalfW'(sat_sym(MathW'(h1_i_norm >>> HalfShift), ArmHalfW));
+    h1_q_n_q <= ArmHalfW'(sat_sym(MathW'(h1_q_norm >>> HalfShift), ArmHalfW));
+    h2_i_n_q <= ArmHalfW'(sat_sym(MathW'(h2_i_norm >>> HalfShift), ArmHalfW));
+    h2_q_n_q <= ArmHalfW'(sat_sym(MathW'(h2_q_norm >>> HalfShift), ArmHalfW));
   end
 
   // Im(h2 conj(h1)) does not depend on the data, which is the same in both halves
@@ -551,24 +609,31 @@ module tg_demod_subc
     err7_q <= err6_q;
     err8_q <= err7_q;
     cross7_q <= CrossW'(cross_a) - CrossW'(cross_b);
-    freq_err8_q <= (cross_scaled > FreqLimit) ? ErrW'(FreqLimit)
-                 : (cross_scaled < -FreqLimit) ? -ErrW'(FreqLimit) : cross_scaled[ErrW-1:0];
+    freq_err8_q <= ErrW'(sat_limit(MathW'(cross_scaled), MathW'(FreqLimit)));
   end
 
   // ===========================================================================
   // Loop filter
   // ===========================================================================
 
-  logic        [    ScRateW-1:0] rate_q      [8:1];
+  logic        [    ScRateW-1:0] rate_q      [7:1];
   logic signed [UpdateProdW-1:0] update_err;
   logic signed [UpdateProdW-1:0] update_freq;
 
   // the symbol rate per sample turns per-symbol gains into NCO units
   always_ff @(posedge clk_i) begin
-    rate_q[1] <= cfg_i[sym_i.chan].demod.sym_rate[RateLsb+:ScRateW];
-    for (int s = 2; s <= 8; s++) begin
+    rate_q[1] <= sym_rate;
+    for (int s = 2; s <= 7; s++) begin
       rate_q[s] <= rate_q[s-1];
     end
+  end
+
+  // the two products of the rate take it from copies of the last stage
+  logic [1:0][ScRateW-1:0] rate_mul_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    rate_mul_q <= {2{rate_q[7]}};
   end
 
   tg_mul #(
@@ -578,7 +643,7 @@ module tg_demod_subc
   ) u_mul_update_err (
       .clk_i(clk_i),
       .a_i  (err8_q),
-      .b_i  ({1'b0, rate_q[8]}),
+      .b_i  ({1'b0, rate_mul_q[0]}),
       .p_o  (update_err)
   );
 
@@ -589,7 +654,7 @@ module tg_demod_subc
   ) u_mul_update_freq (
       .clk_i(clk_i),
       .a_i  (freq_err8_q),
-      .b_i  ({1'b0, rate_q[8]}),
+      .b_i  ({1'b0, rate_mul_q[1]}),
       .p_o  (update_freq)
   );
 
@@ -597,10 +662,7 @@ module tg_demod_subc
                                                         logic signed [ScFreqW-1:0] b);
     logic signed [ScFreqW:0] sum;
     sum = (ScFreqW + 1)'(a) + (ScFreqW + 1)'(b);
-    if (sum[ScFreqW] != sum[ScFreqW-1]) begin
-      return sum[ScFreqW] ? {1'b1, {(ScFreqW - 1) {1'b0}}} : {1'b0, {(ScFreqW - 1) {1'b1}}};
-    end
-    return sum[ScFreqW-1:0];
+    return ScFreqW'(sat_full(MathW'(sum), ScFreqW));
   endfunction
 
   logic                      lock10;
@@ -661,6 +723,8 @@ module tg_demod_subc
   `TG_ASSERT_KNOWN(a_tel_valid_known, tel_o.valid)
   `TG_ASSERT_KNOWN(a_lock_known, lock_o)
   `TG_ASSERT_NEXT(a_inactive_zero_phase, pm_i.valid && !active[pm_i.chan], nco_phase_q == '0)
+  `TG_ASSERT(a_sel_matches, sel_i == {SubcSelCopies{NumChan'(1) << pm_i.chan}})
+  `TG_ASSERT(a_mix_copies, mix_value_q == {2{data_q[SinCosLat].value}})
   `TG_ASSERT_IMPL(a_lock_only_active, |lock_o, |active)
   `TG_ASSERT_IMPL(a_rate_range, sym_i.valid && active[sym_i.chan],
                   cfg_i[sym_i.chan].demod.sym_rate[SymRateW-1:RateLsb+ScRateW] == '0)

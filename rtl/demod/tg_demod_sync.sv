@@ -14,8 +14,9 @@ module tg_demod_sync
     input logic        [NumChan-1:0][SymRateW-1:0] rate_i,
     input logic        [  TimeW-1:0]               time_i,
 
-    output sym_iq_t               sym_o,
-    output logic    [NumChan-1:0] lock_o
+    output sym_iq_t                            sym_o,
+    output logic    [        1:0][NumChan-1:0] sym_sel_o,
+    output logic    [NumChan-1:0]              lock_o
 );
 
   `include "tg_assert.svh"
@@ -166,19 +167,23 @@ module tg_demod_sync
   // ===========================================================================
 
   logic [NumChan-1:0][SymPhaseW-1:0] inc;
+  logic [SymSelCopies-1:0][NumChan-1:0] sym_sel;
 
   tg_demod_sync_dump u_dump (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .tel_i  (tel_i),
-      .time_i (time_i),
-      .run_i  (run),
-      .lead_i (lead_q),
-      .recip_i(recip_q),
-      .inc_i  (inc),
-      .lock_i (lock_o),
-      .sym_o  (sym_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tel_i    (tel_i),
+      .time_i   (time_i),
+      .run_i    (run),
+      .lead_i   (lead_q),
+      .recip_i  (recip_q),
+      .inc_i    (inc),
+      .lock_i   (lock_o),
+      .sym_o    (sym_o),
+      .sym_sel_o(sym_sel)
   );
+
+  assign sym_sel_o = sym_sel[3:2];
 
   // ===========================================================================
   // Gardner detector and loop
@@ -188,6 +193,7 @@ module tg_demod_sync
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .sym_i (sym_o),
+      .sel_i (sym_sel[1:0]),
       .run_i (run),
       .word_i(word_q),
       .lead_i(lead_q),

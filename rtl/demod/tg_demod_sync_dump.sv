@@ -5,6 +5,7 @@
 module tg_demod_sync_dump
   import tg_pkg::*;
   import tg_demod_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -17,7 +18,8 @@ module tg_demod_sync_dump
     input logic        [NumChan-1:0][SymPhaseW-1:0] inc_i,
     input logic        [NumChan-1:0]                lock_i,
 
-    output sym_iq_t sym_o
+    output sym_iq_t                                 sym_o,
+    output logic    [SymSelCopies-1:0][NumChan-1:0] sym_sel_o
 );
 
   `include "tg_assert.svh"
@@ -33,19 +35,6 @@ module tg_demod_sync_dump
   localparam int unsigned MulW = 18;
   localparam int unsigned ProdW = 2 * MulW;
   localparam int unsigned IndexOffset = ChanLatency + TelDelay;
-
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  function automatic logic signed [HalfW-1:0] sat_half(logic signed [AccW-1:0] value);
-    if (value > AccW'(2 ** (HalfW - 1) - 1)) begin
-      return {1'b0, {(HalfW - 1) {1'b1}}};
-    end else if (value < -AccW'(2 ** (HalfW - 1) - 1)) begin
-      return {1'b1, {(HalfW - 2) {1'b0}}, 1'b1};
-    end
-    return value[HalfW-1:0];
-  endfunction
 
   // ===========================================================================
   // Sample pipeline: input and operand select
@@ -453,8 +442,8 @@ module tg_demod_sync_dump
     s11_chan_q <= s10_chan_q;
     s11_half_q <= s10_half_q;
     s11_end_q  <= s10_end_q;
-    s11_re_q   <= sat_half(s10_round_re_q >>> s10_shift_q);
-    s11_im_q   <= sat_half(s10_round_im_q >>> s10_shift_q);
+    s11_re_q   <= HalfW'(sat_sym(MathW'(s10_round_re_q >>> s10_shift_q), HalfW));
+    s11_im_q   <= HalfW'(sat_sym(MathW'(s10_round_im_q >>> s10_shift_q), HalfW));
   end
 
   // ===========================================================================
@@ -507,6 +496,19 @@ module tg_demod_sync_dump
     };
   end
 
+  // one-hot copies of the symbol's channel, one per group of per-channel
+  // reads behind sym_o, kept apart by the flow
+  logic [SymSelCopies-1:0][NumChan-1:0] sym_sel_q;
+
+  for (genvar k = 0; k < SymSelCopies; k++) begin : g_sym_sel
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      sym_sel_q[k] <= NumChan'(1) << s11_chan_q;
+    end
+  end
+
+  assign sym_sel_o = sym_sel_q;
+
   always_comb begin
     sym_o       = sym_q;
     sym_o.valid = sym_valid_q;
@@ -537,5 +539,6 @@ module tg_demod_sync_dump
   `TG_ASSERT_IMPL(a_sym_halves, sym_o.valid,
                   (sym_o.i == sym_o.h1_i + sym_o.h2_i) && (sym_o.q == sym_o.h1_q + sym_o.h2_q))
   `TG_ASSERT_NEXT(a_sym_spacing, sym_o.valid, !sym_o.valid)
+  `TG_ASSERT_IMPL(a_sym_sel, sym_o.valid, sym_sel_o == {SymSelCopies{NumChan'(1) << sym_o.chan}})
 
 endmodule

@@ -5,11 +5,13 @@
 module tg_demod_sync_loop
   import tg_pkg::*;
   import tg_demod_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
     input sym_iq_t                             sym_i,
+    input logic    [        1:0][ NumChan-1:0] sel_i,
     input logic    [NumChan-1:0]               run_i,
     input logic    [NumChan-1:0][SymRateW-1:0] word_i,
     input logic    [NumChan-1:0][   LeadW-1:0] lead_i,
@@ -61,14 +63,6 @@ module tg_demod_sync_loop
     return lead;
   endfunction
 
-  function automatic logic signed [ErrW-1:0] sat_err(logic signed [ShiftW-1:0] value);
-    if (value > ShiftW'(2 ** (ErrW - 1) - 1)) begin
-      return {1'b0, {(ErrW - 1) {1'b1}}};
-    end else if (value < -ShiftW'(2 ** (ErrW - 1) - 1)) begin
-      return {1'b1, {(ErrW - 2) {1'b0}}, 1'b1};
-    end
-    return value[ErrW-1:0];
-  endfunction
 
   // ===========================================================================
   // Loop pipeline: Gardner terms
@@ -128,17 +122,59 @@ module tg_demod_sync_loop
     end
   end
 
+  // previous halves and symbols of the channel, read through its one-hot copies
+  logic [StartupLog2-1:0] sel_start;
+  logic [     SymIqW-1:0] sel_h2_re;
+  logic [     SymIqW-1:0] sel_h2_im;
+  logic [     SymIqW-1:0] sel_y_re;
+  logic [     SymIqW-1:0] sel_y_im;
+
+  always_comb begin
+    sel_start = '0;
+    sel_h2_re = '0;
+    sel_h2_im = '0;
+    sel_y_re  = '0;
+    sel_y_im  = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (sel_i[0][c]) begin
+        sel_start |= start_q[c];
+        sel_h2_re |= h2_re_q[c];
+        sel_h2_im |= h2_im_q[c];
+      end
+      if (sel_i[1][c]) begin
+        sel_y_re |= y_re_q[c];
+        sel_y_im |= y_im_q[c];
+      end
+    end
+  end
+
   // middle integral from the middle of the previous symbol to this one's
   always_ff @(posedge clk_i) begin
     l1_chan_q    <= sym_i.chan;
-    l1_go_q      <= start_q[sym_i.chan][StartupLog2-1:LoopStartLog2] != '0;
-    l1_settled_q <= start_q[sym_i.chan] == '1;
-    l1_mid_re_q  <= MidW'($signed(h2_re_q[sym_i.chan])) + MidW'(sym_i.h1_i);
-    l1_mid_im_q  <= MidW'($signed(h2_im_q[sym_i.chan])) + MidW'(sym_i.h1_q);
-    l1_diff_re_q <= DiffW'(sym_i.i) - DiffW'($signed(y_re_q[sym_i.chan]));
-    l1_diff_im_q <= DiffW'(sym_i.q) - DiffW'($signed(y_im_q[sym_i.chan]));
+    l1_go_q      <= sel_start[StartupLog2-1:LoopStartLog2] != '0;
+    l1_settled_q <= sel_start == '1;
+    l1_mid_re_q  <= MidW'($signed(sel_h2_re)) + MidW'(sym_i.h1_i);
+    l1_mid_im_q  <= MidW'($signed(sel_h2_im)) + MidW'(sym_i.h1_q);
+    l1_diff_re_q <= DiffW'(sym_i.i) - DiffW'($signed(sel_y_re));
+    l1_diff_im_q <= DiffW'(sym_i.q) - DiffW'($signed(sel_y_im));
     l1_y_re_q    <= sym_i.i;
     l1_y_im_q    <= sym_i.q;
+  end
+
+  // Every multiplier operand has a register of its own, because synthesis
+  // would otherwise merge the input registers of the products that share an
+  // operand and double their load.
+  logic signed [       1:0][MidW-1:0] l1_mm_re_q;
+  logic signed [       1:0][MidW-1:0] l1_mm_im_q;
+  logic signed [SymIqW-1:0]           l1_yy_re_q;
+  logic signed [SymIqW-1:0]           l1_yy_im_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    l1_mm_re_q <= {2{MidW'($signed(sel_h2_re)) + MidW'(sym_i.h1_i)}};
+    l1_mm_im_q <= {2{MidW'($signed(sel_h2_im)) + MidW'(sym_i.h1_q)}};
+    l1_yy_re_q <= sym_i.i;
+    l1_yy_im_q <= sym_i.q;
   end
 
   localparam int unsigned TermLat = 2;
@@ -179,7 +215,7 @@ module tg_demod_sync_loop
   ) u_mul_yy_re (
       .clk_i(clk_i),
       .a_i  (MulW'(l1_y_re_q)),
-      .b_i  (MulW'(l1_y_re_q)),
+      .b_i  (MulW'(l1_yy_re_q)),
       .p_o  (yy_re)
   );
 
@@ -190,7 +226,7 @@ module tg_demod_sync_loop
   ) u_mul_yy_im (
       .clk_i(clk_i),
       .a_i  (MulW'(l1_y_im_q)),
-      .b_i  (MulW'(l1_y_im_q)),
+      .b_i  (MulW'(l1_yy_im_q)),
       .p_o  (yy_im)
   );
 
@@ -200,8 +236,8 @@ module tg_demod_sync_loop
       .Stages(TermLat)
   ) u_mul_mm_re (
       .clk_i(clk_i),
-      .a_i  (MulW'(l1_mid_re_q)),
-      .b_i  (MulW'(l1_mid_re_q)),
+      .a_i  (MulW'(l1_mm_re_q[0])),
+      .b_i  (MulW'(l1_mm_re_q[1])),
       .p_o  (mm_re)
   );
 
@@ -211,8 +247,8 @@ module tg_demod_sync_loop
       .Stages(TermLat)
   ) u_mul_mm_im (
       .clk_i(clk_i),
-      .a_i  (MulW'(l1_mid_im_q)),
-      .b_i  (MulW'(l1_mid_im_q)),
+      .a_i  (MulW'(l1_mm_im_q[0])),
+      .b_i  (MulW'(l1_mm_im_q[1])),
       .p_o  (mm_im)
   );
 
@@ -300,7 +336,7 @@ module tg_demod_sync_loop
     l5_fast_step_q <= l4_pow_y_q - l4_fast_q;
     l5_slow_step_q <= l4_pow_y_q - l4_slow_q;
     l5_lock_step_q <= l4_pow_y_q - l4_pow_mid_q;
-    l5_err_q       <= l4_go_q ? sat_err(err_scaled) : '0;
+    l5_err_q       <= l4_go_q ? ErrW'(sat_sym(MathW'(err_scaled), ErrW)) : '0;
   end
 
   logic                      l6_valid_q;
@@ -401,6 +437,18 @@ module tg_demod_sync_loop
     end
   end
 
+  // copies of the channel for the three wide reads of this stage
+  logic [2:0][ChanW-1:0] l7_sel_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l7_sel_q <= '0;
+    end else begin
+      l7_sel_q <= {3{l6_chan_q}};
+    end
+  end
+
   // shifts of the rate correction, from the lock state before this symbol
   always_ff @(posedge clk_i) begin
     l7_prop_shift_q <= PowLeadW'(2 * ErrFrac - 1) - PowLeadW'(lead_i[l6_chan_q]) +
@@ -410,13 +458,13 @@ module tg_demod_sync_loop
   end
 
   assign lock_next = settled_q[SettleLat] && (lock_q[l7_chan_q] ? ($signed(
-      diff_slow_q[l7_chan_q]
+      diff_slow_q[l7_sel_q[0]]
   ) >= ($signed(
-      pow_slow_q[l7_chan_q]
+      pow_slow_q[l7_sel_q[1]]
   ) >>> LockLeaveShift)) : ($signed(
-      diff_slow_q[l7_chan_q]
+      diff_slow_q[l7_sel_q[0]]
   ) > ($signed(
-      pow_slow_q[l7_chan_q]
+      pow_slow_q[l7_sel_q[1]]
   ) >>> LockEnterShift)));
 
   // ===========================================================================
@@ -461,7 +509,7 @@ module tg_demod_sync_loop
     l8_chan_q     <= l7_chan_q;
     l8_prop_q     <= OffW'(rate_prod_ext >>> l7_prop_shift_q);
     l8_int_step_q <= OffW'(rate_prod_ext >>> l7_int_shift_q);
-    l8_integ_q    <= $signed(integ_q[l7_chan_q]);
+    l8_integ_q    <= $signed(integ_q[l7_sel_q[2]]);
   end
 
   logic                    l9_valid_q;
@@ -517,9 +565,10 @@ module tg_demod_sync_loop
     l10_integ_q <= integ_next;
   end
 
-  logic                    l11_valid_q;
-  logic        [ChanW-1:0] l11_chan_q;
-  logic signed [ OffW-1:0] l11_offset_q;
+  logic                       l11_valid_q;
+  logic        [   ChanW-1:0] l11_chan_q;
+  logic signed [    OffW-1:0] l11_offset_q;
+  logic        [SymRateW-1:0] l11_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -532,13 +581,16 @@ module tg_demod_sync_loop
   always_ff @(posedge clk_i) begin
     l11_chan_q   <= l10_chan_q;
     l11_offset_q <= l10_integ_q + l10_prop_q;
+    l11_word_q   <= word_i[l10_chan_q];
   end
 
   logic [IncW-1:0] inc_next;
   logic [NumChan-1:0][IncW-1:0] inc_q;
   logic [NumChan-1:0] inc_we;
 
-  assign inc_next = (IncW'(word_i[l11_chan_q]) << (SymPhaseExt + 1)) + IncW'(l11_offset_q);
+  // The word is read a stage early. A new word clears run_i in the cycle it
+  // appears, so the increment written then is the reset value either way.
+  assign inc_next = (IncW'(l11_word_q) << (SymPhaseExt + 1)) + IncW'(l11_offset_q);
 
   // ===========================================================================
   // Loop state
@@ -584,6 +636,8 @@ module tg_demod_sync_loop
   // ===========================================================================
 
   `TG_ASSERT_KNOWN(a_lock_known, lock_o)
+  `TG_ASSERT(a_l7_copies, l7_sel_q == {3{l7_chan_q}})
+  `TG_ASSERT_IMPL(a_l11_word, l11_valid_q && run_i[l11_chan_q], l11_word_q == word_i[l11_chan_q])
   `TG_ASSERT_IMPL(a_integ_limit, l10_valid_q, ((OffW + 1)'(l10_integ_q) <= $signed
                   ((OffW + 1)'(word_i[l10_chan_q]) << IntLimitShift)
                   ) && ((OffW + 1)'(l10_integ_q) >= -$signed

@@ -4,6 +4,7 @@
 
 module tg_rng_aid
   import tg_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -123,7 +124,6 @@ module tg_rng_aid
   logic signed [  FreqW-1:0] nominal_freq_q;
   logic        [   AidW-1:0] aid_next_q;
   logic signed [    FreqW:0] offset_full;
-  logic                      overflow;
   logic signed [OffsetW-1:0] offset_q;
   logic        [   AidW-1:0] aid_q;
   logic        [  ChanW-1:0] pair_chan_q;
@@ -141,17 +141,11 @@ module tg_rng_aid
   end
 
   assign offset_full = (FreqW + 1)'(loop_freq_q) - (FreqW + 1)'(nominal_freq_q);
-  assign overflow = (offset_full[FreqW:OffsetW-1] != '0) && (offset_full[FreqW:OffsetW-1] != '1);
 
   // operands of the next pair, taken in the last cycle of the current one
   always_ff @(posedge clk_i) begin
     if (pair_end) begin
-      if (overflow) begin
-        offset_q <= offset_full[FreqW] ? {1'b1, {(OffsetW - 1) {1'b0}}}
-                                       : {1'b0, {(OffsetW - 1) {1'b1}}};
-      end else begin
-        offset_q <= offset_full[OffsetW-1:0];
-      end
+      offset_q    <= OffsetW'(sat_full(MathW'(offset_full), OffsetW));
       aid_q       <= aid_next_q;
       pair_chan_q <= chan_q;
       pair_tone_q <= tone_q;

@@ -81,13 +81,30 @@ module tg_rng_chain
 
   // A commit can land while a channel is in the chain, so the settings are
   // copied at entry and every step reads the copy.
-  chain_cfg_t             snap_q;
-  logic                   busy_q;
-  logic       [ChanW-1:0] chan_q;
-  logic       [StepW-1:0] step_q;
-  logic       [ CycW-1:0] cyc_q;
-  logic                   step_end;
-  logic                   last;
+  chain_cfg_t                          snap_q;
+  logic                                busy_q;
+  logic       [  ChanW-1:0]            chan_q;
+  logic       [  StepW-1:0]            step_q;
+  logic       [   CycW-1:0]            cyc_q;
+  logic                                step_end;
+  logic                                last;
+
+  // The channel register is copied once per tone and once for the presence
+  // flags, and the flow keeps the copies apart, so none drives more than one
+  // tone's phase select.
+  logic       [NumTone-1:0][ChanW-1:0] chan_psi_q;
+  logic       [  ChanW-1:0]            chan_present_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_psi_q     <= '0;
+      chan_present_q <= '0;
+    end else if (valid_i) begin
+      chan_psi_q     <= {NumTone{chan_i}};
+      chan_present_q <= chan_i;
+    end
+  end
 
   assign step_end = busy_q && (cyc_q == CycCheck);
   assign last     = step_end && (step_q == StepW'(NumStep - 1));
@@ -123,19 +140,27 @@ module tg_rng_chain
   // Step fields and effective phase
   // ===========================================================================
 
-  amb_step_t                  step;
-  logic                       active;
-  logic      [TonePhaseW-1:0] phase_a_q;
-  logic      [TonePhaseW-1:0] phase_b_q;
-  logic      [TonePhaseW-1:0] phi_q;
+  amb_step_t                               step;
+  logic                                    active;
+  logic      [NumTone-1:0][TonePhaseW-1:0] psi_chan;
+  logic      [NumTone-1:0]                 present_chan;
+
+  for (genvar k = 0; k < NumTone; k++) begin : g_pick
+    assign psi_chan[k]     = psi_i[chan_psi_q[k]][k];
+    assign present_chan[k] = present_i[chan_present_q][k];
+  end
+
+  logic [TonePhaseW-1:0] phase_a_q;
+  logic [TonePhaseW-1:0] phase_b_q;
+  logic [TonePhaseW-1:0] phi_q;
 
   assign step   = snap_q.chain[step_q];
   assign active = snap_q.chain_en[step_q] && step.enable;
 
   always_ff @(posedge clk_i) begin
     if (cyc_q == CycPhase) begin
-      phase_a_q <= pick(step.tone_a, psi_i[chan_q]);
-      phase_b_q <= step.diff ? pick(step.tone_b, psi_i[chan_q]) : '0;
+      phase_a_q <= pick(step.tone_a, psi_chan);
+      phase_b_q <= step.diff ? pick(step.tone_b, psi_chan) : '0;
     end
     if (cyc_q == CycPhi) begin
       phi_q <= phase_a_q - phase_b_q;
@@ -261,9 +286,9 @@ module tg_rng_chain
     absent = 1'b0;
     for (int i = 0; i < NumStep; i++) begin
       if (snap_q.chain_en[i] && snap_q.chain[i].enable && (!tone_ok(
-              snap_q.chain[i].tone_a, present_i[chan_q]
+              snap_q.chain[i].tone_a, present_chan
           ) || (snap_q.chain[i].diff && !tone_ok(
-              snap_q.chain[i].tone_b, present_i[chan_q]
+              snap_q.chain[i].tone_b, present_chan
           )))) begin
         absent = 1'b1;
       end
@@ -309,5 +334,7 @@ module tg_rng_chain
   `TG_ASSERT_INIT(a_step_fits, CycCheck > CycLastPart)
   `TG_ASSERT_IMPL(a_enter_when_free, valid_i, !busy_o)
   `TG_ASSERT_IMPL(a_no_range_when_ambiguous, valid_o && ambiguous_o, range_o == '0)
+  `TG_ASSERT_IMPL(a_chan_copies, busy_q,
+                  (chan_psi_q == {NumTone{chan_q}}) && (chan_present_q == chan_q))
 
 endmodule

@@ -37,6 +37,8 @@ module tg_rng_cordic
   localparam int MagSumW = MagHiW + MagConstW + 1;
   localparam int MagIter = Iter - 2;
   localparam int CountW = 5;
+  localparam int NumSlice = 3;
+  localparam int SliceW = DataW / NumSlice;
 
   // step counts after the start
   localparam logic [CountW-1:0] MagTake = CountW'(MagIter);
@@ -75,30 +77,34 @@ module tg_rng_cordic
     end
   end
 
-  // The shift amount runs one ahead of the count, in a copy for each
-  // operand, so the shifters start from a register of low fanout.
-  logic [CountW-1:0] shift_x_q;
-  logic [CountW-1:0] shift_y_q;
+  // The shift of each rotation is held one-hot, bit j for a shift of j + 1,
+  // in a copy for each slice of each operand, so every select bit drives one
+  // slice only and the shifters are a single AND-OR level. The bit leaves
+  // the register after the last rotation, when the shifters are not used.
+  logic [NumSlice-1:0][Iter-1:0] shift_x_q;
+  logic [NumSlice-1:0][Iter-1:0] shift_y_q;
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_x_q <= CountW'(1);
-    end else if (start_i) begin
-      shift_x_q <= CountW'(1);
-    end else if (busy_q && !last) begin
-      shift_x_q <= shift_x_q + CountW'(1);
+  for (genvar s = 0; s < NumSlice; s++) begin : g_shift
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shift_x_q[s] <= Iter'(1);
+      end else if (start_i) begin
+        shift_x_q[s] <= Iter'(1);
+      end else if (busy_q && !last) begin
+        shift_x_q[s] <= shift_x_q[s] << 1;
+      end
     end
-  end
 
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_y_q <= CountW'(1);
-    end else if (start_i) begin
-      shift_y_q <= CountW'(1);
-    end else if (busy_q && !last) begin
-      shift_y_q <= shift_y_q + CountW'(1);
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shift_y_q[s] <= Iter'(1);
+      end else if (start_i) begin
+        shift_y_q[s] <= Iter'(1);
+      end else if (busy_q && !last) begin
+        shift_y_q[s] <= shift_y_q[s] << 1;
+      end
     end
   end
 
@@ -122,15 +128,32 @@ module tg_rng_cordic
   logic        [AngleW-1:0] atan;
   logic                     rotate;
 
-  assign abs_x   = x_i[InW-1] ? ~x_i : x_i;
-  assign abs_y   = y_i[InW-1] ? ~y_i : y_i;
-  assign swap    = abs_y > abs_x;
+  assign abs_x = x_i[InW-1] ? ~x_i : x_i;
+  assign abs_y = y_i[InW-1] ? ~y_i : y_i;
+  assign swap  = abs_y > abs_x;
 
-  assign x_shift = x_q >>> shift_x_q;
-  assign y_shift = y_q >>> shift_y_q;
-  assign atan    = Atan[count_q[$clog2(Iter)-1:0]];
-  assign rotate  = busy_q && (count_q < CountW'(Iter));
-  assign y_next  = up_y_q ? y_q - x_shift : y_q + x_shift;
+  logic [NumSlice-1:0][DataW-1:0] x_shift_slice;
+  logic [NumSlice-1:0][DataW-1:0] y_shift_slice;
+
+  for (genvar s = 0; s < NumSlice; s++) begin : g_slice
+    localparam int Lo = s * SliceW;
+    localparam int Width = (s == NumSlice - 1) ? DataW - Lo : SliceW;
+
+    always_comb begin
+      x_shift_slice[s] = '0;
+      y_shift_slice[s] = '0;
+      for (int j = 0; j < Iter; j++) begin
+        if (shift_x_q[s][j]) x_shift_slice[s] |= x_q >>> (j + 1);
+        if (shift_y_q[s][j]) y_shift_slice[s] |= y_q >>> (j + 1);
+      end
+    end
+
+    assign x_shift[Lo+:Width] = x_shift_slice[s][Lo+:Width];
+    assign y_shift[Lo+:Width] = y_shift_slice[s][Lo+:Width];
+  end
+  assign atan   = Atan[count_q[$clog2(Iter)-1:0]];
+  assign rotate = busy_q && (count_q < CountW'(Iter));
+  assign y_next = up_y_q ? y_q - x_shift : y_q + x_shift;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -262,7 +285,8 @@ module tg_rng_cordic
   `TG_ASSERT_IMPL(a_start_when_free, start_i, !busy_q || last)
   `TG_ASSERT_IMPL(a_x_positive, busy_q && count_q == AngleTake, !x_q[DataW-1])
   `TG_ASSERT_IMPL(a_result_known, done_o, !$isunknown({angle_o, mag_o}))
-  `TG_ASSERT(a_shift_ahead, shift_x_q == count_q + CountW'(1) && shift_y_q == shift_x_q)
+  `TG_ASSERT_IMPL(a_shift_onehot, rotate,
+                  shift_x_q == {NumSlice{Iter'(1) << count_q}} && shift_y_q == shift_x_q)
   `TG_ASSERT_IMPL(a_up_copies, busy_q, {up_x_q, up_y_q, up_z_q} == {3{!y_q[DataW-1]}})
   `TG_ASSERT_IMPL(a_mag_range, done_o, mag_o <= {1'b1, InW'(0)})
 
