@@ -340,17 +340,19 @@ lock indicator of channel c is ``status_o[c].sc_lock``.
 
 The ports are listed in the following table.
 
-========= ===== ======================== ===============================================
-Port      Dir   Type                     Description
-========= ===== ======================== ===============================================
-clk_i     in    logic                    ADC sample clock
-rst_ni    in    logic                    Asynchronous reset, active low
-pm_i      in    pm_sample_t              PM output, one channel-sample per slot
-cfg_i     in    chan_cfg_t [NumChan]     Active channel configuration
-sym_i     in    sym_iq_t                 Completed symbols of the synchronizer
-tel_o     out   tel_sample_t             Mixed sample, in-phase arm in re, quadrature arm in im
-lock_o    out   logic [NumChan]          Subcarrier lock per channel
-========= ===== ======================== ===============================================
+========= ===== ============================ ===============================================
+Port      Dir   Type                         Description
+========= ===== ============================ ===============================================
+clk_i     in    logic                        ADC sample clock
+rst_ni    in    logic                        Asynchronous reset, active low
+pm_i      in    pm_sample_t                  PM output, one channel-sample per slot
+sel_i     in    logic [4][NumChan]           One-hot copies of ``pm_i.chan`` (3.6.6)
+cfg_i     in    chan_cfg_t [NumChan]         Active channel configuration
+sym_i     in    sym_iq_t                     Completed symbols of the synchronizer
+sym_sel_i in    logic [2][NumChan]           One-hot copies of ``sym_i.chan`` (3.6.6)
+tel_o     out   tel_sample_t                 Mixed sample, in-phase arm in re, quadrature arm in im
+lock_o    out   logic [NumChan]              Subcarrier lock per channel
+========= ===== ============================ ===============================================
 
 **NCO and mixer.** The phase phi of a channel is held in cycles, Q0.32. Each sample of the channel
 advances it by ``cfg.demod.sc_freq`` plus bits 47:16 of the frequency integrator f (signed, cycles
@@ -528,3 +530,60 @@ describes once the divider has served it, within 90 cycles.
 
 The subcarrier loop, the soft-symbol gain and the SNR unit lose every phase, integrator, filter,
 lock flag, queue entry, mean and result on reset, and ``soft_o`` and ``snr_o`` are held invalid.
+
+3.6.6 Schedule and Resources
+----------------------------
+
+The rotation, the subcarrier NCO and mixer and the integrate-and-dump take one
+channel-sample per 4-cycle slot in a fixed pipeline. The loops that follow
+(residual phase, subcarrier Costas, Gardner timing, Q arm, soft gain and SNR)
+take one symbol or block sum at a time in a fixed pipeline, and symbols of one
+channel are at least 4 cycles apart. Every stage holds at most one multiplier
+of up to 18 x 18 bits or one adder of up to 48 bits between registers.
+Per-channel state is written through per-channel enables. The following table
+gives the multipliers of each block.
+
+============================ ============================================ ===========
+Block                        Products                                     Multipliers
+============================ ============================================ ===========
+rotation                     re and im by cos and sin, and tg_sincos      4 + 3
+residual-phase loop          CORDIC magnitude, high and low halves        2
+subcarrier loop              mixer and tg_sincos, Costas error, four      2 + 3 + 9
+                             normalized halves, two cross products, two
+                             rate products
+subcarrier reciprocal        scale of the shared sequential divider       1
+integrate-and-dump           boundary fraction, split of re and im        3
+Gardner detector and loop    m d, y y and m m (re and im), rate product   7
+Q arm                        q_k q_(k-1)                                  1
+soft symbols                 gain product, and the scale of the gain      2
+                             divider
+symbol SNR                   i i and q q, and the square of abs(y)^2 from 5
+                             three half products
+============================ ============================================ ===========
+
+The unit holds 42 multipliers. A register that selects a channel's state for
+more than about 64 loads is held in copies, one per group of loads, which
+synthesis keeps apart. The copies are loaded in the same cycle as the
+register they follow, so no latency changes. The following table lists them.
+
+=================================== ====== ==========================================
+Register                            Copies Loads of each copy
+=================================== ====== ==========================================
+channel of ``pm_o``                 5      one-hot, the block sums of the residual
+                                           loop, or one of the four NCO operands of
+                                           the subcarrier loop
+channel of ``sym_o``                4      one-hot, the previous halves or the
+                                           previous symbol of the Gardner detector,
+                                           or the reciprocal and rate or the arm
+                                           amplitudes of the subcarrier loop
+channel of the lock stage           3      lock filters D and Q, loop integrator
+Q-arm position                      2      low or high half of the selected sum
+subcarrier arm-filter shift         2      in-phase or quadrature arm
+multiplier operands                 1 each every product that shares an operand
+                                           reads it from a register of its own
+=================================== ====== ==========================================
+
+The word of the timing NCO increment is read one stage before the increment
+is formed. A new word clears the channel's run flag in the cycle in which it
+appears, and the increment written in that cycle is then the reset value
+either way, so the increments are unchanged.

@@ -243,3 +243,58 @@ frequencies, the channel queue and the release counters. Each aided frequency
 stays 0 until its first computation after reset, at most 192 cycles after
 reset is released. ``result_o.valid`` is low during reset. The first sum
 after reset runs from the first sample after reset to the first flag.
+
+3.7.10 Schedule and Resources
+-----------------------------
+
+Every stage of the unit holds at most one multiplier of up to 18 x 18 bits or
+one adder of up to 48 bits between registers. Per-channel state is written
+through per-channel enables, and where one register would select for more
+than about 64 loads it is held in copies, one per group of loads, which
+synthesis keeps apart. The following table gives the schedule and the
+multipliers of each block.
+
+================== ============================================== ===========
+Block              Schedule                                       Multipliers
+================== ============================================== ===========
+correlator lane    one tone per cycle, lane 0 tones 0 to 3 and    2 + 3 each
+                   lane 1 tone 4, in the slot of the sample
+polar unit         one closed sum every 20 cycles, one CORDIC     1
+                   rotation and one quotient bit per cycle
+ambiguity chain    five steps of 8 cycles after 2 entry cycles,   1
+                   42 cycles per channel
+Doppler aiding     one aided frequency every 9 cycles, 180 cycles 1
+                   per round of 20
+uplink reference   one tone of one channel every 6 cycles, 126    1
+                   cycles per epoch
+================== ============================================== ===========
+
+The lane figure counts the two mixer products and the three products of its
+sine and cosine generator, so the unit holds 14 multipliers. The following
+table gives the state of each block as flip-flops of the synthesized netlist
+(``make synth UNIT=tg_rng``).
+
+================================= ===========
+Block                             Flip-flops
+================================= ===========
+correlator lanes, both            4,050
+polar unit with its queue         2,543
+Doppler aiding                    1,032
+uplink reference                  636
+ambiguity chain                   481
+sample counts and held results    2,567
+total                             11,309
+================================= ===========
+
+The following table lists the select registers that are held in copies.
+
+=============================== ========== ===================================
+Register                        Copies     Loads of each copy
+=============================== ========== ===================================
+channel of the ambiguity chain  6          phase select of one tone, or the
+                                           presence flags
+CORDIC shift, per operand       3          one third of the shifter, one-hot
+=============================== ========== ===================================
+
+The CORDIC holds the shift of each rotation one-hot, so every shifter is one
+AND-OR level with a select of its own slice.

@@ -2,17 +2,16 @@
 # tests_trace.mk : output trace of the RTL against an earlier revision
 # -----------------------------------------------------------------------------
 
-# make trace-compare TRACE_REF=<revision> runs one back-end case on the trial
-# bench built from the current tree and on the same bench built from the RTL
-# of the revision, and fails unless every output file of the two runs exists,
-# is not empty and is identical. Only rtl/ is taken from the revision, so the
-# bench, the stimulus and the seed are the same in both runs.
+# make trace-compare TRACE_REF=<revision> runs one case on the trial bench
+# built from the current tree and on the same bench built from the RTL of the
+# revision. Only rtl/ is taken from the revision, so the bench, the stimulus
+# and the seed are the same in both runs. The target fails unless both runs
+# exit cleanly, both write the same set of files, the set is not empty and
+# every file is identical, cycle stamps included.
 TRACE_REF   ?= HEAD
 TRACE_BENCH ?= backend
 TRACE_ARGS  ?= +seed=1 +case=meas_tones +run_ms=60
-TRACE_FILES ?= records.txt events.txt epochs.txt ch0_track.bin ch1_track.bin ch2_track.bin \
-               ch3_track.bin
-TRACE_DIR   := $(BUILD)/trace
+TRACE_DIR   := $(BUILD)/trace/$(TRACE_BENCH)
 
 .PHONY: trace-compare
 
@@ -26,18 +25,19 @@ trace-compare: $(BUILD)/trial/$(TRACE_BENCH)/stamp
 	  --top-module $($(TRACE_BENCH)_TOP) -Mdir obj -o Vtb > build.log 2>&1 \
 	  || { echo "trace-compare: bench of $(TRACE_REF) failed to build"; exit 1; }
 	$(TRACE_DIR)/ref/obj/Vtb +test_dir=$(CURDIR)/$(TRACE_DIR)/run_ref $(TRACE_ARGS) \
-	  > $(TRACE_DIR)/run_ref/log 2>&1; echo $$? > $(TRACE_DIR)/run_ref/exit
+	  > $(TRACE_DIR)/run_ref.log 2>&1; echo $$? > $(TRACE_DIR)/run_ref.exit
 	$(BUILD)/trial/$(TRACE_BENCH)/Vtb +test_dir=$(CURDIR)/$(TRACE_DIR)/run_new $(TRACE_ARGS) \
-	  > $(TRACE_DIR)/run_new/log 2>&1; echo $$? > $(TRACE_DIR)/run_new/exit
+	  > $(TRACE_DIR)/run_new.log 2>&1; echo $$? > $(TRACE_DIR)/run_new.exit
 	@status=0; \
 	 for run in run_ref run_new; do \
-	   test "$$(cat $(TRACE_DIR)/$$run/exit)" = 0 \
-	     || { echo "trace-compare: $$run exited with $$(cat $(TRACE_DIR)/$$run/exit)"; status=1; }; \
+	   test "$$(cat $(TRACE_DIR)/$$run.exit)" = 0 \
+	     || { echo "trace-compare: $$run exited with $$(cat $(TRACE_DIR)/$$run.exit)"; status=1; }; \
 	 done; \
-	 for file in $(TRACE_FILES); do \
-	   for run in run_ref run_new; do \
-	     test -s $(TRACE_DIR)/$$run/$$file || { echo "trace-compare: $$run/$$file missing or empty"; status=1; }; \
-	   done; \
+	 files="$$(cd $(TRACE_DIR)/run_ref && ls)"; \
+	 test -n "$$files" || { echo "trace-compare: no output files"; status=1; }; \
+	 test "$$files" = "$$(cd $(TRACE_DIR)/run_new && ls)" \
+	   || { echo "trace-compare: the runs wrote different files"; status=1; }; \
+	 for file in $$files; do \
 	   if cmp -s $(TRACE_DIR)/run_ref/$$file $(TRACE_DIR)/run_new/$$file; then \
 	     echo "trace-compare: $$file identical ($$(wc -c < $(TRACE_DIR)/run_new/$$file) bytes)"; \
 	   else \

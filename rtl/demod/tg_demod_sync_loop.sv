@@ -236,8 +236,8 @@ module tg_demod_sync_loop
       .Stages(TermLat)
   ) u_mul_mm_re (
       .clk_i(clk_i),
-      .a_i  (MulW'(l1_mm_re_q[0])),
-      .b_i  (MulW'(l1_mm_re_q[1])),
+      .a_i  (MulW'($signed(l1_mm_re_q[0]))),
+      .b_i  (MulW'($signed(l1_mm_re_q[1]))),
       .p_o  (mm_re)
   );
 
@@ -247,8 +247,8 @@ module tg_demod_sync_loop
       .Stages(TermLat)
   ) u_mul_mm_im (
       .clk_i(clk_i),
-      .a_i  (MulW'(l1_mm_im_q[0])),
-      .b_i  (MulW'(l1_mm_im_q[1])),
+      .a_i  (MulW'($signed(l1_mm_im_q[0]))),
+      .b_i  (MulW'($signed(l1_mm_im_q[1]))),
       .p_o  (mm_im)
   );
 
