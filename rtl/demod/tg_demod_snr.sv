@@ -136,6 +136,19 @@ module tg_demod_snr
     power3_q <= PowerW'(square_i) + PowerW'(square_q);
   end
 
+  // each partial product reads the power from its own register, so synthesis
+  // keeps the operand registers of the three apart
+  logic [PowerW-1:0] power_hh_q;
+  logic [PowerW-1:0] power_hl_q;
+  logic [PowerW-1:0] power_ll_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    power_hh_q <= PowerW'(square_i) + PowerW'(square_q);
+    power_hl_q <= PowerW'(square_i) + PowerW'(square_q);
+    power_ll_q <= PowerW'(square_i) + PowerW'(square_q);
+  end
+
   // ===========================================================================
   // |y|^4 from three partial products
   // ===========================================================================
@@ -150,8 +163,8 @@ module tg_demod_snr
       .Stages(2)
   ) u_mul_hh (
       .clk_i(clk_i),
-      .a_i  ({1'b0, power3_q[PowerW-1:PowerHalfW]}),
-      .b_i  ({1'b0, power3_q[PowerW-1:PowerHalfW]}),
+      .a_i  ({1'b0, power_hh_q[PowerW-1:PowerHalfW]}),
+      .b_i  ({1'b0, power_hh_q[PowerW-1:PowerHalfW]}),
       .p_o  (prod_hh)
   );
 
@@ -161,8 +174,8 @@ module tg_demod_snr
       .Stages(2)
   ) u_mul_hl (
       .clk_i(clk_i),
-      .a_i  ({1'b0, power3_q[PowerW-1:PowerHalfW]}),
-      .b_i  ({1'b0, power3_q[PowerHalfW-1:0]}),
+      .a_i  ({1'b0, power_hl_q[PowerW-1:PowerHalfW]}),
+      .b_i  ({1'b0, power_hl_q[PowerHalfW-1:0]}),
       .p_o  (prod_hl)
   );
 
@@ -172,8 +185,8 @@ module tg_demod_snr
       .Stages(2)
   ) u_mul_ll (
       .clk_i(clk_i),
-      .a_i  ({1'b0, power3_q[PowerHalfW-1:0]}),
-      .b_i  ({1'b0, power3_q[PowerHalfW-1:0]}),
+      .a_i  ({1'b0, power_ll_q[PowerHalfW-1:0]}),
+      .b_i  ({1'b0, power_ll_q[PowerHalfW-1:0]}),
       .p_o  (prod_ll)
   );
 
@@ -574,6 +587,7 @@ module tg_demod_snr
   };
 
   `TG_ASSERT_KNOWN(a_snr_valid_known, snr_o.valid)
+  `TG_ASSERT(a_power_copies, {power_hh_q, power_hl_q, power_ll_q} == {3{power3_q}})
   `TG_ASSERT_KNOWN(a_amp_known, amp_o)
   `TG_ASSERT_IMPL(a_logs_together, db_valid_signal, db_valid_noise)
   `TG_ASSERT_IMPL(

@@ -83,15 +83,24 @@ module tg_demod_sync_dump
     end
   end
 
+  // copies of the sample's channel for the phase, the increment and the
+  // rate fields of the state read
+  logic [2:0][ChanW-1:0] s0_sel_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    s0_sel_q <= {3{tel_i.chan}};
+  end
+
   always_ff @(posedge clk_i) begin
     s1_chan_q  <= s0_chan_q;
     s1_re_q    <= s0_re_q;
     s1_im_q    <= s0_im_q;
-    s1_phase_q <= phase_q[s0_chan_q];
-    s1_inc_q   <= inc_i[s0_chan_q];
-    s1_half_q  <= half_q[s0_chan_q];
-    s1_lead_q  <= lead_i[s0_chan_q];
-    s1_recip_q <= recip_i[s0_chan_q];
+    s1_phase_q <= phase_q[s0_sel_q[0]];
+    s1_inc_q   <= inc_i[s0_sel_q[1]];
+    s1_half_q  <= half_q[s0_sel_q[2]];
+    s1_lead_q  <= lead_i[s0_sel_q[2]];
+    s1_recip_q <= recip_i[s0_sel_q[2]];
     s1_index_q <= s0_time_q - IndexW'(IndexOffset + 4 * 32'(s0_chan_q));
   end
 
@@ -539,6 +548,7 @@ module tg_demod_sync_dump
   `TG_ASSERT_IMPL(a_sym_halves, sym_o.valid,
                   (sym_o.i == sym_o.h1_i + sym_o.h2_i) && (sym_o.q == sym_o.h1_q + sym_o.h2_q))
   `TG_ASSERT_NEXT(a_sym_spacing, sym_o.valid, !sym_o.valid)
+  `TG_ASSERT(a_s0_copies, s0_sel_q == {3{s0_chan_q}})
   `TG_ASSERT_IMPL(a_sym_sel, sym_o.valid, sym_sel_o == {SymSelCopies{NumChan'(1) << sym_o.chan}})
 
 endmodule
