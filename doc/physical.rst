@@ -172,25 +172,22 @@ tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]          
 tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                                u_pm.prod_q[29]
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
-tg_demod     280,371   3,088,634    -6.774   out_chan_q[0]                                u_resid.det_re_q[21]
-tg_rng       159,415   1,848,179    -1.502   u_polar.u_cordic.shift_y_q[1]                u_polar.u_cordic.x_q[32]
+tg_demod     285,651   3,147,241    -1.367   u_resid.u_cordic.y_q[0][129]                 u_resid.u_cordic.y_q[0][154]
+tg_rng       161,782   1,866,982    -0.146   g_lane[0].u_corr.u_sincos.u_table.cos_data_o u_sincos.sin_prod_q[32]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
 ============ ========= ============ ======== ============================================ ============================================
 
-The tg_demod figures were taken before each correction product of tg_sincos
-was given its own slope register. In tg_chan that change removed the
+The tg_demod and tg_rng rows are those of section 2.9, on the RTL of this
+release. The other figures were taken before each correction product of
+tg_sincos was given its own slope register. In tg_chan that change removed the
 previous worst path (-0.744 ns, from the shared slope register), and the
 worst path is now a product of the first half-band, where synthesis merged
 the operand registers of the two half products (the full start and end
 points are u_branch.u_hb1.g_mul[0].g_part[0].u_mul.u_mul_hi.a_q[2] and
 u_mul_lo.prod_q[0][26]). That path gave -0.34 ns in the run before, with
-the same RTL. In tg_demod the UQPSK Q arm
-registers each symbol on entry and reads the state of its channel one stage
-before the arithmetic, so the symbol register of the synchronizer no longer
-sets the worst path. That path now runs from the rotation's channel register
-(173 loads) to the block sums of the residual-phase loop. tg_acq and tg_sup hold
+the same RTL. tg_acq and tg_sup hold
 constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
@@ -426,6 +423,56 @@ outputs) and repaired the high-fanout nets in its timing-driven passes, the
 reset net among them, so the repair of stage 3_4 changed no cell. No net is
 left with a slew, capacitance or fanout violation. The run took 8.8 minutes on
 a loaded machine, 3.7 of them in global placement.
+
+2.9 tg_demod and tg_rng
+-----------------------
+
+The channel selects of both units were rebuilt so that no select register
+drives more than about 64 loads. Each is held in copies, one per group of
+loads, loaded in the same cycle as the register it follows and kept apart by
+the keep attribute, and the wide per-channel reads of tg_demod take one-hot
+copies. Every product that shares an operand with another reads it from a
+register of its own, because synthesis merges the input registers of tg_mul
+instances that see the same operand. The CORDIC of tg_rng holds its shift
+one-hot, in a copy for each third of each operand. Section 3.6.6 and 3.7.10 of
+the specification list the copies. No latency changed.
+
+The following table gives the figures of the two units against the area
+budgets of the architecture. Slacks are worst values at the slow corner, in
+ns, with ideal clocks.
+
+============================== ============== ============== =====================================
+Figure                         tg_demod       tg_rng         Make target
+============================== ============== ============== =====================================
+cells after synthesis          285,651        161,782        make synth UNIT=<unit>
+cell area after synthesis      3,147,241 um²  1,866,982 um²  make synth UNIT=<unit>
+cell area budget               1,200,000 um²  800,000 um²
+sg13g2_buf_1 after synthesis   147,173        86,807         make synth UNIT=<unit>
+flip-flops after synthesis     16,831         11,309         make synth UNIT=<unit>
+setup slack before the change  -6.644         -1.502         make synth UNIT=<unit>
+setup slack after synthesis    -1.367         -0.146         make synth UNIT=<unit>
+failing endpoints, synthesis   154            3              make synth UNIT=<unit>
+setup slack after placement    not run        PLACE_RNG      make place UNIT=<unit>
+============================== ============== ============== =====================================
+
+Both units miss their area budgets by a factor of about 2.5. Nearly half of
+every netlist is sg13g2_buf_1 cells inserted by the mapping (1.07 mm² in
+tg_demod and 0.63 mm² in tg_rng), and the flip-flops take another 0.82 mm²
+and 0.55 mm². The state itself, and not its selects, therefore sets the area,
+and the budgets need fewer state bits or a register file in place of the
+per-channel registers.
+
+Every failing path of tg_rng and most of those of tg_demod lie inside the
+common modules. In tg_demod the worst 86 endpoints are in the micro-rotations
+of tg_cordic, whose direction bit (the sign of y) drives 85 loads in each
+stage. Most other failing paths of both units end in products of tg_mul or
+in the correction products of tg_sincos, between -1.24 ns and -0.01 ns, and
+move by up to 0.7 ns from one synthesis run to the next with the same stage
+depth. Half of the delay on those paths is the chain of sg13g2_buf_1 cells
+that the mapping places between the gates. Three paths of tg_demod's own
+logic still fail: the select of the updated sum in the Q arm (-0.93 ns,
+through an 8-way select and a subtraction), the arm-filter shift of the
+subcarrier loop (-0.16 ns) and the mean square of the SNR unit (-0.03 ns).
 
 3 Not Run
 =========

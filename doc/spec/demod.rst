@@ -561,7 +561,23 @@ symbol SNR                   i i and q q, and the square of abs(y)^2 from 5
                              three half products
 ============================ ============================================ ===========
 
-The unit holds 42 multipliers. A register that selects a channel's state for
+The unit holds 42 multipliers. The following table gives the state of each
+block as flip-flops of the synthesized netlist (``make synth UNIT=tg_demod``).
+
+=============================================== ==========
+Block                                           Flip-flops
+=============================================== ==========
+symbol synchronizer (divider, dump and loop)    5,218
+subcarrier loop                                 3,030
+Q arm                                           2,605
+symbol SNR                                      2,443
+residual-phase loop                             1,765
+soft symbols                                    395
+rotation, telemetry input and epoch delay       1,375
+total                                           16,831
+=============================================== ==========
+
+A register that selects a channel's state for
 more than about 64 loads is held in copies, one per group of loads, which
 synthesis keeps apart. The copies are loaded in the same cycle as the
 register they follow, so no latency changes. The following table lists them.
