@@ -143,8 +143,8 @@ module tg_rng_cordic
       x_shift_slice[s] = '0;
       y_shift_slice[s] = '0;
       for (int j = 0; j < Iter; j++) begin
-        if (shift_x_q[s][j]) x_shift_slice[s] |= x_q >>> (j + 1);
-        if (shift_y_q[s][j]) y_shift_slice[s] |= y_q >>> (j + 1);
+        if (shift_x_q[s][j]) x_shift_slice[s] |= $signed(x_q >>> (j + 1));
+        if (shift_y_q[s][j]) y_shift_slice[s] |= $signed(y_q >>> (j + 1));
       end
     end
 
