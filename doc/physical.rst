@@ -173,7 +173,7 @@ tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                      
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
 tg_demod     285,651   3,147,241    -1.367   u_resid.u_cordic.y_q[0][129]                 u_resid.u_cordic.y_q[0][154]
-tg_rng       161,782   1,866,982    -0.146   g_lane[0].u_corr.u_sincos.u_table.cos_data_o u_sincos.sin_prod_q[32]
+tg_rng       161,406   1,862,087    -0.582   u_polar.u_cordic.y_q[16]                     u_polar.u_cordic.x_q[35]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
@@ -444,16 +444,22 @@ ns, with ideal clocks.
 ============================== ============== ============== =====================================
 Figure                         tg_demod       tg_rng         Make target
 ============================== ============== ============== =====================================
-cells after synthesis          285,651        161,782        make synth UNIT=<unit>
-cell area after synthesis      3,147,241 um²  1,866,982 um²  make synth UNIT=<unit>
+cells after synthesis          285,651        161,406        make synth UNIT=<unit>
+cell area after synthesis      3,147,241 um²  1,862,087 um²  make synth UNIT=<unit>
 cell area budget               1,200,000 um²  800,000 um²
-sg13g2_buf_1 after synthesis   147,173        86,807         make synth UNIT=<unit>
+sg13g2_buf_1 after synthesis   147,173        87,371         make synth UNIT=<unit>
 flip-flops after synthesis     16,831         11,309         make synth UNIT=<unit>
 setup slack before the change  -6.644         -1.502         make synth UNIT=<unit>
-setup slack after synthesis    -1.367         -0.146         make synth UNIT=<unit>
-failing endpoints, synthesis   154            3              make synth UNIT=<unit>
-setup slack after placement    not run        PLACE_RNG      make place UNIT=<unit>
+setup slack after synthesis    -1.367         -0.582         make synth UNIT=<unit>
+failing endpoints, synthesis   154            14             make synth UNIT=<unit>
+setup slack after placement    not run        not finished   make place UNIT=<unit>
 ============================== ============== ============== =====================================
+
+``make place UNIT=tg_rng`` was run on the RTL with the zero-filled CORDIC
+shifter and had finished global placement (33 minutes on one core) and the
+repair of high-fanout nets, but not detailed placement or its timing, when
+this release was cut. ``make place UNIT=tg_demod`` has not been run on this
+RTL.
 
 Both units miss their area budgets by a factor of about 2.5. Nearly half of
 every netlist is sg13g2_buf_1 cells inserted by the mapping (1.07 mm² in
@@ -462,8 +468,14 @@ and 0.55 mm². The state itself, and not its selects, therefore sets the area,
 and the budgets need fewer state bits or a register file in place of the
 per-channel registers.
 
-Every failing path of tg_rng and most of those of tg_demod lie inside the
-common modules. In tg_demod the worst 86 endpoints are in the micro-rotations
+In tg_rng the worst 11 endpoints lie in the CORDIC rotation, from an operand
+bit through the one-hot shifter and the adder (-0.58 ns), two in the Doppler
+aiding sum (-0.34 ns) and the rest in the correction products of tg_sincos
+(-0.20 ns). In an earlier run, whose shifter filled the vacated bits with
+zeros instead of the sign (a fault that the backend_meas_tones test caught on
+its first CORDIC result), no CORDIC path failed and the unit gave -0.146 ns.
+Most failing
+paths of tg_demod lie inside the common modules. In tg_demod the worst 86 endpoints are in the micro-rotations
 of tg_cordic, whose direction bit (the sign of y) drives 85 loads in each
 stage. Most other failing paths of both units end in products of tg_mul or
 in the correction products of tg_sincos, between -1.24 ns and -0.01 ns, and
