@@ -452,14 +452,18 @@ flip-flops after synthesis     16,831         11,309         make synth UNIT=<un
 setup slack before the change  -6.644         -1.502         make synth UNIT=<unit>
 setup slack after synthesis    -1.367         -0.582         make synth UNIT=<unit>
 failing endpoints, synthesis   154            14             make synth UNIT=<unit>
-setup slack after placement    not run        not finished   make place UNIT=<unit>
+setup slack after placement    not run        -0.453         make place UNIT=<unit>
+hold slack after placement     not run        -0.089         make place UNIT=<unit>
+cells after placement          not run        92,711         make place UNIT=<unit>
 ============================== ============== ============== =====================================
 
-``make place UNIT=tg_rng`` was run on the RTL with the zero-filled CORDIC
-shifter and had finished global placement (33 minutes on one core) and the
-repair of high-fanout nets, but not detailed placement or its timing, when
-this release was cut. ``make place UNIT=tg_demod`` has not been run on this
-RTL.
+The placement figures of tg_rng come from ``make place UNIT=tg_rng`` on the
+RTL with the zero-filled CORDIC shifter described below, whose shifter has the
+same depth. Global placement took 33 minutes on one core and removed the
+buffers of synthesis. The worst setup path after placement (-0.453 ns at the
+slow corner, +4.540 ns at the fast corner) runs from epoch_time_q to
+elapsed_q of the uplink reference, and the reset recovery paths meet with
+2.3 ns. ``make place UNIT=tg_demod`` has not been run on this RTL.
 
 Both units miss their area budgets by a factor of about 2.5. Nearly half of
 every netlist is sg13g2_buf_1 cells inserted by the mapping (1.07 mm² in
