@@ -478,10 +478,9 @@ aiding sum (-0.34 ns) and the rest in the correction products of tg_sincos
 (-0.20 ns). In an earlier run, whose shifter filled the vacated bits with
 zeros instead of the sign (a fault that the backend_meas_tones test caught on
 its first CORDIC result), no CORDIC path failed and the unit gave -0.146 ns.
-Most failing
-paths of tg_demod lie inside the common modules. In tg_demod the worst 86 endpoints are in the micro-rotations
-of tg_cordic, whose direction bit (the sign of y) drives 85 loads in each
-stage. Most other failing paths of both units end in products of tg_mul or
+Most failing paths of tg_demod lie inside the common modules. The worst 86
+endpoints are in the micro-rotations of tg_cordic, whose direction bit (the
+sign of y) drives 85 loads in each stage. Most other failing paths of both units end in products of tg_mul or
 in the correction products of tg_sincos, between -1.24 ns and -0.01 ns, and
 move by up to 0.7 ns from one synthesis run to the next with the same stage
 depth. Half of the delay on those paths is the chain of sg13g2_buf_1 cells
