@@ -278,17 +278,18 @@ module tg_demod
 
   localparam int unsigned AlignLat = RotLatency + SubcLatency;
 
-  tel_sample_t               subc_tel;
-  logic        [NumChan-1:0] subc_lock;
-  tel_sample_t [ AlignLat:1] cs_delay_q;
-  tel_sample_t               cs_aligned;
-  logic        [NumChan-1:0] tel_suppressed;
-  logic        [NumChan-1:0] tel_subcarrier;
-  logic        [NumChan-1:0] tel_active;
-  logic                      tel_valid_q;
-  tel_sample_t               tel_q;
-  logic                      tel_epoch_q;
-  logic        [  ChanW-1:0] tel_epoch_chan_q;
+  logic        [        1:0][NumChan-1:0] sym_sel;
+  tel_sample_t                            subc_tel;
+  logic        [NumChan-1:0]              subc_lock;
+  tel_sample_t [ AlignLat:1]              cs_delay_q;
+  tel_sample_t                            cs_aligned;
+  logic        [NumChan-1:0]              tel_suppressed;
+  logic        [NumChan-1:0]              tel_subcarrier;
+  logic        [NumChan-1:0]              tel_active;
+  logic                                   tel_valid_q;
+  tel_sample_t                            tel_q;
+  logic                                   tel_epoch_q;
+  logic        [  ChanW-1:0]              tel_epoch_chan_q;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_tel
     assign tel_suppressed[c] = cfg_i[c].enable && (cfg_i[c].modulation != ModPm);
@@ -353,7 +354,6 @@ module tg_demod
 
   tel_sample_t                             sync_tel;
   sym_iq_t                                 sym;
-  logic        [        1:0][ NumChan-1:0] sym_sel;
   logic        [NumChan-1:0]               timing_lock;
   logic        [NumChan-1:0][SymRateW-1:0] sym_rate;
   qsym_t                                   qsym;
