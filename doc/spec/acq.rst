@@ -288,12 +288,17 @@ candidates are then filtered:
 2. A significant maximum with a partner at -s_j and none at +s_j, for any j,
    is the carrier of channel j and does not qualify. The second condition
    keeps the middle carrier of three equally spaced ones.
-3. The channel takes the qualifying maximum nearest its nominal,
-   min abs(o - p·off(nominal_c)), the larger power first on a tie.
+3. The candidate x is the strongest qualifying maximum, the first of the four
+   in power order that qualifies.
 
-If no local maximum qualifies, the look has no candidate (3.3.10). The
-candidate's power P[x] is the peak of the ratio test unless the pattern test
-of 3.3.8 places the carrier elsewhere.
+If no local maximum qualifies, the look has no candidate (3.3.10).
+
+The candidate is never chosen by its distance from the nominal. At 38 dB-Hz
+with K = 4 a noise maximum reaches P_top/4 in most looks, and a maximum taken
+near the nominal is then noise far more often than the carrier. The strongest
+maximum is the carrier or one of its own lines, and the pattern test of 3.3.8
+decides which. Neighbouring carriers of other channels are removed by the
+claimed windows and by rule 2, whatever their power.
 
 The candidate's sub-bin offset δ (1/16 bin) comes from its larger neighbour.
 With P_n the larger of P[x-1] and P[x+1] (P[x+1] on a tie),
@@ -351,17 +356,17 @@ A first-order position left out at the band edge removes lines that tell
 a carrier from its sidebands. With tones in harmonic relation (100 and
 200 kHz) the remaining positions then often fit a sideband or cross-product
 hypothesis better, and the test places the carrier one line away. When any
-first-order position is left out, the strongest qualifying maximum of 3.3.7
-(the first of the four in power order that qualifies) is therefore taken as
-the carrier x_c, whatever the test's result.
+first-order position is left out, the candidate is therefore taken as the
+carrier, x_c = x, whatever the test's result. Such a candidate lies within
+F_max of the band edge, beyond the limit L of 3.3.9, so the look recentres on
+it and the next look sees every first-order position of the carrier.
 
 In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
 
-The peak of the ratio test is P_peak = P[x] when x_c = x. Otherwise it is
-the carrier line, P_peak = max(P[x_c - 1], P[x_c], P[x_c + 1]), read after
-the claim erasure. The candidate nearest the nominal is often an inner
-sideband, about 4.8 dB below the carrier at 1.0 rad, and at 38 dB-Hz that
-margin decides whether the look passes the ratio test.
+The ratio test of 3.3.10 is taken at the candidate, which is the largest line
+of the fitted pattern whichever line it is. With two tones at 1.8 rad the
+carrier keeps 0.013 of the power against 0.115 in each of the four
+cross-products, so a test at the carrier line would fail at any useful C/N0.
 
 3.3.9 Recentre
 --------------
@@ -404,8 +409,142 @@ lines F_a +- 3F_b and 3F_a +- F_b (J1·J3 = 0.057 against J0·J0 = 0.116) lie
 come within a ratio threshold of 3 (4.8 dB) of the carrier, and four passing
 looks in a row then seldom occur.
 
+The peak of the line search is the candidate and its larger neighbour of
+3.3.7, P_peak = P[x] + P_n, read before any erasure. A carrier between two
+bins, or one that moves 1.26 bins during a four-frame look at 10 kHz/s,
+splits its power over two bins, and the single bin then loses up to 3.9 dB.
 The look passes the ratio test when 256·P_peak > ratio_thr·P_second
 (``cfg.acq.ratio_thr``, Q8.8). A look with no candidate fails it.
+
+The rates per look below were computed by the model's line search on float
+periodograms of one PM carrier in noise, with K = 4, the reset registers
+(1405 search bins, ratio threshold 3) and -10 kHz/s, 200 looks per point
+(``make acq-stats``). A detection passes the ratio test with x_c within 1.5
+bins of the carrier at mid-look. A false candidate places the carrier
+elsewhere without recentring, and a recentre asks for a new centre on the
+carrier or on one of its lines. Tones are at 100 kHz, and the pair at 100
+and 30 kHz. Offsets are of the carrier from the nominal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tones
+     - Offset (kHz)
+     - Detection 35 / 38 / 41 dB-Hz
+     - False candidate 35 / 38 / 41 dB-Hz
+     - Recentre 35 / 38 / 41 dB-Hz
+   * - 1.0 rad
+     - -250
+     - 0.000 / 0.000 / 0.000
+     - 0.020 / 0.000 / 0.000
+     - 0.980 / 1.000 / 1.000
+   * - 1.0 rad
+     - -208.5
+     - 0.430 / 1.000 / 1.000
+     - 0.005 / 0.000 / 0.000
+     - 0.005 / 0.000 / 0.000
+   * - 1.0 rad
+     - -100
+     - 0.585 / 0.995 / 1.000
+     - 0.015 / 0.000 / 0.000
+     - 0.000 / 0.000 / 0.000
+   * - 1.0 rad
+     - 0
+     - 0.560 / 1.000 / 1.000
+     - 0.030 / 0.000 / 0.000
+     - 0.005 / 0.000 / 0.000
+   * - 1.0 rad
+     - +100
+     - 0.400 / 1.000 / 1.000
+     - 0.015 / 0.000 / 0.000
+     - 0.005 / 0.000 / 0.000
+   * - 1.0 rad
+     - +208.5
+     - 0.510 / 1.000 / 1.000
+     - 0.020 / 0.000 / 0.000
+     - 0.010 / 0.000 / 0.000
+   * - 1.0 rad
+     - +250
+     - 0.000 / 0.000 / 0.000
+     - 0.015 / 0.000 / 0.000
+     - 0.985 / 1.000 / 1.000
+   * - 1.0 rad
+     - -120
+     - 0.575 / 0.995 / 1.000
+     - 0.005 / 0.000 / 0.000
+     - 0.015 / 0.000 / 0.000
+   * - 1.0 rad
+     - +120
+     - 0.565 / 0.995 / 1.000
+     - 0.010 / 0.000 / 0.000
+     - 0.035 / 0.005 / 0.000
+   * - 0.8 rad
+     - -120
+     - 0.835 / 1.000 / 1.000
+     - 0.000 / 0.000 / 0.000
+     - 0.005 / 0.000 / 0.000
+   * - 0.8 rad
+     - 0
+     - 0.785 / 1.000 / 1.000
+     - 0.000 / 0.000 / 0.000
+     - 0.000 / 0.000 / 0.000
+   * - 0.8 rad
+     - +120
+     - 0.825 / 1.000 / 1.000
+     - 0.000 / 0.000 / 0.000
+     - 0.005 / 0.000 / 0.000
+   * - 1.2 rad
+     - -120
+     - 0.250 / 0.935 / 1.000
+     - 0.065 / 0.005 / 0.000
+     - 0.110 / 0.020 / 0.000
+   * - 1.2 rad
+     - 0
+     - 0.225 / 0.950 / 1.000
+     - 0.125 / 0.000 / 0.000
+     - 0.005 / 0.000 / 0.000
+   * - 1.2 rad
+     - +120
+     - 0.190 / 0.830 / 0.945
+     - 0.070 / 0.015 / 0.000
+     - 0.150 / 0.130 / 0.055
+   * - 1.4 rad
+     - -120
+     - 0.030 / 0.605 / 0.950
+     - 0.055 / 0.005 / 0.000
+     - 0.265 / 0.135 / 0.050
+   * - 1.4 rad
+     - 0
+     - 0.050 / 0.735 / 1.000
+     - 0.070 / 0.000 / 0.000
+     - 0.020 / 0.000 / 0.000
+   * - 1.4 rad
+     - +120
+     - 0.050 / 0.495 / 0.555
+     - 0.070 / 0.000 / 0.000
+     - 0.350 / 0.410 / 0.445
+   * - two at 1.8 rad
+     - -120
+     - 0.000 / 0.005 / 0.275
+     - 0.560 / 0.150 / 0.000
+     - 0.280 / 0.260 / 0.415
+   * - two at 1.8 rad
+     - 0
+     - 0.000 / 0.005 / 0.400
+     - 0.525 / 0.245 / 0.005
+     - 0.275 / 0.080 / 0.000
+   * - two at 1.8 rad
+     - +120
+     - 0.000 / 0.005 / 0.320
+     - 0.575 / 0.200 / 0.015
+     - 0.285 / 0.295 / 0.245
+
+No point showed a false candidate that passed the ratio test in more than
+1 % of looks. Between 35 and 38 dB-Hz the use case 1 carrier goes from about
+half the looks to every look. Near 1.4 rad and with the tone pair the
+strongest line is often a sideband or a cross-product, and the remaining
+shortfall is the power of that single line (0.115 of the total with the
+pair), not the choice of the carrier.
 
 3.3.11 M-Window, Trend and Estimate
 -----------------------------------
@@ -507,8 +646,6 @@ in simulation, tone counts as noted).
      - 12
    * - PM reads and pattern test
      - 30 with no tone, about 15,300 with five tones
-   * - carrier line read
-     - 6 when x_c differs from x
    * - pattern and partner-sideband erasure
      - 1,900, plus 9 per erased line
    * - second-peak pass and ratio test
@@ -530,6 +667,9 @@ The unit is built from the modules below.
      - look control, capture banks, periodogram RAM, results
    * - ``tg_acq_queue``
      - look queue
+   * - ``tg_acq_setup``
+     - positions of the served channel's search (nominal, window, partners,
+       claims, tones and template width)
    * - ``tg_acq_fft``
      - stage sequencer and periodogram accumulation
    * - ``tg_acq_bfly``

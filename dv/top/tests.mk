@@ -25,7 +25,14 @@ top_reset_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR
 top_reset_TIMEOUT := 900
 
 # one use case 1 trial from the ADC port, ended 50 ms after the lock or at the
-# 400 ms limit, outside make test
+# 400 ms limit
+TESTS += top_uc1
+top_uc1_BENCH   := top
+top_uc1_ARGS    := +seed=7 +case=uc1
+top_uc1_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR --lock-within 0.4
+top_uc1_TIMEOUT := 3600
+
+# the same trial on the trial bench, outside make test
 .PHONY: top-uc1
 top-uc1: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_uc1 && mkdir -p $(BUILD)/tests/top_uc1

@@ -15,4 +15,5 @@ rtl/acq/tg_acq_search.sv
 rtl/acq/tg_acq_seqmul.sv
 rtl/acq/tg_acq_seqdiv.sv
 rtl/acq/tg_acq_fit.sv
+rtl/acq/tg_acq_setup.sv
 rtl/acq/tg_acq.sv

@@ -24,10 +24,6 @@ module tg_acq
 
   localparam int unsigned PosW = 14;
   localparam int unsigned BinShift = 22;
-  localparam int unsigned ToneShift = 17;
-  localparam int unsigned UsableBins = 1792;
-  localparam int unsigned PartnerMax = 2047;
-  localparam int unsigned OffW = NcoFreqW - BinShift + 1;
   localparam int unsigned WordW2 = 2 * AcqW;
   localparam int unsigned FrameW = 4;
   localparam int unsigned FitTimeW = 49;
@@ -85,7 +81,6 @@ module tg_acq
   // Look control
   // ===========================================================================
 
-  logic        [         1:0]            setup_step_q;
   look_state_e                           state_q;
   logic        [   ChanW-1:0]            chan_q;
   logic        [ NumCopy-1:0][ChanW-1:0] chan_copy_q;
@@ -124,6 +119,7 @@ module tg_acq
   logic                                  search_ratio_ok;
   logic signed [    PosW-1:0]            search_carrier;
   logic signed [    PosW+3:0]            search_carrier_fine;
+  logic                                  setup_last;
   logic                                  fit_done;
   logic                                  fit_detect;
   logic signed [   FreqW-1:0]            fit_freq;
@@ -232,7 +228,7 @@ module tg_acq
         end
 
         LookSetup: begin
-          if (setup_step_q == 2'd2) begin
+          if (setup_last) begin
             search_start_q <= 1'b1;
             state_q        <= LookSearch;
           end
@@ -440,152 +436,59 @@ module tg_acq
   // Search setup
   // ===========================================================================
 
-  logic signed [   PosW-1:0]                        nominal_q;
-  logic        [   PosW-1:0]                        window_q;
-  logic        [NumChan-1:0]                        partner_valid_q;
-  logic        [NumChan-1:0][   PosW-1:0]           partner_q;
-  logic        [NumChan-1:0]                        claim_valid_q;
-  logic        [NumChan-1:0][   PosW-1:0]           claim_pos_q;
-  logic        [NumChan-1:0][NumTone-1:0]           claim_tone_valid_q;
-  logic        [NumChan-1:0][NumTone-1:0][PosW-1:0] claim_tone_q;
-  logic        [NumTone-1:0]                        tone_valid_q;
-  logic        [NumTone-1:0][   PosW-1:0]           tone_q;
+  localparam int unsigned TemplateW = 11;
 
-  // offset of an NCO word from the centre, nearest bin
-  function automatic logic signed [OffW-1:0] nco_offset(logic signed [NcoFreqW-1:0] word,
-                                                        logic signed [NcoFreqW-1:0] centre);
-    logic signed [NcoFreqW-1:0] diff;
-    diff = word - centre + NcoFreqW'(1 << (BinShift - 1));
-    return OffW'(diff >>> BinShift);
-  endfunction
-
-  function automatic logic signed [PosW-1:0] scale_clamp(logic signed [OffW-1:0] span,
-                                                         logic [1:0] shift);
-    logic signed [OffW+2:0] scaled;
-    scaled = (OffW + 3)'(span) <<< shift;
-    if (scaled > (OffW + 3)'((1 << (PosW - 1)) - 1)) begin
-      return PosW'((1 << (PosW - 1)) - 1);
-    end else if (scaled < -(OffW + 3)'(1 << (PosW - 1))) begin
-      return PosW'(-(1 << (PosW - 1)));
-    end
-    return PosW'(scaled);
-  endfunction
-
-  function automatic logic [PosW-1:0] tone_bins(logic [ToneFreqW-1:0] word);
-    logic [ToneFreqW-ToneShift:0] span;
-    span = (ToneFreqW - ToneShift + 1)'(({1'b0, word} + (ToneFreqW + 1)'(1 << (ToneShift - 1)))
-                                        >> ToneShift);
-    return (span > (ToneFreqW - ToneShift + 1)'(UsableBins)) ? '0 : PosW'(span);
-  endfunction
-
-  function automatic logic [PosW-1:0] abs_pos(logic signed [PosW-1:0] value);
-    return value[PosW-1] ? PosW'(-value) : PosW'(value);
-  endfunction
-
-  // three steps: offsets from the centre, spacings, then scaling and limits
-  logic signed [NumChan-1:0][OffW-1:0] nominal_off_q;
-  logic signed [NumChan-1:0][OffW-1:0] claim_off_q;
-  logic signed [NumChan-1:0][OffW-1:0] spacing_q;
-  logic [PosW+1:0] window_wide_q;
-  logic [NumChan-1:0][PosW-1:0] spacing_pos;
+  logic signed [     PosW-1:0]                        setup_nominal;
+  logic        [     PosW-1:0]                        setup_window;
+  logic        [  NumChan-1:0]                        setup_partner_valid;
+  logic        [  NumChan-1:0][   PosW-1:0]           setup_partner;
+  logic        [  NumChan-1:0]                        setup_claim_valid;
+  logic        [  NumChan-1:0][   PosW-1:0]           setup_claim;
+  logic        [  NumChan-1:0][NumTone-1:0]           setup_claim_tone_valid;
+  logic        [  NumChan-1:0][NumTone-1:0][PosW-1:0] setup_claim_tone;
+  logic        [  NumTone-1:0]                        setup_tone_valid;
+  logic        [  NumTone-1:0][   PosW-1:0]           setup_tone;
+  logic                                               setup_template;
+  logic        [TemplateW-1:0]                        setup_width;
+  logic        [          3:0]                        setup_width_log;
+  logic        [  NumTone-1:0][  ChanW-1:0]           tone_chan;
 
   always_comb begin
-    for (int c = 0; c < NumChan; c++) begin
-      spacing_pos[c] = scale_clamp(spacing_q[c], power_shift_q);
+    for (int t = 0; t < NumTone; t++) begin
+      tone_chan[t] = chan_copy_q[CopyTone+t];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_step_q <= '0;
-    end else if (state_q == LookSetup) begin
-      setup_step_q <= setup_step_q + 1'b1;
-    end else begin
-      setup_step_q <= '0;
-    end
-  end
-
-  // template width 2Rs in bins, symbol word / 2^16, limited to 1 to 1024
-  localparam int unsigned TemplateW = 11;
-  localparam int unsigned WidthMax = 1 << (TemplateW - 1);
-
-  logic                 template_mode_q;
-  logic [TemplateW-1:0] width_q;
-  logic [          3:0] width_log_q;
-  logic [SymRateW-16:0] width_raw;
-
-  assign width_raw = (SymRateW - 15)'(({1'b0, cfg_i[chan_copy_q[CopyRate]].demod.sym_rate} + 33'd32768)
-                                     >> 16);
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == LookSetup) && (setup_step_q == 2'd0)) begin
-      template_mode_q <= (cfg_i[chan_copy_q[CopyRate]].modulation != ModPm) && (power_shift_q == '0)
-          && (cfg_i[chan_copy_q[CopyRate]].demod.sym_rate
-              < cfg_i[chan_copy_q[CopyLimit]].acq.line_min_rate);
-      if (width_raw == '0) begin
-        width_q <= TemplateW'(1);
-      end else if (width_raw > (SymRateW - 15)'(WidthMax)) begin
-        width_q <= TemplateW'(WidthMax);
-      end else begin
-        width_q <= TemplateW'(width_raw);
-      end
-    end
-    if ((state_q == LookSetup) && (setup_step_q == 2'd1)) begin
-      width_log_q <= '0;
-      for (int i = 0; i < TemplateW; i++) begin
-        if (((width_q - 1'b1) >> i) != '0) begin
-          width_log_q <= 4'(i + 1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == LookSetup) && (setup_step_q == 2'd0)) begin
-      window_wide_q <= (PosW + 2)'(cfg_i[chan_copy_q[CopyLimit]].acq.search_bins) << power_shift_q;
-      for (int c = 0; c < NumChan; c++) begin
-        nominal_off_q[c] <= nco_offset(cfg_i[c].nominal, centre_q);
-        claim_off_q[c]   <= nco_offset(claim_i[c].freq, centre_q);
-        claim_valid_q[c] <= claim_i[c].valid && (ChanW'(c) != chan_copy_q[CopySpacing]);
-        for (int t = 0; t < NumTone; t++) begin
-          claim_tone_q[c][t] <= tone_bins(cfg_i[c].tone.freq[t]);
-          claim_tone_valid_q[c][t] <= (cfg_i[c].modulation == ModPm) && (power_shift_q == '0)
-              && cfg_i[c].tone.enable[t];
-        end
-      end
-      for (int t = 0; t < NumTone; t++) begin
-        tone_q[t] <= tone_bins(cfg_i[chan_copy_q[CopyTone+t]].tone.freq[t]);
-        tone_valid_q[t] <= (cfg_i[chan_copy_q[CopyTone+t]].modulation == ModPm)
-            && (power_shift_q == '0) && cfg_i[chan_copy_q[CopyTone+t]].tone.enable[t];
-      end
-    end
-
-    if ((state_q == LookSetup) && (setup_step_q == 2'd1)) begin
-      for (int c = 0; c < NumChan; c++) begin
-        spacing_q[c] <= nominal_off_q[c] - nominal_off_q[chan_copy_q[CopySpacing]];
-        for (int t = 0; t < NumTone; t++) begin
-          claim_tone_valid_q[c][t] <= claim_tone_valid_q[c][t] && (claim_tone_q[c][t] != '0);
-        end
-      end
-      for (int t = 0; t < NumTone; t++) begin
-        tone_valid_q[t] <= tone_valid_q[t] && (tone_q[t] != '0);
-      end
-    end
-
-    if ((state_q == LookSetup) && (setup_step_q == 2'd2)) begin
-      nominal_q <= scale_clamp(nominal_off_q[chan_copy_q[CopySpacing]], power_shift_q);
-      window_q  <= (window_wide_q > (PosW + 2)'((1 << (PosW - 1)) - 1))
-                 ? PosW'((1 << (PosW - 1)) - 1) : PosW'(window_wide_q);
-      for (int c = 0; c < NumChan; c++) begin
-        partner_q[c] <= spacing_pos[c];
-        partner_valid_q[c] <= (ChanW'(c) != chan_copy_q[CopySpacing]) && cfg_i[c].enable
-            && (spacing_pos[c] != '0) && (abs_pos(
-            spacing_pos[c]
-        ) <= PosW'(PartnerMax));
-        claim_pos_q[c] <= scale_clamp(claim_off_q[c], power_shift_q);
-      end
-    end
-  end
+  tg_acq_setup #(
+      .PosW     (PosW),
+      .TemplateW(TemplateW)
+  ) u_setup (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .run_i             (state_q == LookSetup),
+      .cfg_i             (cfg_i),
+      .claim_i           (claim_i),
+      .centre_i          (centre_q),
+      .power_shift_i     (power_shift_q),
+      .rate_chan_i       (chan_copy_q[CopyRate]),
+      .limit_chan_i      (chan_copy_q[CopyLimit]),
+      .spacing_chan_i    (chan_copy_q[CopySpacing]),
+      .tone_chan_i       (tone_chan),
+      .last_o            (setup_last),
+      .nominal_o         (setup_nominal),
+      .window_o          (setup_window),
+      .partner_valid_o   (setup_partner_valid),
+      .partner_o         (setup_partner),
+      .claim_valid_o     (setup_claim_valid),
+      .claim_o           (setup_claim),
+      .claim_tone_valid_o(setup_claim_tone_valid),
+      .claim_tone_o      (setup_claim_tone),
+      .tone_valid_o      (setup_tone_valid),
+      .tone_o            (setup_tone),
+      .template_o        (setup_template),
+      .width_o           (setup_width),
+      .width_log_o       (setup_width_log)
+  );
 
   // ===========================================================================
   // Search, pattern test and trend
@@ -615,20 +518,20 @@ module tg_acq
       .chan_i            (chan_q),
       .power_shift_i     (power_shift_q),
       .cfg_i             (cfg_i),
-      .nominal_i         (nominal_q),
-      .window_i          (window_q),
-      .partner_valid_i   (partner_valid_q),
-      .partner_i         (partner_q),
-      .claim_valid_i     (claim_valid_q),
-      .claim_i           (claim_pos_q),
-      .claim_tone_valid_i(claim_tone_valid_q),
-      .claim_tone_i      (claim_tone_q),
-      .tone_valid_i      (tone_valid_q),
-      .tone_i            (tone_q),
+      .nominal_i         (setup_nominal),
+      .window_i          (setup_window),
+      .partner_valid_i   (setup_partner_valid),
+      .partner_i         (setup_partner),
+      .claim_valid_i     (setup_claim_valid),
+      .claim_i           (setup_claim),
+      .claim_tone_valid_i(setup_claim_tone_valid),
+      .claim_tone_i      (setup_claim_tone),
+      .tone_valid_i      (setup_tone_valid),
+      .tone_i            (setup_tone),
       .bessel_i          (bessel),
-      .template_i        (template_mode_q),
-      .width_i           (width_q),
-      .width_log_i       (width_log_q),
+      .template_i        (setup_template),
+      .width_i           (setup_width),
+      .width_log_i       (setup_width_log),
       .pm_start_o        (pm_start),
       .pm_power_o        (pm_power),
       .pm_valid_o        (pm_valid),
@@ -654,8 +557,8 @@ module tg_acq
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (pm_start),
-      .tone_valid_i (tone_valid_q),
-      .tone_i       (tone_q),
+      .tone_valid_i (setup_tone_valid),
+      .tone_i       (setup_tone),
       .index_i      (tone_index),
       .power_i      (pm_power),
       .power_valid_i(pm_valid),

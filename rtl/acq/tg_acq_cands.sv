@@ -5,7 +5,6 @@
 module tg_acq_cands
   import tg_pkg::*;
 #(
-    parameter int unsigned PosW    = 14,
     parameter int unsigned PgmW    = 32,
     parameter int unsigned NumCand = 4
 ) (
@@ -30,22 +29,15 @@ module tg_acq_cands
     output logic                       probe_valid_o,
     output logic [       FftLog2N-1:0] probe_bin_o,
 
-    input  logic signed [    PosW-1:0] nominal_i,
-    output logic                       found_o,
-    output logic        [FftLog2N-1:0] bin_o,
-    output logic        [    PgmW-1:0] power_o,
-
     // strongest qualifying maximum
-    output logic [FftLog2N-1:0] strong_bin_o
+    output logic                found_o,
+    output logic [FftLog2N-1:0] bin_o,
+    output logic [    PgmW-1:0] power_o
 );
 
   `include "tg_assert.svh"
 
   localparam int unsigned CandW = $clog2(NumCand);
-
-  function automatic logic [PosW-1:0] abs_pos(logic signed [PosW-1:0] value);
-    return value[PosW-1] ? PosW'(-value) : PosW'(value);
-  endfunction
 
   logic [NumCand-1:0]               valid_q;
   logic [NumCand-1:0][    PgmW-1:0] power_q;
@@ -139,19 +131,15 @@ module tg_acq_cands
   // Choice among qualifying candidates
   // ===========================================================================
 
-  logic [NumCand-1:0]           qualifies;
-  logic [NumCand-1:0]           other_carrier;
-  logic [NumCand-1:0][PosW-1:0] distance;
-  logic                         choose_found;
-  logic [  CandW-1:0]           choose_index;
-  logic [  CandW-1:0]           strong_index;
+  logic [NumCand-1:0] qualifies;
+  logic [NumCand-1:0] other_carrier;
+  logic [  CandW-1:0] strong_index;
 
   always_comb begin
     for (int i = 0; i < NumCand; i++) begin
       other_carrier[i] = |(minus_q[i] & ~plus_q[i]);
       qualifies[i] = valid_q[i] && !other_carrier[i]
                    && ({power_q[i], 2'b00} >= {2'b00, power_q[0]});
-      distance[i] = abs_pos(PosW'(PosW'(signed'(bin_q[i])) - nominal_i));
     end
     strong_index = '0;
     for (int i = NumCand - 1; i >= 0; i--) begin
@@ -159,21 +147,11 @@ module tg_acq_cands
         strong_index = CandW'(i);
       end
     end
-    choose_found = 1'b0;
-    choose_index = '0;
-    for (int i = 0; i < NumCand; i++) begin
-      if (qualifies[i] && (!choose_found || (distance[i] < distance[choose_index]))) begin
-        choose_found = 1'b1;
-        choose_index = CandW'(i);
-      end
-    end
   end
 
-  assign found_o = choose_found;
-
-  assign bin_o = bin_q[choose_index];
-  assign power_o = power_q[choose_index];
-  assign strong_bin_o = bin_q[strong_index];
+  assign found_o = |qualifies;
+  assign bin_o   = bin_q[strong_index];
+  assign power_o = power_q[strong_index];
 
   // ===========================================================================
   // Assertions

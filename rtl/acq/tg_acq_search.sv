@@ -76,7 +76,6 @@ module tg_acq_search
     SrchFraction,
     SrchPmRead,
     SrchPmWait,
-    SrchCarrier,
     SrchPattern,
     SrchPass2,
     SrchRatio,
@@ -126,11 +125,9 @@ module tg_acq_search
   logic                                 pm_mode_q;
 
   logic        [FftLog2N+1:0]           stream_q;
-  logic        [         1:0]           carrier_step_q;
   logic        [    PosW-1:0]           tone_max_q;
   logic        [    PosW-1:0]           carrier_limit_q;
   logic                                 outside_q;
-  logic signed [    PosW-1:0]           strong_q;
   logic signed [    PosW-1:0]           pm_carrier;
 
   logic        [ 4*NumTone:1]           pm_valid;
@@ -268,10 +265,8 @@ module tg_acq_search
 
   logic [FftLog2N-1:0] choose_bin;
   logic [    PgmW-1:0] choose_power;
-  logic [FftLog2N-1:0] strong_bin;
 
   tg_acq_cands #(
-      .PosW   (PosW),
       .PgmW   (PgmW),
       .NumCand(NumCand)
   ) u_cands (
@@ -289,11 +284,9 @@ module tg_acq_search
       .probe_cand_i(probe_cand),
       .probe_valid_o(probe_cand_valid),
       .probe_bin_o(probe_cand_bin),
-      .nominal_i(nominal_i),
       .found_o(choose_found),
       .bin_o(choose_bin),
-      .power_o(choose_power),
-      .strong_bin_o(strong_bin)
+      .power_o(choose_power)
   );
 
   // ===========================================================================
@@ -303,7 +296,6 @@ module tg_acq_search
   logic        [FftLog2N-1:0] stream_bin;
   logic                       stream_allowed;
   logic signed [    PosW-1:0] stream_off;
-  logic                       carrier_issue;
 
   assign stream_bin = FftLog2N'(stream_q - 1'b1);
   assign stream_off = bin_offset(stream_bin);
@@ -314,7 +306,6 @@ module tg_acq_search
   ) <= window_i);
   assign stream_issue   = ((state_q == SrchPass1) || (state_q == SrchPass2))
                         && (stream_q <= (FftLog2N + 2)'(StreamLast));
-  assign carrier_issue = (state_q == SrchCarrier) && (carrier_step_q != 2'd3);
 
   // ===========================================================================
   // Template search
@@ -402,6 +393,7 @@ module tg_acq_search
       .template_second_power_i(tsecond),
       .ratio_i                (state_q == SrchRatio),
       .peak_i                 (peak_q),
+      .peak_near_i            (frac_valid_q),
       .ratio_thr_i            (cfg_i[chan_q].acq.ratio_thr),
       .ratio_last_o           (ratio_last),
       .ratio_above_o          (ratio_above),
@@ -433,10 +425,6 @@ module tg_acq_search
       tag_d.judge   = tjudge;
       tag_d.bin     = tbin;
       tag_d.allowed = tallowed;
-    end else if (carrier_issue) begin
-      tag_d.valid          = 1'b1;
-      tag_d.first_of_three = (carrier_step_q == 2'd0);
-      tag_d.last_of_three  = (carrier_step_q == 2'd2);
     end else if (probe_issue) begin
       tag_d.valid = 1'b1;
       tag_d.first_of_three = probe_first;
@@ -447,7 +435,7 @@ module tg_acq_search
   end
 
   always_comb begin
-    pgm_req_o = stream_issue || tissue || near_issue || carrier_issue || probe_issue || erase_write;
+    pgm_req_o = stream_issue || tissue || near_issue || probe_issue || erase_write;
     pgm_we_o = erase_write;
     pgm_wdata_o = '0;
     if (erase_write) begin
@@ -458,8 +446,6 @@ module tg_acq_search
       pgm_addr_o = frac_step_q[0] ? FftLog2N'(candidate_q + 1'b1) : FftLog2N'(candidate_q - 1'b1);
     end else if (tissue) begin
       pgm_addr_o = taddr;
-    end else if (carrier_issue) begin
-      pgm_addr_o = FftLog2N'(carrier_q + PosW'(carrier_step_q) - PosW'(1));
     end else begin
       pgm_addr_o = probe_pos;
     end
@@ -472,24 +458,22 @@ module tg_acq_search
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= SrchIdle;
-      chan_q         <= '0;
-      pm_mode_q      <= 1'b0;
-      stream_q       <= '0;
-      carrier_step_q <= '0;
-      outside_q      <= 1'b0;
-      strong_q       <= '0;
-      template_q     <= 1'b0;
-      frac_step_q    <= '0;
-      frac_valid_q   <= 1'b0;
-      tag_q          <= '0;
-      found_q        <= 1'b0;
-      recentre_q     <= 1'b0;
-      ratio_ok_q     <= 1'b0;
-      done_q         <= 1'b0;
-      candidate_q    <= '0;
-      carrier_q      <= '0;
-      peak_q         <= '0;
+      state_q      <= SrchIdle;
+      chan_q       <= '0;
+      pm_mode_q    <= 1'b0;
+      stream_q     <= '0;
+      outside_q    <= 1'b0;
+      template_q   <= 1'b0;
+      frac_step_q  <= '0;
+      frac_valid_q <= 1'b0;
+      tag_q        <= '0;
+      found_q      <= 1'b0;
+      recentre_q   <= 1'b0;
+      ratio_ok_q   <= 1'b0;
+      done_q       <= 1'b0;
+      candidate_q  <= '0;
+      carrier_q    <= '0;
+      peak_q       <= '0;
     end else begin
       tag_q  <= {tag_q[ReadLat-2:0], tag_d};
       done_q <= 1'b0;
@@ -538,7 +522,6 @@ module tg_acq_search
           candidate_q <= bin_offset(choose_bin);
           carrier_q   <= bin_offset(choose_bin);
           peak_q      <= choose_power;
-          strong_q    <= bin_offset(strong_bin);
           outside_q   <= 1'b0;
           if (!choose_found) begin
             state_q <= SrchDone;
@@ -565,25 +548,13 @@ module tg_acq_search
         // recentre on the carrier the pattern test places
         SrchPmWait: begin
           if (pm_done_i) begin
-            carrier_q      <= pm_carrier;
-            carrier_step_q <= '0;
+            carrier_q <= pm_carrier;
             if (abs_pos(pm_carrier) > carrier_limit_q) begin
               recentre_q <= 1'b1;
               state_q    <= SrchDone;
-            end else if (pm_carrier != candidate_q) begin
-              state_q <= SrchCarrier;
             end else begin
               state_q <= SrchPattern;
             end
-          end
-        end
-
-        // peak power of the ratio test from the carrier line
-        SrchCarrier: begin
-          if (carrier_issue) begin
-            carrier_step_q <= carrier_step_q + 1'b1;
-          end else if (reads_idle && !tag_out.valid) begin
-            state_q <= SrchPattern;
           end
         end
 
@@ -629,9 +600,6 @@ module tg_acq_search
       if ((state_q == SrchPmRead) && probe_outside) begin
         outside_q <= 1'b1;
       end
-      if (tag_out.valid && tag_out.last_of_three && (state_q == SrchCarrier)) begin
-        peak_q <= line_max;
-      end
     end
   end
 
@@ -639,9 +607,9 @@ module tg_acq_search
   // Carrier of the look and its limit
   // ===========================================================================
 
-  // Without an outer line the test cannot place the carrier, so the strongest
-  // qualifying maximum is taken instead.
-  assign pm_carrier = outside_q ? strong_q : PosW'(candidate_q - pm_offset_i);
+  // Without an outer line the test cannot place the carrier, so the candidate
+  // is kept.
+  assign pm_carrier = outside_q ? candidate_q : PosW'(candidate_q - pm_offset_i);
 
   // Past the limit the carrier lies in the guard band, or one of its own
   // first-order lines falls outside the usable band.

@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import functools
 from pathlib import Path
 
 import numpy as np
@@ -103,6 +104,7 @@ def periodogram(frames):
 # =============================================================================
 
 
+@functools.lru_cache(maxsize=None)
 def bessel(n, index_q313):
     point = min(255, (int(index_q313) + 64) >> 7)
     return min(32767, int(round(32768 * abs(special.jv(n, point / 64.0)))))
@@ -221,9 +223,12 @@ def process_look(p, c, cfgs, claims, centre, law):
         return template_search(p, cfg, searched)
 
     # candidate pass and partner rule
-    maxima = [o for o in searched if at(o) > at(o - 1) and at(o) >= at(o + 1) and at(o) > 0]
-    maxima.sort(key=lambda o: (-at(o), o % N))
-    top = maxima[:4]
+    offsets = np.array(searched, dtype=np.int64)
+    here = p[offsets % N]
+    local = (here > p[(offsets - 1) % N]) & (here >= p[(offsets + 1) % N]) & (here > 0)
+    maxima = offsets[local]
+    order = np.lexsort((maxima % N, -p[maxima % N]))
+    top = [int(o) for o in maxima[order[:4]]]
     spacings = []
     partner_tones = []
     for j in range(dsp.NUM_CHAN):
@@ -240,12 +245,12 @@ def process_look(p, c, cfgs, claims, centre, law):
     qualify = [x for x in top if 4 * at(x) >= at(top[0]) and not other_carrier(x)]
     if not qualify:
         return "none", None, None, 0, False
-    x = min(qualify, key=lambda o: (abs(o - nom), -at(o), o % N))
-    p_peak = at(x)
+    x = qualify[0]
+    p_peak = at(x) + max(at(x - 1), at(x + 1))
 
     # sub-bin offset from the larger neighbour
     upper = at(x + 1) >= at(x - 1)
-    ratio = (32 * (at(x + 1) if upper else at(x - 1))) // p_peak
+    ratio = (32 * (at(x + 1) if upper else at(x - 1))) // at(x)
     delta = FRACTION[ratio] if upper else -FRACTION[ratio]
 
     # pattern test
@@ -302,19 +307,16 @@ def process_look(p, c, cfgs, claims, centre, law):
             if best_score is None or score > best_score:
                 best_score = score
                 best = n_vec
-        x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
         # without its outer lines the test cannot place the carrier, so the
-        # strongest qualifying maximum is taken as the carrier
-        if outside:
-            x_c = qualify[0]
+        # candidate is kept as the carrier
+        if not outside:
+            x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
 
     # recentre on the carrier when it lies in the guard band or beyond, or a
     # first-order line of its own (with neighbours) leaves the usable band
     limit = min(GUARD, max(0, USABLE - 1 - max(f_bins for _, f_bins, _ in tones))) if tones else GUARD
     if abs(x_c) > limit:
         return "recentre", x_c, x_c, delta, False
-    if x_c != x:
-        p_peak = near(x_c)
 
     # second peak
     erase(x)
@@ -338,7 +340,7 @@ def process_look(p, c, cfgs, claims, centre, law):
     for s, f_bins in partner_tones:
         erase(x_c + s + f_bins)
         erase(x_c + s - f_bins)
-    p_second = max(at(o) for o in searched)
+    p_second = int(p[offsets % N].max()) if len(offsets) else 0
     passed = 256 * p_peak > cfg.ratio_thr * p_second
     return "look", x, x_c, delta, passed
 
@@ -546,7 +548,7 @@ def case_fft(rng):
 
 def case_nearest(rng):
     """A strong line far from the nominal, a significant one near it and an
-    insignificant one nearer still."""
+    insignificant one nearer still. The strong line is the candidate."""
     settings = {"c0_enable": 1, "c0_mod": 1, "c0_nominal": 0, "c0_search_bins": 1792,
                 "c0_k_log2": 0, "c0_m8": 0, "c0_ratio_thr": 256, "c0_var_thr": 256,
                 "c0_looks": 5, "c0_req_start": 100}
@@ -712,7 +714,58 @@ def case_probe(rng):
     return settings, signals, 200.0, 8 * LOOK_CYCLES + 1_500_000, []
 
 
-CASES = {"detect": case_detect, "fft": case_fft, "nearest": case_nearest,
+def case_far(rng):
+    """The use case 1 carrier 1,169 bins from the nominal at 38 dB-Hz, four
+    frames per look and -10 kHz/s, with two weaker lines near the nominal that
+    are significant maxima in about half the looks."""
+    tone = 100e3 / BIN_HZ
+    noise = 256.0
+    amp = np.sqrt(2 * noise ** 2 / dsp.R_ACQ * 10 ** 3.8)
+    rate = -10e3 / BIN_HZ / dsp.R_ACQ
+    start = -1169.4
+    settings = {"c0_enable": 1, "c0_mod": MOD_PM, "c0_nominal": 0, "c0_search_bins": 1405,
+                "c0_k_log2": 2, "c0_m8": 0, "c0_ratio_thr": 3 * 256, "c0_var_thr": 4 * 256,
+                "c0_looks": 6, "c0_req_start": 100, "c0_centre": 0, "c0_power": 0,
+                "c0_tone_en": 1, "c0_tone0_freq": int(round(tone * (1 << 17))),
+                "c0_tone0_index": 8192}
+    signals = {0: [((start, rate), amp, 0.7, [(tone, 1.0, 0.4)]),
+                   (23.0, 0.22 * amp, 1.9, []), (-41.0, 0.22 * amp, 0.2, [])]}
+    return (settings, signals, noise, 6 * (4 * N * 128 + 67_500) + 1_500_000, [],
+            [[0, start, rate]])
+
+
+def line_first(carriers, tones, index):
+    """PM channels at 79 dB-Hz whose carriers sit at fractions of a bin chosen
+    so that, with the fractional tone offsets given, a different line of the
+    pattern is the largest bin in each channel. carriers holds (channel, bin)."""
+    settings, signals, expect = {}, {}, []
+    for c, start in carriers:
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
+                         f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                         f"c{c}_ratio_thr": 3 * 256, f"c{c}_var_thr": 512, f"c{c}_looks": 5,
+                         f"c{c}_req_start": 100 + c, f"c{c}_tone_en": (1 << len(tones)) - 1})
+        for i, f_bins in enumerate(tones):
+            settings[f"c{c}_tone{i}_freq"] = int(round(f_bins * (1 << 17)))
+            settings[f"c{c}_tone{i}_index"] = int(round(index * 8192))
+        signals[c] = [(start, 3000.0, 0.3 * c, [(f, index, 0.9 * i + c) for i, f in enumerate(tones)])]
+        expect.append([c, start, 0.0])
+    return settings, signals, 100.0, (5 * len(carriers) + 2) * LOOK_CYCLES + 1_500_000, [], expect
+
+
+def case_line14(rng):
+    """One tone at 1.4 rad, 0.375 bin off the grid: the carrier, the upper
+    and the lower sideband each the largest bin in turn."""
+    return line_first(((0, 210.0), (1, 209.625), (2, 210.375)), (150.375,), 1.4)
+
+
+def case_line18(rng):
+    """Two tones at 1.8 rad, 0.25 and 0.125 bin off the grid: each of the four
+    cross-products the largest bin in turn."""
+    fa, fb = 230.25, 83.125
+    return line_first(((0, -100.375), (1, -100.125), (2, -99.875), (3, -99.625)), (fa, fb), 1.8)
+
+
+CASES = {"detect": case_detect, "far": case_far, "line14": case_line14, "line18": case_line18, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
          "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
@@ -744,6 +797,102 @@ def write_case(case, out, seed):
     dsp.write_params(out, {"case": case, "seed": seed, "settings": settings,
                            "schedule": [list(e) for e in schedule],
                            "expect_detect": expect[0] if expect else []})
+
+
+# =============================================================================
+# Per-look statistics
+# =============================================================================
+
+BIN_HZ = dsp.R_ACQ / N
+STATS_NOISE = 256.0
+STATS_TONE_SETS = {
+    "1.0 rad": ((100e3, 1.0),),
+    "0.8 rad": ((100e3, 0.8),),
+    "1.2 rad": ((100e3, 1.2),),
+    "1.4 rad": ((100e3, 1.4),),
+    "2 x 1.8 rad": ((100e3, 1.8), (30e3, 1.8)),
+}
+
+
+def stats_settings(tone_set, k_log2=2):
+    """Channel 0 in PM at the register reset values, K frames per look."""
+    settings = {"c0_enable": 1, "c0_mod": MOD_PM, "c0_nominal": 0, "c0_search_bins": 1405,
+                "c0_k_log2": k_log2, "c0_ratio_thr": 3 * 256, "c0_tone_en": (1 << len(tone_set)) - 1}
+    for i, (hertz, index) in enumerate(tone_set):
+        settings[f"c0_tone{i}_freq"] = int(round(hertz / dsp.R_CH * (1 << 32)))
+        settings[f"c0_tone{i}_index"] = int(round(index * 8192))
+    return settings
+
+
+def stats_periodograms(rng, count, cn0_db, offset_hz, rate_hz, tone_set, frames):
+    """Float periodograms of count looks of one PM carrier in noise at R_ACQ.
+
+    The bench's quantisation to 16 bits is kept and the six roundings of the
+    transform are left out, so figures agree with the exact transform to
+    well inside their sampling error."""
+    n = np.arange(frames * N)
+    amp = np.sqrt(2 * STATS_NOISE ** 2 / dsp.R_ACQ * 10 ** (cn0_db / 10))
+    phase = 2 * np.pi * (offset_hz * n + 0.5 * rate_hz * n * n / dsp.R_ACQ) / dsp.R_ACQ
+    phase = phase[None, :] + rng.uniform(0, 2 * np.pi, (count, 1))
+    for hertz, index in tone_set:
+        phase = phase + index * np.sin(2 * np.pi * hertz * n[None, :] / dsp.R_ACQ
+                                       + rng.uniform(0, 2 * np.pi, (count, 1)))
+    z = amp * np.exp(1j * phase)
+    z += STATS_NOISE * (rng.normal(size=z.shape) + 1j * rng.normal(size=z.shape))
+    z = np.clip(np.round(z.real), -32768, 32767) + 1j * np.clip(np.round(z.imag), -32768, 32767)
+    spectra = np.fft.fft(z.reshape(count, frames, N), axis=2) / N
+    return np.minimum((1 << 32) - 1, np.floor((np.abs(spectra) ** 2).sum(axis=1))).astype(np.int64)
+
+
+def look_outcomes(rng, trials, cn0_db, offset_hz, rate_hz, tone_set, frames=4, chunk=50):
+    """Outcome rates of single looks: detection on the carrier (ratio test
+    passed with x_c within 1.5 bins of the carrier at mid-look), recentre
+    (on the carrier or on one of its lines near the band edge), a look that
+    places the carrier elsewhere, and such a look passing the ratio test."""
+    settings = stats_settings(tone_set, frames.bit_length() - 1)
+    cfgs = [ChanCfg(settings, c) for c in range(dsp.NUM_CHAN)]
+    claims = [(0, 0)] * dsp.NUM_CHAN
+    carrier = (offset_hz + rate_hz * frames * N / 2 / dsp.R_ACQ) / BIN_HZ
+    counts = {"detect": 0, "recentre": 0, "false": 0, "false pass": 0, "none": 0}
+    done = 0
+    while done < trials:
+        batch = min(chunk, trials - done)
+        for p in stats_periodograms(rng, batch, cn0_db, offset_hz, rate_hz, tone_set, frames):
+            kind, _, x_c, _, passed = process_look(p, 0, cfgs, claims, 0, 0)
+            if kind == "none":
+                counts["none"] += 1
+            elif kind == "recentre":
+                counts["recentre"] += 1
+            elif abs(x_c - carrier) > 1.5:
+                counts["false"] += 1
+                counts["false pass"] += int(passed)
+            else:
+                counts["detect"] += int(passed)
+        done += batch
+    return {key: value / trials for key, value in counts.items()}
+
+
+def stats_table(trials, seed):
+    """Per-look outcomes of the use case 1 carrier across the offset range,
+    and of the use case 2 tone sets, at 35, 38 and 41 dB-Hz."""
+    rng = np.random.default_rng(seed)
+    rows = []
+    for offset in (-250e3, -208.5e3, -100e3, 0.0, 100e3, 208.5e3, 250e3):
+        rows.append(("1.0 rad", offset))
+    for name in STATS_TONE_SETS:
+        for offset in (-120e3, 0.0, 120e3):
+            if (name, offset) not in rows:
+                rows.append((name, offset))
+    print(f"acq-stats: {trials} looks per point, K = 4, ratio threshold 3, -10 kHz/s, "
+          f"seed {seed}")
+    print(f"{'tones':12s} {'offset kHz':>10s} {'dB-Hz':>6s} {'detect':>7s} {'recentre':>8s} "
+          f"{'false':>7s} {'false pass':>10s} {'none':>6s}")
+    for name, offset in rows:
+        for cn0 in (35.0, 38.0, 41.0):
+            out = look_outcomes(rng, trials, cn0, offset, -10e3, STATS_TONE_SETS[name])
+            print(f"{name:12s} {offset / 1e3:10.1f} {cn0:6.0f} {out['detect']:7.3f} "
+                  f"{out['recentre']:8.3f} {out['false']:7.3f} {out['false pass']:10.3f} "
+                  f"{out['none']:6.3f}", flush=True)
 
 
 # =============================================================================
@@ -1036,8 +1185,13 @@ def main():
     vec.add_argument("--seed", type=int, default=1)
     chk = sub.add_parser("check")
     chk.add_argument("--dir", required=True)
+    stats = sub.add_parser("stats", help="per-look detection and false-candidate rates")
+    stats.add_argument("--trials", type=int, default=200)
+    stats.add_argument("--seed", type=int, default=5)
     opts = parser.parse_args()
-    if opts.command == "vectors":
+    if opts.command == "stats":
+        stats_table(opts.trials, opts.seed)
+    elif opts.command == "vectors":
         write_case(opts.case, opts.out, opts.seed)
     elif opts.command == "dump":
         dump_look(opts.dir, opts.result, opts.out)

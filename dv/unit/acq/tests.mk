@@ -11,7 +11,8 @@ acq_SRCS  := dv/unit/acq/tb_acq.sv
 # Cases from model vectors
 # ============================================================================
 
-ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge pmpair probe
+ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge pmpair probe \
+             far line14 line18
 
 acq_detect_SEED   := 31
 acq_fft_SEED      := 30
@@ -27,6 +28,9 @@ acq_claimlines_SEED := 40
 acq_edge_SEED       := 41
 acq_pmpair_SEED     := 42
 acq_probe_SEED      := 43
+acq_far_SEED        := 44
+acq_line14_SEED     := 45
+acq_line18_SEED     := 46
 
 define acq_test
 TESTS += acq_$(1)
@@ -38,3 +42,8 @@ acq_$(1)_TIMEOUT := 1800
 endef
 
 $(foreach case,$(ACQ_CASES),$(eval $(call acq_test,$(case))))
+
+# per-look detection and false-candidate rates of the line search, model only
+.PHONY: acq-stats
+acq-stats:
+	$(PYTHON) -m tgmodel.acq stats --trials 200
