@@ -326,12 +326,24 @@ README until it has.
        the carrier in up to 28 % of 25 ms tests at 55 dB-Hz and 60 % at
        45 dB-Hz, and moves a carrier lock in 20 % at 45 dB-Hz
        (backend_falselock alternates between 2f2 and +f2).
+       In tg_acq each cross-product holds 0.115 of the power against 0.013
+       in the carrier, and with one tone at 1.4 rad the other first
+       sideband is as strong as the carrier. A candidate taken nearest
+       the nominal and a ratio taken at the carrier line then both fail.
      - Positions at ±2f_k, where J_1 meets J_3, and at ±f_j ±f_k for the
        two tones of largest index, in the extended test of DR23.
+       In tg_acq the candidate is the strongest qualifying maximum, the
+       pattern test places the carrier from it, the second-peak pass skips
+       the tone-set lines around that carrier, and the ratio is taken at the
+       candidate with its larger neighbour.
      - make sb-model SB_TRIALS=5000 (model only): no wrong step in 5000
        tests per line at 45, 55 and 60 dB-Hz, no carrier lock moved in
        25,000. The RTL part is not built, and backend_falselock still
        runs the present test.
+       acq_line14 and acq_line18 (make test): one tone at 1.4 rad with the
+       carrier and each first sideband the largest bin in turn, and two
+       tones at 1.8 rad with each cross-product the largest bin in turn,
+       RESULT_LINES
    * - DR25
      - Serious
      - A lock on a 2f_k line has no hypothesis. With two tones of 1.8 rad

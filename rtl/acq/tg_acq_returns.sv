@@ -149,9 +149,11 @@ module tg_acq_returns
 
   // The line search adds the larger neighbour of the peak, because the carrier
   // spreads over two bins when it falls between them or drifts during a look.
-  logic [PgmW-1:0] near_max;
+  logic [PgmW-1:0] near_max_q;
 
-  assign near_max = (near_hi_q >= near_lo_q) ? near_hi_q : near_lo_q;
+  always_ff @(posedge clk_i) begin
+    near_max_q <= (near_hi_q >= near_lo_q) ? near_hi_q : near_lo_q;
+  end
 
   // 256 P_peak against the threshold times P_second, in two halves
   always_ff @(posedge clk_i) begin
@@ -160,7 +162,7 @@ module tg_acq_returns
         3'd0: begin
           ratio_low_q  <= second_q[15:0] * ratio_thr_i;
           ratio_high_q <= second_q[31:16] * ratio_thr_i;
-          ratio_peak_q <= {1'b0, peak_i} + (peak_near_i ? {1'b0, near_max} : '0);
+          ratio_peak_q <= {1'b0, peak_i} + (peak_near_i ? {1'b0, near_max_q} : '0);
         end
         3'd1: begin
           ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};
