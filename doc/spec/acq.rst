@@ -293,7 +293,7 @@ candidates are then filtered:
 
 If no local maximum qualifies, the look has no candidate (3.3.10).
 
-The candidate is never chosen by its distance from the nominal. At 38 dB-Hz
+Distance from the nominal plays no part in rule 3. At 38 dB-Hz
 with K = 4 a noise maximum reaches P_top/4 in most looks, and a maximum taken
 near the nominal is then noise far more often than the carrier. The strongest
 maximum is the carrier or one of its own lines, and the pattern test of 3.3.8
