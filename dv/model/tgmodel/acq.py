@@ -737,9 +737,10 @@ def case_far(rng):
 def line_first(carriers, tones, index):
     """PM channels at 79 dB-Hz whose carriers sit at fractions of a bin chosen
     so that, with the fractional tone offsets given, a different line of the
-    pattern is the largest bin in each channel. carriers holds (channel, bin)."""
-    settings, signals, expect = {}, {}, []
-    for c, start in carriers:
+    pattern is the largest bin in each channel. carriers holds (channel, bin,
+    harmonic numbers of the line expected as the candidate)."""
+    settings, signals, expect, first = {}, {}, [], []
+    for c, start, line in carriers:
         settings.update({f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
                          f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
                          f"c{c}_ratio_thr": 3 * 256, f"c{c}_var_thr": 512, f"c{c}_looks": 5,
@@ -749,20 +750,23 @@ def line_first(carriers, tones, index):
             settings[f"c{c}_tone{i}_index"] = int(round(index * 8192))
         signals[c] = [(start, 3000.0, 0.3 * c, [(f, index, 0.9 * i + c) for i, f in enumerate(tones)])]
         expect.append([c, start, 0.0])
-    return settings, signals, 100.0, (5 * len(carriers) + 2) * LOOK_CYCLES + 1_500_000, [], expect
+        first.append([c, int(round(start + sum(n * f for n, f in zip(line, tones))))])
+    return (settings, signals, 100.0, (5 * len(carriers) + 2) * LOOK_CYCLES + 1_500_000, [], expect,
+            first)
 
 
 def case_line14(rng):
     """One tone at 1.4 rad, 0.375 bin off the grid: the carrier, the upper
     and the lower sideband each the largest bin in turn."""
-    return line_first(((0, 210.0), (1, 209.625), (2, 210.375)), (150.375,), 1.4)
+    return line_first(((0, 210.0, (0,)), (1, 209.625, (1,)), (2, 210.375, (-1,))), (150.375,), 1.4)
 
 
 def case_line18(rng):
     """Two tones at 1.8 rad, 0.25 and 0.125 bin off the grid: each of the four
     cross-products the largest bin in turn."""
     fa, fb = 230.25, 83.125
-    return line_first(((0, -100.375), (1, -100.125), (2, -99.875), (3, -99.625)), (fa, fb), 1.8)
+    return line_first(((0, -100.375, (1, 1)), (1, -100.125, (1, -1)), (2, -99.875, (-1, 1)),
+                       (3, -99.625, (-1, -1))), (fa, fb), 1.8)
 
 
 CASES = {"detect": case_detect, "far": case_far, "line14": case_line14, "line18": case_line18, "fft": case_fft, "nearest": case_nearest,
@@ -796,7 +800,8 @@ def write_case(case, out, seed):
     (out / "schedule.txt").write_text("".join(line + "\n" for line in lines))
     dsp.write_params(out, {"case": case, "seed": seed, "settings": settings,
                            "schedule": [list(e) for e in schedule],
-                           "expect_detect": expect[0] if expect else []})
+                           "expect_detect": expect[0] if expect else [],
+                           "expect_first": expect[1] if len(expect) > 1 else []})
 
 
 # =============================================================================
@@ -1012,6 +1017,10 @@ def check_case(directory):
             frames.append((samples[sel, 1], samples[sel, 2]))
         p = periodogram(frames)
         look, x, x_c, delta, passed = process_look(p, c, cfgs, claims, centre, law)
+        for chan, line in params.get("expect_first", []):
+            if chan == c:
+                chk.equal(f"channel {c} look at cycle {cycle}: candidate on the intended line",
+                          x, line)
         pw = POWER_P[law]
         log2p = pw.bit_length() - 1
         if look == "recentre":
