@@ -541,10 +541,11 @@ and 30 kHz. Offsets are of the carrier from the nominal.
 
 No point showed a false candidate that passed the ratio test in more than
 1 % of looks. Between 35 and 38 dB-Hz the use case 1 carrier goes from about
-half the looks to every look. Near 1.4 rad and with the tone pair the
-strongest line is often a sideband or a cross-product, and the remaining
-shortfall is the power of that single line (0.115 of the total with the
-pair), not the choice of the carrier.
+half the looks to nearly every look. Beyond 218.8 kHz (L = 1229 bins with the
+100 kHz tone) every look recentres. At 1.4 rad and +120 kHz the upper
+sideband lies past L and is often the largest bin, and those looks recentre
+on it. With the tone pair the ratio is limited by the power of the single
+largest line, 0.115 of the total.
 
 3.3.11 M-Window, Trend and Estimate
 -----------------------------------
