@@ -261,7 +261,7 @@ Offset   Register          Reset        Fields
 0x20     LOCK_CTRL         0x00000010   LOCK_COUNT [7:0]
 0x24     PULLIN_TIMEOUT    0x0000B205   PULLIN_TIMEOUT [19:0]
 0x28     COAST_TIMEOUT     0x0001640A   COAST_TIMEOUT [19:0]
-0x2C     LOOP_DWELL        0x239B239B   NARROW_DWELL [15:0], SBT_WINDOW [31:16]
+0x2C     LOOP_DWELL        0x239B239B   NARROW_DWELL [15:0], SBT_WINDOW [31:16] (no effect)
 0x30     SC_FREQ           0x00000000   SC_FREQ [31:0]
 0x34     SYM_RATE          0x00000000   SYM_RATE [31:0]
 0x38     SOFT_CTRL         0x00000040   SOFT_TARGET [7:0]
@@ -304,7 +304,8 @@ LOCK_COUNT       8      Updates below threshold before lock is lost             
 PULLIN_TIMEOUT   20     PULL_IN time-out, loop ticks                                   loop.pullin_timeout
 COAST_TIMEOUT    20     COAST time-out, loop ticks                                     loop.coast_timeout
 NARROW_DWELL     16     Loop ticks per narrowing step                                  loop.narrow_dwell
-SBT_WINDOW       16     Loop ticks per sideband test                                   loop.sbt_window
+SBT_WINDOW       16     No effect. The sideband test window is fixed at 25 ms, and     loop.sbt_window
+                        the field is kept for compatibility
 SC_FREQ          32     Subcarrier frequency, cycles per R_CH sample Q0.32             demod.sc_freq
 SYM_RATE         32     Symbol rate, cycles per R_CH sample Q0.32                      demod.sym_rate
 SOFT_TARGET      8      Nominal soft-symbol amplitude                                  demod.soft_target
@@ -324,8 +325,8 @@ STEP_EN          1      Chain step k enabled flag of the step record            
 
 The reset values in the first table are: search window 1405 bins (±250 kHz), thresholds 3.0 and
 4.0, the 100 Hz loop, lock thresholds 0.5, 16 updates, time-outs of 1.0 s (91146 ticks) for SEARCH
-and COAST and 0.5 s (45573 ticks) for PULL_IN, dwell and sideband window of 0.1 s (9115 ticks),
-soft target 64 and consistency threshold 1/16 cycle. Every other field resets to zero, so every
+and COAST and 0.5 s (45573 ticks) for PULL_IN, a narrowing dwell of 0.1 s (9115 ticks) with the
+same value in SBT_WINDOW, soft target 64 and consistency threshold 1/16 cycle. Every other field resets to zero, so every
 channel is disabled and in PM mode after reset.
 
 4.6 Channel Status
