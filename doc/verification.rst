@@ -180,41 +180,83 @@ from its t_ref and checks that the look began with the channel's first sample
 one cycle or more after the grant, and that no grant comes earlier than three
 cycles after a result. The following table lists the tests.
 
-=============== =================================================================
-Test            Stimulus and checks
-=============== =================================================================
-acq_detect      PM carrier with a 1.0 rad tone in noise, K = 2, M = 4, every
-                result, detection and EvDetect exact
-acq_fft         two equal lines one bin either side of the nominal and a strong
-                line elsewhere, K = 2, so each look reports which periodogram
-                word is larger, a difference inside the rounding of the FFT
-acq_nearest     a strong line far from the nominal, a significant weaker line
-                near it and an insignificant line nearer still
-acq_template    BPSK at 2 ksym/s below the line-search crossover, template
-                search with a main lobe of 22 bins, every result exact
-acq_square      x^2 and x^4 lines of two channels, positions scaled by p, a
-                claim erasing a stronger decoy line at four times its offset
-acq_queue       four channels in noise, one reacquisition, one late request,
-                grant order against the blocking-bit queue and the wait bound of
-                three looks, every result exact
-acq_partner     two carriers 3 kHz apart in channels 0 and 1, and in channel 2 a
-                carrier claimed by channel 3 next to a weaker one, every result
-                exact
-acq_sweep       two sweeping carriers with interleaved looks, M = 8 with K = 1
-                and M = 4 with K = 2, trend, rate and estimate exact
-acq_pm          PM carrier whose nearest line is a sideband, two tones of 1.8
-                rad, a carrier in the guard band and a tone line beyond the
-                usable band, pattern test and recentre exact
-acq_pmpair      two channels with tones of 100 and 30 kHz at 1.8 rad, 60 dB-Hz,
-                10 kHz/s, ratio threshold 3, every result exact and each
-                detection within 1 bin of the carrier
-acq_probe       PM carrier with tones 0 and 2 usable, tone 1 disabled, tone 3 at
-                0 bins and tone 4 beyond the usable band, and enabled tones on a
-                BPSK channel and a PM channel at x^2, every result exact
-acq_abandon     pending dropped and enable lowered in mid-look, and a reset in
-                mid-look, no result for the abandoned looks, M-windows cleared
-                and looks_o counted from the reset
-=============== =================================================================
+================ =================================================================
+Test             Stimulus and checks
+================ =================================================================
+acq_detect       PM carrier with a 1.0 rad tone in noise, K = 2, M = 4, every
+                 result, detection and EvDetect exact
+acq_fft          two equal lines one bin either side of the nominal and a strong
+                 line elsewhere, K = 2, so each look reports which periodogram
+                 word is larger, a difference inside the rounding of the FFT
+acq_nearest      a strong line 600 bins from the nominal, a significant weaker
+                 line at -20 bins and an insignificant line at 10 bins, K = 1,
+                 the strong line taken as the candidate, every result exact
+acq_far          the use case 1 carrier at 38 dB-Hz with a 1.0 rad tone, 1,169.4
+                 bins from the nominal at -10 kHz/s, K = 4, and two lines of 0.22
+                 of its amplitude at 23 and -41 bins that are significant maxima
+                 in about half the looks, every result exact and each detection
+                 within 1 bin of the carrier
+acq_line14       one tone of 1.4 rad 0.375 bin off the grid at 79 dB-Hz, with
+                 the carrier, the upper and the lower sideband each the largest
+                 bin on one channel, the candidate of every look on the intended
+                 line, every result exact and each detection within 1 bin of the
+                 carrier
+acq_line18       as acq_line14 with two tones of 1.8 rad 0.25 and 0.125 bin off
+                 the grid on four channels, each cross-product the largest bin
+                 on one channel
+acq_template     BPSK at 2 ksym/s below the line-search crossover, K = 2,
+                 triangle template of base 22 bins (moving sums of 11 bins,
+                 interpolation step 5), every result exact
+acq_template_low BPSK at 1 ksym/s and 38 dB-Hz sweeping at 10 kHz/s from -803.4
+                 bins, BPSK at 4 ksym/s and 44 dB-Hz, and noise alone, K = 4,
+                 templates of base 11 and 45 bins, every result exact and each
+                 detection of the swept carrier within 1 bin
+acq_square       x^2 and x^4 lines of two channels, positions scaled by p, a
+                 claim erasing a stronger decoy line at four times its offset
+acq_queue        four channels in noise, one reacquisition, one late request,
+                 grant order against the blocking-bit queue and the wait bound of
+                 three looks, every result exact
+acq_partner      two carriers 3 kHz apart in channels 0 and 1, and in channel 2 a
+                 carrier claimed by channel 3 next to a weaker one, every result
+                 exact
+acq_sweep        two sweeping carriers with interleaved looks, M = 8 with K = 1
+                 and M = 4 with K = 2, trend, rate and estimate exact
+acq_pm           PM carrier whose nearest line is a sideband, two tones of 1.8
+                 rad, a carrier in the guard band and a tone line beyond the
+                 usable band, pattern test and recentre exact
+acq_pmpair       two channels with tones of 100 and 30 kHz at 1.8 rad, 60 dB-Hz,
+                 10 kHz/s, ratio threshold 3, every result exact and each
+                 detection within 1 bin of the carrier
+acq_probe        PM carrier with tones 0 and 2 usable, tone 1 disabled, tone 3 at
+                 0 bins and tone 4 beyond the usable band, and enabled tones on a
+                 BPSK channel and a PM channel at x^2, every result exact
+acq_claimlines   carriers 0.83, 2.79 and 4.64 bins above the look centre with a
+                 300-bin tone, and a five-tone PM carrier claimed and enabled as
+                 a partner in channel 3, whose last claimed and partner lines lie
+                 in the span, so their erasure ends just before each pass, every
+                 result exact
+acq_edge         carriers at -250 and +250 kHz from the nominal with tones of
+                 100 and 200 kHz, and one at the centre with the nominal 1,404
+                 bins away, so candidates have first-order test positions
+                 outside the usable band, every result exact
+acq_abandon      pending dropped and enable lowered in mid-look, and a reset in
+                 mid-look, no result for the abandoned looks, M-windows cleared
+                 and looks_o counted from the reset
+================ =================================================================
+
+acq_far, acq_line14 and acq_line18 check the candidate rule of the tg_acq
+specification (3.3.7 and 3.3.10), in which the candidate is the strongest
+qualifying maximum and the ratio peak is P[x] plus its larger neighbour.
+acq_template and acq_template_low run the triangle template of 3.3.15 of
+that specification.
+
+``make acq-stats`` runs the model's line search alone on float periodograms
+of one PM carrier in noise, 200 looks per point with K = 4, the reset
+registers and -10 kHz/s. It prints the per-look rates of detection, false
+candidate and recentre for the use case 1 carrier across the offset range
+and for the use case 2 tone sets at 35, 38 and 41 dB-Hz. The target has no
+pass criterion, and its figures are given in 3.3.10 of the tg_acq
+specification.
 
 2.4 tg_demod
 ------------
@@ -327,87 +369,124 @@ out_reset       six resets in mid-traffic with stalls or a held sink, status
 2.6 tg_sup Sideband Test
 ------------------------
 
-The sideband test of tg_sup has two benches in ``dv/unit/sup``. The model
-``tgmodel.sbfit`` holds the fit of the sideband test section of the
-specification in exact integers. It forms the J^2 table at the middle of each
-1/32 rad step, the patterns E_hp as products of table entries, the scores by
-cross-multiplication and the carrier test against 15/16, and it gives the
-hypothesis codes and the step -sum n_k (f_k << 13). The specification leaves
-the widths of the scaled powers, patterns and score mantissas open, so a
-verdict is compared against the set of outcomes that a first-order error
-allows. The error is 2^-15 of full scale for each scaled power and pattern
-value, one 2^-16 LSB for each table entry and product, and 2^-12 for each score
-comparison. A case in which more than one outcome is allowed is a tie, and any
-of them passes. At least half of the cases of every test must be decided. The
-specification does not give the order of the positions on ``pow_i``, so the
-bench of tg_sup_fit takes the order of the hypothesis codes, with pow_i[0] at
-the carrier position, pow_i[1 + 2k] at +f_k and pow_i[2 + 2k] at -f_k. It
-holds ``pow_i`` and ``tone_i`` from the start until ``done_o``, and the fields
-of ``tone_i`` that the fit does not use are random. Every fit must end within
-40,000 cycles of its start, and the bench ends at the first that does not. The
-step is checked whenever ``false_o`` is high.
+The sideband test of tg_sup has two benches in ``dv/unit/sup``, one for
+tg_sup_fit alone and one for tg_sup_sbt, the test engine with its fit, on a
+synthetic channel stream. The model ``tgmodel.sbfit`` holds the positions,
+hypotheses and fit of the sideband test section of the tg_sup specification
+(3.5.6) in its fixed-point forms. It keeps the line positions of the
+enabled tones that lie within 1.0 MHz and have no other line within 4/T,
+keeps the first hypothesis of each offset, subtracts the mean of the four
+floor powers, and fits every hypothesis with one amplitude. The lock is
+false when X + S_0 <= 2 S_h* (a margin of 1/2 against the carrier), and the
+model gives the code of h* and the step -(sum n_k f_k) << 13. Every verdict,
+code and step of the RTL is compared with the model exactly.
+
+The bench of tg_sup_fit drives ``pow_i`` in the order of the position table
+of the specification, with pow_i[0] at the locked line, the 25 line
+positions after it and the four floor positions at +-750 and +-850 kHz in
+pow_i[25] to pow_i[28]. It holds ``pow_i`` and ``tone_i`` from the start until
+``done_o``, and the fields of ``tone_i`` that the fit does not use are random.
+``done_o`` must stay low in reset and in the four cycles after it. The bench
+ends at the first fit that does not finish within 100,000 cycles of its
+start. The model requires that the verdict of every case equals its own,
+that the step of every flagged case is exact, that the longest fit takes at
+most 100,000 cycles, and that at least a tenth of the cases of sup_fit_patterns
+and sup_fit_noise are flagged. In sup_fit_patterns every case whose
+fixed-point margin exceeds 2^-8 of X must also give the verdict of the
+floating-point fit with true Bessel values.
 
 The bench of tg_sup_sbt drives the channel stream in the slot timing of
-tg_chan (one channel-sample every four cycles, channel c in slot c) from a
-PM stream computed by the model, with the NCO on the chosen line. A probe bound
-to tg_sup_fit records the powers and the tone set at every fit start. The model
-correlates the same samples at every position over blocks of 2048 and sums W
-block powers. It takes the block start that fits best within 320 samples before
-the fit start, and every power relative to the sum of the powers must agree
-within 0.1 dB. Each flag must follow a test of its own channel that was not
-discarded, with a code that the fit of the model powers allows. The bench
-reads "before the end" as before the verdict, so no flag may follow a test
-whose channel left TRACK between its first sample and its flag. Every test of a
-channel that stayed eligible until 40,000 cycles after its fit start, and whose
-model fit is a sure false lock, must be flagged. A carrier amplitude of 1000
-with noise at 60 dB-Hz puts the stream near the -22 dBFS rms of tg_chan's
-output.
+tg_chan (one sample every four cycles, channel c in slot c of the 16-cycle
+frame) from PM streams computed by the model, with the NCO on the chosen
+line. A carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream near
+the -22 dBFS rms of tg_chan's output, and a channel that is not eligible
+carries noise alone. Eligibility follows the schedule and, in
+sup_sbt_discard, the bench's own reactions to fit starts. A probe bound to
+tg_sup_fit records the powers and the tone set at every fit start, and the
+bench runs 150,000 cycles past the end of the stream.
 
-The following table lists the tests.
+The model finds the channel of each fit by its tone set and correlates the
+same samples at every position over the fixed window of 145,833 samples
+(25 ms). It takes the window start, within 24 samples of the latest that the
+fit start allows, that fits the recorded powers best. Every power relative
+to the sum of the powers must agree within 0.1 dB, and a position below
+10^-4 of the sum within 10^-4 of it. A flag belongs to the last fit started
+before it. It must follow a test of its own channel that was not discarded,
+with the channel eligible from the first sample of the test to the flag, and
+its code and step must equal the model's fit of the recorded powers. Every
+test whose channel stays eligible until 100,000 cycles after its fit start
+must be flagged exactly when that fit is a false lock. In sup_sbt_falselock,
+sup_sbt_falselock_noise, sup_sbt_lines and sup_sbt_carrier every flag must
+carry the code of the line the NCO sits on, and in the last two the fit of
+every such test must give that code (none on a carrier lock). At least the
+number of tests less one must reach the fit. In sup_sbt_discard the least
+count comes from a simulation of the test order of the specification on the
+eligibility record of the run, for fit times from 1,000 to 100,000 cycles,
+less one for every exit that the bench made in reaction to a fit.
+
+The following table lists the tests. Tone A is at 100 kHz and tone B at
+30 kHz.
 
 ========================= =============================================================
 Test                      Stimulus and checks
 ========================= =============================================================
-sup_fit_patterns          noise-free line powers for a lock on every hypothesis of one
-                          tone at 0.8, 1.0 and 1.4 rad, of tones at 100 and 30 kHz with
-                          1.8 rad each, and of three tones (1, 2 and 4) at 0.7, 1.2 and
-                          0.5 rad, and for the lines 2f_k and +-f_j +-2f_k of the pair,
-                          each with its largest word near 2^47 and near 2^30
-sup_fit_noise             400 random sets of one to five enabled tones at 0.2 to 2.0 rad
-                          and random frequencies, locked on a random hypothesis or the
-                          carrier, 1 to 80 blocks of complex Gaussian noise at a line
-                          SNR of 0 to 35 dB, largest word 2^12 to 2^47
-sup_fit_scale             all words zero, one word at 1 or at 2^48 - 1, equal small
-                          words, and line patterns with their largest word near 2^0,
-                          2^3, 2^8 and 2^48
-sup_fit_unused            100 sets as sup_fit_noise with at least one tone disabled and
-                          random words at every disabled position, which the verdict
-                          must not depend on
-sup_sbt_falselock         channel 2 of backend_falselock alone: tones of 100 and 30 kHz
-                          at 1.8 rad, NCO on +f1 +f2, 25 ms tests (W = 72), no noise,
-                          three tests, each flagged with code 16
-sup_sbt_falselock_noise   as sup_sbt_falselock at 60 dB-Hz
-sup_sbt_rotate            all four channels of backend_falselock eligible at 60 dB-Hz,
-                          first sidebands at 1.0 and 1.4 rad and +f1 +f2 and +f1 -f2
-                          at 1.8 rad, eight tests in round robin
-sup_sbt_discard           as sup_sbt_rotate with channel 3 at 1.7 rad, channels 2 and 3
-                          leaving TRACK at random for 2,000 to 60,000 samples, and the
-                          channel of half the fits leaving TRACK within 600 cycles of
-                          the fit start for 1,000 to 5,000 samples, ten tests
+sup_fit_patterns          noise-free powers for a lock on every hypothesis line of one
+                          tone at 0.8, 1.0 and 1.4 rad, of tones A and B at 1.8 rad,
+                          of three tones at 8, 40 and 160 kHz (0.7, 1.2 and 0.5 rad),
+                          of 100 and 50 kHz at 1.0 rad and of a 600 kHz tone at
+                          1.4 rad, and for the lines +f_A +-2f_B, -f_A +2f_B and 3f_B
+                          of the pair, each with its largest word near 2^47 and 2^30
+                          and near 2^44 with a floor added
+sup_fit_noise             400 random sets of one to five enabled tones at 0.2 to
+                          2.0 rad and 2 kHz to 1 MHz, locked on a random hypothesis
+                          line or, in a fifth of the cases, the carrier, complex
+                          Gaussian noise at a line SNR of 0 to 50 dB, largest word
+                          2^12 to 2^47
+sup_fit_scale             all words zero, one word at 1 or at 2^48 - 1 in every
+                          position, all words equal at 5 and at full scale, and
+                          noise-free locks with their largest word near 2^0, 2^3,
+                          2^8 and 2^48, on the pair, one tone and a random set
+sup_fit_unused            100 sets as sup_fit_noise with at least one tone disabled
+                          and random words at every unused position, which the
+                          verdict must not depend on
+sup_sbt_falselock         channel 2 alone with tones A and B at 1.8 rad, NCO on
+                          +f_A +f_B, amplitude 6000, no noise, three tests, each
+                          flagged with code 16
+sup_sbt_falselock_noise   as sup_sbt_falselock at amplitude 1000 and 60 dB-Hz
+sup_sbt_rotate            four channels eligible at 60 dB-Hz, locked on +f_A at
+                          1.0 rad, -f_A at 1.4 rad, and +f_A +f_B and +f_A -f_B of
+                          the pair at 1.8 rad, eight tests in turn
+sup_sbt_discard           as sup_sbt_rotate with channel 3 at 1.7 rad, channels 2 and
+                          3 leaving TRACK at random for 2,000 to 60,000 samples, and
+                          the channel of half the fits leaving TRACK within 600
+                          cycles of the fit start for 1,000 to 5,000 samples, ten
+                          tests
+sup_sbt_lines             the pair at 1.8, 1.83, 1.86 and 1.89 rad on four channels at
+                          60 dB-Hz, locked on +2f_A, -2f_B, -f_A +f_B and +f_A -f_B,
+                          flagged with codes 56, 59, 18 and 17
+sup_sbt_carrier           carrier locks of one tone at 1.0 rad (60 dB-Hz) and
+                          1.4 rad (45 dB-Hz), of the pair at 45 dB-Hz and of 100 and
+                          50 kHz at 1.0 rad (60 dB-Hz), no flag
 ========================= =============================================================
 
-Every test above passes. On the case of backend_falselock the powers of tg_sup_sbt agree with the
-model within 0.001 dB and every flag has code 16 (``make run-test
-T=sup_sbt_falselock`` and ``T=sup_sbt_falselock_noise``), so the +-f2 imbalance
-of that test does not arise in these two modules on a stationary stream. The
-planted faults M22, M23, M38 and M42 in tg_sup_fit are killed by
-sup_fit_patterns.
+Every test above passes (``make run-test T=<test>``). The powers of
+tg_sup_sbt agree with the model within 0.004 dB, and the longest fit took
+71,494 cycles (sup_fit_noise) against the bound of 100,000. The rows M22,
+M23, M38 and M42 of the planted-fault table place their faults in tg_sup_fit
+and tg_sup_fit_norm and name sup_fit_patterns as their test.
+
+The error probabilities of the test are taken from a separate floating-point
+model, ``tgmodel.sbtest`` (``make sb-model``), which measures every position
+as the test does, with the leakage of every line of the tone set and noise
+correlated between positions. It is not an RTL test, and its figures are
+given in the tg_sup specification (3.5.6.4).
 
 2.7 tg_cloop
 ------------
 
-The bench ``dv/unit/cloop/tb_cloop.sv`` drives tg_cloop alone and stands in
-for tg_chan and tg_sup. Channel c's loop-branch sample is presented in every
+The bench ``dv/unit/cloop/tb_cloop.sv`` drives tg_cloop alone, with
+tg_cloop_disc, tg_cloop_filt and the symbol path inside it, and stands in for
+tg_chan and tg_sup. Channel c's loop-branch sample is presented in every
 1024th cycle, 256 c cycles after channel 0's, and the bench checks that
 ``nco_o`` carries the channel's word exactly 64 cycles later, that ``t_tick``
 equals ``time_i`` of the sample cycle, that ``status_o.mode`` follows the
@@ -420,10 +499,11 @@ step to sample n + 2 and fully from sample n + 3, the loop delay of the
 tg_cloop specification, and open-loop cases leave the NCO out. The
 configuration and the commands are set per channel from ``schedule.txt``, in
 which ticks count the channel's own samples from reset. A load strobe is held
-for the one tick that samples it. In COSTAS cases the bench also sends BPSK
-symbols on ``sym_i`` at the configured rate, each as two halves with the same
-data and independent noise at the set Es/N0, and holds ``demod_i.amp`` at
-S = 4096.
+for the one tick that samples it. In the suppressed-carrier cases the bench
+also sends BPSK, QPSK or UQPSK symbols on ``sym_i`` at the configured rate,
+each as two halves with the same data, turned by the carrier offset at their
+centres, with independent noise at the set Es/N0, and holds ``demod_i.amp``
+at S = 4096.
 
 Every update is recorded in ``updates.bin`` (status, NCO word, the sample and
 the bench's phase error), and the model ``tgmodel.cloop`` checks it. The FLL
@@ -477,56 +557,78 @@ from the tick on which the applied code last changed or the loop entered PLL
 or COSTAS (tg_cloop specification, bandwidth changes), and cloop_narrow_first,
 cloop_narrow and cloop_fll pass, and M37 and M41 are still killed.
 
-The discriminator gain is measured with the loop open by ``make cloop-gain``,
-two seeds of 120,000 ticks at each of 35, 38 and 60 dB-Hz, two runs at a time.
-Channel 0 holds a phase offset of 0.5 rad in PLL at Bw300, channels 1 and 3
-hold +1200 and -1200 Hz in FLL_WIDE and channel 2 holds +300 Hz in FLL_NARROW.
+The discriminator gains of every loop are measured with the loop open by
+``make cloop-gain``, on the trial build of the bench, two seeds per point and
+two runs at a time (``CLOOP_GAIN_JOBS``). Every channel runs at Bw300 and is
+loaded at ticks 3 to 6, and the first 8192 ticks are left out. The PM
+runs are at 35, 38 and 60 dB-Hz of carrier C/N0, and the symbol runs at the
+Es/N0 that these give at 1 ksym/s (5, 8 and 30 dB). The following table lists
+the runs.
+
+========== ======================================================= ================
+Run        Channels                                                Ticks per run
+========== ======================================================= ================
+PM         PLL at 0.5 rad, FLL_WIDE at +1200 and -1200 Hz,         120,000, 50,000
+           FLL_NARROW at +300 Hz                                   and 15,000
+COSTAS     BPSK, QPSK on two channels and UQPSK with Q 10 dB below 48,000, 25,000
+           I, 32 ksym/s, 0.5 rad (0.25 rad in QPSK)                and 12,000
+FLL_WIDE   BPSK at both signs, QPSK and UQPSK, 32 ksym/s, +-0.2 Rs 30,000, 15,000
+                                                                   and 12,000
+FLL_NARROW BPSK and UQPSK at both signs, 48 ksym/s, P df Ts = +-0.1 25,000, 15,000
+                                                                   and 12,000
+FLL_NARROW QPSK on four channels, both signs, 48 ksym/s,           180,000, 40,000
+           P df Ts = +-0.1                                         and 12,000
+========== ======================================================= ================
+
 The discriminator output is not a port, so it is recovered from the
-first-update response of the loop, the K1 term of the NCO word in PLL and the
-K2 term of the frequency step in the FLLs. The first 8192 ticks are left out.
-In three more runs, one seed of 50,000 ticks at each C/N0, all four channels
-hold 0.5 rad in COSTAS on BPSK symbols at 1 ksym/s (Es/N0 of 5, 8 and 30 dB),
-and the first 12,288 ticks are left out, because the symbol normalizer starts
-from reset. The gain is the mean output over the model's output for the same
-offset without noise, which is sin(0.5) = 0.479 in PLL, 0.616 rad in both FLLs
-(0.931 of the small-signal gains 2 pi df 8T and 2 pi df 32T, mostly from the
-magnitude estimate) and sin(phi) erf(cos(phi) sqrt(rho)) / erf(sqrt(rho)) in
-COSTAS, the mean of the decision-directed term with gB = 1 / erf(sqrt(rho)).
-Its 1-sigma error comes from 40 batch means and must be below 3 %. Where the
-specification states the gain, from 35 dB-Hz in PLL and FLL_NARROW and from 38
-dB-Hz in FLL_WIDE, it must lie within 10 % of the model and of the 60 dB-Hz
-figure. The following table gives the figures of the last run. The PLL and FLL
-rows were measured by ``make cloop-gain`` before COSTAS was added to it, and
-the COSTAS rows by its COSTAS runs alone (``python3 -m tgmodel.cloop gain
---kinds costas``).
+first-update response of the loop, the K1 term of the NCO word in PLL and
+COSTAS and the K2 term of the frequency step in the FLLs. The gain is the
+mean output over the model's noise-free mean at the same offset, which is
+sin(0.5) in PLL and the block-mean output of the FLL model on the noise-free
+samples in the PM FLLs. The symbol model forms the terms of each loop on
+model half-symbol integrals, takes the mean of the terms of each update
+saturated at 16 rad, and converts it to loop-branch units through T Rs
+from bits 28:12 of the symbol-rate word. A COSTAS figure is taken against the
+model at the same Es/N0, because the decision-directed mean away from zero
+error depends on Es/N0. The 1-sigma error of every figure comes from 40 batch
+means and must be below 3 %. From 35 dB-Hz (5 dB) up every figure must lie
+within 10 % of the model and, COSTAS apart, of the noise-free value, and each
+figure at 35 and 38 dB-Hz within 10 % of its own 60 dB-Hz figure.
 
-========== ======== ============ ============ ============== =========
-Mode       C/N0     Gain to the  Gain to the  1 sigma        Updates
-           (dB-Hz)  model        small signal
-========== ======== ============ ============ ============== =========
-PLL        35       0.987        0.947        0.017          223,616
-PLL        38       0.991        0.950        0.012          223,616
-PLL        60       0.999        0.958        0.001          223,616
-FLL_WIDE   35       0.824        0.767        0.014          55,904
-FLL_WIDE   38       0.987        0.919        0.008          55,904
-FLL_WIDE   60       1.000        0.931        0.0001         55,904
-FLL_NARROW 35       1.065        0.991        0.013          6,988
-FLL_NARROW 38       1.034        0.962        0.007          6,988
-FLL_NARROW 60       1.000        0.931        0.0003         6,988
-COSTAS     35       1.005        0.949        0.023          150,848
-COSTAS     38       1.004        0.961        0.015          150,848
-COSTAS     60       0.998        0.957        0.001          150,848
-========== ======== ============ ============ ============== =========
+The last run of ``make cloop-gain`` passed 151 checks and failed 2. The
+following table gives its figures at 35, 38 and 60 dB-Hz.
 
-Every figure in the specified range lies within 10 % of the model and of its
-60 dB-Hz figure, and every 1-sigma error is below 3 % (31 checks passed in 36
-minutes on two cores for PLL and the FLLs, 12 in 9 minutes for COSTAS).
-FLL_WIDE at 35 dB-Hz lies below the range in which the specification states
-its gain, and its gain there falls to 0.82, as the specification expects below
-38 dB-Hz.
+===================== ================================== ==========================
+Discriminator         Gain                               Reference
+===================== ================================== ==========================
+PLL                   0.987, 1.006 and 1.000             noise-free
+FLL_WIDE              1.073, 1.049 and 1.000             noise-free
+FLL_NARROW            1.075, 1.039 and 1.002             noise-free
+COSTAS BPSK, QPSK and within 4.4 % at every point        model at the Es/N0
+UQPSK
+FLL_WIDE BPSK, QPSK   0.983 to 1.012                     noise-free
+and UQPSK
+FLL_NARROW BPSK and   0.979 to 1.006                     noise-free
+UQPSK
+FLL_NARROW QPSK       0.744, 0.938 and 0.984             noise-free
+===================== ================================== ==========================
 
-The symbol FLLs of BPSK, QPSK and UQPSK and the COSTAS forms of QPSK and
-UQPSK were not measured.
+The two failures are the QPSK FLL_NARROW gain at 5 dB, against the
+noise-free value and against its 60 dB-Hz figure. The error of an update
+reaches its 16 rad limit there (tg_cloop specification, 3.4.10.3), and the
+figure passes the check against the model, which holds the same limit. An
+earlier run read 0.824 for FLL_WIDE at 35 dB-Hz, because its output saturated
+at 4 to 8 rad inside the normalizing multiply. The FLL discriminators now
+saturate at 16 rad (tg_cloop specification, 3.4.4). The symbol loops were
+run at 32 and 48 ksym/s only, not at 1 ksym/s.
+
+``make cloop-freq-lock-set`` runs the freq_lock rule of the tg_cloop
+specification on model QPSK symbols with the loop open, 4 x 10^5 symbols per
+point at 1 and 256 ksym/s, Es/N0 of 5 and 5.9 dB and P df Ts of 0 and 0.04.
+It prints the share of symbols that pass the set condition, the share with
+freq_lock high and the lengths of its runs. The target runs the model alone
+and has no pass criterion, and its figures are given in 3.4.10.5 of the
+tg_cloop specification.
 
 3 Plant and outside models
 ==========================
