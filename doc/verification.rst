@@ -221,8 +221,8 @@ acq_partner      two carriers 3 kHz apart in channels 0 and 1, and in channel 2 
                  exact
 acq_sweep        two sweeping carriers with interleaved looks, M = 8 with K = 1
                  and M = 4 with K = 2, trend, rate and estimate exact
-acq_pm           PM carrier whose nearest line is a sideband, two tones of 1.8
-                 rad, a carrier in the guard band and a tone line beyond the
+acq_pm           PM carrier whose line nearest the nominal is a sideband, two tones of
+                 1.8 rad, a carrier in the guard band and a tone line beyond the
                  usable band, pattern test and recentre exact
 acq_pmpair       two channels with tones of 100 and 30 kHz at 1.8 rad, 60 dB-Hz,
                  10 kHz/s, ratio threshold 3, every result exact and each
@@ -563,22 +563,22 @@ two runs at a time (``CLOOP_GAIN_JOBS``). Every channel runs at Bw300 and is
 loaded at ticks 3 to 6, and the first 8192 ticks are left out. The PM
 runs are at 35, 38 and 60 dB-Hz of carrier C/N0, and the symbol runs at the
 Es/N0 that these give at 1 ksym/s (5, 8 and 30 dB). The following table lists
-the runs.
+the runs, with their lengths at the three points.
 
-========== ======================================================= ================
-Run        Channels                                                Ticks per run
-========== ======================================================= ================
-PM         PLL at 0.5 rad, FLL_WIDE at +1200 and -1200 Hz,         120,000, 50,000
-           FLL_NARROW at +300 Hz                                   and 15,000
-COSTAS     BPSK, QPSK on two channels and UQPSK with Q 10 dB below 48,000, 25,000
-           I, 32 ksym/s, 0.5 rad (0.25 rad in QPSK)                and 12,000
-FLL_WIDE   BPSK at both signs, QPSK and UQPSK, 32 ksym/s, +-0.2 Rs 30,000, 15,000
-                                                                   and 12,000
-FLL_NARROW BPSK and UQPSK at both signs, 48 ksym/s, P df Ts = +-0.1 25,000, 15,000
-                                                                   and 12,000
-FLL_NARROW QPSK on four channels, both signs, 48 ksym/s,           180,000, 40,000
-           P df Ts = +-0.1                                         and 12,000
-========== ======================================================= ================
+========== ==================================================== ===============
+Run        Channels                                             Ticks per run
+========== ==================================================== ===============
+PM         PLL at 0.5 rad, FLL_WIDE at +1200 and -1200 Hz and   120,000, 50,000
+           FLL_NARROW at +300 Hz                                and 15,000
+COSTAS     BPSK, QPSK on two channels and UQPSK with Q 10 dB    48,000, 25,000
+           below I, 32 ksym/s, 0.5 rad (0.25 rad in QPSK)       and 12,000
+FLL_WIDE   BPSK at both signs, QPSK and UQPSK, 32 ksym/s,       30,000, 15,000
+           +-0.2 Rs                                             and 12,000
+FLL_NARROW BPSK and UQPSK at both signs, 48 ksym/s,             25,000, 15,000
+           P df Ts = +-0.1                                      and 12,000
+FLL_NARROW QPSK on four channels at both signs, 48 ksym/s,      180,000, 40,000
+           P df Ts = +-0.1                                      and 12,000
+========== ==================================================== ===============
 
 The discriminator output is not a port, so it is recovered from the
 first-update response of the loop, the K1 term of the NCO word in PLL and
@@ -598,20 +598,17 @@ figure at 35 and 38 dB-Hz within 10 % of its own 60 dB-Hz figure.
 The last run of ``make cloop-gain`` passed 151 checks and failed 2. The
 following table gives its figures at 35, 38 and 60 dB-Hz.
 
-===================== ================================== ==========================
-Discriminator         Gain                               Reference
-===================== ================================== ==========================
-PLL                   0.987, 1.006 and 1.000             noise-free
-FLL_WIDE              1.073, 1.049 and 1.000             noise-free
-FLL_NARROW            1.075, 1.039 and 1.002             noise-free
-COSTAS BPSK, QPSK and within 4.4 % at every point        model at the Es/N0
-UQPSK
-FLL_WIDE BPSK, QPSK   0.983 to 1.012                     noise-free
-and UQPSK
-FLL_NARROW BPSK and   0.979 to 1.006                     noise-free
-UQPSK
-FLL_NARROW QPSK       0.744, 0.938 and 0.984             noise-free
-===================== ================================== ==========================
+============================= =========================== ==================
+Discriminator                 Gain                        Reference
+============================= =========================== ==================
+PLL                           0.987, 1.006 and 1.000      noise-free
+FLL_WIDE                      1.073, 1.049 and 1.000      noise-free
+FLL_NARROW                    1.075, 1.039 and 1.002      noise-free
+COSTAS BPSK, QPSK and UQPSK   within 4.4 % at every point model at the Es/N0
+FLL_WIDE BPSK, QPSK and UQPSK 0.983 to 1.012              noise-free
+FLL_NARROW BPSK and UQPSK     0.979 to 1.006              noise-free
+FLL_NARROW QPSK               0.744, 0.938 and 0.984      noise-free
+============================= =========================== ==================
 
 The two failures are the QPSK FLL_NARROW gain at 5 dB, against the
 noise-free value and against its 60 dB-Hz figure. The error of an update
@@ -809,10 +806,12 @@ top_reset     make test  as top_smoke at -52 kHz and -3 kHz/s, with a 3-cycle re
                          values of OUT_CTRL, OUT_SEQUENCE and the active MODE, then the
                          channel configured again; the records before the reset are checked
                          on their own, with their sequence from 0
-top-uc1       make       one use case 1 trial from the ADC port: 38 dB-Hz, Doppler within
-              target     +-246 kHz moving inwards at 10 kHz/s, 1.0 rad tone, four frames
-                         per look, ended 50 ms after the lock or at the 400 ms limit,
+top_uc1       make test  one use case 1 trial from the ADC port (seed 7): 38 dB-Hz, Doppler
+                         within +-246 kHz moving inwards at 10 kHz/s, 1.0 rad tone, four
+                         frames per look, ended 50 ms after the lock or at the 400 ms limit,
                          lock sustained from within 400 ms
+top-uc1       make       the same trial on the trial bench
+              target
 top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 60 dB-Hz, a 1 MHz tone
                          enabled by a commit once locked; mean delay from the ADC input to
                          the reported tone phase within 2 ns of 52 cycles
@@ -910,7 +909,7 @@ than theory at 1 dB less Es/N0 plus four standard deviations.
 -----------------
 
 The commit cases run at 50 dB-Hz with epochs every 10 ms, a narrowing dwell of
-1823 ticks (20 ms) and a sideband test of 60 blocks (21 ms). The loop holds
+1823 ticks (20 ms) and the fixed sideband test of 25 ms. The loop holds
 each bandwidth for at least four time constants before the next narrowing
 step, so the narrowing from 300 Hz to 10 Hz takes at least 312 ms and the bench
 waits up to 400 ms for it. The first epoch at the programmed step follows the
@@ -1028,7 +1027,7 @@ uc1        1    as ``make top-uc1`` (seed 7), ended 50 ms after the lock or  ``t
 uc2        2    case falselock (seed 51), one PM carrier at 60 dB-Hz with    ``falselock_top.py``
                 one tone of 0.8 to 1.4 rad at 100 kHz, Doppler within
                 +-60 kHz moving inwards at 10 kHz/s, 100 Hz loop, sideband
-                tests of 1920 ticks (21 ms); a random first sideband forced
+                tests of 25 ms; a random first sideband forced
                 30 ms after the lock and no earlier than 130 ms into the
                 run, so that records show the carrier lock first; ended
                 50 ms after the channel is back on the carrier or 1 s after
@@ -1106,6 +1105,11 @@ The set took 40.5 minutes of wall-clock time on three jobs, which misses the
 cores. Its runs hold 71.5 CPU minutes, and the longest is uc5 at 16.2. On
 five jobs uc4 would start once uc3_range ends, so the set would take about
 19 CPU minutes, an estimate that was not measured. A uc1 run that locks ends at most 50 ms after the 400 ms limit.
+
+That set ran before tg_acq took the strongest qualifying maximum as its
+candidate. With that rule the same trial, run as top_uc1 in its ``make test``
+form (seed 7), locked at 133.0 ms and passed. ``make top-usecases`` has not
+been run again since.
 
 5 Back-end bench
 ================
@@ -1234,9 +1238,20 @@ backend-index14      modulation index raised to 1.4 rad while locked, no state c
 trials-narrow N=40   narrowing commits from 300 Hz and 100 Hz to 10 Hz at 38 dB-Hz and
                      10 kHz/s, each made from the configured bandwidth, TRACK throughout,
                      no slip, phase excursion under 0.5 cycle
+trace-compare        one case (``+seed=1 +case=meas_tones +run_ms=60`` by default) on the
+                     trial bench built from the present tree and on the same bench built
+                     with the RTL of ``TRACE_REF`` (HEAD by default), the bench, stimulus
+                     and seed unchanged. Both runs must exit cleanly and write the same
+                     files, and every file must be identical, cycle stamps included
 ==================== ===========================================================================
 
-The targets of use case 2, fades and slips are listed in 5.7.
+The targets of use case 2, fades and slips are listed in 5.7. ``make
+trace-compare`` has not been run.
+
+``make trials-uc1 N=8`` was run with the strongest-maximum candidate rule of
+tg_acq. Seven of its eight trials finished, and each of them locked within
+400 ms (120 to 220 ms). The eighth was stopped before it finished. The set of
+100 trials has not been run.
 
 5.5 Suppressed-Carrier Cases
 ----------------------------
@@ -1471,25 +1486,31 @@ uc2             Use case 2 acquisition. Channels 0 and 1 carry one tone of 0.8 t
                 A trial is a sideband false lock when a TRACK period of 2 ms or more sits
                 on a line other than the carrier, and it also fails when no carrier lock
                 is held at the end
-falselock       Channels 0 and 2 carry one tone of 0.8 to 1.4 rad (uniform) and are forced
-                onto a random first sideband, channels 1 and 3 carry both tones and are
-                forced onto a random cross-product +-f_A +-f_B. Channels 0 and 1 are forced
-                30 ms after their first TRACK entry, 2 and 3 4 ms after their first
-                PULL_IN entry. Doppler offset uniform in +-60 kHz at 10 kHz/s moving
-                inwards, 100 Hz loop, K = 2, register reset values (a sideband test of
-                100 ms), up to 1.5 s, ended 60 ms after every channel holds TRACK after
-                its flag. Each force must raise EvFalseLock with a code other than the
-                carrier's and count it, no flag may come while the NCO is on the
-                carrier, and a carrier lock must hold from within 1 s of the force to the
-                end, with the last TRACK period on the carrier. The code of the first
-                flag and the lines the NCO visits are printed, not checked, because a
-                mirrored cross-product is a permitted choice (tg_sup specification, 3.5.6)
-falselock_short make test (backend_falselock): as falselock at 60 dB-Hz with K = 1 and a
-                sideband test window of 2304 ticks (25 ms). Channel 0 is forced onto the
-                upper sideband at 1.0 rad, 1 onto the lower sideband at 1.4 rad and 2 onto
-                +f_A +f_B, each 10 ms after TRACK, and 3 onto +f_A -f_B 4 ms after its
-                PULL_IN entry. The run ends once every forced channel holds TRACK with
-                phase lock on the carrier after its flag, or at 450 ms; a channel
+falselock       Channels 0 and 2 carry one tone of 0.8, 1.0 or 1.4 rad in turn by trial
+                and are forced onto a random first sideband or 2f line, channels 1 and 3
+                carry both tones and are forced onto a random first sideband, 2f line or
+                cross-product +-f_A +-f_B. A 2f line below 30 dB-Hz is replaced by the
+                first sideband. Even seeds run at the C/N0 of the tone set and odd seeds
+                at 60 dB-Hz. Channels 0 and 1 are forced 30 ms after their first TRACK
+                entry, 2 and 3 4 ms after their first PULL_IN entry. Doppler offset
+                uniform in +-60 kHz at 10 kHz/s moving inwards, 100 Hz loop, K = 2,
+                register reset values and the fixed sideband test of 25 ms, up to 1.5 s,
+                ended 60 ms after every channel holds TRACK after its flag. Each force
+                must raise EvFalseLock with a code other than the carrier's and count
+                it, no flag may come before the force or while the NCO is on the
+                carrier, and a carrier lock must hold from within 1 s of the force to
+                the end, with the last TRACK period on the carrier. The code of the
+                first flag and the lines the NCO visits are printed, not checked,
+                because a mirrored cross-product is a permitted choice (tg_sup
+                specification, 3.5.6)
+falselock_short make test (backend_falselock): as falselock with K = 1, every channel
+                forced in TRACK 10 ms after its first TRACK entry. Channel 0 is forced
+                onto -f_A of one tone at 1.4 rad at 45 dB-Hz. At 60 dB-Hz channel 1 is
+                forced onto +2f_A of one tone at 1.4 rad, and channels 2 and 3 onto
+                +f_A +f_B and -2f_B of both tones at 1.8 rad. A channel whose first
+                flag names the forced line must raise exactly one flag after the
+                force. The run ends 50 ms after every forced channel holds TRACK with
+                phase lock on the carrier after its flag, or at 450 ms, and a channel
                 undecided at 450 ms fails
 slip            make test (backend_slip): 1 kHz loop at 60 dB-Hz, one 1.0 rad tone,
                 Doppler offset uniform in +-60 kHz at 10 kHz/s moving inwards, K = 1.
@@ -1535,6 +1556,12 @@ trials-fade N=100    fade runs; prints the count regained from memory against 95
 trials-slip N=8      slip runs
 ==================== ===========================================================================
 
+backend_falselock passes (``make run-test T=backend_falselock``). Each force
+was flagged in its first test with the code of the forced line, and each
+channel was back in TRACK on the carrier 58 to 114 ms after its force.
+``make trials-falselock N=4`` ran one run (seed 1000), in which all four
+forces were flagged and cleared, back on the carrier 48 to 289 ms after the
+force. The set of 100 trials has not been run.
 
 6 Register and Output Tests
 ===========================
