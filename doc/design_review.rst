@@ -46,16 +46,18 @@ README until it has.
      - Two carriers 3 kHz apart start together. With equal power the
        peak-to-second-peak ratio is 0 dB and neither detects. With a 3 dB
        imbalance both channels take the stronger carrier.
-     - Partner rule at other channels' nominal spacing, nearest qualifying
-       peak, windows claimed from detection onward with their tone
-       sidebands, detections inside a claimed window discarded, SEARCH
-       time-out event.
+     - Partner rule at other channels' nominal spacing, the strongest
+       qualifying maximum as the candidate, windows claimed from detection
+       onward with their tone sidebands, detections inside a claimed window
+       discarded, SEARCH time-out event.
      - acq_partner (make test): two carriers 16.9 bins apart, equal and
-       3 dB apart, each channel on its own. make top-uc5 at equal power: all
-       four channels locked 142 ms after the start (run cut at 170 ms). make
-       top-uc5-imbalance fails: the pair stayed in SEARCH to 500 ms, in a run
-       made before the acquisition changes that let the equal-power case
-       lock.
+       3 dB apart, each channel on its own. acq_nearest (make test)
+       expects the candidate on a strong line far from the nominal rather
+       than on a significant weaker line near it. make top-uc5 at equal
+       power: all four channels locked 142 ms after the start (run cut at
+       170 ms). make top-uc5-imbalance fails: the pair stayed in SEARCH to
+       500 ms, in a run made before the acquisition changes that let the
+       equal-power case lock.
    * - DR3
      - Serious
      - A presence check at one sideband position cannot tell a carrier from a
@@ -384,14 +386,23 @@ README until it has.
        candidate with its larger neighbour.
      - make sb-model SB_TRIALS=5000 (model only): no wrong step in 5000
        tests per line at 45, 55 and 60 dB-Hz, no carrier lock moved in
-       25,000. The RTL part is not built, and backend_falselock still
-       runs the present test.
+       25,000. The RTL builds these positions in tg_sup_sbt and tg_sup_fit.
+       sup_sbt_lines flags the +f1-f2 (17) and -f1+f2 (18) locks of two
+       tones of 1.8 rad at 60 dB-Hz with their own codes, and
+       backend_falselock flagged its +f1+f2 force with the forced line's
+       code in the first test.
        acq_line14 and acq_line18 (make test): one tone at 1.4 rad with the
        carrier and each first sideband the largest bin in turn, and two
        tones at 1.8 rad with each cross-product the largest bin in turn,
        at 79 dB-Hz. In every look the candidate was the intended line and
        the result matched the model exactly, and every channel was detected
-       within 0.375 bin of its carrier.
+       within 0.375 bin of its carrier. acq_far (make test) holds the use
+       case 1 carrier 1,169 bins from the nominal at 38 dB-Hz with two
+       weaker lines near the nominal that are significant in about half the
+       looks. Its result in the release run is given in the README.
+       top_uc1 (make test, seed 7) locked at 133.0 ms. make trials-uc1 N=8
+       locked each of its seven finished trials within 400 ms (120 to
+       220 ms), and the eighth was stopped before it finished.
    * - DR25
      - Serious
      - A lock on a 2f_k line has no hypothesis. With two tones of 1.8 rad
@@ -436,8 +447,11 @@ README until it has.
        tests of a channel are at most 100 ms apart and two tests with their
        pull-ins take at most 500 ms.
      - make sb-model (model only), with the pull-in time of
-       backend_falselock. Clearing within 1 s on the RTL with the extended
-       test has not run, because the RTL part is not built.
+       backend_falselock. On the RTL, backend_falselock had every forced
+       channel back in TRACK on the carrier 58 to 114 ms after the force,
+       and make trials-falselock N=4 (one run, seed 1000) had all four
+       forces flagged and back on the carrier 48 to 289 ms after the force.
+       The full set of make trials-falselock has not been run.
    * - DR28
      - Serious
      - BPSK at 32 ksym/s, where the template beats the x² line below about
@@ -470,7 +484,9 @@ README until it has.
      - make top-usecases on three jobs at a load average of about 15: use
        cases 2 to 5 passed and use case 1 failed (no lock within 400 ms).
        The set took 40.5 minutes, against the budget of 30 minutes on eight
-       cores, which was not measured.
+       cores, which was not measured. With the strongest-maximum candidate
+       rule of tg_acq the same use case 1 trial (top_uc1, make test, seed 7)
+       locked at 133.0 ms. The set has not been run again.
 
 The SRAM macros' clock-to-output is about 9 ns at the slow corner against a
 10.714 ns period. This is not a fault, and every RAM output is registered
