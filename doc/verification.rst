@@ -26,8 +26,13 @@ dsp          rates, rounding and saturation, sample files, tone fits, checks
 front        fs/4 conversion, half-band, power detector, AGC loop, clip counters
 chan         NCO, mixer, CIC and FIR, power laws, half-band branch, loop CIC
 acq          FFT and periodogram, candidate search, partner rule, sub-bin
-             offset, PM pattern test, recentre, second peak, M-window trend
-             and estimate, look queue
+             offset, PM pattern test, recentre, second peak, triangle
+             template search, M-window trend and estimate, look queue,
+             per-look statistics of the line search
+sbfit        sideband test positions and hypotheses, fixed-point fit,
+             position powers of a channel stream, test order
+cloop        loop-branch FLL discriminators, bandwidth steps, symbol terms
+             and errors per update, open-loop gains, freq_lock runs
 ============ ==============================================================
 
 Each module has a command-line entry with two commands. ``vectors --case NAME
@@ -36,7 +41,9 @@ outputs from the same folder and exits with a non-zero status on any failed
 check. Every check prints one line with the seen value, the expected value
 and its bound. The acq module also has ``dump --dir DIR --result N --out
 FILE``, which writes the model's samples, transform and periodogram of one
-recorded look, for comparison with the contents of the unit's RAMs.
+recorded look, for comparison with the contents of the unit's RAMs, and
+``stats`` (``make acq-stats``). The cloop module also has ``gain`` (``make
+cloop-gain``) and ``freq-lock-set`` (``make cloop-freq-lock-set``).
 
 1.2 Sample Files
 ----------------
@@ -375,14 +382,15 @@ synthetic channel stream. The model ``tgmodel.sbfit`` holds the positions,
 hypotheses and fit of the sideband test section of the tg_sup specification
 (3.5.6) in its fixed-point forms. It keeps the line positions of the
 enabled tones that lie within 1.0 MHz and have no other line within 4/T,
-keeps the first hypothesis of each offset, subtracts the mean of the four
-floor powers, and fits every hypothesis with one amplitude. The lock is
-false when X + S_0 <= 2 S_h* (a margin of 1/2 against the carrier), and the
-model gives the code of h* and the step -(sum n_k f_k) << 13. Every verdict,
-code and step of the RTL is compared with the model exactly.
+keeps only the first in code order of hypotheses within 4/T of each other,
+subtracts the mean of the four floor powers from every power, and fits
+every hypothesis with one amplitude. The lock is false when
+X + S_0 <= 2 S_h* (a margin of 1/2 against the carrier), and the model gives
+the code of h* and the step -(sum n_k f_k) << 13. Every verdict, code and
+step of the RTL is compared with the model exactly.
 
 The bench of tg_sup_fit drives ``pow_i`` in the order of the position table
-of the specification, with pow_i[0] at the locked line, the 25 line
+of the specification, with pow_i[0] at the locked line, the other 24 line
 positions after it and the four floor positions at +-750 and +-850 kHz in
 pow_i[25] to pow_i[28]. It holds ``pow_i`` and ``tone_i`` from the start until
 ``done_o``, and the fields of ``tone_i`` that the fit does not use are random.
@@ -421,8 +429,9 @@ carry the code of the line the NCO sits on, and in the last two the fit of
 every such test must give that code (none on a carrier lock). At least the
 number of tests less one must reach the fit. In sup_sbt_discard the least
 count comes from a simulation of the test order of the specification on the
-eligibility record of the run, for fit times from 1,000 to 100,000 cycles,
-less one for every exit that the bench made in reaction to a fit.
+scheduled TRACK exits and entries, the least over fit times from 1,000 to
+100,000 cycles, less one for every exit that the bench made in reaction to a
+fit.
 
 The following table lists the tests. Tone A is at 100 kHz and tone B at
 30 kHz.
