@@ -255,7 +255,8 @@ acq_far, acq_line14 and acq_line18 check the candidate rule of the tg_acq
 specification (3.3.7 and 3.3.10), in which the candidate is the strongest
 qualifying maximum and the ratio peak is P[x] plus its larger neighbour.
 acq_template and acq_template_low run the triangle template of 3.3.15 of
-that specification.
+that specification. The results of the tg_acq tests in the release run are
+given in the README.
 
 ``make acq-stats`` runs the model's line search alone on float periodograms
 of one PM carrier in noise, 200 looks per point with K = 4, the reset
