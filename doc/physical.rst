@@ -335,9 +335,18 @@ setup TNS                       0.00 ns        global routing
 
 The flow found 10,573 endpoints below the 0.2 ns hold margin after clock tree
 synthesis. Where they lie has not been analysed. A second run on the RTL of
-this release gave the same figures up to global routing, and detailed routing
-had completed 20 % of its first pass with no violations when the release was
-cut, so the routed figures are still unknown.
+the release before gave the same figures up to global routing, and detailed
+routing had completed 20 % of its first pass with no violations when that
+release was cut. A third run, on the RTL of this release, in which tg_csr is
+unchanged, gave 68,457 cells and 1,335,700 um² after clock tree synthesis,
+with 9,817 hold buffers, and after global routing a worst setup slack of
++0.006 ns and a worst hold slack of +0.199 ns. Its detailed router reported
+26,345 violations at 30 % of the first pass, 52,479 at 60 % and 77,382 at
+90 %, 59 minutes into the pass, and the run was stopped there to free the
+machine for the release checks. The violation count grows with the area
+routed, which points to a congestion or pin-access problem rather than to a
+few hot spots, and it has not been analysed. tg_csr therefore stands as a
+layout miss after three runs, with no routed figures.
 
 2.5 tg_meas Layout
 ------------------

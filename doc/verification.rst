@@ -1916,11 +1916,14 @@ minute and 30.0 per wall minute) and on the first 10 ms of ``make top-uc1``
 (``+seed=7 +case=uc1``, top, 30.2 and 23.6). A trial of ``make trials-uc1``
 ends 100 ms after TRACK, at about 360 to 400 ms, and takes 11 to 13 CPU
 minutes at that rate, so 100 trials need about 140 to 160 minutes on eight
-cores with ``TRIALS_JOBS=8``, which misses the two hours of the target. The
-450 ms of ``make top-uc1`` take about 15 CPU minutes, which meets the
-15 minutes of the target on one thread only on an idle machine and without
-margin. Both figures come from the search phase of the runs, and neither
-target was run in full in this round.
+cores with ``TRIALS_JOBS=8``, which misses the two hours of the target. Both figures come from the search phase of the runs, on the candidate rule
+that took the maximum nearest the nominal. With the strongest-maximum rule the
+finished trials of ``make trials-uc1 N=8`` locked at 120 to 220 ms, so a trial
+ends at about 220 to 320 ms and takes about 7 to 10 CPU minutes at the same
+rate, which puts 100 trials at about 90 to 130 minutes on eight cores. That
+estimate has not been checked by a full run. The make test form of use case 1
+from the ADC port (top_uc1) locked at 133.0 ms and took 12.3 CPU minutes on
+the coverage bench, within the 15 minutes of the target.
 
 8.3 Schedule of make ci
 -----------------------
