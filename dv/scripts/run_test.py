@@ -20,6 +20,19 @@ SPEED_PATTERN = re.compile(r"speed: ([0-9.]+) ms of signal in ([0-9.]+) s CPU"
                            r"(?: and [0-9.]+ s wall)?, ([0-9.]+) ms per CPU minute")
 
 
+def sim_verdict(code, text):
+    """Reason a finished simulation failed, or "" when it passed."""
+    if code is None:
+        return "wall-clock time-out"
+    if code != 0:
+        return f"simulation exit code {code}"
+    if FAIL_PATTERNS.search(text):
+        return "failure reported in log"
+    if PASS_PATTERN not in text:
+        return "no TEST PASSED line"
+    return ""
+
+
 def speed_of(text):
     """Signal ms, CPU s and signal ms per CPU minute from the bench's last speed line."""
     found = SPEED_PATTERN.findall(text)
@@ -81,17 +94,10 @@ def main():
             text = (test_dir / "log").read_text(errors="replace")
             sim_text = text.split(f"$ {sim}", 1)[-1]
             speed = speed_of(sim_text)
-            if code is None:
-                reason = "wall-clock time-out"
-            elif code != 0:
-                reason = f"simulation exit code {code}"
-            elif FAIL_PATTERNS.search(sim_text):
-                reason = "failure reported in log"
-            elif PASS_PATTERN not in sim_text:
-                reason = "no TEST PASSED line"
-            elif opts.post and run(opts.post, log, env, timeout) != 0:
+            reason = sim_verdict(code, sim_text)
+            if not reason and opts.post and run(opts.post, log, env, timeout) != 0:
                 reason = "post check failed"
-            else:
+            elif not reason:
                 status = "PASS"
 
     elapsed = time.time() - start

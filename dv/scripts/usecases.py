@@ -13,7 +13,7 @@ import sys
 import time
 from pathlib import Path
 
-from run_test import FAIL_PATTERNS, PASS_PATTERN, speed_of
+from run_test import sim_verdict, speed_of
 
 # A run that is still going after this is stopped and fails. It only guards
 # against a hang, because each bench ends itself once its acceptance is decided.
@@ -43,19 +43,11 @@ def run_one(run, bench, out, env):
     shutil.rmtree(directory, ignore_errors=True)
     directory.mkdir(parents=True)
     start = time.time()
-    reason = ""
 
     sim = f"{bench} +verilator+rand+reset+2 +test_dir={directory} {run['args']}"
     code = execute(sim, directory / "log", TIMEOUT_S, env)
     text = (directory / "log").read_text(errors="replace")
-    if code is None:
-        reason = "wall-clock time-out"
-    elif code != 0:
-        reason = f"simulation exit code {code}"
-    elif FAIL_PATTERNS.search(text):
-        reason = "failure reported in the bench log"
-    elif PASS_PATTERN not in text:
-        reason = "no TEST PASSED line"
+    reason = sim_verdict(code, text)
 
     # the model's checks run even after a bench failure, for their report
     checks = [c.strip() for c in run["check"].split("&&") if c.strip()]
