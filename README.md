@@ -440,7 +440,10 @@ reported without failing `make test` or `make mutants`.
   clean, `make test` 86 passed and 2 failed (top_commit and
   backend_falselock, both listed), coverage 97.8 % of lines and 91.4 % of
   branches with 7 of 7 cover points, `make formal` 3 of 3, and the planted
-  faults 34 killed and 5 proven. After that run only documents and
-  `dv/known_failures.txt` changed. top_commit and backend_falselock passed
+  faults 34 killed and 5 proven. After that run only documents,
+  `dv/known_failures.txt` and the test runner changed. The runner's verdict
+  on a finished simulation became one function shared with `make
+  top-usecases`, and its pass, failed post check and bench failure were
+  rerun on the register bench. top_commit and backend_falselock passed
   in the release before, so both are regressions of the merged RTL and
   not new tests.
