@@ -379,6 +379,15 @@ ENABLE on a running channel waits for the tick like any other.
 Nothing but a commit writes the active set. Clearing ENABLE holds the channel in soft reset without
 changing any other register.
 
+Every channel keeps a setting generation, a 4-bit count that is not a register. It is reset to 0
+and advances by one with every commit that changes ENABLE, MODULATION, the nominal frequency, the
+tone enables, a tone frequency or a tone index, so clearing and setting ENABLE advances it too. A
+commit that changes only loop, demodulator or acquisition parameters keeps it. Acquisition requests
+and looks, sideband tests and their verdicts carry the generation of the setting they were made
+for. One whose generation no longer matches the channel's is discarded without a result, a step or
+an event, and the supervisor requests again under the new setting. The NCO step of a false-lock
+verdict is latched in frequency units when its fit ends, so a later tone commit cannot change it.
+
 5.2 Requests That Meet
 ----------------------
 

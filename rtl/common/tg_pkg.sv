@@ -55,6 +55,7 @@ package tg_pkg;
   localparam int unsigned BinW = FftLog2N;
 
   localparam int unsigned NumTone = 5;
+  localparam int unsigned GenW = 4;
   localparam int unsigned ToneW = 3;  // tone index width
   localparam int unsigned ToneFreqW = 32;  // tone NCO word, cycles per R_CH sample Q0.32
   localparam int unsigned TonePhaseW = 32;  // cycles Q0.32
@@ -483,6 +484,7 @@ package tg_pkg;
   } tone_cfg_t;
 
   typedef struct packed {
+    logic [GenW-1:0]            gen;         // setting generation, not a register
     logic                       enable;
     mod_e                       modulation;
     logic signed [NcoFreqW-1:0] nominal;     // NCO word

@@ -30,6 +30,8 @@ module tg_csr_chan
   logic      pending_q;
   logic      pending_d;
   logic      apply;
+  logic      renewed;
+  chan_cfg_t applied;
 
   // ===========================================================================
   // Shadow set
@@ -63,6 +65,23 @@ module tg_csr_chan
     end
   end
 
+  // Setting generation
+  // Work that a unit started for one setting carries its generation, and the
+  // unit drops it once the generation moves on. Changes of the loop, demodulator
+  // and acquisition parameters keep the generation, because work for the
+  // previous values stays valid.
+  assign renewed = shadow_q.enable != active_q.enable
+                || shadow_q.modulation != active_q.modulation
+                || shadow_q.nominal != active_q.nominal
+                || shadow_q.tone.enable != active_q.tone.enable
+                || shadow_q.tone.freq != active_q.tone.freq
+                || shadow_q.tone.index != active_q.tone.index;
+
+  always_comb begin
+    applied     = shadow_q;
+    applied.gen = active_q.gen + GenW'(renewed);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q  <= ChanReset;
@@ -72,7 +91,7 @@ module tg_csr_chan
       shadow_q  <= shadow_d;
       pending_q <= pending_d;
       if (apply) begin
-        active_q <= shadow_q;
+        active_q <= applied;
       end
     end
   end
@@ -88,7 +107,8 @@ module tg_csr_chan
   `TG_ASSERT_IMPL(a_no_commit_pending, pending_q, !commit_i)
   `TG_ASSERT_IMPL(a_no_write_with_commit, commit_i, !write_i)
   `TG_ASSERT_STABLE(a_shadow_frozen, pending_q, shadow_q)
-  `TG_ASSERT_NEXT(a_apply_copies, apply, cfg_o == $past(shadow_q))
+  `TG_ASSERT_NEXT(a_apply_copies, apply, cfg_o == $past(applied))
+  `TG_ASSERT_NEXT(a_gen_steps, apply, cfg_o.gen == $past(active_q.gen) + GenW'($past(renewed)))
   `TG_ASSERT_NEXT(a_active_held, !apply, $stable(active_q))
   `TG_COVER(c_apply_on_tick, apply && tick_i && active_q.enable)
 

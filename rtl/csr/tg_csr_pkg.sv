@@ -163,6 +163,7 @@ package tg_csr_pkg;
   localparam tone_cfg_t ToneReset = '{consist_thr: 16'h1000, default: '0};
 
   localparam chan_cfg_t ChanReset = '{
+      gen: '0,
       enable: 1'b0,
       modulation: ModPm,
       nominal: '0,
@@ -197,7 +198,10 @@ package tg_csr_pkg;
     return word <= SetRefTimeHi;
   endfunction
 
+  // The generation has no register, so reads leave it out.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RegW-1:0] set_read(chan_cfg_t cfg, logic [SetWordW-1:0] word);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic        [RegW-1:0] value;
     logic        [     2:0] tone_group;
     int unsigned            k;

@@ -9,7 +9,10 @@ module tg_sup_chan
     input logic rst_ni,
 
     input logic                      tick_i,
+    // the generation is checked in the sideband test engine
+    /* verilator lint_off UNUSEDSIGNAL */
     input chan_cfg_t                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the status and result structs carry fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
     input loop_status_t              loop_i,
