@@ -119,3 +119,4 @@ gls: synth
 	  > $(FLOW_DIR)/gls_build.log 2>&1 || { cat $(FLOW_DIR)/gls_build.log; exit 1; }
 	vvp -n $(FLOW_DIR)/gls.vvp | tee $(FLOW_DIR)/gls.log
 	@grep -q "TEST PASSED" $(FLOW_DIR)/gls.log && ! grep -q "TEST FAILED" $(FLOW_DIR)/gls.log
+include syn/hier.mk

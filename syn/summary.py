@@ -28,7 +28,12 @@ def synth_figures(reports):
     area = re.search(r"Chip area for (?:top )?module '\\\S+': ([0-9.]+)", text)
     if not cells or not area:
         sys.exit("summary: synth_stat.txt has no cell count or area")
-    return {"synth_cells": cells[-1], "synth_area_um2": f"{float(area.group(1)):.0f}"}
+    # buffers that the mapping places for fanout, which global placement
+    # removes and replaces by its own
+    buffers = sum(float(value) for value in
+                  re.findall(r"^\s+\d+\s+(\S+)\s+sg13g2_buf_\d+$", text, re.MULTILINE))
+    return {"synth_cells": cells[-1], "synth_area_um2": f"{float(area.group(1)):.0f}",
+            "synth_buffer_area_um2": f"{buffers:.0f}"}
 
 
 def layout_figures(logs, reports):
