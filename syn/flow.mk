@@ -24,10 +24,12 @@ FLOW_DIR       ?= $(CURDIR)/build/flow/$(UNIT)
 FLOW_CORES     ?= 2
 
 # units holding SRAM macros
-tg_acq_MACROS  := RM_IHPSG13_1P_4096x16_c3_bm_bist
-tg_out_MACROS  := RM_IHPSG13_1P_2048x64_c2_bm_bist
-tg_core_MACROS := $(tg_acq_MACROS)
-tg_top_MACROS  := $(tg_acq_MACROS) $(tg_out_MACROS)
+tg_acq_MACROS         := RM_IHPSG13_1P_4096x16_c3_bm_bist
+tg_out_MACROS         := RM_IHPSG13_1P_2048x64_c2_bm_bist
+tg_chan_MACROS        := RM_IHPSG13_1P_64x64_c2_bm_bist
+tg_chan_branch_MACROS := $(tg_chan_MACROS)
+tg_core_MACROS        := $(tg_acq_MACROS) $(tg_chan_MACROS)
+tg_top_MACROS         := $(tg_acq_MACROS) $(tg_out_MACROS) $(tg_chan_MACROS)
 
 # The lists are read only when a flow target runs, so other targets never
 # depend on every unit's list being present.

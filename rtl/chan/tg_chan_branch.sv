@@ -29,6 +29,7 @@ module tg_chan_branch
   localparam int unsigned Hb1Start = PowerLat;  // after the even shift
   localparam int unsigned Hb2Start = Hb1Start + 9;  // Hb1 output of channel 0
   localparam int unsigned Hb3Start = Hb2Start + 11;  // Hb2 output of channel 0
+  localparam int unsigned Hb3Lead = 2;  // RAM reads ahead of the start
   localparam int unsigned LoopSlot = 23;  // loop_o one cycle later
 
   // Cycle 0 follows the first edge out of reset, one cycle after release, so
@@ -109,7 +110,7 @@ module tg_chan_branch
 
   assign hb1_phase = frame_q[4:0] - 5'(Hb1Start);
   assign hb2_phase = frame_q[5:0] - 6'(Hb2Start);
-  assign hb3_phase = frame_q[6:0] - 7'(Hb3Start);
+  assign hb3_phase = frame_q[6:0] - 7'(Hb3Start - Hb3Lead);
 
   tg_chan_dec2 #(
       .NumTaps (7),
@@ -165,10 +166,10 @@ module tg_chan_branch
       .out_im_o    (hb2_im)
   );
 
-  tg_chan_dec2 #(
+  // The third line is held in RAM, whose reads start Hb3Lead cycles before
+  // the engine takes the channel.
+  tg_chan_dec2_ram #(
       .NumTaps (63),
-      .HalfBand(1'b1),
-      .NumMul  (1),
       .InW     (AcqW),
       .OutW    (AcqW),
       .TagW    (1),

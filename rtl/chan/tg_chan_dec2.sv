@@ -49,6 +49,7 @@ module tg_chan_dec2
   localparam int unsigned CountW = Cycles > 1 ? $clog2(Cycles) : 1;
   localparam int unsigned Slots = NumChan * Cycles;
   localparam int unsigned NumPart = 2;  // re, im
+  localparam int unsigned NumHalf = 2;  // low and high half products
   localparam int unsigned PreW = InW + 1;
   localparam int unsigned ProdW = PreW + CoefW;
   localparam int unsigned AccW = ProdW + $clog2(Terms) + 1;
@@ -200,8 +201,8 @@ module tg_chan_dec2
   // keeps its own copy of the one-hot slot register, so a select bit drives
   // one operand of one part only. The keep attribute stops synthesis from
   // merging the copies back into one high-fanout register.
-  logic signed [  InW-1:0] op_a_q   [NumMul] [NumPart];
-  logic signed [  InW-1:0] op_b_q   [NumMul] [NumPart];
+  logic signed [  InW-1:0] op_a_q   [NumMul] [NumPart] [NumHalf];
+  logic signed [  InW-1:0] op_b_q   [NumMul] [NumPart] [NumHalf];
   logic signed [CoefW-1:0] coef     [NumMul] [NumPart];
   logic signed [CoefW-1:0] coef_next[NumMul];
 
@@ -267,9 +268,13 @@ module tg_chan_dec2
         end
       end
 
-      always_ff @(posedge clk_i) begin
-        op_a_q[j][p] <= pick_a;
-        op_b_q[j][p] <= pick_b;
+      // operand copy per half product
+      for (genvar h = 0; h < NumHalf; h++) begin : g_half
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          op_a_q[j][p][h] <= pick_a;
+          op_b_q[j][p][h] <= pick_b;
+        end
       end
 
       logic signed [CoefW-1:0] coef_q;
@@ -312,7 +317,7 @@ module tg_chan_dec2
   // The pre-add sits in front of the multiplier's operand register. Each
   // product comes as two half products, which are added in the next stage,
   // because a full 18 x 18 product does not fit one cycle at the slow
-  // corner.
+  // corner. Every half product has its own operand copy and pre-add.
   localparam int unsigned LoW = CoefW / 2;
   localparam int unsigned HiW = CoefW - LoW;
   localparam int unsigned LoProdW = PreW + LoW + 1;
@@ -322,11 +327,13 @@ module tg_chan_dec2
 
   for (genvar j = 0; j < NumMul; j++) begin : g_mul
     for (genvar p = 0; p < NumPart; p++) begin : g_part
-      logic signed [   PreW-1:0] pre;
+      logic signed [   PreW-1:0] pre     [NumHalf];
       logic signed [LoProdW-1:0] prod_lo;
       logic signed [HiProdW-1:0] prod_hi;
 
-      assign pre = PreW'(op_a_q[j][p]) + PreW'(op_b_q[j][p]);
+      for (genvar h = 0; h < NumHalf; h++) begin : g_pre
+        assign pre[h] = PreW'(op_a_q[j][p][h]) + PreW'(op_b_q[j][p][h]);
+      end
 
       tg_chan_mul2 #(
           .AW(PreW),
@@ -334,7 +341,8 @@ module tg_chan_dec2
       ) u_mul (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
-          .a_i   (pre),
+          .a_lo_i(pre[0]),
+          .a_hi_i(pre[1]),
           .b_i   (coef[j][p]),
           .lo_o  (prod_lo),
           .hi_o  (prod_hi)

@@ -177,7 +177,8 @@ module tg_chan_lane
     ) u_mul (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .a_i   (mul_a[k]),
+        .a_lo_i(mul_a[k]),
+        .a_hi_i(mul_a[k]),
         .b_i   (mul_b[k]),
         .lo_o  (prod_lo),
         .hi_o  (prod_hi)

@@ -10,7 +10,8 @@ module tg_chan_mul2 #(
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    input  logic signed [    AW-1:0] a_i,
+    input  logic signed [    AW-1:0] a_lo_i,
+    input  logic signed [    AW-1:0] a_hi_i,
     input  logic signed [    BW-1:0] b_i,
     output logic signed [  AW+LoW:0] lo_o,
     output logic signed [AW+HiW-1:0] hi_o
@@ -19,7 +20,10 @@ module tg_chan_mul2 #(
   `include "tg_assert.svh"
 
   // The product is (hi_o << LoW) + lo_o. The low half of b is unsigned, so
-  // it goes to its multiplier with a zero sign bit.
+  // it goes to its multiplier with a zero sign bit. a_lo_i and a_hi_i carry
+  // the same value. Driven from two registers, they stop synthesis from
+  // merging the operand registers of the two multipliers, whose merged
+  // register would drive both arrays.
   logic signed [  LoW:0] b_lo;
   logic signed [HiW-1:0] b_hi;
 
@@ -32,7 +36,7 @@ module tg_chan_mul2 #(
       .Stages(2)
   ) u_mul_lo (
       .clk_i(clk_i),
-      .a_i  (a_i),
+      .a_i  (a_lo_i),
       .b_i  (b_lo),
       .p_o  (lo_o)
   );
@@ -43,7 +47,7 @@ module tg_chan_mul2 #(
       .Stages(2)
   ) u_mul_hi (
       .clk_i(clk_i),
-      .a_i  (a_i),
+      .a_i  (a_hi_i),
       .b_i  (b_hi),
       .p_o  (hi_o)
   );
@@ -71,7 +75,8 @@ module tg_chan_mul2 #(
 `endif
 
   `TG_ASSERT_INIT(a_widths, BW >= 4)
-  `TG_ASSERT_IMPL(a_product, filled_q[1], ((PW'(hi_o) <<< LoW) + PW'(lo_o)) == PW'($past(a_i, 2)
+  `TG_ASSERT_IMPL(a_same_operand, filled_q[0], a_lo_i == a_hi_i)
+  `TG_ASSERT_IMPL(a_product, filled_q[1], ((PW'(hi_o) <<< LoW) + PW'(lo_o)) == PW'($past(a_lo_i, 2)
                   * $past(b_i, 2)))
 
 endmodule

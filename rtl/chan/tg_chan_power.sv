@@ -131,7 +131,8 @@ module tg_chan_power
   ) u_mul_sq (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   (sq_a),
+      .a_lo_i(sq_a),
+      .a_hi_i(sq_a),
       .b_i   (sq_b),
       .lo_o  (sq_lo),
       .hi_o  (sq_hi)
@@ -205,7 +206,8 @@ module tg_chan_power
   ) u_mul_qu (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   (qu_a),
+      .a_lo_i(qu_a),
+      .a_hi_i(qu_a),
       .b_i   (qu_b),
       .lo_o  (qu_lo),
       .hi_o  (qu_hi)
