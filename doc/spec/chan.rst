@@ -348,12 +348,14 @@ counting bb_i samples before ADC index 0 as zero.
 3.2.9 Structure
 ---------------
 
-tg_chan and tg_chan_branch hold no RAM. Every per-channel value is held
-in registers that are written through the write enable of their channel or
-shift in a fixed channel order, never through a channel index. Every
-time-shared step selects the operands of one channel with a one-hot select
-before it computes once. The per-channel storage is given in the following
-table, in bits for all four channels.
+The line of the third half-band is held in two single-port SRAM banks
+behind tg_ram_sp, each mapped to one RM_IHPSG13_1P_64x64_c2_bm_bist macro
+(3.2.9.1). Every other per-channel value is held in registers that are
+written through the write enable of their channel or shift in a fixed
+channel order, never through a channel index. Every time-shared step
+selects the operands of one channel with a one-hot select before it
+computes once. The per-channel storage is given in the following table, in
+bits for all four channels.
 
 =======================  ===================================  =====
 Storage                  Contents per channel                 Bits
@@ -365,16 +367,17 @@ CIC combs                four stages of two, re and im        1,664
 FIR line                 11 samples and one pending, 17 bits  1,632
 Half-band 1 line         7 samples, 16 bits                   896
 Half-band 2 line         13 samples, 16 bits                  1,664
-Half-band 3 line         49 samples, 16 bits                  6,272
+Half-band 3 RAM          32 words of two samples, 16 bits     8,192
+Half-band 3 registers    pending odd sample and newest word   384
 Loop branch CIC          two integrators, two combs, 28 bits  896
 =======================  ===================================  =====
 
 A half-band line holds the 2K newest even samples, the K newest odd samples
-and the pending odd sample. The filter lines shift once per output of their
-channel and are read at fixed taps. A circular buffer would write one entry
-per sample instead, but in registers it needs a read multiplexer over every
-entry of every channel, about three times the size of the fixed-tap select
-for the third half-band.
+and the pending odd sample. The register lines shift once per output of their
+channel and are read at fixed taps. A circular buffer in registers would
+need a read multiplexer over every entry of every channel, about three times
+the size of the fixed-tap select, so only the RAM line of the third
+half-band is circular.
 
 The FIR and the half-band stages are one time-shared engine
 (tg_chan_dec2). A start loads a one-hot slot register, one bit per channel
@@ -406,7 +409,26 @@ Every product of the block is formed in the same way (tg_chan_mul2),
 because an 18 x 18 or 16 x 16 product of tg_mul does not fit one cycle at
 the slow corner. The multiplicand is multiplied by the low half of the
 other operand (unsigned) and by its high half (signed) in two tg_mul, and
-the two half products are added in the following stage.
+the two half products are added in the following stage. In the filter
+engines each half product reads its own copy of the two samples, kept apart
+by the keep attribute, and has its own pre-add. Synthesis would otherwise
+merge the operand registers of the two tg_mul into one register that drives
+both arrays. The mixer lanes and the power law still feed both halves from
+one net.
+
+The products of the block are given in the following table. Each is formed
+by two tg_mul, and the two correction products of tg_sincos in each mixer
+lane come in addition.
+
+====================  ========  =========================================
+Part                  Products  Operands
+====================  ========  =========================================
+Mixer lanes           6         17 by 17 bits, sample or sum by trig value
+FIR                   4         17-bit pre-add by 18-bit coefficient
+Half-bands 1 to 3     6         17-bit pre-add by 18-bit coefficient
+Power law             2         17 by 17 bits (x^2), 18 by 18 bits (x^4)
+Total                 18        36 tg_mul
+====================  ========  =========================================
 
 A mixer lane forms the complex product with three real products,
 p0 = C (a + b), p1 = a (S + C) and p2 = b (C - S), so that
@@ -419,7 +441,9 @@ multiplier forms the cross product in one cycle and the product
 (re + im)(re - im) in the next. The half products are added in the
 rounding stage.
 
-The engine is used four times as given in the following table.
+The engine is used four times as given in the following table. The third
+half-band uses the variant with its line in RAM (tg_chan_dec2_ram), whose
+start to output is the same.
 
 ==============  ===========  =====  ========  ====================
 Filter          Multipliers  Terms  C         Start to output
@@ -459,6 +483,52 @@ CIC combs and gain removal                 5
 FIR, even sample to cs_o                   9
 Total, L_CS - L_F                          28
 =========================================  ======
+
+3.2.9.1 Third Half-Band Line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A RAM word holds an even sample and the odd sample that arrived before it,
+as {odd im, odd re, even im, even re}, 64 bits. Channel c keeps its 32 newest
+words in slots 0 to 31 of a circular line, and its head register (5 bits,
+reset to 0) names the slot that its newest word will take. Slot s of channel
+c is word 16c + s/2 of bank s mod 2. Term k of an output adds line[k] and
+line[31 - k], which lie in slots head - k and head + 1 + k. Their sum is odd,
+so the two slots always lie in different banks and every term reads one word
+from each bank in one cycle. The word of line[15] also holds the odd sample
+of the centre tap, which is held for the term after it.
+
+The newest word of each channel is kept in a register (64 bits) together
+with the pending odd sample (32 bits). Term 0 takes line[0] from that
+register, and the word is written to the RAM in the cycle after the last read
+of the output that used it, and the head then advances. The RAM therefore
+holds line[1] to line[31] during the reads. Every port of both banks is
+driven from a register, and the wrapper registers the read data before the
+operand select.
+
+start_i of the RAM variant comes two cycles ahead of the start of the
+register engine, so the reads finish in time for the same select stage. The
+following table gives the schedule for a start_i in cycle 0. The take
+decision and every later stage are those of the register engine for a start
+in cycle 2.
+
+====================  =============  ==========================================
+Stage                 Cycle          Operation
+====================  =============  ==========================================
+Read address          1 to 16        bank addresses of term k in cycle k + 1
+Take                  2              start taken if the channel is primed
+RAM output register   3 to 18        words of term k in cycle k + 3
+Select                4 to 20        two samples of term k in cycle k + 4,
+                                     the newest word for term 0 and the held
+                                     odd sample for term 16
+Write                 17             newest word into its bank, head + 1
+Output                25             running sums added, saturated, valid
+====================  =============  ==========================================
+
+The third half-band starts one channel every 32 cycles, so the 16 reads and
+the write of one output leave 15 free cycles before the next start. A
+channel's next even sample arrives 128 cycles after its last, well after the
+write. No 64 x 64 macro is smaller, so half of each word is spent on the odd
+samples, of which only the centre tap is read.
 
 3.2.10 Signal Levels
 --------------------
@@ -509,5 +579,8 @@ consistent with the phase at every step, the phase advancing by exactly the
 word held in the step cycle and holding between steps, each filter line used
 once per output and never read while it is updated, one slot at a time in
 every filter, the channels of the combs in round robin, every pair of half
-products equal to the full product, and cs_i in its slot in the branch
+products equal to the full product and their two operand copies equal, the
+two reads of a RAM term in different banks, no start of the RAM line while
+its reads or write are running, the newest word of a channel written before
+its next even sample, and cs_i in its slot in the branch
 section.

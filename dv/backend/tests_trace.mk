@@ -7,10 +7,14 @@
 # revision. Only rtl/ is taken from the revision, so the bench, the stimulus
 # and the seed are the same in both runs. The target fails unless both runs
 # exit cleanly, both write the same set of files, the set is not empty and
-# every file is identical, cycle stamps included.
+# every file is identical, cycle stamps included. A bench that reads its
+# stimulus from its test folder (the unit benches) takes it from TRACE_INPUT,
+# a folder whose files are copied into both runs' folders first, for example
+# the folder of a chan unit test after its vectors were written.
 TRACE_REF   ?= HEAD
 TRACE_BENCH ?= backend
 TRACE_ARGS  ?= +seed=1 +case=meas_tones +run_ms=60
+TRACE_INPUT ?=
 TRACE_DIR   := $(BUILD)/trace/$(TRACE_BENCH)
 
 .PHONY: trace-compare
@@ -18,6 +22,7 @@ TRACE_DIR   := $(BUILD)/trace/$(TRACE_BENCH)
 trace-compare: $(BUILD)/trial/$(TRACE_BENCH)/stamp
 	@rm -rf $(TRACE_DIR)
 	@mkdir -p $(TRACE_DIR)/ref $(TRACE_DIR)/run_ref $(TRACE_DIR)/run_new
+	$(if $(TRACE_INPUT),cp $(TRACE_INPUT)/* $(TRACE_DIR)/run_ref/ && cp $(TRACE_INPUT)/* $(TRACE_DIR)/run_new/)
 	git archive $(TRACE_REF) rtl | tar -x -C $(TRACE_DIR)/ref
 	ln -s $(CURDIR)/dv $(TRACE_DIR)/ref/dv
 	cd $(TRACE_DIR)/ref && $(VERILATOR) $(VL_TRIAL_FLAGS) \
