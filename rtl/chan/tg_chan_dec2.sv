@@ -268,13 +268,21 @@ module tg_chan_dec2
         end
       end
 
-      // operand copy per half product
+      // One operand copy per half product, each a register of its own,
+      // because synthesis merges the elements of one array even under the
+      // keep attribute.
       for (genvar h = 0; h < NumHalf; h++) begin : g_half
+        logic signed [InW-1:0] copy_a_q;
+        logic signed [InW-1:0] copy_b_q;
+
         (* keep *)
         always_ff @(posedge clk_i) begin
-          op_a_q[j][p][h] <= pick_a;
-          op_b_q[j][p][h] <= pick_b;
+          copy_a_q <= pick_a;
+          copy_b_q <= pick_b;
         end
+
+        assign op_a_q[j][p][h] = copy_a_q;
+        assign op_b_q[j][p][h] = copy_b_q;
       end
 
       logic signed [CoefW-1:0] coef_q;

@@ -413,13 +413,21 @@ module tg_chan_dec2_ram
       end
     end
 
-    // operand copy per half product
+    // One operand copy per half product, each a register of its own,
+    // because synthesis merges the elements of one array even under the
+    // keep attribute.
     for (genvar h = 0; h < NumHalf; h++) begin : g_half
+      logic signed [InW-1:0] copy_a_q;
+      logic signed [InW-1:0] copy_b_q;
+
       (* keep *)
       always_ff @(posedge clk_i) begin
-        op_a_q[0][p][h] <= pick_a;
-        op_b_q[0][p][h] <= pick_b;
+        copy_a_q <= pick_a;
+        copy_b_q <= pick_b;
       end
+
+      assign op_a_q[0][p][h] = copy_a_q;
+      assign op_b_q[0][p][h] = copy_b_q;
     end
 
     (* keep *)
