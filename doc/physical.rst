@@ -168,7 +168,7 @@ setup slack at the slow corner in ns, with ideal clocks and data pins only.
 Unit         Cells     Area (um²)   Slack    Worst path start                             Worst path end
 ============ ========= ============ ======== ============================================ ============================================
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
-tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
+tg_chan      201,892   2,476,195    -0.091   u_power.u_mul_qu.u_mul_lo.b_q[7]             u_power.u_mul_qu.u_mul_lo.prod_q[0][26]
 tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                                u_pm.prod_q[29]
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
@@ -179,15 +179,10 @@ tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]              
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
 ============ ========= ============ ======== ============================================ ============================================
 
-The tg_demod and tg_rng rows are those of section 2.9, on the RTL of this
-release. The other figures were taken before each correction product of
-tg_sincos was given its own slope register. In tg_chan that change removed the
-previous worst path (-0.744 ns, from the shared slope register), and the
-worst path is now a product of the first half-band, where synthesis merged
-the operand registers of the two half products (the full start and end
-points are u_branch.u_hb1.g_mul[0].g_part[0].u_mul.u_mul_hi.a_q[2] and
-u_mul_lo.prod_q[0][26]). That path gave -0.34 ns in the run before, with
-the same RTL. tg_acq and tg_sup hold
+The tg_demod and tg_rng rows are those of section 2.9 and the tg_chan row
+that of section 2.3, on the RTL of this release. The other figures were
+taken before each correction product of tg_sincos was given its own slope
+register. tg_acq and tg_sup hold
 constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
 array that the flow's memory check counts as memories, so they were
 synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
@@ -298,20 +293,58 @@ smoother sums from fs_new_q (-1.22 ns) and the arm normalizer of u_sym.u_ind
 2.3 tg_chan
 -----------
 
-The tg_chan filters were rebuilt with per-channel write enables, operands
-selected before one computation, products split into two half products and
-select registers copied, with the outputs bit-exact to the earlier RTL and the
-latency unchanged. ``make synth UNIT=tg_chan`` then gave 227,440 cells and
-2,849,162 um² against 273,130 cells and 3,186,195 um² before, and a worst
-setup slack of -3.152 ns against -10.686 ns at the slow corner (+4.698 ns at
-the fast corner). Of 55 failing endpoints, 48 lay inside tg_sincos, behind the
-quadrant select of its slope operands, which has since been removed, and seven
-in half products by at most 0.26 ns. About half of the cells are sg13g2_buf_1.
-The largest parts are the third half-band (7,047 registers, of which 6,272 hold
-its delay line of 49 samples of 32 bits for four channels), the FIR (2,678) and
-the two mixer lanes (2,556). A circular buffer in flip-flops was not used,
-because its read multiplexer over every entry is about three times the
-fixed-tap select.
+The line of the third half-band is held in two RM_IHPSG13_1P_64x64_c2_bm_bist
+macros, one per bank of even and odd slots, as section 3.2.9.1 of the
+specification describes. tg_ram_sp maps a 64 x 64 array to one such macro,
+the syn/flow.mk lists name it for tg_chan, tg_chan_branch, tg_core and
+tg_top, and syn/models holds its model for the gate-level check. Every macro
+port is driven from a register and the read data is registered in the
+wrapper, so the macro's clock-to-output time ends at a register. No
+register-file fallback was needed. In the filter engines, each half product
+now reads an operand copy of its own, declared as a separate register under
+the keep attribute. Copies held as elements of one array were merged in the
+first run of this change, so the two tg_mul again shared one operand register.
+
+The following table gives the figures of ``make synth UNIT=tg_chan`` before
+and after the change. Slacks are worst values in ns with ideal clocks. The
+area after the change includes the two macros (100,978 um² together), and
+the cell area budget of the architecture excludes them.
+
+================================ ============== ============== =====================
+Figure                           Before         After          Make target
+================================ ============== ============== =====================
+cells after synthesis            228,408        201,892        make synth
+cell area after synthesis        2,865,834 um²  2,476,195 um²  make synth
+standard-cell area               2,865,834 um²  2,375,217 um²  make synth
+cell area budget                 1,500,000 um²  1,500,000 um²
+flip-flops                       not counted    15,258         make synth
+sg13g2_buf_1                     not counted    105,389        make synth
+registers of the third half-band 7,047          1,286          make synth
+setup slack, slow                -0.952         -0.091         make synth
+setup slack, fast                not recorded   +5.627         make synth
+hold slack, slow                 not recorded   -0.768         make synth
+hold slack, fast                 not recorded   -0.370         make synth
+================================ ============== ============== =====================
+
+One endpoint fails after synthesis. It is the low half product of the x^4
+multiplier in the power law (-0.091 ns, from u_branch.u_power.u_mul_qu.u_mul_lo.b_q[7]
+to prod_q[0][26]), an 18 by 10 bit array whose RTL did not change. The
+first run of the change, with the operand copies merged, met timing with
++0.139 ns, and its worst path lay in the correction product of tg_sincos. The
+worst paths of the half-band products are now +0.935 ns (first), +0.030 ns
+(second) and +0.392 ns (third), and of the FIR +0.246 ns. The worst hold
+paths end at the data pins of the macros, which hold repair after clock tree
+synthesis must fix with delay cells (section 3).
+
+The registers of the third half-band fell from 7,047 to 1,286. The largest
+register groups are now the FIR (2,886), the two mixer lanes (2,592), the
+second half-band (2,345), the combs (1,845), the first half-band (1,552) and
+the loop branch (1,474). The unit still misses its area budget by 0.88 mm².
+The sg13g2_buf_1 cells of the mapping take 0.77 mm² and the flip-flops
+0.75 mm², so the budget is met only if the mapping stops inserting those
+buffers and some register lines shrink as well. The lines of the FIR and of the
+first two half-bands hold 1,632, 896 and 1,664 bits, less than half of the
+smallest macro, and stay in registers.
 
 2.4 tg_csr Layout
 -----------------
