@@ -527,8 +527,9 @@ Output                25             running sums added, saturated, valid
 The third half-band starts one channel every 32 cycles, so the 16 reads and
 the write of one output leave 15 free cycles before the next start. A
 channel's next even sample arrives 128 cycles after its last, well after the
-write. No 64 x 64 macro is smaller, so half of each word is spent on the odd
-samples, of which only the centre tap is read.
+write. Every word carries an odd sample, so the RAM keeps 32 odd samples of a
+channel where the centre tap reaches back 16. The surplus costs no macro
+area, because the platform has no macro smaller than 64 x 64.
 
 3.2.10 Signal Levels
 --------------------
