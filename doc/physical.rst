@@ -336,13 +336,46 @@ worst paths of the half-band products are now +0.935 ns (first), +0.030 ns
 paths end at the data pins of the macros, which hold repair after clock tree
 synthesis must fix with delay cells (section 3).
 
+``make place UNIT=tg_chan FLOW_CORES=1`` was run on the same netlist. The
+macro placer put both macros in the floorplan, the power grid step inserted
+its macro grid over both without a warning, and global placement removed
+105,395 buffers of synthesis. The
+whole run took about 18 minutes on one core. The following table gives its
+figures (``place_summary.txt`` and the flow's detailed-placement metrics).
+Slacks are worst values in ns with ideal clocks.
+
+================================ ================== =====================
+Figure                           Value              Make target
+================================ ================== =====================
+die                              2,694 x 2,694 um   make place
+cells after placement            117,412            make place
+standard-cell area               1,763,340 um²      make place
+macro area                       100,978 um²        make place
+standard-cell utilization        25.3 %             make place
+setup slack, slow                +0.463             make place
+setup slack, fast                +3.623             make place
+hold slack, slow                 -0.362             make place
+hold slack, fast                 -0.319             make place
+================================ ================== =====================
+
+Setup is met at both corners after placement. The worst setup path lies in
+the correction product of tg_sincos in the first mixer lane (sin_data_o to
+cos_prod_q), and the x^4 path that failed after synthesis passes. Hold is
+taken before hold repair. Its worst paths end at the data pins of the macros
+(-0.362 ns slow, -0.146 ns fast) and at the epoch_phase_valid_o port
+(-0.319 ns fast), whose hold check carries the 0.6 ns latency of clk_io
+(1.3). The core was sized from the synthesis area, buffers included, so the
+die is larger than the placed cells need. Clock tree synthesis, hold repair
+and routing have not been run.
+
 The registers of the third half-band fell from 7,047 to 1,286. The largest
 register groups are now the FIR (2,886), the two mixer lanes (2,592), the
 second half-band (2,345), the combs (1,845), the first half-band (1,552) and
-the loop branch (1,474). The unit still misses its area budget by 0.88 mm².
-The sg13g2_buf_1 cells of the mapping take 0.77 mm² and the flip-flops
-0.75 mm², so the budget is met only if the mapping stops inserting those
-buffers and some register lines shrink as well. The lines of the FIR and of the
+the loop branch (1,474). After synthesis the unit misses its area budget by
+0.88 mm². The sg13g2_buf_1 cells of the mapping take 0.77 mm² and the
+flip-flops 0.75 mm². After placement, with those buffers removed, the
+standard cells take 1.76 mm², still 0.26 mm² above the budget, so some
+register lines must shrink as well. The lines of the FIR and of the
 first two half-bands hold 1,632, 896 and 1,664 bits, less than half of the
 smallest macro, and stay in registers.
 
