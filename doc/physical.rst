@@ -339,9 +339,8 @@ synthesis must fix with delay cells (section 3).
 ``make place UNIT=tg_chan FLOW_CORES=1`` was run on the same netlist. The
 macro placer put both macros in the floorplan, the power grid step inserted
 its macro grid over both without a warning, and global placement removed
-105,395 buffers of synthesis. The
-whole run took about 18 minutes on one core. The following table gives its
-figures (``place_summary.txt`` and the flow's detailed-placement metrics).
+105,395 buffers of synthesis. The whole run took about 18 minutes on one
+core. The following table gives its figures (``place_summary.txt`` and the flow's detailed-placement metrics).
 Slacks are worst values in ns with ideal clocks.
 
 ================================ ================== =====================
