@@ -529,7 +529,9 @@ the write of one output leave 15 free cycles before the next start. A
 channel's next even sample arrives 128 cycles after its last, well after the
 write. Every word carries an odd sample, so the RAM keeps 32 odd samples of a
 channel where the centre tap reaches back 16. The surplus costs no macro
-area, because the platform has no macro smaller than 64 x 64.
+area, because the platform has no macro smaller than 64 x 64. rst_ni returns
+every head to slot 0 and leaves the RAM as it was, so the samples that 3.2.8
+leaves undefined after a reset differ from those of a register line.
 
 3.2.10 Signal Levels
 --------------------
