@@ -71,12 +71,13 @@ FILL_CELLS                 fill_1,      the decap cells break rule M1.b of the
                            fill_2       sign-off deck
 ========================== ============ ========================================
 
-Units with SRAM macros (tg_acq, tg_out and the levels above them) add the
+Units with SRAM macros (tg_chan, tg_acq, tg_out and the levels above them) add the
 macros' LEF, GDS and slow, typical and fast Liberty files, and use
 ``syn/pdn_macro.tcl``, which joins the macro pins VDD!, VDDARRAY! and VSS! on
 Metal4 by Metal5 stripes. tg_ram_sp maps a 4096 x 32 array to two
-RM_IHPSG13_1P_4096x16_c3_bm_bist and a 2048 x 64 array to one
-RM_IHPSG13_1P_2048x64_c2_bm_bist. The flow refuses any other array above 4,096
+RM_IHPSG13_1P_4096x16_c3_bm_bist, a 2048 x 64 array to one
+RM_IHPSG13_1P_2048x64_c2_bm_bist and a 64 x 64 array to one
+RM_IHPSG13_1P_64x64_c2_bm_bist. The flow refuses any other array above 4,096
 bits.
 
 1.3 Constraints
