@@ -341,57 +341,53 @@ README until it has.
        each with the slope +1. Other seeds have not been run.
    * - DR23
      - Serious
-     - One tone near 1.4 rad. J_0² and J_1² lie within 0.4 dB, so the
-       carrier pattern at 0 and ±f is almost flat, and with the noise floor
-       added the 15/16 carrier override holds on a first-sideband lock. In
-       the model at 40 dB-Hz the present test leaves 65 % of such locks
-       unflagged in 25 ms tests and 85 % in 100 ms tests.
-     - Extended sideband test: positions at ±2f_k, noise floor measured at
-       line-free positions and subtracted, least-squares fit with one
-       amplitude per hypothesis and a margin of 1/2 against the carrier,
-       carrier override dropped.
+     - Powers at 0 and ±f_k only, scored by the correlation of centred
+       patterns, cannot separate a first-sideband lock at 1.4 rad. J_0² and
+       J_1² lie within 0.4 dB, so the carrier pattern (0.321, 0.294, 0.294)
+       is almost flat, and in the model 65 % of first-sideband locks at
+       40 dB-Hz go unflagged in 25 ms tests and 85 % in 100 ms tests. With
+       two tones of 1.8 rad J_0 and J_2 are nearly equal, so hypotheses
+       that differ in the sign of one tone read swapped powers at ±f_k, a
+       lock on a 2f_k line has no hypothesis, and a forced +f1+f2 lock was
+       flagged as +f1-f2, stepped onto the 2f2 line and then alternated
+       between 2f2 and +f2.
+     - Extended sideband test: positions 0, ±f_k and ±2f_k of every enabled
+       tone and ±f_j ±f_k of the two tones of largest index, hypotheses on
+       every measured line including ±2f_k, the noise floor measured at
+       line-free positions and subtracted, and a least-squares fit with one
+       free amplitude per hypothesis and a margin of 1/2 against the
+       carrier. The positions are integrated together on the channel stream
+       for 25 ms, because the loop branch passes only ±45.6 kHz, so tests of
+       a channel are at most 105 ms apart.
      - make sb-model SB_TRIALS=5000 (model only): 0.08 % not stepped onto
-       the carrier at 40 dB-Hz, none at 45 and 60 dB-Hz. The RTL builds the
-       extended test (tg_sup_sbt, tg_sup_fit). The sup_fit tests agree with
-       the fixed-point forms of the model on every case, and the sup_sbt
-       powers lie within 0.005 dB of the model. backend_falselock (forces
-       in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on +2f1 at 1.4 rad,
-       +f1+f2 and -2f2 of two tones of 1.8 rad at 60 dB-Hz) flagged each
-       force with the forced line's code in its first test, and each was in
-       TRACK on the carrier 58 to 114 ms after the force. An earlier run of
-       the former four forces (+f1 at 1.0 rad, -f1 at 1.4 rad, +f1+f2 in
-       TRACK and +f1-f2 in PULL_IN at 60 dB-Hz) on this RTL did the same
-       within 63 to 233 ms. make trials-falselock N=4 (one run, seed 1000:
-       -f1 at 0.8 rad and +2f2 of two tones in PULL_IN, +f1 at 1.0 rad and
-       -f1-f2 in TRACK, 45 and 55 dB-Hz) flagged 4 of 4 with the forced
-       line's code, in TRACK on the carrier 48 to 289 ms after the force.
-       Open until the full set of make trials-falselock has run.
+       the carrier at 40 dB-Hz, none at 45, 55 and 60 dB-Hz, no carrier
+       lock moved in 25,000 tests, and every 2f_k lock stepped onto the
+       carrier by one test. The RTL builds the extended test (tg_sup_sbt,
+       tg_sup_fit). The sup_fit tests agree with the fixed-point forms of
+       the model on every case, the sup_sbt position powers lie within
+       0.005 dB of the model, and sup_sbt_lines flags +2f1, -2f2, -f1+f2
+       and +f1-f2 of two tones of 1.8 rad at 60 dB-Hz with their own codes.
+       make trials-falselock N=4 (one run, seed 1000) flagged 4 of 4 with
+       the forced line's code, in TRACK on the carrier 48 to 289 ms after
+       the force. backend_falselock fails on this RTL: the forces on -f1 at
+       1.4 rad and 45 dB-Hz, +f1+f2 and -2f2 were flagged 17 to 90 ms after
+       the force with their own codes, but the +2f1 force at 1.4 rad and
+       60 dB-Hz lost phase lock 32 ms after the force, before its first
+       test ended, and stayed in COAST unflagged. The full set of make
+       trials-falselock has not been run. Open.
    * - DR24
      - Serious
-     - Two tones of 1.8 rad. J_0 and J_2 are nearly equal, so hypotheses
-       that differ in the sign of one tone read swapped powers at ±f_k. The
-       present test steps a sideband or cross-product lock elsewhere than
-       the carrier in up to 28 % of 25 ms tests at 55 dB-Hz and 60 % at
-       45 dB-Hz, and moves a carrier lock in 20 % at 45 dB-Hz
-       (backend_falselock alternates between 2f2 and +f2).
-       In tg_acq each cross-product holds 0.115 of the power against 0.013
-       in the carrier, and with one tone at 1.4 rad the other first
-       sideband is as strong as the carrier. A candidate taken nearest
-       the nominal and a ratio taken at the carrier line then both fail.
-     - Positions at ±2f_k, where J_1 meets J_3, and at ±f_j ±f_k for the
-       two tones of largest index, in the extended test of DR23.
-       In tg_acq the candidate is the strongest qualifying maximum, the
-       pattern test places the carrier from it, the second-peak pass skips
-       the tone-set lines around that carrier, and the ratio is taken at the
-       candidate with its larger neighbour.
-     - make sb-model SB_TRIALS=5000 (model only): no wrong step in 5000
-       tests per line at 45, 55 and 60 dB-Hz, no carrier lock moved in
-       25,000. The RTL builds these positions in tg_sup_sbt and tg_sup_fit.
-       sup_sbt_lines flags the +f1-f2 (17) and -f1+f2 (18) locks of two
-       tones of 1.8 rad at 60 dB-Hz with their own codes, and
-       backend_falselock flagged its +f1+f2 force with the forced line's
-       code in the first test.
-       acq_line14 and acq_line18 (make test): one tone at 1.4 rad with the
+     - Two tones at 1.8 rad in tg_acq: four cross-products of 0.114 each,
+       first sidebands of 0.039 and a carrier of 0.013. Whichever line the
+       acquisition peak pass takes, an equal or stronger line of the same
+       pattern remains outside the skipped window, so no look passes the
+       peak-to-second-peak ratio. With one tone at 1.4 rad the other first
+       sideband is a second peak at about 0 dB.
+     - The acquisition fits the candidate against the line hypotheses first,
+       skips every line position of the tone set around the carrier that
+       the fit implies, and takes the ratio against the fitted pattern's
+       largest line. Built in tg_acq.
+     - acq_line14 and acq_line18 (make test): one tone at 1.4 rad with the
        carrier and each first sideband the largest bin in turn, and two
        tones at 1.8 rad with each cross-product the largest bin in turn,
        at 79 dB-Hz. In every look the candidate was the intended line and
@@ -402,56 +398,72 @@ README until it has.
        looks. Its result in the release run is given in the README.
        top_uc1 (make test, seed 7) locked at 133.0 ms. make trials-uc1 N=8
        locked each of its seven finished trials within 400 ms (120 to
-       220 ms), and the eighth was stopped before it finished.
+       220 ms), and the eighth was stopped before it finished. The use
+       case 2 acquisition trials have not been run.
    * - DR25
      - Serious
-     - A lock on a 2f_k line has no hypothesis. With two tones of 1.8 rad
-       the present test keeps it as a carrier lock in up to 37 % of 25 ms
-       tests at 55 dB-Hz and 24 % at 60 dB-Hz.
-     - Hypotheses for the lines at ±2f_k (codes 56 + 2k and 57 + 2k).
-     - make sb-model SB_TRIALS=5000 (model only): none kept, every such
-       lock stepped onto the carrier by one test. RTL: sup_sbt_lines flags
-       +2f1 (56), -2f2 (59), -f1+f2 (18) and +f1-f2 (17) of two tones of
-       1.8 rad at 60 dB-Hz, and sup_fit_patterns every 2f lock of its tone
-       sets without noise. backend_falselock flagged forces on +2f1 at
-       1.4 rad (56) and -2f2 of two tones of 1.8 rad (59) in one test.
+     - Tones at 100 and 200 kHz put the ±2f_k positions 400 kHz from the
+       candidate, beyond the ±320 kHz of the acquisition branch. The look
+       gives no decision and asks for recentring, and recentring on the
+       candidate leaves them out of band, so SEARCH repeats to its
+       time-out.
+     - A position that lies out of band with the candidate centred is left
+       out of the measurement and of every hypothesis, and recentring is
+       asked for only when centring brings a needed position into the band.
+       The sideband test applies the rule to the channel stream
+       (±1.0 MHz), and its specification gives the tone range that keeps a
+       verdict: every position of one tone up to 500 kHz, three positions
+       from 500 kHz to 1 MHz, none above.
+     - sup_sbt_high (make test): first-sideband locks of one tone at
+       200 kHz (1.0 rad) and 600 kHz (1.2 rad), a carrier lock of a 600 kHz
+       tone at 1.4 rad, where ±2f_1 leave the band, and a -f1+f2 lock of
+       200 and 30 kHz tones at 1.8 rad, at 60 dB-Hz. Every lock was flagged
+       with its own code and step and the carrier kept. sup_fit_patterns: a
+       600 kHz tone keeps 3 positions. The acquisition corner case (carrier
+       at ±250 kHz with 100 and 200 kHz tones) has not been run.
    * - DR26
-     - Moderate
-     - A position outside the channel-stream passband, or one where a
-       second line of the tone set meets the hypothesis line, has a power
-       that no pattern predicts, because the relative phase of the two lines
-       is unknown. Tones at 1.8 rad in a ratio of 2, 3 or 5 put a second
-       line on every position.
-     - Such positions left out of the measurement and of every hypothesis,
-       hypotheses of one offset merged, no verdict with fewer than three
-       positions or a pattern within 5 % of the carrier's.
+     - Serious
+     - Tones at 50 and 100 kHz at 1.8 rad. The lines (0,1) and (1,-1) share
+       +50 kHz, and (1,0) and (0,2) share +100 kHz. They add as complex
+       amplitudes with the unknown phase between the tones, so a true
+       carrier lock reads 0.319 at -50 kHz and 0.052 at +50 kHz, and the
+       fit calls it a sideband.
+     - A position where two lines of the hypothesis set fall within the
+       resolution of the test (4/T, 160 Hz) is left out of the fit, and the
+       specification gives the tone sets that keep a verdict. The full rule
+       also leaves out a position that any line up to eighth order can move
+       by 2 % of the pattern's largest value, places the floor in the widest
+       line-free gaps and gives no verdict on a pattern within 5 % of the
+       carrier's. The RTL compares line positions with each other only, and
+       its floor positions are fixed at ±750 and ±850 kHz. The full rule is
+       not built.
      - make sb-model, coverage stage (model only): the use case 2 tone sets
-       keep all positions. One tone above 1 MHz, and 100 with 50, 33.3 or
-       20 kHz at 1.8 rad, keep none and have no verdict, so such channels
-       have no false-lock protection. The RTL builds the passband rule, the
-       merging of hypotheses within 4/T and the three-position minimum, and
-       it compares line positions with each other only. The interference
-       rule over the whole spectrum, the widest-gap floor positions (the RTL
-       takes +-750 and +-850 kHz) and the 5 % separation rule are not built.
-       sup_sbt_carrier: carrier locks of 100 and 50 kHz at 1.0 rad and of
-       three other sets give no verdict. sup_fit_patterns: a 600 kHz tone
-       keeps 3 positions. Open.
+       keep all positions, and 100 with 50, 33.3 or 20 kHz at 1.8 rad keep
+       none and have no verdict, so such channels have no false-lock
+       protection. sup_sbt_harmonic (make test): carrier locks of 100 and
+       50 kHz tones at 1.0 and 1.8 rad, at 45 and 60 dB-Hz, must give no
+       verdict. sup_sbt_carrier: carrier locks of 100 and 50 kHz at 1.0 rad
+       and of three other sets give no verdict. Open.
    * - DR27
-     - Moderate
-     - Test time against the 1 s clearing of use case 2. The engine serves
-       four channels in turn, so at the register reset value (100 ms) only
-       one test fits within 1 s and a false lock that needs two tests is
-       not cleared in time. The loop branch passes only ±45.6 kHz and
-       cannot carry the positions of 100 kHz tones.
-     - Positions integrated together on the channel stream for 25 ms, so
-       tests of a channel are at most 100 ms apart and two tests with their
-       pull-ins take at most 500 ms.
-     - make sb-model (model only), with the pull-in time of
-       backend_falselock. On the RTL, backend_falselock had every forced
-       channel back in TRACK on the carrier 58 to 114 ms after the force,
-       and make trials-falselock N=4 (one run, seed 1000) had all four
-       forces flagged and back on the carrier 48 to 289 ms after the force.
-       The full set of make trials-falselock has not been run.
+     - Serious
+     - A channel is disabled, retuned to a new nominal frequency and tone set
+       and enabled again within about 25 µs while its request waits in the
+       acquisition queue or a sideband test of the old setting runs. The old
+       look or verdict is delivered to the new setting, steps the NCO by an
+       old tone offset and logs a false-lock event on a channel in SEARCH. A
+       tone-set commit between the fit and the step changes the step.
+     - Each channel's setting generation (``cfg.gen``) advances at every
+       commit that changes its enable, modulation, nominal frequency, tone
+       enables, tone frequencies or indices. A sideband test carries the generation of its start and is
+       discarded with no verdict, step or event once the channel's
+       generation moves on. The false-lock step is formed from the tone set
+       held since the start of the test and registered when the fit ends.
+     - sup_sbt_generation (make test): new generations of two channels at
+       random times, and no verdict from a test that one of them falls in.
+       sup_sbt_commit (make test): a tone-set commit in the cycle after each
+       verdict leaves its step unchanged. The disable, retune and enable
+       commits while a look is queued or running, and the same cases at the
+       top level, have not been run.
    * - DR28
      - Serious
      - BPSK at 32 ksym/s, where the template beats the x² line below about

@@ -398,13 +398,23 @@ S_h                   floor(((C_h >> 14)^2 << 4) / B_h), saturated at 2^40 - 1
 
 If the lock is false, the supervisor raises EvFalseLock with the code of h* as its argument, counts
 it, steps the NCO by -o_h* (``cmd.step``, step_freq = -(sum n_k f_k) << 13 in frequency units) and
-re-enters PULL_IN at FLL_NARROW. A test whose channel left TRACK or changed its tone set before the
-end is discarded. The mixers, read-out and fit that it has begun run to their end, and the next test
-starts only after all of them are done, so that no sample, sum or power of the discarded test
+re-enters PULL_IN at FLL_NARROW. The step is formed from the tone set held since the start of the
+test and is registered when the fit ends, so a commit after that cannot change it.
+
+A test carries the setting generation (``cfg.gen``) of its channel at its start. It is discarded
+with no verdict, step or event when the channel leaves TRACK, or when the generation of the channel
+moves on, before its fit ends. The channel is then tested again under its new setting in the usual
+order. The mixers, read-out and fit that a discarded test has begun run to their end, and the next
+test starts only after all of them are done, so that no sample, sum or power of the discarded test
 reaches the next channel. The wait is at most the fit time.
 
 3.5.6.3 Test Engine
 ~~~~~~~~~~~~~~~~~~~
+
+At the start of a test the engine copies the enables, frequencies and indices of the channel's tone
+set and its generation. The copy is taken through one-hot copies of the channel pointer, one per
+tone, because the binary pointer as a select would load every bit of the four tone sets. The pair
+(j, k) is derived once from the copy and serves both the mixers and the fit.
 
 The engine measures all positions of a test in one pass over the samples. A sample of the tested
 channel arrives every 16 cycles, and in the following cycles one slot per cycle turns it by one mixer
@@ -455,11 +465,17 @@ Fit banks                                    25 x 18 (x_p) and 25 x 24 (E_hp) bi
 ============================================ =================================================
 
 A test takes at most 25.0 ms and 1.1 ms of fit, and a channel waits for at most three other
-channels' tests, so its tests are at most 4 (25.0 + 1.1) = 105 ms apart. On the back-end bench a
-lock forced in TRACK was flagged 30 to 77 ms after the force and was back in TRACK on the carrier 28
-to 37 ms after the flag (``make run-test T=backend_falselock``), and 150 ms is allowed for the step
-and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on the
-carrier within 2 (105 + 150) = 510 ms, about half the 1 s of use case 2.
+channels' tests, so its tests are at most 4 (25.0 + 1.1) = 105 ms apart, and 150 ms is allowed for
+the step and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on
+the carrier within 2 (105 + 150) = 510 ms, about half the 1 s of use case 2.
+
+The bound holds only while the loop keeps its lock on the false line. ``make run-test
+T=backend_falselock`` fails on this RTL. Its channel 1, forced onto +2 f_1 of one tone of 1.4 rad at
+60 dB-Hz 10 ms after it entered TRACK, lost phase lock 32 ms after the force and went to COAST at
+38 ms, while its first test waited behind the tests of two channels that had entered TRACK before
+it. The channel then stayed in COAST on the line to the end of the run, and the lock was never
+flagged. The other three forces of the run were flagged 17 to 90 ms after the force, each with
+the forced line's code, and were in TRACK on the carrier 48 to 119 ms after it.
 
 3.5.6.4 Error Probabilities
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -666,8 +682,9 @@ acquisition and event handshakes, and the mode assertions, are left to simulatio
 drives those inputs freely.
 
 ``tg_sup_sbt`` asserts that no sample is taken while the slots of the sample before run, that the
-slot register is one-hot or empty, that at most one channel gets a verdict in a cycle, and that
-nothing of a discarded test is in flight when the next test starts. It also asserts that every
+slot register is one-hot or empty, that at most one channel gets a verdict in a cycle, that the
+one-hot copies of the channel pointer follow it, and that nothing of a discarded test is in flight
+when the next test starts. It also asserts that every
 sample of a test meets the bank with the same rotation as the first, which is left to simulation.
 ``tg_sup_fit`` asserts that the position select is one-hot and matches the position count, and that
 the divider runs only in its own step. The proof in ``formal/sup_sbt`` takes ``tg_sup_sbt`` alone,

@@ -19,7 +19,7 @@ prove: depth 20
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top tb_sup_sbt tg_pkg.sv tg_mul_model.sv tg_sincos_free.sv tg_sup_fit_free.sv tg_sup_pair.sv tg_sup_sbt.sv tb_sup_sbt.sv
+read_slang -D FORMAL -U SYNTHESIS --top tb_sup_sbt tg_pkg.sv tg_sup_fit_pkg.sv tg_mul_model.sv tg_sincos_free.sv tg_sup_fit_free.sv tg_sup_pair.sv tg_sup_sbt.sv tb_sup_sbt.sv
 prep -top tb_sup_sbt
 async2sync
 setundef -undriven -anyseq
@@ -28,6 +28,7 @@ chformal -remove -cover
 [files]
 ../../rtl/common/tg_pkg.sv
 ../../rtl/common/tg_assert.svh
+../../rtl/sup/tg_sup_fit_pkg.sv
 ../sup_exit/tg_mul_model.sv
 tg_sincos_free.sv
 tg_sup_fit_free.sv

@@ -7,6 +7,7 @@
 // answers at any time, early, late or never.
 module tg_sup_fit
   import tg_pkg::*;
+  import tg_sup_fit_pkg::*;
 #(
     parameter int unsigned NumPos = 2 * NumTone + 1,
     parameter int unsigned PowW   = 48
@@ -15,7 +16,8 @@ module tg_sup_fit
     input logic rst_ni,
 
     input logic                             start_i,
-    input tone_cfg_t                        tone_i,
+    input sbt_tone_t                        tone_i,
+    input sbt_pair_t                        pair_i,
     input logic      [NumPos-1:0][PowW-1:0] pow_i,
 
     output logic                    done_o,

@@ -1,3 +1,4 @@
+rtl/sup/tg_sup_fit_pkg.sv
 rtl/sup/tg_sup_bessel_rom.sv
 rtl/sup/tg_sup_pair.sv
 rtl/sup/tg_sup_fit_mul.sv

@@ -4,6 +4,7 @@
 
 module tg_sup_fit
   import tg_pkg::*;
+  import tg_sup_fit_pkg::*;
 #(
     parameter int unsigned NumPos = 4 * NumTone + 9,
     parameter int unsigned PowW   = 48
@@ -12,10 +13,8 @@ module tg_sup_fit
     input logic rst_ni,
 
     input logic                             start_i,
-    // only the enables, indices and frequencies of the tone set are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input tone_cfg_t                        tone_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input sbt_tone_t                        tone_i,
+    input sbt_pair_t                        pair_i,
     input logic      [NumPos-1:0][PowW-1:0] pow_i,
 
     output logic                    done_o,
@@ -30,11 +29,8 @@ module tg_sup_fit
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned NumLine = 4 * NumTone + 5;  // positions of lines
   localparam int unsigned NumFloor = NumPos - NumLine;
-  localparam int unsigned NumHyp = 1 + 2 * NumTone + 2 * NumTone * (NumTone - 1) + 2 * NumTone;
-  localparam int unsigned PosW = 5;
-  localparam int unsigned HypW = 6;
+  localparam int unsigned PosW = LinePosW;
   localparam int unsigned MulW = 34;
   localparam int unsigned MulLat = 4;
   localparam int unsigned ValW = 16;  // table values, Q0.16
@@ -96,121 +92,9 @@ module tg_sup_fit
   // Lines of positions and hypotheses
   // ===========================================================================
 
-  logic       pair_valid;
-  logic [2:0] pair_first;
-  logic [2:0] pair_second;
-
-  tg_sup_pair u_pair (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(tone_i.enable),
-      .index_i (tone_i.index),
-      .valid_o (pair_valid),
-      .first_o (pair_first),
-      .second_o(pair_second)
-  );
-
   logic [NumTone-1:0] en;
 
   assign en = tone_i.enable;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [1:0][2:0]        tone;
-    logic signed [1:0][2:0] order;
-  } line_t;
-
-  // the valid flag of a line and the top bit of the offsets are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Positions: 0 the carrier, 1 + 2k and 2 + 2k at +-f_k, 11 + 2k and
-  // 12 + 2k at +-2 f_k, then +f_j +f_k, -f_j -f_k, +f_j -f_k and -f_j +f_k
-  // for the pair, and the floor positions last.
-  function automatic line_t pos_line(input logic [PosW-1:0] pos);
-    line_t line;
-    logic [PosW-1:0] rel;
-    line = '0;
-    if (pos == '0) begin
-      line.valid = 1'b1;
-    end else if (pos <= PosW'(2 * NumTone)) begin
-      rel           = pos - 1'b1;
-      line.tone[0]  = rel[3:1];
-      line.order[0] = rel[0] ? -3'sd1 : 3'sd1;
-      line.valid    = en[rel[3:1]];
-    end else if (pos <= PosW'(4 * NumTone)) begin
-      rel           = pos - PosW'(2 * NumTone + 1);
-      line.tone[0]  = rel[3:1];
-      line.order[0] = rel[0] ? -3'sd2 : 3'sd2;
-      line.valid    = en[rel[3:1]];
-    end else if (pos < PosW'(NumLine)) begin
-      rel           = pos - PosW'(4 * NumTone + 1);
-      line.tone[0]  = pair_first;
-      line.tone[1]  = pair_second;
-      line.order[0] = rel[0] ? -3'sd1 : 3'sd1;
-      line.order[1] = (rel[0] ^ rel[1]) ? -3'sd1 : 3'sd1;
-      line.valid    = pair_valid;
-    end
-    return line;
-  endfunction
-
-  // Hypotheses in code order: the carrier, the first sidebands, the
-  // cross-products of every pair and the lines at +-2 f_k.
-  function automatic line_t hyp_line(input logic [HypW-1:0] hyp);
-    line_t line;
-    logic [HypW-1:0] rel;
-    logic [2:0] j;
-    logic [2:0] k;
-    line = '0;
-    if (hyp == '0) begin
-      line.valid = 1'b1;
-    end else if (hyp <= HypW'(2 * NumTone)) begin
-      rel           = hyp - 1'b1;
-      line.tone[0]  = rel[3:1];
-      line.order[0] = rel[0] ? -3'sd1 : 3'sd1;
-      line.valid    = en[rel[3:1]];
-    end else if (hyp < HypW'(NumHyp - 2 * NumTone)) begin
-      rel = hyp - HypW'(2 * NumTone + 1);
-      unique case (rel[5:2])
-        4'd0:    {j, k} = {3'd0, 3'd1};
-        4'd1:    {j, k} = {3'd0, 3'd2};
-        4'd2:    {j, k} = {3'd0, 3'd3};
-        4'd3:    {j, k} = {3'd0, 3'd4};
-        4'd4:    {j, k} = {3'd1, 3'd2};
-        4'd5:    {j, k} = {3'd1, 3'd3};
-        4'd6:    {j, k} = {3'd1, 3'd4};
-        4'd7:    {j, k} = {3'd2, 3'd3};
-        4'd8:    {j, k} = {3'd2, 3'd4};
-        default: {j, k} = {3'd3, 3'd4};
-      endcase
-      line.tone[0]  = j;
-      line.tone[1]  = k;
-      line.order[0] = rel[1] ? -3'sd1 : 3'sd1;
-      line.order[1] = rel[0] ? -3'sd1 : 3'sd1;
-      line.valid    = en[j] && en[k];
-    end else begin
-      rel           = hyp - HypW'(NumHyp - 2 * NumTone);
-      line.tone[0]  = rel[3:1];
-      line.order[0] = rel[0] ? -3'sd2 : 3'sd2;
-      line.valid    = en[rel[3:1]];
-    end
-    return line;
-  endfunction
-
-  function automatic logic [7:0] hyp_code(input logic [HypW-1:0] hyp);
-    return hyp <= HypW'(2 * NumTone) ? 8'(hyp) : 8'(hyp) + 8'd5;
-  endfunction
-
-  // order of tone t at a position with the NCO on a hypothesis line
-  function automatic logic [2:0] order_at(input line_t hyp, input line_t pos, input logic [2:0] t);
-    logic signed [3:0] sum;
-    sum = '0;
-    for (int i = 0; i < 2; i++) begin
-      if (hyp.tone[i] == t) sum = sum + 4'($signed(hyp.order[i]));
-      if (pos.tone[i] == t) sum = sum + 4'($signed(pos.order[i]));
-    end
-    return sum[3] ? 3'(-sum) : sum[2:0];
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Counters and banks
@@ -253,8 +137,8 @@ module tg_sup_fit
   logic                              last_pos;
   logic                              last_line;
 
-  assign cur_pos   = pos_line(pos_q);
-  assign cur_hyp   = hyp_line(hyp_q);
+  assign cur_pos   = pos_line(en, pair_i, pos_q);
+  assign cur_hyp   = hyp_line(en, hyp_q);
   assign last_pos  = pos_q == PosW'(NumPos - 1);
   assign last_line = pos_q == PosW'(NumLine - 1);
 
@@ -291,7 +175,11 @@ module tg_sup_fit
   logic                   near;
 
   assign outer_line = (state_q == FitPosOuter || state_q == FitPosInner) ? cur_pos : cur_hyp;
-  assign inner_line = state_q == FitPosInner ? pos_line(other_q) : hyp_line(prior_q);
+  assign inner_line = state_q == FitPosInner ? pos_line(
+      en, pair_i, other_q
+  ) : hyp_line(
+      en, prior_q
+  );
 
   tg_sup_fit_step #(
       .OffW(OffW)

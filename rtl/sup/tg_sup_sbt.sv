@@ -4,6 +4,7 @@
 
 module tg_sup_sbt
   import tg_pkg::*;
+  import tg_sup_fit_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -65,7 +66,8 @@ module tg_sup_sbt
   sbt_state_e                state_q;
   logic        [  ChanW-1:0] chan_q;
   logic        [  ChanW-1:0] next_q;
-  tone_cfg_t                 tone_q;
+  sbt_tone_t                 tone_q;
+  logic        [   GenW-1:0] gen_q;
   logic        [ CountW-1:0] count_q;
   logic                      abort;
   logic                      fit_start_q;
@@ -78,16 +80,15 @@ module tg_sup_sbt
   logic signed [  FreqW-1:0] fit_step;
   logic                      take;
 
-  // Every channel's tone set is compared with the held one and the channel
-  // select follows the comparison, because a select ahead of it would drive
-  // the whole set's width from one register.
-  logic        [NumChan-1:0] tone_moved;
+  // A test belongs to the setting generation it started in, and a new
+  // generation of its channel discards it.
+  logic        [NumChan-1:0] gen_moved;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_moved
-    assign tone_moved[c] = cfg_i[c].tone != tone_q;
+    assign gen_moved[c] = cfg_i[c].gen != gen_q;
   end
 
-  assign abort = state_q != SbtIdle && (!eligible_i[chan_q] || tone_moved[chan_q]);
+  assign abort = state_q != SbtIdle && (!eligible_i[chan_q] || gen_moved[chan_q]);
 
   logic verdict;
 
@@ -120,7 +121,6 @@ module tg_sup_sbt
       state_q    <= SbtIdle;
       chan_q     <= '0;
       next_q     <= '0;
-      tone_q     <= '0;
       count_q    <= '0;
       fit_code_o <= '0;
       fit_step_o <= '0;
@@ -133,7 +133,6 @@ module tg_sup_sbt
             if (wanted[next_q]) begin
               state_q <= SbtRun;
               chan_q  <= next_q;
-              tone_q  <= cfg_i[next_q].tone;
             end
           end
         end
@@ -165,6 +164,53 @@ module tg_sup_sbt
         end
         default: state_q <= SbtIdle;
       endcase
+    end
+  end
+
+  // Held setting
+  // The tone set is captured through one-hot copies of the channel pointer,
+  // one per tone, because the binary pointer as a select would load every
+  // bit of four tone sets.
+  logic                                 start;
+  logic      [NumTone-1:0][NumChan-1:0] pick_q;
+  logic      [NumChan-1:0]              gen_pick_q;
+  sbt_tone_t                            tone_pick;
+  logic      [   GenW-1:0]              gen_pick;
+
+  assign start = state_q == SbtIdle && drained && wanted[next_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q     <= {NumTone{NumChan'(1)}};
+      gen_pick_q <= NumChan'(1);
+    end else if (state_q == SbtIdle && drained) begin
+      for (int k = 0; k < NumTone; k++) begin
+        pick_q[k] <= {pick_q[k][NumChan-2:0], pick_q[k][NumChan-1]};
+      end
+      gen_pick_q <= {gen_pick_q[NumChan-2:0], gen_pick_q[NumChan-1]};
+    end
+  end
+
+  always_comb begin
+    tone_pick = '0;
+    gen_pick  = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      for (int k = 0; k < NumTone; k++) begin
+        tone_pick.enable[k] |= pick_q[k][c] & cfg_i[c].tone.enable[k];
+        tone_pick.freq[k] |= pick_q[k][c] ? cfg_i[c].tone.freq[k] : '0;
+        tone_pick.index[k] |= pick_q[k][c] ? cfg_i[c].tone.index[k] : '0;
+      end
+      gen_pick |= gen_pick_q[c] ? cfg_i[c].gen : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tone_q <= '0;
+      gen_q  <= '0;
+    end else if (start) begin
+      tone_q <= tone_pick;
+      gen_q  <= gen_pick;
     end
   end
 
@@ -217,20 +263,16 @@ module tg_sup_sbt
 
   // the cross slots run on any pair, and the fit leaves them out when there
   // is none
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       pair_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0] pair_first;
-  logic [2:0] pair_second;
+  sbt_pair_t pair;
 
   tg_sup_pair u_pair (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(tone_q.enable),
       .index_i (tone_q.index),
-      .valid_o (pair_valid),
-      .first_o (pair_first),
-      .second_o(pair_second)
+      .valid_o (pair.valid),
+      .first_o (pair.first),
+      .second_o(pair.second)
   );
 
   // tone phases step in the slot of their doubled phase, the floor phases in
@@ -287,8 +329,8 @@ module tg_sup_sbt
   logic [TonePhaseW-1:0] second_phase;
   logic [TonePhaseW-1:0] mix_phase;
 
-  assign first_phase  = phase_q[pair_first];
-  assign second_phase = phase_q[pair_second];
+  assign first_phase  = phase_q[pair.first];
+  assign second_phase = phase_q[pair.second];
 
   always_comb begin
     mix_phase = '0;
@@ -647,6 +689,7 @@ module tg_sup_sbt
       .rst_ni (rst_ni),
       .start_i(fit_start_q),
       .tone_i (tone_q),
+      .pair_i (pair),
       .pow_i  (pow_q),
       .done_o (fit_done),
       .false_o(fit_false),
@@ -675,6 +718,8 @@ module tg_sup_sbt
   `TG_ASSERT(a_bank_aligned, !(take && !first_q) || rot_q + 4'(LineLat + 1) == base_q)
 `endif
   `TG_ASSERT_ONEHOT0(a_one_verdict, false_lock_o)
+  `TG_ASSERT(a_pick_follows, gen_pick_q == NumChan'(1) << next_q)
+  `TG_ASSERT(a_tone_pick_follows, pick_q[NumTone-1] == gen_pick_q)
   `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
   `TG_ASSERT_INIT(a_slots_fit_frame, NumSlot < RingLen)
 

@@ -504,6 +504,20 @@ def sbt_channels(name):
                 for d in (0.0, 0.03, 0.06, 0.09)]
         locks = [{0: 2}, {1: -2}, {0: -1, 1: 1}, {0: 1, 1: -1}]
         return [_channel(t, n, 1000.0, 60.0) for t, n in zip(sets, locks)]
+    if name == "high":
+        # tones above 160 kHz, where +-2 f_k of 600 kHz leave the band
+        return [_channel(tone_set(1, [200.0e3], [1.0]), {0: 1}, 1000.0, 60.0),
+                _channel(tone_set(1, [600.0e3], [1.4]), {}, 1000.0, 60.0),
+                _channel(tone_set(1, [600.0e3], [1.2]), {0: -1}, 1000.0, 60.0),
+                _channel(tone_set(3, [200.0e3, 30.0e3], [PAIR_INDEX, PAIR_INDEX]),
+                         {0: -1, 1: 1}, 1000.0, 60.0)]
+    if name == "harmonic":
+        # tones of 100 and 50 kHz, whose lines meet, on a carrier lock
+        return [_channel(tone_set(3, [TONE_A_HZ, 50.0e3], [1.0, 1.0]), {}, 1000.0, 60.0),
+                _channel(tone_set(3, [TONE_A_HZ, 50.0e3], [PAIR_INDEX, PAIR_INDEX]), {},
+                         1000.0, 60.0),
+                _channel(tone_set(3, [TONE_A_HZ, 50.0e3], [1.02, 1.02]), {}, 1000.0, 45.0),
+                _channel(tone_set(3, [TONE_A_HZ, 50.0e3], [1.82, 1.82]), {}, 1000.0, 45.0)]
     if name == "carrier":
         return [_channel(_single(1.0), {}, 1000.0, 60.0),
                 _channel(_single(1.4), {}, 1000.0, 45.0),
@@ -526,12 +540,14 @@ def expected_code(spec):
     return "unlisted"
 
 
-SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard", "lines", "carrier")
+SBT_CASES = ("falselock", "falselock_noise", "rotate", "discard", "lines", "carrier", "high",
+             "harmonic", "generation", "commit")
 TEST_GAP = 6000              # samples of a fit and the drain after a test
 
 
 def sbt_tests(name):
-    return {"rotate": 8, "discard": 10, "lines": 4, "carrier": 4}.get(name, 3)
+    return {"rotate": 8, "discard": 10, "lines": 4, "carrier": 4, "high": 4, "harmonic": 8,
+            "generation": 10, "commit": 4}.get(name, 3)
 
 
 def eligibility(name, frames, rng):
@@ -547,6 +563,20 @@ def eligibility(name, frames, rng):
             changes += [(frame, c, 0), (frame + low, c, 1)]
             frame += low + int(rng.integers(60000, 400000))
     return sorted(changes)
+
+
+def generations(name, frames, rng):
+    """Frames at which channels 1 and 2 get a new setting generation with an
+    unchanged tone set, as (frame, channel)."""
+    if name != "generation":
+        return []
+    moves = []
+    for c in (1, 2):
+        frame = int(rng.integers(30000, 120000))
+        while frame < frames - 20000:
+            moves.append((frame, c))
+            frame += int(rng.integers(150000, 500000))
+    return sorted(moves)
 
 
 def eligible_over(changes, channel, first, last):
@@ -593,11 +623,14 @@ def write_sbt_case(name, out, seed):
     for spec in channels:
         columns += list(pm_stream(spec, count, rng))
     dsp.write_samples(out / "cs_in.txt", columns)
-    changes = eligibility(name, count, rng)
+    changes = [(frame, f"c{c}_eligible", value) for frame, c, value in
+               eligibility(name, count, rng)]
+    changes += [(frame, f"c{c}_gen", 1) for frame, c in generations(name, count, rng)]
     Path(out / "schedule.txt").write_text(
-        "".join(f"{frame} c{c}_eligible {value}\n" for frame, c, value in changes))
+        "".join(f"{frame} {field} {value}\n" for frame, field, value in sorted(changes)))
     settings = {"samples": count, "sbt_window": 0, "tail_cycles": 150_000,
-                "react_drop": 500 if name == "discard" else 0}
+                "react_drop": 500 if name == "discard" else 0,
+                "react_commit": int(name == "commit")}
     for c, spec in enumerate(channels):
         settings[f"c{c}_eligible"] = int(spec["eligible"])
         settings[f"c{c}_tone_en"] = spec["tones"]["enable"]
@@ -667,9 +700,15 @@ def check_sbt(directory):
     changes = _read_changes(directory)
     if not checker.true("eligible_out.txt present", changes is not None):
         return checker
-    scheduled = [(int(line.split()[0]), int(line.split()[1][1]), int(line.split()[2]))
-                 for line in (directory / "schedule.txt").read_text().splitlines() if line.strip()]
+    rows = [line.split() for line in (directory / "schedule.txt").read_text().splitlines()
+            if line.strip()]
+    scheduled = [(int(r[0]), int(r[1][1]), int(r[2])) for r in rows if r[1].endswith("_eligible")]
+    # a new generation within a frame of a test's first sample may fall on
+    # either side of the test's start, so such a test is not judged
+    moved = [(16 * int(r[0]), int(r[1][1])) for r in rows if r[1].endswith("_gen")]
     least = min_fits(changes, scheduled, len(cs)) if name == "discard" else tests
+    if name == "generation":
+        least = max(1, tests - len(moved))
     print(f"sbt: at least {least} fits from the test order on this run's eligibility record")
     checker.above("fit starts recorded", len(starts), least if name == "discard" else least - 1)
     fits = []
@@ -685,6 +724,10 @@ def check_sbt(directory):
         (cost, first, model, used), c = min(found, key=lambda f: f[0][0])
         tones = channels[c]["tones"]
         start = 16 * first + 4 * c
+        if any(d == c and abs(at - start) <= 64 for at, d in moved):
+            print(f"  test {number}: channel {c}, new generation at its start, not judged")
+            fits.append((cycle, None, None, start))
+            continue
         valid = eligible_over(changes, c, start, cycle)
         print(f"  test {number}: channel {c}, first sample {first}, fit start cycle {cycle}, "
               f"{'valid' if valid else 'discarded'}, worst power difference {cost:.4f} dB")
@@ -712,6 +755,8 @@ def check_sbt(directory):
             continue
         index = owner[-1]
         _, c, expect, start = fits[index]
+        if expect is None and any(abs(at - start) <= 64 for at, _ in moved):
+            continue
         if not checker.true(f"{label}: from a valid test of the channel", c == chan,
                             f"last fit of channel {c}"):
             continue
@@ -721,7 +766,8 @@ def check_sbt(directory):
         flagged.add(index)
         checker.equal(f"{label} code", code, expect["code"])
         checker.equal(f"{label} step", dsp.to_signed(step, FREQ_W), expect["step"])
-        if name in ("lines", "carrier", "falselock", "falselock_noise"):
+        if name in ("lines", "carrier", "falselock", "falselock_noise", "high", "harmonic",
+                    "commit"):
             checker.equal(f"{label} code of the lock line", code,
                           expected_code(channels[chan]))
     for index, (cycle, c, expect, start) in enumerate(fits):
@@ -729,9 +775,14 @@ def check_sbt(directory):
             continue
         checker.equal(f"fit at cycle {cycle} of channel {c} flagged", index in flagged,
                       bool(expect["false"]))
-        if name in ("lines", "carrier"):
+        if name in ("lines", "carrier", "high", "harmonic"):
             checker.equal(f"fit at cycle {cycle} of channel {c}, code of the lock line",
                           expect["code"], expected_code(channels[c]))
+    if name == "generation":
+        inside = sum(1 for at, c in moved
+                     if any(d == c and start < at <= cycle for cycle, d, _, start in fits))
+        print(f"sbt: {len(moved)} new generations, {inside} inside a fit judged valid")
+        checker.equal("new generations inside a test judged valid", inside, 0)
     return checker
 
 

@@ -4,6 +4,7 @@
 
 module tb_sup_fit;
   import tg_pkg::*;
+  import tg_sup_fit_pkg::*;
   import tb_pkg::*;
 
   timeunit 1ns; timeprecision 1ps;
@@ -21,7 +22,8 @@ module tb_sup_fit;
   logic                               clk;
   logic                               rst_n;
   logic                               start;
-  tone_cfg_t                          tone;
+  sbt_tone_t                          tone;
+  sbt_pair_t                          duo;
   logic        [NumPos-1:0][PowW-1:0] pow;
   logic                               done;
   logic                               false_lock;
@@ -36,6 +38,7 @@ module tb_sup_fit;
       .rst_ni (rst_n),
       .start_i(start),
       .tone_i (tone),
+      .pair_i (duo),
       .pow_i  (pow),
       .done_o (done),
       .false_o(false_lock),
@@ -79,14 +82,36 @@ module tb_sup_fit;
     end
   endtask
 
+  // The two enabled tones of largest index, the lower number first on a tie,
+  // given in tone order. Random tone and order fields when there is no pair.
+  function automatic sbt_pair_t pair_of(sbt_tone_t set);
+    sbt_pair_t result;
+    int        best   [2];
+    result = sbt_pair_t'(rng.next64());
+    best   = '{-1, -1};
+    for (int k = 0; k < NumTone; k++) begin
+      if (!set.enable[k]) continue;
+      if (best[0] < 0 || set.index[k] > set.index[best[0]]) begin
+        best[1] = best[0];
+        best[0] = k;
+      end else if (best[1] < 0 || set.index[k] > set.index[best[1]]) begin
+        best[1] = k;
+      end
+    end
+    result.valid = best[1] >= 0;
+    if (result.valid) begin
+      result.first  = 3'(best[0] < best[1] ? best[0] : best[1]);
+      result.second = 3'(best[0] < best[1] ? best[1] : best[0]);
+    end
+    return result;
+  endfunction
+
   // random fields first, so that only the enables, frequencies and indices
   // of the case are defined
   function automatic void load_case(int number);
     int base;
     base = number * (2 * NumTone + NumPos);
-    for (int w = 0; w < $bits(tone_cfg_t) / 32 + 1; w++) begin
-      tone = (tone << 32) | tone_cfg_t'(rng.next64());
-    end
+    tone = sbt_tone_t'({rng.next64(), rng.next64(), rng.next64(), rng.next64(), rng.next64()});
     tone.enable = NumTone'(case_enable[number]);
     for (int k = 0; k < NumTone; k++) begin
       tone.freq[k]  = ToneFreqW'(case_field[base+2*k]);
@@ -95,6 +120,7 @@ module tb_sup_fit;
     for (int p = 0; p < NumPos; p++) begin
       pow[p] = PowW'(case_field[base+2*NumTone+p]);
     end
+    duo = pair_of(tone);
   endfunction
 
   // ===========================================================================
@@ -146,7 +172,8 @@ module tb_sup_fit;
     cycle = 0;
     late  = 0;
     start = rng.next64() & 1;
-    tone  = tone_cfg_t'(rng.next64());
+    tone  = sbt_tone_t'(rng.next64());
+    duo   = sbt_pair_t'(rng.next64());
     pow   = '0;
     rst_n = 1'b0;
 

@@ -8,17 +8,19 @@
 
 package tb_sup_sbt_pkg;
   import tg_pkg::*;
+  import tg_sup_fit_pkg::*;
   longint sent = 0;
   longint cycle = 0;
   int start_fd = 0;
   int fit_starts = 0;
-  tone_cfg_t fit_tone;
+  sbt_tone_t fit_tone;
 endpackage
 
 // Records the powers that reach the pattern fit. It is bound to the fit's
 // module, so that the bench reads them without naming the engine's instance.
 module tb_sup_sbt_probe
   import tg_pkg::*;
+  import tg_sup_fit_pkg::*;
 #(
     parameter int unsigned NumPos = 4 * NumTone + 9,
     parameter int unsigned PowW   = 48
@@ -26,7 +28,7 @@ module tb_sup_sbt_probe
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             start_i,
-    input tone_cfg_t                        tone_i,
+    input sbt_tone_t                        tone_i,
     input logic      [NumPos-1:0][PowW-1:0] pow_i
 );
 
@@ -221,6 +223,37 @@ module tb_sup_sbt;
   endtask
 
   // ===========================================================================
+  // Setting generation
+  // ===========================================================================
+
+  // A new generation with the same tone set is recorded as an exit from TRACK
+  // and a return in the same cycle, which discards a test in progress.
+  task automatic next_generation(int c);
+    cfg[c].gen = cfg[c].gen + 1'b1;
+    $fwrite(elig_fd, "%0d %0d %0d 0\n", cycle, tb_sup_sbt_pkg::sent, c);
+    $fwrite(elig_fd, "%0d %0d %0d 1\n", cycle, tb_sup_sbt_pkg::sent, c);
+  endtask
+
+  // With react_commit, a flagged channel leaves TRACK in the next cycle, as
+  // after a false-lock step, and its tone set is moved by a commit. The
+  // step of the verdict must hold until the next fit ends.
+  int                      flags_seen;
+  int                      flags_done;
+  int                      flag_chan;
+  logic signed [FreqW-1:0] held_step;
+  longint                  hold_until;
+
+  task automatic react_to_flag();
+    if (flags_seen == flags_done || get("react_commit", 0) == 0) return;
+    flags_done = flags_seen;
+    set_eligible(flag_chan, 1'b0);
+    cfg[flag_chan].tone.freq[0] = cfg[flag_chan].tone.freq[0] + ToneFreqW'(4_000_000);
+    cfg[flag_chan].gen = cfg[flag_chan].gen + 1'b1;
+    held_step = fit_step;
+    hold_until = cycle + 4096;
+  endtask
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -232,9 +265,15 @@ module tb_sup_sbt;
       for (int c = 0; c < NumChan; c++) begin
         if (false_lock[c] === 1'b1 && false_prev[c] !== 1'b1) begin
           $fwrite(false_fd, "%0d %0d %0d %0d\n", cycle, c, fit_code, $unsigned(fit_step));
+          flag_chan = c;
+          flags_seen++;
         end
       end
       tb_check(!$isunknown(false_lock), "false_lock_o unknown");
+      if (cycle < hold_until) begin
+        tb_check(fit_step == held_step,
+                 "fit_step_o moved after a commit that followed its verdict");
+      end
       false_prev <= false_lock;
     end
   end
@@ -258,6 +297,9 @@ module tb_sup_sbt;
     false_fd = $fopen({test_dir, "/false_out.txt"}, "w");
     elig_fd = $fopen({test_dir, "/eligible_out.txt"}, "w");
     starts_seen = 0;
+    flags_seen = 0;
+    flags_done = 0;
+    hold_until = 0;
 
     // reset with the stream running, no false lock from the second edge on
     rst_n = 1'b0;
@@ -279,9 +321,14 @@ module tb_sup_sbt;
     )) begin
       while (sched_cycle.size() > 0 && sched_cycle[0] <= tb_sup_sbt_pkg::sent &&
              cycle % 16 == 0) begin
-        set_eligible(sched_name[0].substr(1, 1).atoi(), sched_value[0] != 0);
+        if (sched_name[0].substr(3, sched_name[0].len() - 1) == "gen") begin
+          next_generation(sched_name[0].substr(1, 1).atoi());
+        end else begin
+          set_eligible(sched_name[0].substr(1, 1).atoi(), sched_value[0] != 0);
+        end
         next_entry();
       end
+      react_to_flag();
       react_to_fit();
       apply_drops();
       drive_stream(cycle);
@@ -296,6 +343,7 @@ module tb_sup_sbt;
       @(negedge clk);
       cycle++;
       tb_sup_sbt_pkg::cycle = cycle;
+      react_to_flag();
       apply_drops();
     end
     $fclose(tb_sup_sbt_pkg::start_fd);

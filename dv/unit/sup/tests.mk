@@ -37,7 +37,8 @@ $(foreach case,$(SUP_FIT_CASES),$(eval $(call sup_fit_test,$(case))))
 # Sideband test powers on a synthetic channel stream
 # ============================================================================
 
-SUP_SBT_CASES := falselock falselock_noise rotate discard lines carrier
+SUP_SBT_CASES := falselock falselock_noise rotate discard lines carrier high harmonic generation \
+                 commit
 
 sup_sbt_falselock_SEED       := 64
 sup_sbt_falselock_noise_SEED := 65
@@ -45,6 +46,10 @@ sup_sbt_rotate_SEED          := 67
 sup_sbt_discard_SEED         := 68
 sup_sbt_lines_SEED           := 69
 sup_sbt_carrier_SEED         := 70
+sup_sbt_high_SEED            := 71
+sup_sbt_harmonic_SEED        := 72
+sup_sbt_generation_SEED      := 73
+sup_sbt_commit_SEED          := 74
 
 define sup_sbt_test
 TESTS += sup_sbt_$(1)
