@@ -359,7 +359,10 @@ every hypothesis centre, and it gives no verdict when a hypothesis pattern diffe
 pattern by less than 5 % of its own energy. These three rules are not built. The RTL compares the
 line positions only, and its floor positions are fixed. Tones in a ratio of small integers (2, 3 or 5)
 at 1.8 rad, which the full rule leaves without a verdict, are therefore tested on positions that
-carry a second line.
+carry a second line. With tones of 100 and 50 kHz at 1.8 rad the RTL keeps 0, +-150 kHz and
++-200 kHz, where the third and fourth orders of the 50 kHz tone add to the hypothesis lines, and a
+carrier lock at 60 dB-Hz was flagged as a lock on +2 f_1 in both of its tests (``make run-test
+T=sup_sbt_harmonic``, which fails). The same tones at 1.0 rad gave no verdict.
 
 3.5.6.2 Fit
 ~~~~~~~~~~~
