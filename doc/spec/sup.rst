@@ -476,8 +476,11 @@ The bound holds only while the loop keeps its lock on the false line. ``make run
 T=backend_falselock`` fails on this RTL. Its channel 1, forced onto +2 f_1 of one tone of 1.4 rad at
 60 dB-Hz 10 ms after it entered TRACK, lost phase lock 32 ms after the force and went to COAST at
 38 ms, while its first test waited behind the tests of two channels that had entered TRACK before
-it. The channel then stayed in COAST on the line to the end of the run, and the lock was never
-flagged. The other three forces of the run were flagged 17 to 90 ms after the force, each with
+it. The line is 8.7 dB below the carrier, and the lock detector of tg_cloop reads such a step as a
+lost carrier until its normalizer follows. The channel then stayed in COAST on the line to the end of
+the run, and the lock was never flagged. With the tg_acq of the previous release the channels
+entered TRACK in another order, channel 1 was tested first and its lock was flagged 30 ms after the
+force. The other three forces of the run were flagged 17 to 90 ms after the force, each with
 the forced line's code, and were in TRACK on the carrier 48 to 119 ms after it.
 
 3.5.6.4 Error Probabilities
