@@ -719,7 +719,7 @@ module tg_sup_sbt
 `endif
   `TG_ASSERT_ONEHOT0(a_one_verdict, false_lock_o)
   `TG_ASSERT(a_pick_follows, gen_pick_q == NumChan'(1) << next_q)
-  `TG_ASSERT(a_tone_pick_follows, pick_q[NumTone-1] == gen_pick_q)
+  `TG_ASSERT(a_tone_pick_follows, pick_q == {NumTone{gen_pick_q}})
   `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
   `TG_ASSERT_INIT(a_slots_fit_frame, NumSlot < RingLen)
 
