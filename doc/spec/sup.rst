@@ -359,9 +359,9 @@ every hypothesis centre, and it gives no verdict when a hypothesis pattern diffe
 pattern by less than 5 % of its own energy. These three rules are not built. The RTL compares the
 line positions only, and its floor positions are fixed. Tones in a ratio of small integers (2, 3 or 5)
 at 1.8 rad, which the full rule leaves without a verdict, are therefore tested on positions that
-carry a second line. With tones of 100 and 50 kHz at 1.8 rad the RTL keeps 0, +-150 kHz and
-+-200 kHz, where the third and fourth orders of the 50 kHz tone add to the hypothesis lines, and a
-carrier lock at 60 dB-Hz was flagged as a lock on +2 f_1 in both of its tests (``make run-test
+carry a second line. With tones of 100 and 50 kHz at 1.8 rad the RTL keeps the positions at 0,
+at +-150 kHz and at +-200 kHz, where the third and fourth orders of the 50 kHz tone add to the
+hypothesis lines, and a carrier lock at 60 dB-Hz was flagged as a lock on +2 f_1 in both of its tests (``make run-test
 T=sup_sbt_harmonic``, which fails). The same tones at 1.0 rad gave no verdict.
 
 3.5.6.2 Fit
@@ -476,10 +476,10 @@ The bound holds only while the loop keeps its lock on the false line. ``make run
 T=backend_falselock`` fails on this RTL. Its channel 1, forced onto +2 f_1 of one tone of 1.4 rad at
 60 dB-Hz 10 ms after it entered TRACK, lost phase lock 32 ms after the force and went to COAST at
 38 ms, while its first test waited behind the tests of two channels that had entered TRACK before
-it. The line is 8.7 dB below the carrier, and the lock detector of tg_cloop reads such a step as a
-lost carrier until its normalizer follows. The channel then stayed in COAST on the line to the end of
-the run, and the lock was never flagged. With the tg_acq of the previous release the channels
-entered TRACK in another order, channel 1 was tested first and its lock was flagged 30 ms after the
+it. The line is 8.7 dB below the carrier, a step that the lock detector of tg_cloop, as specified,
+reads as a lost carrier until its normalizer follows. The channel then stayed in COAST on the line to
+the end of the run, and the lock was never flagged. With the tg_acq from before its strongest-maximum
+candidate rule the channels entered TRACK in another order, channel 1 was tested first and its lock was flagged 30 ms after the
 force. The other three forces of the run were flagged 17 to 90 ms after the force, each with
 the forced line's code, and were in TRACK on the carrier 48 to 119 ms after it.
 
