@@ -38,7 +38,7 @@ The unit has the ports below. All are synchronous to ``clk_i``.
    * - ``req_i``
      - in
      - ``acq_req_t [NumChan]``
-     - look requests from tg_sup (level)
+     - look requests from tg_sup (level), with their setting generation
    * - ``claim_i``
      - in
      - ``claim_t [NumChan]``
@@ -58,7 +58,7 @@ The unit has the ports below. All are synchronous to ``clk_i``.
    * - ``result_o``
      - out
      - ``acq_result_t``
-     - one pulse at the end of every look
+     - one pulse at the end of every look, with the look's generation
    * - ``event_o``
      - out
      - ``event_t``
@@ -113,9 +113,12 @@ found is divided by p when it becomes a frequency.
 
 A channel requests a look by holding ``req_i[c].pending`` (ignored while
 ``cfg_i[c].enable`` is low). tg_sup holds it until the result for that
-channel, and ``req_i[c].reacq`` marks a reacquisition. A channel is waiting
-while its pending is high, it holds no grant, and it is outside the two cycles
-that follow its own result. tg_sup must lower pending by the second cycle
+channel, and ``req_i[c].reacq`` marks a reacquisition. The request carries
+in ``req_i[c].gen`` the setting generation it was made for (Tregaron-TTC
+Interface, section 5.1). A channel is waiting while its pending is high, its request generation
+equals ``cfg_i[c].gen``, it holds no grant, and it is outside the two cycles
+that follow its own result. A request left over from an earlier setting is
+therefore never granted. tg_sup must lower pending by the second cycle
 after a result if it wants no further look.
 
 The queue grants when no look is in progress and the two cycles after the
@@ -151,8 +154,10 @@ and checked by the same concurrent assertions in simulation.
    * - one owner
      - ``grant_o`` is one-hot or zero
 
-A look is abandoned when the granted channel's pending or enable falls during
-it. Capture stops, the engine and any search already started run to their
+A look takes the request generation at its grant. It is abandoned when the
+granted channel's pending or enable falls during it, or when
+``cfg_i[c].gen`` differs from the look's generation in any cycle from the
+grant to the result. Capture stops, the engine and any search already started run to their
 end, and the grant is then released with no result. The channel's M-window
 is cleared.
 
@@ -311,62 +316,130 @@ bins have the magnitude ratio δ/(1 - δ).
 ---------------------
 
 In PM mode with power law x and at least one usable tone, the candidate x
-is tested as a
-carrier against the line patterns of the programmed indices. Test positions
-are x, x +- F_i and x +- 2F_i for every usable tone i. A test position y is
-used only where abs(y) < 1792, so that it and its neighbours lie in the
-usable band. The second-order positions separate the
-cross-product hypotheses, whose first-order positions hold the same set of
-lines when J0 and J2 are close (two tones at 1.8 rad). The measured powers are
+is fitted against the line patterns of the programmed tone set, and the
+winning pattern places the carrier. The fit follows the form of the
+supervisor's sideband test (3.5.6) on the periodogram of the look.
+
+The test positions are offsets v from the candidate, numbered as in the
+table below. The pair (j, k) is formed by the two usable tones of largest
+index m (``cfg.tone.index``), the lower tone number first on equal indices,
+and j is the lower tone number of the two. The pair positions exist only
+with two or more usable tones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Offset v
+     - Tone vector e
+   * - 0
+     - 0 (the candidate)
+     - 0
+   * - 4i + 1, 4i + 2
+     - +F_i, -F_i
+     - +e_i, -e_i
+   * - 4i + 3, 4i + 4
+     - +2F_i, -2F_i
+     - +2e_i, -2e_i
+   * - 21, 22
+     - +F_j + F_k, -F_j - F_k
+     - +e_j + e_k, -e_j - e_k
+   * - 23, 24
+     - +F_j - F_k, -F_j + F_k
+     - +e_j - e_k, -e_j + e_k
+
+A position exists when its tones are usable. An existing position is kept
+when all of the following hold:
+
+1. abs(v) < 1792. A position farther from the candidate would lie outside
+   the usable band even with the candidate centred, so it takes no part in
+   the measurement or in any hypothesis, and it never causes a recentre.
+2. No other existing position lies within 2 bins of it (abs(v - v') <= 2).
+   The three-bin windows of the two positions then overlap, and two lines of
+   unknown relative phase add there, so no pattern predicts the power. Both
+   positions are left out. The rule compares test positions with each
+   other only, and it depends on the tone set, not on the candidate.
+3. abs(x + v) < 1792, so that the position and its neighbours lie in the
+   usable band of this look.
+
+A position that meets rules 1 and 2 and fails rule 3 is needed. If a needed
+position is first-order (+-F_i), the lines that tell a carrier from its
+sidebands are missing. The test then gives no verdict and takes the
+candidate as the carrier, x_c = x. Such a candidate lies within F_max of the
+band edge, beyond the limit L of 3.3.9, so the look recentres on it and the
+next look sees the position. A needed second-order or pair position is only
+left out of this look and causes no recentre. The test also gives no verdict,
+with x_c = x, when fewer than three positions are kept.
+
+The floor is the mean periodogram value over all 4096 bins,
+G_f = (Σ P[k]) >> 12, summed during the candidate pass after the claim
+erasure. The lines of a carrier raise it by their total power divided by
+4096, which is small against any line that can be a candidate, so no
+line-free bins need to be found. The measured powers are
 g = P[x] at the candidate and g = max(P[y - 1], P[y], P[y + 1]) at every
-other position y. They are shifted right together by
-sh = max(0, bitlen(max g) - 16) to 16-bit values q.
+other kept position y = x + v, and every one is reduced by the floor to
+the signed value w = g - G_f. They are shifted right together (arithmetic
+shift) by sh = max(0, bitlen(max abs(w)) - 15) to 16-bit signed values q.
 
 The hypotheses are that x is the carrier, either first-order sideband of a
-tone (x = carrier + σF_i) or a two-tone cross-product
+usable tone (x = carrier + σF_i) or a two-tone cross-product
 (x = carrier + σ_i·F_i + σ_j·F_j, every usable pair i < j). Each is a vector
-n of harmonic numbers. The test position with vector e (0, +-e_i or +-2e_i)
-then holds the line v = n + e (orders up to 3), whose expected power is
-computed from the Bessel table as follows.
+n of harmonic numbers. The kept position with tone vector e then holds the
+line n + e, whose orders stay within 3, and its expected power E comes from
+the Bessel table. Every hypothesis is fitted with one free amplitude by
+least squares over the kept positions. The residual is least for the
+largest u^2/n with u > 0, which the test finds as the largest score below.
 
 .. code-block:: text
 
    A = 32767
-   for each usable tone i in order:  A = (A · J(|v_i|, m_i) + 2^14) >> 15
+   for each usable tone i in order:  A = (A · J(|n_i + e_i|, m_i) + 2^14) >> 15
    E = (A · A + 2^14) >> 15
-   u = Σ q·E            n = Σ E·E          (over the test positions)
-   score = 2·lg(u) - lg(n)
+   u = Σ q·E            n = Σ E·E          (over the kept positions)
+   score = 2·lg(u) - lg(n)   when u > 0 and n > 0, else -2^15
 
 The Bessel table J(n, m) = min(32767, round(32768·abs(J_n(m)))) holds n = 0 to
-3 at 256 index points. The tone index m_i (``cfg.tone.index``, Q3.13 rad) is
-looked up at point min(255, (m_i + 64) >> 7), a step of 1/64 rad.
-lg(z) = 64·e + LT[f] for z > 0, with e the position of the leading one and f
-the six bits after it (zero-filled), LT[f] = round(64·log2(1 + f/64)).
-A hypothesis with u = 0 gets score -2^15.
+3 at 256 index points. The tone index m_i (Q3.13 rad) is looked up at point
+min(255, (m_i + 64) >> 7), a step of 1/64 rad. lg(z) = 64·e + LT[f] for
+z > 0, with e the position of the leading one and f the six bits after it
+(zero-filled), LT[f] = round(64·log2(1 + f/64)).
 
 The highest score wins. Hypotheses are taken in the order carrier, sidebands
 (tone 0 upper, tone 0 lower, tone 1 upper, ...), then pairs in order
 (0,1), (0,2), ... (3,4) with signs (+,+), (+,-), (-,+), (-,-), and a later
-one replaces the best only on a strictly higher score. The candidate is a
-carrier only if the carrier hypothesis wins. The carrier of the look is
-x_c = x - Σ n_i·F_i with n of the winning hypothesis, which is x itself when
-the carrier hypothesis wins.
-
-A first-order position left out at the band edge removes lines that tell
-a carrier from its sidebands. With tones in harmonic relation (100 and
-200 kHz) the remaining positions then often fit a sideband or cross-product
-hypothesis better, and the test places the carrier one line away. When any
-first-order position is left out, the candidate is therefore taken as the
-carrier, x_c = x, whatever the test's result. Such a candidate lies within
-F_max of the band edge, beyond the limit L of 3.3.9, so the look recentres on
-it and the next look sees every first-order position of the carrier.
+one replaces the best only on a strictly higher score. The carrier of the
+look is x_c = x - Σ n_i·F_i with n of the winning hypothesis, which is x
+itself when the carrier hypothesis wins.
 
 In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
 
-The ratio test of 3.3.10 is taken at the candidate, which is the largest line
-of the fitted pattern whichever line it is. With two tones at 1.8 rad the
-carrier keeps 0.013 of the power against 0.115 in each of the four
-cross-products, so a test at the carrier line would fail at any useful C/N0.
+The tone sets below keep a verdict for every candidate whose needed
+first-order positions lie in the band. Tone offsets are in bins of 3.3.2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tone set
+     - Kept positions
+   * - one tone, 3 <= F <= 1791 (0.53 to 318.9 kHz)
+     - 0 and +-F, and +-2F for F <= 895 (159.3 kHz)
+   * - two tones in a ratio of 2 (F_b within 2 bins of 2F_a, such as 50 and
+       100 kHz or 100 and 200 kHz)
+     - 0, +-(F_a + F_b) and +-2F_b while below 1792. +-F_a, +-F_b, +-2F_a
+       and the difference positions coincide and are left out
+   * - two tones in a ratio of 3 (F_b - F_a within 2 bins of 2F_a)
+     - every position except +-2F_a and the difference positions
+
+Other sets keep a verdict whenever three positions remain. Two usable tones
+within 2 bins of each other leave out the candidate position with the
+difference positions.
+
+The ratio test of 3.3.10 is taken at the candidate, the strongest line of the
+fitted pattern within the searched bins whichever line it is. With two tones
+at 1.8 rad the carrier keeps 0.013 of the power against 0.115 in each of the
+four cross-products, so a test at the carrier line would fail at any useful
+C/N0. Every line of the tone set around x_c is erased before the second-peak
+pass (3.3.10), so no line of the fitted pattern can be the second peak.
 
 3.3.9 Recentre
 --------------
@@ -598,7 +671,9 @@ look reports AcqNone.
 the channel just served, at most 100,000 cycles after t_ref (about 67,800
 with no tone, 83,100 with five tones and 82,100 to 88,600 in the template
 search). ``grant_o`` stays high in the cycle of the pulse and falls in the
-next. Its fields are given below.
+next. The field ``gen`` holds the look's generation, which equals
+``cfg_i[c].gen`` in the cycle of the pulse, because a look whose generation
+changed is abandoned. The other fields are given below.
 
 .. list-table::
    :header-rows: 1
