@@ -359,8 +359,8 @@ when all of the following hold:
    unknown relative phase add there, so no pattern predicts the power. Both
    positions are left out. The rule compares test positions with each
    other only, and it depends on the tone set, not on the candidate.
-3. abs(x + v) < 1792, so that the position and its neighbours lie in the
-   usable band of this look.
+3. abs(x + v) < 1792 for every position other than the candidate's, so
+   that the position and its neighbours lie in the usable band of this look.
 
 A position that meets rules 1 and 2 and fails rule 3 is needed. If a needed
 position is first-order (+-F_i), the lines that tell a carrier from its

@@ -3,6 +3,7 @@ rtl/acq/tg_acq_bessel.sv
 rtl/acq/tg_acq_queue.sv
 rtl/acq/tg_acq_bfly.sv
 rtl/acq/tg_acq_fft.sv
+rtl/acq/tg_acq_keep.sv
 rtl/acq/tg_acq_pm.sv
 rtl/acq/tg_acq_lines.sv
 rtl/acq/tg_acq_erase.sv

@@ -27,6 +27,8 @@ module tg_acq
   localparam int unsigned WordW2 = 2 * AcqW;
   localparam int unsigned FrameW = 4;
   localparam int unsigned FitTimeW = 49;
+  localparam int unsigned PmPos = 4 * NumTone + 5;
+  localparam int unsigned ToneIdxW = $clog2(NumTone);
 
   // copies of the channel register
   localparam int unsigned CopyCapture = 0;
@@ -496,8 +498,12 @@ module tg_acq
 
   logic                                  pm_start;
   logic                                  pm_done;
-  logic        [4*NumTone:0][31:0]       pm_power;
-  logic        [4*NumTone:0]             pm_valid;
+  logic        [PmPos-1:0][31:0]         pm_power;
+  logic        [PmPos-1:0]               pm_valid;
+  logic        [     31:0]               pm_floor;
+  logic                                  pm_pair_valid;
+  logic        [ToneIdxW-1:0]            pm_pair_low;
+  logic        [ToneIdxW-1:0]            pm_pair_high;
   logic signed [   PosW-1:0]             pm_offset;
   logic        [NumTone-1:0][ 3:0][14:0] bessel;
   logic        [NumTone-1:0][15:0]       tone_index;
@@ -529,12 +535,17 @@ module tg_acq
       .tone_valid_i      (setup_tone_valid),
       .tone_i            (setup_tone),
       .bessel_i          (bessel),
+      .index_i           (tone_index),
       .template_i        (setup_template),
       .width_i           (setup_width),
       .width_log_i       (setup_width_log),
       .pm_start_o        (pm_start),
       .pm_power_o        (pm_power),
       .pm_valid_o        (pm_valid),
+      .pm_floor_o        (pm_floor),
+      .pm_pair_valid_o   (pm_pair_valid),
+      .pm_pair_low_o     (pm_pair_low),
+      .pm_pair_high_o    (pm_pair_high),
       .pm_done_i         (pm_done),
       .pm_offset_i       (pm_offset),
       .pgm_req_o         (srch_pgm_req),
@@ -562,6 +573,10 @@ module tg_acq
       .index_i      (tone_index),
       .power_i      (pm_power),
       .power_valid_i(pm_valid),
+      .floor_i      (pm_floor),
+      .pair_valid_i (pm_pair_valid),
+      .pair_low_i   (pm_pair_low),
+      .pair_high_i  (pm_pair_high),
       .done_o       (pm_done),
       .offset_o     (pm_offset),
       .bessel_o     (bessel)

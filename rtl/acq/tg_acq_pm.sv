@@ -1,21 +1,26 @@
 // -----------------------------------------------------------------------------
-// tg_acq_pm.sv : PM line-pattern test against Bessel patterns
+// tg_acq_pm.sv : PM line-pattern fit against Bessel patterns
 // -----------------------------------------------------------------------------
 
 module tg_acq_pm
   import tg_pkg::*;
 #(
-    parameter int unsigned PosW = 14
+    parameter int unsigned PosW   = 14,
+    parameter int unsigned NumPos = 4 * NumTone + 5
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                         start_i,
-    input logic [NumTone-1:0]           tone_valid_i,
-    input logic [NumTone-1:0][PosW-1:0] tone_i,
-    input logic [NumTone-1:0][    15:0] index_i,
-    input logic [4*NumTone:0][    31:0] power_i,
-    input logic [4*NumTone:0]           power_valid_i,
+    input logic                              start_i,
+    input logic [NumTone-1:0]                tone_valid_i,
+    input logic [NumTone-1:0][     PosW-1:0] tone_i,
+    input logic [NumTone-1:0][         15:0] index_i,
+    input logic                              pair_valid_i,
+    input logic [$clog2(NumTone)-1:0]        pair_low_i,
+    input logic [$clog2(NumTone)-1:0]        pair_high_i,
+    input logic [ NumPos-1:0][         31:0] power_i,
+    input logic [ NumPos-1:0]                power_valid_i,
+    input logic [         31:0]              floor_i,
 
     output logic                                 done_o,
     output logic signed [   PosW-1:0]            offset_o,
@@ -24,27 +29,34 @@ module tg_acq_pm
 
   `include "tg_assert.svh"
 
-  localparam int unsigned NumPos = 4 * NumTone + 1;
   localparam int unsigned PosIdxW = $clog2(NumPos);
   localparam int unsigned ToneIdxW = $clog2(NumTone);
   localparam int unsigned AmpW = 16;
+  localparam int unsigned DiffW = 33;
   localparam int unsigned SumW = 40;
   localparam int unsigned LogW = 16;
   localparam int unsigned FracBits = 6;
   localparam int unsigned PointMax = 255;
+  localparam int unsigned MinKept = 3;
+  localparam int unsigned FirstPair = 4 * NumTone + 1;
   localparam logic [AmpW-1:0] AmpOne = 16'd32767;
 
   typedef enum logic [3:0] {
     PmIdle,
     PmBessel,
-    PmMax,
+    PmFloor,
+    PmShift,
+    PmScale,
     PmHyp,
+    PmPos,
+    PmSelect,
     PmTone,
     PmSquare,
     PmMac,
-    PmNext,
+    PmAdd,
     PmLog,
     PmScore,
+    PmNext,
     PmDone
   } pm_state_e;
 
@@ -90,41 +102,48 @@ module tg_acq_pm
   // State
   // ===========================================================================
 
-  pm_state_e                              state_q;
-  hyp_kind_e                              kind_q;
-  logic        [ToneIdxW-1:0]             tone_a_q;
-  logic        [ToneIdxW-1:0]             tone_b_q;
-  logic        [         1:0]             sign_q;
-  logic        [ PosIdxW-1:0]             pos_q;
-  logic        [ToneIdxW-1:0]             tone_q;
-  logic                                   step_q;
-  logic        [  ToneIdxW:0]             bessel_count_q;
-  logic        [         4:0]             shift_q;
-  logic        [        31:0]             max_q;
-  logic        [    AmpW-1:0]             amp_q;
-  logic        [  2*AmpW-1:0]             prod_q;
-  logic        [    AmpW-1:0]             energy_q;
-  logic        [  2*AmpW-1:0]             qe_q;
-  logic        [  2*AmpW-1:0]             ee_q;
-  logic        [    SumW-1:0]             dot_q;
-  logic        [    SumW-1:0]             norm_q;
-  logic signed [    LogW-1:0]             score_q;
-  logic signed [    LogW-1:0]             log_dot_q;
-  logic signed [    LogW-1:0]             log_norm_q;
-  logic signed [    LogW-1:0]             best_q;
-  logic signed [    PosW-1:0]             best_offset_q;
-  logic                                   first_hyp_q;
-  logic                                   done_q;
-  logic        [ NumTone-1:0][ 3:0][14:0] bessel_q;
+  pm_state_e                                         state_q;
+  hyp_kind_e                                         kind_q;
+  logic        [ToneIdxW-1:0]                        tone_a_q;
+  logic        [ToneIdxW-1:0]                        tone_b_q;
+  logic        [         1:0]                        sign_q;
+  logic        [ PosIdxW-1:0]                        pos_q;
+  logic        [ToneIdxW-1:0]                        tone_q;
+  logic        [  ToneIdxW:0]                        bessel_count_q;
+  logic        [  PosIdxW:0]                         kept_q;
+  logic        [         4:0]                        shift_q;
+  logic        [   DiffW-1:0]                        max_q;
+  logic        [        31:0]                        power_sel_q;
+  logic                                              sel_valid_q;
+  logic        [ NumPos-1:0][AmpW-1:0]               q_q;
+  logic signed [    AmpW-1:0]                        q_sel_q;
+  logic        [ NumTone-1:0][  1:0]                 hyp_abs_q;
+  logic        [ NumTone-1:0]                        hyp_neg_q;
+  logic signed [    PosW-1:0]                        hyp_offset_q;
+  logic        [ NumTone-1:0][  2:0]                 pos_vec_q;
+  logic        [ NumTone-1:0][ 14:0]                 line_q;
+  logic        [    AmpW-1:0]                        amp_q;
+  logic        [    AmpW-1:0]                        energy_q;
+  logic signed [  2*AmpW:0]                          qe_q;
+  logic        [  2*AmpW-1:0]                        ee_q;
+  logic signed [    SumW-1:0]                        dot_q;
+  logic        [    SumW-1:0]                        norm_q;
+  logic signed [    LogW-1:0]                        log_dot_q;
+  logic signed [    LogW-1:0]                        log_norm_q;
+  logic signed [    LogW-1:0]                        best_q;
+  logic signed [    PosW-1:0]                        best_offset_q;
+  logic                                              first_hyp_q;
+  logic                                              done_q;
+  logic        [ NumTone-1:0][  3:0][14:0]           bessel_q;
 
   // ===========================================================================
   // Bessel table
   // ===========================================================================
 
-  logic        [         7:0]             point;
-  logic        [         3:0][14:0]       bessel_value;
-  logic        [        16:0]             point_wide;
-  logic        [ToneIdxW-1:0]             bessel_tone;
+  logic [             7:0] point;
+  logic [             3:0][14:0] bessel_value;
+  logic [            16:0] point_wide;
+  logic [    ToneIdxW-1:0] bessel_tone;
 
   assign bessel_tone = ToneIdxW'(bessel_count_q);
   assign point_wide  = (17'(index_i[bessel_tone]) + 17'd64) >> 7;
@@ -138,108 +157,164 @@ module tg_acq_pm
   );
 
   // ===========================================================================
-  // Hypothesis and line orders
+  // Hypothesis vector
   // ===========================================================================
 
-  logic        [ NumTone-1:0][1:0] hyp_order;
-  logic        [ NumTone-1:0]      hyp_neg;
-  logic                            hyp_valid;
-  logic signed [    PosW-1:0]      hyp_offset;
-  logic                            pos_valid;
-  logic        [ToneIdxW-1:0]      pos_tone;
-  logic                            pos_neg;
-  logic                            pos_far;
-  logic signed [         3:0]      line_order;
-  logic        [         1:0]      line_abs;
+  logic [NumTone-1:0][1:0] hyp_abs;
+  logic [NumTone-1:0]      hyp_neg;
+  logic                    hyp_valid;
+  logic signed [PosW-1:0]  hyp_offset;
+  logic signed [PosW-1:0]  offset_a;
+  logic signed [PosW-1:0]  offset_b;
+
+  assign offset_a = sign_q[1] ? -PosW'(tone_i[tone_a_q]) : PosW'(tone_i[tone_a_q]);
+  assign offset_b = sign_q[0] ? -PosW'(tone_i[tone_b_q]) : PosW'(tone_i[tone_b_q]);
 
   always_comb begin
-    hyp_order  = '0;
+    hyp_abs    = '0;
     hyp_neg    = '0;
     hyp_valid  = 1'b1;
     hyp_offset = '0;
     if (kind_q == HypSideband) begin
-      hyp_order[tone_a_q] = 2'd1;
-      hyp_neg[tone_a_q]   = sign_q[1];
-      hyp_valid           = tone_valid_i[tone_a_q];
-      hyp_offset          = sign_q[1] ? -PosW'(tone_i[tone_a_q]) : PosW'(tone_i[tone_a_q]);
-    end else if (kind_q == HypPair) begin
-      hyp_order[tone_a_q] = 2'd1;
+      hyp_abs[tone_a_q] = 2'd1;
       hyp_neg[tone_a_q] = sign_q[1];
-      hyp_order[tone_b_q] = 2'd1;
+      hyp_valid         = tone_valid_i[tone_a_q];
+      hyp_offset        = offset_a;
+    end else if (kind_q == HypPair) begin
+      hyp_abs[tone_a_q] = 2'd1;
+      hyp_neg[tone_a_q] = sign_q[1];
+      hyp_abs[tone_b_q] = 2'd1;
       hyp_neg[tone_b_q] = sign_q[0];
-      hyp_valid = tone_valid_i[tone_a_q] && tone_valid_i[tone_b_q];
-      hyp_offset          = PosW'((sign_q[1] ? -PosW'(tone_i[tone_a_q]) : PosW'(tone_i[tone_a_q]))
-                                + (sign_q[0] ? -PosW'(tone_i[tone_b_q]) : PosW'(tone_i[tone_b_q])));
+      hyp_valid         = tone_valid_i[tone_a_q] && tone_valid_i[tone_b_q];
+      hyp_offset        = PosW'(offset_a + offset_b);
     end
   end
 
-  // position 0 is the candidate, 4i+1 to 4i+4 are +F, -F, +2F, -2F of tone i
-  assign pos_tone  = (pos_q == '0) ? '0 : ToneIdxW'((pos_q - 1'b1) >> 2);
-  assign pos_far   = (pos_q != '0) && ((pos_q - 1'b1) & PosIdxW'(2)) != '0;
-  assign pos_neg   = (pos_q != '0) && ((pos_q - 1'b1) & PosIdxW'(1)) != '0;
-  assign pos_valid = power_valid_i[pos_q];
+  // ===========================================================================
+  // Position vector
+  // ===========================================================================
+
+  // 4i+1 to 4i+4 are +F, -F, +2F, -2F of tone i, then the pair positions
+  // (+,+), (-,-), (+,-), (-,+)
+  logic [NumTone-1:0][2:0] pos_vec;
+  logic [PosIdxW-1:0]      pos_rel;
+  logic [1:0]              pair_rel;
+
+  assign pos_rel  = PosIdxW'(pos_q - 1'b1);
+  assign pair_rel = 2'(pos_q - PosIdxW'(FirstPair));
 
   always_comb begin
-    line_order = hyp_neg[tone_q] ? -4'(hyp_order[tone_q]) : 4'(hyp_order[tone_q]);
-    if ((pos_q != '0) && (pos_tone == tone_q)) begin
-      if (pos_neg) begin
-        line_order = line_order - (pos_far ? 4'sd2 : 4'sd1);
-      end else begin
-        line_order = line_order + (pos_far ? 4'sd2 : 4'sd1);
-      end
+    pos_vec = '0;
+    if (pos_q >= PosIdxW'(FirstPair)) begin
+      pos_vec[pair_low_i]  = pair_rel[0] ? 3'b111 : 3'b001;
+      pos_vec[pair_high_i] = (pair_rel[0] ^ pair_rel[1]) ? 3'b111 : 3'b001;
+    end else if (pos_q != '0) begin
+      unique case (pos_rel[1:0])
+        2'd0: pos_vec[pos_rel>>2] = 3'b001;
+        2'd1: pos_vec[pos_rel>>2] = 3'b111;
+        2'd2: pos_vec[pos_rel>>2] = 3'b010;
+        default: pos_vec[pos_rel>>2] = 3'b110;
+      endcase
     end
-    line_abs = line_order[3] ? 2'(-line_order) : line_order[1:0];
+  end
+
+  // line amplitudes of every tone at this position and hypothesis
+  logic [NumTone-1:0][14:0] line_value;
+
+  always_comb begin
+    for (int t = 0; t < NumTone; t++) begin
+      logic signed [3:0] order;
+      logic        [1:0] order_abs;
+      order = (hyp_neg_q[t] ? -4'(hyp_abs_q[t]) : 4'(hyp_abs_q[t])) + 4'(signed'(pos_vec_q[t]));
+      order_abs = order[3] ? 2'(-order) : order[1:0];
+      line_value[t] = bessel_q[t][order_abs];
+    end
   end
 
   // ===========================================================================
-  // Sequencer
+  // Floor-reduced powers
   // ===========================================================================
 
-  logic [AmpW-1:0] scaled_power;
-  logic [AmpW-1:0] q_val_q;
-  logic [     5:0] max_bits;
-  logic            last_hyp;
+  logic signed [DiffW-1:0] reduced;
+  logic        [DiffW-1:0] reduced_abs;
+  logic        [      5:0] max_bits;
+  logic signed [DiffW-1:0] scaled;
 
-  assign scaled_power = AmpW'(power_i[pos_q] >> shift_q);
-  assign last_hyp     = (kind_q == HypPair) && (tone_a_q == ToneIdxW'(NumTone - 2))
-                      && (tone_b_q == ToneIdxW'(NumTone - 1)) && (sign_q == 2'd3);
+  assign reduced     = signed'({1'b0, power_sel_q}) - signed'({1'b0, floor_i});
+  assign reduced_abs = reduced[DiffW-1] ? DiffW'(-reduced) : DiffW'(reduced);
+  assign scaled      = reduced >>> shift_q;
 
   always_comb begin
     max_bits = '0;
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < DiffW; i++) begin
       if (max_q[i]) begin
         max_bits = 6'(i + 1);
       end
     end
   end
 
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  logic [2*AmpW-1:0] line_product;
+  logic [2*AmpW-1:0] square_product;
+
+  assign line_product   = amp_q * {1'b0, line_q[tone_q]};
+  assign square_product = amp_q * amp_q;
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  // score of the hypothesis, the floor value when the fit has no positive part
+  logic signed [LogW-1:0] score;
+
+  assign score = ((dot_q <= 0) || (norm_q == '0)) ? -LogW'(1 << (LogW - 1)) :
+      LogW'((log_dot_q <<< 1) - log_norm_q);
+
+  logic last_hyp;
+  logic last_pos;
+
+  assign last_hyp = (kind_q == HypPair) && (tone_a_q == ToneIdxW'(NumTone - 2))
+                  && (tone_b_q == ToneIdxW'(NumTone - 1)) && (sign_q == 2'd3);
+  assign last_pos = pos_q == PosIdxW'(NumPos - 1);
+
+  // the select runs one step past the last position to drain its register
+  logic               sel_end;
+  logic [PosIdxW-1:0] sel_pos;
+
+  assign sel_end = pos_q == PosIdxW'(NumPos);
+  assign sel_pos = sel_end ? '0 : pos_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= PmIdle;
-      kind_q         <= HypCarrier;
-      tone_a_q       <= '0;
-      tone_b_q       <= '0;
-      sign_q         <= '0;
-      pos_q          <= '0;
-      tone_q         <= '0;
-      step_q         <= 1'b0;
-      bessel_count_q <= '0;
-      shift_q        <= '0;
-      max_q          <= '0;
-      best_q         <= '0;
-      best_offset_q  <= '0;
-      first_hyp_q    <= 1'b0;
-      done_q         <= 1'b0;
-      amp_q          <= '0;
-      dot_q          <= '0;
-      ee_q           <= '0;
-      energy_q       <= '0;
-      log_dot_q      <= '0;
-      log_norm_q     <= '0;
-      norm_q         <= '0;
-      prod_q         <= '0;
-      qe_q           <= '0;
-      score_q        <= '0;
+      state_q           <= PmIdle;
+      kind_q            <= HypCarrier;
+      tone_a_q          <= '0;
+      tone_b_q          <= '0;
+      sign_q            <= '0;
+      pos_q             <= '0;
+      tone_q            <= '0;
+      bessel_count_q    <= '0;
+      kept_q            <= '0;
+      shift_q           <= '0;
+      max_q             <= '0;
+      sel_valid_q       <= 1'b0;
+      best_q            <= '0;
+      best_offset_q     <= '0;
+      first_hyp_q       <= 1'b0;
+      done_q            <= 1'b0;
+      amp_q             <= '0;
+      energy_q          <= '0;
+      dot_q             <= '0;
+      norm_q            <= '0;
+      log_dot_q         <= '0;
+      log_norm_q        <= '0;
+      hyp_abs_q         <= '0;
+      hyp_neg_q         <= '0;
+      hyp_offset_q      <= '0;
+      pos_vec_q         <= '0;
     end else begin
       done_q <= 1'b0;
       unique case (state_q)
@@ -254,122 +329,123 @@ module tg_acq_pm
         PmBessel: begin
           bessel_count_q <= bessel_count_q + 1'b1;
           if (bessel_count_q == (ToneIdxW + 1)'(NumTone)) begin
-            state_q <= PmMax;
-            pos_q   <= '0;
-            max_q   <= '0;
+            state_q     <= PmFloor;
+            pos_q       <= '0;
+            max_q       <= '0;
+            kept_q      <= '0;
+            sel_valid_q <= 1'b0;
           end
         end
 
-        PmMax: begin
-          if (pos_valid && (power_i[pos_q] > max_q)) begin
-            max_q <= power_i[pos_q];
+        // largest floor-reduced power, one position behind the select
+        PmFloor, PmScale: begin
+          sel_valid_q <= !sel_end && power_valid_i[sel_pos];
+          if (sel_valid_q && (state_q == PmFloor)) begin
+            kept_q <= kept_q + 1'b1;
+            if (reduced_abs > max_q) begin
+              max_q <= reduced_abs;
+            end
           end
-          if (pos_q == PosIdxW'(NumPos - 1)) begin
-            state_q       <= PmHyp;
-            kind_q        <= HypCarrier;
-            tone_a_q      <= '0;
-            tone_b_q      <= '0;
-            sign_q        <= '0;
-            first_hyp_q   <= 1'b1;
-            best_offset_q <= '0;
-          end else begin
+          if (!sel_end) begin
             pos_q <= pos_q + 1'b1;
+          end else if (state_q == PmFloor) begin
+            state_q <= PmShift;
+          end else begin
+            state_q <= PmHyp;
           end
+        end
+
+        PmShift: begin
+          shift_q     <= (max_bits > 6'd15) ? 5'(max_bits - 6'd15) : '0;
+          pos_q       <= '0;
+          sel_valid_q <= 1'b0;
+          state_q     <= PmScale;
+          if (!(|tone_valid_i) || (kept_q < (PosIdxW + 1)'(MinKept))) begin
+            state_q <= PmDone;
+          end
+          kind_q        <= HypCarrier;
+          tone_a_q      <= '0;
+          tone_b_q      <= '0;
+          sign_q        <= '0;
+          first_hyp_q   <= 1'b1;
+          best_offset_q <= '0;
         end
 
         PmHyp: begin
-          shift_q <= (max_bits > 6'd16) ? 5'(max_bits - 6'd16) : '0;
-          if (!(|tone_valid_i)) begin
-            state_q <= PmDone;
-          end else if (hyp_valid) begin
-            state_q <= PmTone;
-            pos_q   <= '0;
-            tone_q  <= '0;
-            step_q  <= 1'b0;
-            dot_q   <= '0;
-            norm_q  <= '0;
-            amp_q   <= AmpOne;
+          hyp_abs_q    <= hyp_abs;
+          hyp_neg_q    <= hyp_neg;
+          hyp_offset_q <= hyp_offset;
+          pos_q        <= '0;
+          dot_q        <= '0;
+          norm_q       <= '0;
+          state_q      <= hyp_valid ? PmPos : PmNext;
+        end
+
+        PmPos: begin
+          pos_vec_q <= pos_vec;
+          q_sel_q   <= signed'(q_q[pos_q]);
+          if (power_valid_i[pos_q]) begin
+            state_q <= PmSelect;
+          end else if (last_pos) begin
+            state_q <= PmLog;
           end else begin
-            state_q <= PmNext;
+            pos_q <= pos_q + 1'b1;
           end
         end
 
+        PmSelect: begin
+          line_q  <= line_value;
+          amp_q   <= AmpOne;
+          tone_q  <= '0;
+          state_q <= PmTone;
+        end
+
+        // one tone per cycle, disabled tones leave the amplitude as it is
         PmTone: begin
-          if (!pos_valid) begin
-            pos_q <= pos_q + 1'b1;
-            if (pos_q == PosIdxW'(NumPos - 1)) begin
-              state_q <= PmLog;
-              step_q  <= 1'b0;
-            end
-          end else if (!tone_valid_i[tone_q]) begin
-            tone_q <= tone_q + 1'b1;
-            if (tone_q == ToneIdxW'(NumTone - 1)) begin
-              state_q <= PmSquare;
-              tone_q  <= '0;
-            end
-          end else begin
-            step_q <= !step_q;
-            if (!step_q) begin
-              prod_q <= amp_q * {1'b0, bessel_q[tone_q][line_abs]};
-            end else begin
-              amp_q  <= AmpW'((prod_q + 32'd16384) >> 15);
-              tone_q <= tone_q + 1'b1;
-              if (tone_q == ToneIdxW'(NumTone - 1)) begin
-                state_q <= PmSquare;
-                tone_q  <= '0;
-              end
-            end
+          if (tone_valid_i[tone_q]) begin
+            amp_q <= AmpW'((line_product + 32'd16384) >> 15);
+          end
+          tone_q <= tone_q + 1'b1;
+          if (tone_q == ToneIdxW'(NumTone - 1)) begin
+            state_q <= PmSquare;
           end
         end
 
         PmSquare: begin
-          step_q <= !step_q;
-          if (!step_q) begin
-            prod_q <= amp_q * amp_q;
-          end else begin
-            energy_q <= AmpW'((prod_q + 32'd16384) >> 15);
-            state_q  <= PmMac;
-          end
+          energy_q <= AmpW'((square_product + 32'd16384) >> 15);
+          state_q  <= PmMac;
         end
 
         PmMac: begin
-          step_q <= !step_q;
-          if (!step_q) begin
-            qe_q <= q_val_q * energy_q;
-            ee_q <= energy_q * energy_q;
+          qe_q    <= q_sel_q * signed'({1'b0, energy_q});
+          ee_q    <= energy_q * energy_q;
+          state_q <= PmAdd;
+        end
+
+        PmAdd: begin
+          dot_q  <= dot_q + SumW'(qe_q);
+          norm_q <= norm_q + SumW'(ee_q);
+          if (last_pos) begin
+            state_q <= PmLog;
           end else begin
-            dot_q  <= dot_q + SumW'(qe_q);
-            norm_q <= norm_q + SumW'(ee_q);
-            amp_q  <= AmpOne;
-            pos_q  <= pos_q + 1'b1;
-            if (pos_q == PosIdxW'(NumPos - 1)) begin
-              state_q <= PmLog;
-            end else begin
-              state_q <= PmTone;
-            end
+            pos_q   <= pos_q + 1'b1;
+            state_q <= PmPos;
           end
         end
 
         PmLog: begin
-          log_dot_q  <= log2_q6(dot_q);
+          log_dot_q  <= log2_q6(SumW'(dot_q));
           log_norm_q <= log2_q6(norm_q);
-          step_q     <= 1'b0;
           state_q    <= PmScore;
         end
 
         PmScore: begin
-          step_q <= !step_q;
-          if (!step_q) begin
-            score_q <= (dot_q == '0) ? -LogW'(1 << (LogW - 1)) :
-                LogW'((log_dot_q <<< 1) - log_norm_q);
-          end else begin
-            first_hyp_q <= 1'b0;
-            if (first_hyp_q || (score_q > best_q)) begin
-              best_q        <= score_q;
-              best_offset_q <= hyp_offset;
-            end
-            state_q <= PmNext;
+          first_hyp_q <= 1'b0;
+          if (first_hyp_q || (score > best_q)) begin
+            best_q        <= score;
+            best_offset_q <= hyp_offset_q;
           end
+          state_q <= PmNext;
         end
 
         PmNext: begin
@@ -418,9 +494,16 @@ module tg_acq_pm
     end
   end
 
-  // position power, registered ahead of its multiply
+  // selected power, one cycle ahead of its use
   always_ff @(posedge clk_i) begin
-    q_val_q <= scaled_power;
+    power_sel_q <= power_i[sel_pos];
+  end
+
+  // scaled powers, written one position behind the select
+  always_ff @(posedge clk_i) begin
+    if ((state_q == PmScale) && sel_valid_q) begin
+      q_q[pos_q-1'b1] <= AmpW'(scaled);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -438,7 +521,10 @@ module tg_acq_pm
   // ===========================================================================
 
   `TG_ASSERT_IMPL(StartWhenIdle_A, start_i, state_q == PmIdle)
-  `TG_ASSERT_IMPL(LineOrder_A, state_q == PmTone, (line_order <= 4'sd3) && (line_order >= -4'sd3))
+  `TG_ASSERT_IMPL(ScaledFits_A, (state_q == PmScale) && sel_valid_q,
+                  (scaled <= 33'sd32767) && (scaled >= -33'sd32768))
+  `TG_ASSERT_IMPL(PairOrder_A, start_i && pair_valid_i, pair_low_i < pair_high_i)
   `TG_ASSERT_KNOWN(StateKnown_A, state_q)
+  `TG_ASSERT_INIT(PosRange_A, NumPos < (1 << PosIdxW))
 
 endmodule

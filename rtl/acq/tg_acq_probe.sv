@@ -6,7 +6,8 @@ module tg_acq_probe
   import tg_pkg::*;
 #(
     parameter int unsigned PosW    = 14,
-    parameter int unsigned NumCand = 4
+    parameter int unsigned NumCand = 4,
+    parameter int unsigned NumPos  = 4 * NumTone + 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,8 +22,8 @@ module tg_acq_probe
     input logic signed [   PosW-1:0]           candidate_i,
     input logic        [NumChan-1:0]           partner_valid_i,
     input logic        [NumChan-1:0][PosW-1:0] partner_pos_i,
-    input logic        [NumTone-1:0]           tone_valid_i,
-    input logic        [NumTone-1:0][PosW-1:0] tone_i,
+    input logic signed [ NumPos-1:0][PosW-1:0] offset_i,
+    input logic        [ NumPos-1:0]           keep_i,
 
     output logic [$clog2(NumCand)-1:0] cand_o,
     input  logic                       cand_valid_i,
@@ -41,7 +42,8 @@ module tg_acq_probe
   `include "tg_assert.svh"
 
   localparam int unsigned CandW = $clog2(NumCand);
-  localparam int unsigned ToneIdxW = $clog2(NumTone);
+  localparam int unsigned PosIdxW = $clog2(NumPos);
+  localparam int unsigned FirstPair = 4 * NumTone + 1;
   localparam int unsigned UsableBins = 1792;
 
   function automatic logic [PosW-1:0] abs_pos(logic signed [PosW-1:0] value);
@@ -52,8 +54,7 @@ module tg_acq_probe
   logic        [   ChanW-1:0] chan_q;
   logic                       side_q;
   logic        [         1:0] step_q;
-  logic        [ToneIdxW-1:0] tone_q;
-  logic                       order_q;
+  logic        [ PosIdxW-1:0] slot_q;
   logic                       end_q;
 
   // ===========================================================================
@@ -65,8 +66,12 @@ module tg_acq_probe
   logic signed [    PosW-1:0] base;
   logic                       enable;
 
-  assign span   = order_q ? PosW'(tone_i[tone_q] << 1) : PosW'(tone_i[tone_q]);
-  assign centre = side_q ? PosW'(candidate_i - span) : PosW'(candidate_i + span);
+  logic                       first_order;
+
+  assign span        = offset_i[slot_q];
+  assign centre      = PosW'(candidate_i + span);
+  assign first_order = (slot_q != '0) && (slot_q < PosIdxW'(FirstPair))
+                     && (((slot_q - 1'b1) & PosIdxW'(2)) == '0);
 
   always_comb begin
     if (partner_i) begin
@@ -75,7 +80,7 @@ module tg_acq_probe
           PosW'(PosW'(signed'(cand_bin_i)) - partner_pos_i[chan_q]);
     end else begin
       // test positions are read only where they and their neighbours lie in the band
-      enable = tone_valid_i[tone_q] && pm_mode_i && (abs_pos(centre) < PosW'(UsableBins));
+      enable = keep_i[slot_q] && pm_mode_i && (abs_pos(centre) < PosW'(UsableBins));
       base   = centre;
     end
   end
@@ -85,26 +90,25 @@ module tg_acq_probe
   assign first_o = step_q == 2'd0;
   assign last_o = step_q == 2'd2;
   assign side_o = side_q;
-  assign slot_o = partner_i ? 5'({cand_q, chan_q}) : 5'({tone_q, order_q, side_q} + 1'b1);
+  assign slot_o = partner_i ? 5'({cand_q, chan_q}) : 5'(slot_q);
   assign end_o = end_q;
 
-  // a first-order test position left out at the band edge
-  assign outside_o = pattern_i && !end_q && pm_mode_i && tone_valid_i[tone_q] && !order_q
+  // a kept first-order position left out at the band edge
+  assign outside_o = pattern_i && !end_q && pm_mode_i && keep_i[slot_q] && first_order
                    && (abs_pos(
       centre
   ) >= PosW'(UsableBins));
   assign cand_o = cand_q;
 
   // ===========================================================================
-  // Walk: step -1, 0, +1, then side, then channel or tone, then candidate
+  // Walk: step -1, 0, +1, then side, then channel or position, then candidate
   // ===========================================================================
 
   logic [   CandW-1:0] cand_d;
   logic [   ChanW-1:0] chan_d;
   logic                side_d;
   logic [         1:0] step_d;
-  logic [ToneIdxW-1:0] tone_d;
-  logic                order_d;
+  logic [ PosIdxW-1:0] slot_d;
   logic                end_d;
   logic                group_end;
   logic                next_side;
@@ -114,11 +118,9 @@ module tg_acq_probe
     chan_d = chan_q;
     side_d = side_q;
     step_d = step_q;
-    tone_d = tone_q;
-    order_d = order_q;
+    slot_d = slot_q;
     end_d = end_q;
-    next_side = (!enable || last_o) && !side_q
-              && (enable || (pattern_i && pm_mode_i && tone_valid_i[tone_q]));
+    next_side = (!enable || last_o) && !side_q && enable && partner_i;
     group_end = (!enable || last_o) && !next_side;
     if (enable && !last_o) begin
       step_d = step_q + 1'b1;
@@ -134,12 +136,8 @@ module tg_acq_probe
           end_d  = (cand_q == CandW'(NumCand - 1));
         end
       end else begin
-        order_d = !order_q;
-        if (order_q || !tone_valid_i[tone_q] || !pm_mode_i) begin
-          order_d = 1'b0;
-          tone_d  = tone_q + 1'b1;
-          end_d   = (tone_q == ToneIdxW'(NumTone - 1));
-        end
+        end_d  = (slot_q == PosIdxW'(NumPos - 1));
+        slot_d = end_d ? slot_q : slot_q + 1'b1;
       end
     end
   end
@@ -150,8 +148,7 @@ module tg_acq_probe
       chan_q  <= '0;
       side_q  <= 1'b0;
       step_q  <= '0;
-      tone_q  <= '0;
-      order_q <= 1'b0;
+      slot_q  <= '0;
       end_q   <= 1'b0;
     end else if (partner_start_i) begin
       cand_q <= '0;
@@ -160,18 +157,16 @@ module tg_acq_probe
       step_q <= '0;
       end_q  <= 1'b0;
     end else if (pattern_start_i) begin
-      tone_q  <= '0;
-      order_q <= 1'b0;
+      slot_q  <= PosIdxW'(1);
       side_q  <= 1'b0;
       step_q  <= '0;
-      end_q   <= !(|tone_valid_i) || !pm_mode_i;
+      end_q   <= !(|keep_i[NumPos-1:1]) || !pm_mode_i;
     end else if ((partner_i || pattern_i) && !end_q) begin
       cand_q  <= cand_d;
       chan_q  <= chan_d;
       side_q  <= side_d;
       step_q  <= step_d;
-      tone_q  <= tone_d;
-      order_q <= order_d;
+      slot_q  <= slot_d;
       end_q   <= end_d;
     end
   end

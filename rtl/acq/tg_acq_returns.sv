@@ -5,7 +5,8 @@
 module tg_acq_returns
   import tg_pkg::*;
 #(
-    parameter int unsigned PgmW = 32
+    parameter int unsigned PgmW   = 32,
+    parameter int unsigned NumPos = 4 * NumTone + 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +26,8 @@ module tg_acq_returns
     // sequencer
     input logic            choose_i,
     input logic            pm_read_i,
+    input logic            pass1_i,
+    input logic            pass1_first_i,
     input logic            pass2_i,
     input logic            pass2_first_i,
     input logic            template_second_i,
@@ -44,8 +47,9 @@ module tg_acq_returns
     output logic [    PgmW-1:0]           line_max_o,
     output logic [    PgmW-1:0]           near_lo_o,
     output logic [    PgmW-1:0]           near_hi_o,
-    output logic [ 4*NumTone:1][PgmW-1:0] pm_power_o,
-    output logic [ 4*NumTone:1]           pm_valid_o
+    output logic [  NumPos-1:1][PgmW-1:0] pm_power_o,
+    output logic [  NumPos-1:1]           pm_valid_o,
+    output logic [    PgmW-1:0]           floor_o
 );
 
   `include "tg_assert.svh"
@@ -58,8 +62,9 @@ module tg_acq_returns
   logic [    PgmW-1:0]           second_q;
   logic [    PgmW-1:0]           near_lo_q;
   logic [    PgmW-1:0]           near_hi_q;
-  logic [ 4*NumTone:1][PgmW-1:0] pm_power_q;
-  logic [ 4*NumTone:1]           pm_valid_q;
+  logic [  NumPos-1:1][PgmW-1:0] pm_power_q;
+  logic [  NumPos-1:1]           pm_valid_q;
+  logic [FftLog2N+PgmW-1:0]      total_q;
   logic [         2:0]           ratio_step_q;
   logic [        31:0]           ratio_low_q;
   logic [        31:0]           ratio_high_q;
@@ -115,6 +120,15 @@ module tg_acq_returns
     end
     if (template_second_i) begin
       second_q <= template_second_power_i;
+    end
+
+    // every bin once, for the floor of the pattern fit
+    if (pass1_i) begin
+      if (pass1_first_i) begin
+        total_q <= '0;
+      end else if (valid_i && judge_i) begin
+        total_q <= total_q + (FftLog2N + PgmW)'(rdata_i);
+      end
     end
 
     if (valid_i && beside_i) begin
@@ -187,6 +201,7 @@ module tg_acq_returns
   assign near_hi_o = near_hi_q;
   assign pm_power_o = pm_power_q;
   assign pm_valid_o = pm_valid_q;
+  assign floor_o = PgmW'(total_q >> FftLog2N);
 
   assign ratio_last_o = ratio_i && (ratio_step_q == 3'd3);
   assign ratio_above_o = ratio_lhs_q > ratio_rhs_q;
@@ -195,7 +210,7 @@ module tg_acq_returns
   // Assertions
   // ===========================================================================
 
-  `TG_ASSERT_IMPL(SlotInRange_A, line_end, (slot_i != '0) && (slot_i <= 5'(4 * NumTone)))
+  `TG_ASSERT_IMPL(SlotInRange_A, line_end, (slot_i != '0) && (slot_i <= 5'(NumPos - 1)))
   `TG_ASSERT_IMPL(BesideAlone_A, valid_i && beside_i, !first_of_three_i && !last_of_three_i)
   `TG_ASSERT_KNOWN(PmValidKnown_A, pm_valid_q)
 

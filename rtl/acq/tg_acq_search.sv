@@ -6,7 +6,8 @@ module tg_acq_search
   import tg_pkg::*;
 #(
     parameter int unsigned PosW      = 14,
-    parameter int unsigned TemplateW = 11
+    parameter int unsigned TemplateW = 11,
+    parameter int unsigned NumPos    = 4 * NumTone + 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,7 @@ module tg_acq_search
     input logic        [NumTone-1:0]                        tone_valid_i,
     input logic        [NumTone-1:0][   PosW-1:0]           tone_i,
     input logic        [NumTone-1:0][        3:0][    14:0] bessel_i,
+    input logic        [NumTone-1:0][       15:0]           index_i,
 
     // template search, main-lobe width in bins and its ceiling log2
     input logic                 template_i,
@@ -35,10 +37,14 @@ module tg_acq_search
     input logic [          3:0] width_log_i,
 
     // pattern test
-    output logic                            pm_start_o,
-    output logic        [4*NumTone:0][31:0] pm_power_o,
-    output logic        [4*NumTone:0]       pm_valid_o,
-    input  logic                            pm_done_i,
+    output logic                                 pm_start_o,
+    output logic        [     NumPos-1:0][31:0]  pm_power_o,
+    output logic        [     NumPos-1:0]        pm_valid_o,
+    output logic        [           31:0]        pm_floor_o,
+    output logic                                 pm_pair_valid_o,
+    output logic        [$clog2(NumTone)-1:0]    pm_pair_low_o,
+    output logic        [$clog2(NumTone)-1:0]    pm_pair_high_o,
+    input  logic                                 pm_done_i,
     input  logic signed [   PosW-1:0]       pm_offset_i,
 
     // periodogram port
@@ -130,8 +136,9 @@ module tg_acq_search
   logic                                 outside_q;
   logic signed [    PosW-1:0]           pm_carrier;
 
-  logic        [ 4*NumTone:1]           pm_valid;
-  logic        [ 4*NumTone:1][PgmW-1:0] pm_power;
+  logic        [   NumPos-1:1]           pm_valid;
+  logic        [   NumPos-1:1][PgmW-1:0] pm_power;
+  logic        [       PgmW-1:0]         pm_floor;
 
   logic                                 found_q;
   logic                                 recentre_q;
@@ -207,6 +214,32 @@ module tg_acq_search
   );
 
   // ===========================================================================
+  // Pattern positions kept for the tone set
+  // ===========================================================================
+
+  logic                                   keep_done;
+  logic signed [NumPos-1:0][    PosW-1:0] keep_offset;
+  logic        [NumPos-1:0]               keep;
+
+  tg_acq_keep #(
+      .PosW  (PosW),
+      .NumPos(NumPos)
+  ) u_keep (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     ((state_q == SrchIdle) && start_i),
+      .tone_valid_i(tone_valid_i),
+      .tone_i      (tone_i),
+      .index_i     (index_i),
+      .done_o      (keep_done),
+      .pair_valid_o(pm_pair_valid_o),
+      .pair_low_o  (pm_pair_low_o),
+      .pair_high_o (pm_pair_high_o),
+      .offset_o    (keep_offset),
+      .keep_o      (keep)
+  );
+
+  // ===========================================================================
   // Probe positions for partner and pattern reads
   // ===========================================================================
 
@@ -232,7 +265,8 @@ module tg_acq_search
 
   tg_acq_probe #(
       .PosW   (PosW),
-      .NumCand(NumCand)
+      .NumCand(NumCand),
+      .NumPos (NumPos)
   ) u_probe (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -244,8 +278,8 @@ module tg_acq_search
       .candidate_i    (candidate_q),
       .partner_valid_i(partner_valid_i),
       .partner_pos_i  (partner_i),
-      .tone_valid_i   (tone_valid_i),
-      .tone_i         (tone_i),
+      .offset_i       (keep_offset),
+      .keep_i         (keep),
       .cand_o         (probe_cand),
       .cand_valid_i   (probe_cand_valid),
       .cand_bin_i     (probe_cand_bin),
@@ -373,7 +407,8 @@ module tg_acq_search
   logic ratio_above;
 
   tg_acq_returns #(
-      .PgmW(PgmW)
+      .PgmW  (PgmW),
+      .NumPos(NumPos)
   ) u_returns (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -389,6 +424,8 @@ module tg_acq_search
       .rdata_i                (pgm_rdata_i),
       .choose_i               (state_q == SrchChoose),
       .pm_read_i              (state_q == SrchPmRead),
+      .pass1_i                (state_q == SrchPass1),
+      .pass1_first_i          ((state_q == SrchPass1) && (stream_q == '0)),
       .pass2_i                (state_q == SrchPass2),
       .pass2_first_i          (stream_q == '0),
       .template_second_i      ((state_q == SrchTpass2) && !tissue),
@@ -406,7 +443,8 @@ module tg_acq_search
       .near_lo_o              (near_lo),
       .near_hi_o              (near_hi),
       .pm_power_o             (pm_power),
-      .pm_valid_o             (pm_valid)
+      .pm_valid_o             (pm_valid),
+      .floor_o                (pm_floor)
   );
 
   always_comb begin
@@ -654,7 +692,8 @@ module tg_acq_search
 
   assign pm_start_o     = (state_q == SrchPmRead) && probe_end && reads_idle && !tag_out.valid;
   assign pm_power_o     = {pm_power, peak_q};
-  assign pm_valid_o     = {pm_valid, 1'b1};
+  assign pm_valid_o     = {pm_valid, keep[0]};
+  assign pm_floor_o     = pm_floor;
   assign done_o         = done_q;
   assign found_o        = found_q;
   assign recentre_o     = recentre_q;
@@ -669,6 +708,7 @@ module tg_acq_search
 
   `TG_ASSERT_IMPL(StartWhenIdle_A, start_i, state_q == SrchIdle)
   `TG_ASSERT_IMPL(OneAccess_A, erase_write, !stream_issue && !probe_issue)
+  `TG_ASSERT_IMPL(KeepReady_A, state_q == SrchPmRead, keep_done)
   `TG_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

@@ -215,6 +215,90 @@ def template_search(p, cfg, searched):
 FRACTION = [int(round(16 * np.sqrt(q / 32) / (1 + np.sqrt(q / 32)))) for q in range(33)]
 
 
+def pattern_positions(tones):
+    """Test positions of 3.3.8 as (tone vector, offset, first order), in number order."""
+    count = len(tones)
+
+    def vector(pairs):
+        e = [0] * count
+        for i, v in pairs:
+            e[i] = v
+        return e
+
+    positions = [(vector([]), 0, False)]
+    for i, (_, f_bins, _) in enumerate(tones):
+        positions.append((vector([(i, 1)]), f_bins, True))
+        positions.append((vector([(i, -1)]), -f_bins, True))
+        positions.append((vector([(i, 2)]), 2 * f_bins, False))
+        positions.append((vector([(i, -2)]), -2 * f_bins, False))
+    if count >= 2:
+        ranked = sorted(range(count), key=lambda i: (-tones[i][2], tones[i][0]))
+        j, k = sorted(ranked[:2])
+        fj, fk = tones[j][1], tones[k][1]
+        for sj, sk in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+            positions.append((vector([(j, sj), (k, sk)]), sj * fj + sk * fk, False))
+    return positions
+
+
+def kept_positions(tones, x):
+    """Kept positions and whether a needed first-order position is missing."""
+    positions = pattern_positions(tones)
+    kept = []
+    outside = False
+    for a, (e, v, first) in enumerate(positions):
+        if abs(v) >= USABLE:
+            continue
+        if any(b != a and abs(v - w) <= 2 for b, (_, w, _) in enumerate(positions)):
+            continue
+        if v != 0 or any(e):
+            if abs(x + v) >= USABLE:
+                outside = outside or first
+                continue
+        kept.append((e, v))
+    return kept, outside
+
+
+def pattern_offset(tones, x, floor, at, near):
+    """Carrier offset sum(n_i F_i) of the winning hypothesis, 0 without a verdict."""
+    count = len(tones)
+    kept, outside = kept_positions(tones, x)
+    if outside or len(kept) < 3:
+        return 0
+    powers = [(at(x) if not any(e) else near(x + v)) - floor for e, v in kept]
+    sh = max(0, max(abs(w) for w in powers).bit_length() - 15)
+    q = [w >> sh for w in powers]
+    vectors = [[0] * count]
+    for i in range(count):
+        for sign in (1, -1):
+            v = [0] * count
+            v[i] = sign
+            vectors.append(v)
+    for i in range(count):
+        for j in range(i + 1, count):
+            for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
+                v = [0] * count
+                v[i] = si
+                v[j] = sj
+                vectors.append(v)
+    best = None
+    best_score = None
+    for n_vec in vectors:
+        u = 0
+        nn = 0
+        for qv, (e, _) in zip(q, kept):
+            a = 32767
+            for i, (_, _, m) in enumerate(tones):
+                a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
+            big_e = (a * a + (1 << 14)) >> 15
+            u += qv * big_e
+            nn += big_e * big_e
+        score = -(1 << 15) if u <= 0 or nn == 0 else 2 * lg(u) - lg(nn)
+        if best_score is None or score > best_score:
+            best_score = score
+            best = n_vec
+    return sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+
+
 def process_look(p, c, cfgs, claims, centre, law):
     """Search, sub-bin offset, pattern test, recentre and ratio test.
 
@@ -287,61 +371,9 @@ def process_look(p, c, cfgs, claims, centre, law):
     # pattern test
     tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
     x_c = x
-    outside = False
     if tones:
-        count = len(tones)
-        tests = [[0] * count]
-        powers = [at(x)]
-        for i, (_, f_bins, _) in enumerate(tones):
-            for sign in (1, -1):
-                if abs(x + sign * f_bins) < USABLE:
-                    e = [0] * count
-                    e[i] = sign
-                    tests.append(e)
-                    powers.append(near(x + sign * f_bins))
-                else:
-                    outside = True
-            for sign in (2, -2):
-                if abs(x + sign * f_bins) < USABLE:
-                    e = [0] * count
-                    e[i] = sign
-                    tests.append(e)
-                    powers.append(near(x + sign * f_bins))
-        sh = max(0, max(powers).bit_length() - 16)
-        q = [v >> sh for v in powers]
-        vectors = [[0] * count]
-        for i in range(count):
-            for sign in (1, -1):
-                v = [0] * count
-                v[i] = sign
-                vectors.append(v)
-        for i in range(count):
-            for j in range(i + 1, count):
-                for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
-                    v = [0] * count
-                    v[i] = si
-                    v[j] = sj
-                    vectors.append(v)
-        best = None
-        best_score = None
-        for n_vec in vectors:
-            u = 0
-            nn = 0
-            for qv, e in zip(q, tests):
-                a = 32767
-                for i, (_, _, m) in enumerate(tones):
-                    a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
-                big_e = (a * a + (1 << 14)) >> 15
-                u += qv * big_e
-                nn += big_e * big_e
-            score = -(1 << 15) if u == 0 or nn == 0 else 2 * lg(u) - lg(nn)
-            if best_score is None or score > best_score:
-                best_score = score
-                best = n_vec
-        # without its outer lines the test cannot place the carrier, so the
-        # candidate is kept as the carrier
-        if not outside:
-            x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+        floor = int(p.sum()) >> 12
+        x_c = x - pattern_offset(tones, x, floor, at, near)
 
     # recentre on the carrier when it lies in the guard band or beyond, or a
     # first-order line of its own (with neighbours) leaves the usable band
