@@ -1,3 +1,4 @@
+rtl/acq/tg_acq_pkg.sv
 rtl/acq/tg_acq_twiddle.sv
 rtl/acq/tg_acq_bessel.sv
 rtl/acq/tg_acq_queue.sv

@@ -4,6 +4,7 @@
 
 module tg_acq
   import tg_pkg::*;
+  import tg_acq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -22,12 +23,12 @@ module tg_acq
 
   `include "tg_assert.svh"
 
-  localparam int unsigned PosW = 14;
+  localparam int unsigned PosW = AcqPosW;
   localparam int unsigned BinShift = 22;
   localparam int unsigned WordW2 = 2 * AcqW;
   localparam int unsigned FrameW = 4;
   localparam int unsigned FitTimeW = 49;
-  localparam int unsigned PmPos = 4 * NumTone + 5;
+  localparam int unsigned PmPos = AcqNumPos;
   localparam int unsigned ToneIdxW = $clog2(NumTone);
 
   // copies of the channel register
@@ -63,7 +64,7 @@ module tg_acq
 
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
-      pending[c] = req_i[c].pending && cfg_i[c].enable;
+      pending[c] = req_i[c].pending && cfg_i[c].enable && (req_i[c].gen == cfg_i[c].gen);
       reacq[c]   = req_i[c].reacq;
     end
   end
@@ -108,6 +109,8 @@ module tg_acq
   logic        [ NumChan-1:0]            disabled_q;
   logic                                  clear_look_q;
   logic        [ NumChan-1:0][     15:0] looks_q;
+  logic        [    GenW-1:0]            gen_q;
+  logic        [ NumChan-1:0][GenW-1:0]  gen_seen_q;
 
   logic                                  sample_hit;
   logic                                  frame_end;
@@ -132,7 +135,7 @@ module tg_acq
                     && !abandon_q;
   assign frame_end = sample_hit && (sample_q == '1);
   assign fft_start = frame_end;
-  assign lost = (state_q != LookIdle) && !(req_i[chan_q].pending && cfg_i[chan_q].enable);
+  assign lost = (state_q != LookIdle) && (!pending[chan_q] || (cfg_i[chan_q].gen != gen_q));
   assign look_done  = result_valid_q || ((state_q == LookResult) && abandon_q)
                     || ((state_q == LookDrain) && !fft_busy);
 
@@ -316,6 +319,25 @@ module tg_acq
     end
   end
 
+  // generation of the look, taken from its request at the grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+    end else if (chan_load) begin
+      gen_q <= req_i[grant_chan].gen;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_seen_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        gen_seen_q[c] <= cfg_i[c].gen;
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumCopy; i++) begin : gen_chan_copy
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -330,7 +352,8 @@ module tg_acq
   // M-window clears, the served channel's after its look
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
-      window_clear[c] = disabled_q[c] || (clear_look_q && (chan_q == ChanW'(c)));
+      window_clear[c] = disabled_q[c] || (clear_look_q && (chan_q == ChanW'(c)))
+                      || (gen_seen_q[c] != cfg_i[c].gen);
     end
   end
 
@@ -438,21 +461,9 @@ module tg_acq
   // Search setup
   // ===========================================================================
 
-  localparam int unsigned TemplateW = 11;
+  localparam int unsigned TemplateW = AcqTemplateW;
 
-  logic signed [     PosW-1:0]                        setup_nominal;
-  logic        [     PosW-1:0]                        setup_window;
-  logic        [  NumChan-1:0]                        setup_partner_valid;
-  logic        [  NumChan-1:0][   PosW-1:0]           setup_partner;
-  logic        [  NumChan-1:0]                        setup_claim_valid;
-  logic        [  NumChan-1:0][   PosW-1:0]           setup_claim;
-  logic        [  NumChan-1:0][NumTone-1:0]           setup_claim_tone_valid;
-  logic        [  NumChan-1:0][NumTone-1:0][PosW-1:0] setup_claim_tone;
-  logic        [  NumTone-1:0]                        setup_tone_valid;
-  logic        [  NumTone-1:0][   PosW-1:0]           setup_tone;
-  logic                                               setup_template;
-  logic        [TemplateW-1:0]                        setup_width;
-  logic        [          3:0]                        setup_width_log;
+  acq_setup_t                       setup;
   logic        [  NumTone-1:0][  ChanW-1:0]           tone_chan;
 
   always_comb begin
@@ -477,19 +488,7 @@ module tg_acq
       .spacing_chan_i    (chan_copy_q[CopySpacing]),
       .tone_chan_i       (tone_chan),
       .last_o            (setup_last),
-      .nominal_o         (setup_nominal),
-      .window_o          (setup_window),
-      .partner_valid_o   (setup_partner_valid),
-      .partner_o         (setup_partner),
-      .claim_valid_o     (setup_claim_valid),
-      .claim_o           (setup_claim),
-      .claim_tone_valid_o(setup_claim_tone_valid),
-      .claim_tone_o      (setup_claim_tone),
-      .tone_valid_o      (setup_tone_valid),
-      .tone_o            (setup_tone),
-      .template_o        (setup_template),
-      .width_o           (setup_width),
-      .width_log_o       (setup_width_log)
+      .setup_o           (setup)
   );
 
   // ===========================================================================
@@ -524,21 +523,9 @@ module tg_acq
       .chan_i            (chan_q),
       .power_shift_i     (power_shift_q),
       .cfg_i             (cfg_i),
-      .nominal_i         (setup_nominal),
-      .window_i          (setup_window),
-      .partner_valid_i   (setup_partner_valid),
-      .partner_i         (setup_partner),
-      .claim_valid_i     (setup_claim_valid),
-      .claim_i           (setup_claim),
-      .claim_tone_valid_i(setup_claim_tone_valid),
-      .claim_tone_i      (setup_claim_tone),
-      .tone_valid_i      (setup_tone_valid),
-      .tone_i            (setup_tone),
+      .setup_i           (setup),
       .bessel_i          (bessel),
       .index_i           (tone_index),
-      .template_i        (setup_template),
-      .width_i           (setup_width),
-      .width_log_i       (setup_width_log),
       .pm_start_o        (pm_start),
       .pm_power_o        (pm_power),
       .pm_valid_o        (pm_valid),
@@ -568,8 +555,8 @@ module tg_acq
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (pm_start),
-      .tone_valid_i (setup_tone_valid),
-      .tone_i       (setup_tone),
+      .tone_valid_i (setup.tone_valid),
+      .tone_i       (setup.tone),
       .index_i      (tone_index),
       .power_i      (pm_power),
       .power_valid_i(pm_valid),
@@ -607,11 +594,17 @@ module tg_acq
   // Results, counters and events
   // ===========================================================================
 
+  // A commit applied in the cycle before the pulse is seen only here, so the
+  // result of the old setting is withheld in its own cycle.
+  logic result_live;
+
+  assign result_live = result_valid_q && (cfg_i[chan_q].gen == gen_q);
+
   for (genvar c = 0; c < NumChan; c++) begin : gen_looks
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         looks_q[c] <= '0;
-      end else if (result_valid_q && (chan_q == ChanW'(c)) && (looks_q[c] != '1)) begin
+      end else if (result_live && (chan_q == ChanW'(c)) && (looks_q[c] != '1)) begin
         looks_q[c] <= looks_q[c] + 1'b1;
       end
     end
@@ -620,7 +613,7 @@ module tg_acq
   // detection and recentre events in the cycle of their result
   always_comb begin
     event_o       = '0;
-    event_o.valid = result_valid_q && (result_kind_q != AcqNone);
+    event_o.valid = result_live && (result_kind_q != AcqNone);
     event_o.chan  = chan_q;
     event_o.code  = (result_kind_q == AcqRecentre) ? EvRecentre : EvDetect;
     event_o.arg   = (result_kind_q == AcqRecentre) ? 16'(search_recentre_pos) : 16'(search_carrier);
@@ -628,12 +621,13 @@ module tg_acq
 
   always_comb begin
     result_o       = '0;
-    result_o.valid = result_valid_q;
+    result_o.valid = result_live;
     result_o.chan  = chan_q;
     result_o.kind  = result_kind_q;
     result_o.freq  = result_freq_q;
     result_o.rate  = result_rate_q;
     result_o.t_ref = end_time_q;
+    result_o.gen   = gen_q;
   end
 
   assign grant_o = grant;
@@ -650,6 +644,7 @@ module tg_acq
   `TG_ASSERT(ChanCopies_A, chan_copy_q == {NumCopy{chan_q}})
   `TG_ASSERT_ONEHOT0(GrantOneHot_A, grant)
   `TG_ASSERT_KNOWN(ResultValidKnown_A, result_o.valid)
+  `TG_ASSERT_IMPL(ResultOfSetting_A, result_o.valid, result_o.gen == cfg_i[result_o.chan].gen)
   `TG_COVER(AllWaiting_C, &waiting)
 
 endmodule

@@ -12,7 +12,8 @@ module tg_acq_fraction #(
     input  logic        [PgmW-1:0] lower_i,
     input  logic        [PgmW-1:0] upper_i,
     output logic                   done_o,
-    output logic signed [     4:0] fraction_o
+    output logic signed [     4:0] fraction_o,
+    output logic        [PgmW-1:0] near_o
 );
 
   `include "tg_assert.svh"
@@ -30,7 +31,14 @@ module tg_acq_fraction #(
   logic [ NumW-1:0] num_q;
   logic [QuotW-1:0] quot_q;
   logic             up_q;
+  logic [ PgmW-1:0] near_q;
+  logic             up;
+  logic [ PgmW-1:0] near;
   logic [ NumW-1:0] trial;
+
+  // the larger neighbour, the upper one on a tie
+  assign up    = upper_i >= lower_i;
+  assign near  = up ? upper_i : lower_i;
 
   assign trial = NumW'(peak_i) << bit_q;
 
@@ -42,13 +50,15 @@ module tg_acq_fraction #(
       num_q  <= '0;
       quot_q <= '0;
       up_q   <= 1'b0;
+      near_q <= '0;
     end else begin
       done_q <= 1'b0;
       if (start_i) begin
         busy_q <= 1'b1;
         bit_q  <= 3'(QuotW - 1);
-        up_q   <= (upper_i >= lower_i);
-        num_q  <= NumW'({(upper_i >= lower_i) ? upper_i : lower_i, 5'd0});
+        up_q   <= up;
+        near_q <= near;
+        num_q  <= NumW'({near, 5'd0});
         quot_q <= '0;
       end else if (busy_q) begin
         if (num_q >= trial) begin
@@ -90,6 +100,7 @@ module tg_acq_fraction #(
   endfunction
 
   assign done_o     = done_q;
+  assign near_o     = near_q;
   assign fraction_o = up_q ? 5'(offset_table(quot_q)) : -5'(offset_table(quot_q));
 
   // ===========================================================================

@@ -37,6 +37,7 @@ module tg_acq_returns
     input  logic            ratio_i,
     input  logic [PgmW-1:0] peak_i,
     input  logic            peak_near_i,
+    input  logic [PgmW-1:0] near_max_i,
     input  logic [    15:0] ratio_thr_i,
     output logic            ratio_last_o,
     output logic            ratio_above_o,
@@ -161,14 +162,9 @@ module tg_acq_returns
     end
   end
 
-  // The line search adds the larger neighbour of the peak, because the carrier
-  // spreads over two bins when it falls between them or drifts during a look.
-  logic [PgmW-1:0] near_max_q;
-
-  always_ff @(posedge clk_i) begin
-    near_max_q <= (near_hi_q >= near_lo_q) ? near_hi_q : near_lo_q;
-  end
-
+  // The line search adds the larger neighbour of the peak, chosen by the
+  // fraction, because the carrier spreads over two bins when it falls between
+  // them or drifts during a look.
   // 256 P_peak against the threshold times P_second, in two halves
   always_ff @(posedge clk_i) begin
     if (ratio_i) begin
@@ -176,7 +172,7 @@ module tg_acq_returns
         3'd0: begin
           ratio_low_q  <= second_q[15:0] * ratio_thr_i;
           ratio_high_q <= second_q[31:16] * ratio_thr_i;
-          ratio_peak_q <= {1'b0, peak_i} + (peak_near_i ? {1'b0, near_max_q} : '0);
+          ratio_peak_q <= {1'b0, peak_i} + (peak_near_i ? {1'b0, near_max_i} : '0);
         end
         3'd1: begin
           ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};

@@ -4,10 +4,11 @@
 
 module tg_acq_search
   import tg_pkg::*;
+  import tg_acq_pkg::*;
 #(
-    parameter int unsigned PosW      = 14,
-    parameter int unsigned TemplateW = 11,
-    parameter int unsigned NumPos    = 4 * NumTone + 5
+    parameter int unsigned PosW      = AcqPosW,
+    parameter int unsigned TemplateW = AcqTemplateW,
+    parameter int unsigned NumPos    = AcqNumPos
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,24 +18,9 @@ module tg_acq_search
     input logic      [        1:0] power_shift_i,
     input chan_cfg_t [NumChan-1:0] cfg_i,
 
-    // offsets from the look's centre, bins after the power law
-    input logic signed [   PosW-1:0]                        nominal_i,
-    input logic        [   PosW-1:0]                        window_i,
-    input logic        [NumChan-1:0]                        partner_valid_i,
-    input logic        [NumChan-1:0][   PosW-1:0]           partner_i,
-    input logic        [NumChan-1:0]                        claim_valid_i,
-    input logic        [NumChan-1:0][   PosW-1:0]           claim_i,
-    input logic        [NumChan-1:0][NumTone-1:0]           claim_tone_valid_i,
-    input logic        [NumChan-1:0][NumTone-1:0][PosW-1:0] claim_tone_i,
-    input logic        [NumTone-1:0]                        tone_valid_i,
-    input logic        [NumTone-1:0][   PosW-1:0]           tone_i,
-    input logic        [NumTone-1:0][        3:0][    14:0] bessel_i,
-    input logic        [NumTone-1:0][       15:0]           index_i,
-
-    // template search, main-lobe width in bins and its ceiling log2
-    input logic                 template_i,
-    input logic [TemplateW-1:0] width_i,
-    input logic [          3:0] width_log_i,
+    input acq_setup_t                                 setup_i,
+    input logic       [NumTone-1:0][  3:0][14:0]      bessel_i,
+    input logic       [NumTone-1:0][ 15:0]            index_i,
 
     // pattern test
     output logic                                 pm_start_o,
@@ -64,6 +50,7 @@ module tg_acq_search
 );
 
   `include "tg_assert.svh"
+
 
   localparam int unsigned NumCand = 4;
   localparam int unsigned CandW = $clog2(NumCand);
@@ -156,6 +143,7 @@ module tg_acq_search
   logic        [    PgmW-1:0]           near_lo;
   logic        [    PgmW-1:0]           near_hi;
   logic signed [         4:0]           fraction;
+  logic        [    PgmW-1:0]           near_max;
   logic signed [    PosW+3:0]           carrier_fine_q;
   logic                                 near_issue;
 
@@ -169,7 +157,8 @@ module tg_acq_search
       .lower_i   (near_lo),
       .upper_i   (near_hi),
       .done_o    (frac_done),
-      .fraction_o(fraction)
+      .fraction_o(fraction),
+      .near_o    (near_max)
   );
 
   assign near_issue = (state_q == SrchFraction) && (frac_step_q < 2'd2);
@@ -200,14 +189,14 @@ module tg_acq_search
       .done_o            (erase_done),
       .candidate_i       (candidate_q),
       .carrier_i         (carrier_q),
-      .claim_valid_i     (claim_valid_i),
-      .claim_i           (claim_i),
-      .claim_tone_valid_i(claim_tone_valid_i),
-      .claim_tone_i      (claim_tone_i),
-      .partner_valid_i   (partner_valid_i),
-      .partner_i         (partner_i),
-      .tone_valid_i      (tone_valid_i),
-      .tone_i            (tone_i),
+      .claim_valid_i     (setup_i.claim_valid),
+      .claim_i           (setup_i.claim),
+      .claim_tone_valid_i(setup_i.claim_tone_valid),
+      .claim_tone_i      (setup_i.claim_tone),
+      .partner_valid_i   (setup_i.partner_valid),
+      .partner_i         (setup_i.partner),
+      .tone_valid_i      (setup_i.tone_valid),
+      .tone_i            (setup_i.tone),
       .bessel_i          (bessel_i),
       .we_o              (erase_write),
       .addr_o            (erase_bin)
@@ -228,8 +217,8 @@ module tg_acq_search
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     ((state_q == SrchIdle) && start_i),
-      .tone_valid_i(tone_valid_i),
-      .tone_i      (tone_i),
+      .tone_valid_i(setup_i.tone_valid),
+      .tone_i      (setup_i.tone),
       .index_i     (index_i),
       .done_o      (keep_done),
       .pair_valid_o(pm_pair_valid_o),
@@ -276,8 +265,8 @@ module tg_acq_search
       .pattern_i      (state_q == SrchPmRead),
       .pm_mode_i      (pm_mode_q),
       .candidate_i    (candidate_q),
-      .partner_valid_i(partner_valid_i),
-      .partner_pos_i  (partner_i),
+      .partner_valid_i(setup_i.partner_valid),
+      .partner_pos_i  (setup_i.partner),
       .offset_i       (keep_offset),
       .keep_i         (keep),
       .cand_o         (probe_cand),
@@ -336,8 +325,8 @@ module tg_acq_search
   assign stream_allowed = usable(
       stream_off
   ) && (abs_pos(
-      PosW'(stream_off - nominal_i)
-  ) <= window_i);
+      PosW'(stream_off - setup_i.nominal)
+  ) <= setup_i.window);
   assign stream_issue   = ((state_q == SrchPass1) || (state_q == SrchPass2))
                         && (stream_q <= (FftLog2N + 2)'(StreamLast));
 
@@ -368,14 +357,14 @@ module tg_acq_search
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       ((state_q == SrchIdle) && start_i),
-      .width_i       (width_i),
-      .width_log_i   (width_log_i),
+      .width_i       (setup_i.width),
+      .width_log_i   (setup_i.width_log),
       .clear_i       (state_q == SrchClaims),
       .second_start_i(state_q == SrchTchoose),
       .pass1_i       (state_q == SrchTpass1),
       .pass2_i       (state_q == SrchTpass2),
-      .nominal_i     (nominal_i),
-      .window_i      (window_i),
+      .nominal_i     (setup_i.nominal),
+      .window_i      (setup_i.window),
       .candidate_i   (candidate_q),
       .issue_o       (tissue),
       .addr_o        (taddr),
@@ -433,6 +422,7 @@ module tg_acq_search
       .ratio_i                (state_q == SrchRatio),
       .peak_i                 (peak_q),
       .peak_near_i            (frac_valid_q),
+      .near_max_i             (near_max),
       .ratio_thr_i            (cfg_i[chan_q].acq.ratio_thr),
       .ratio_last_o           (ratio_last),
       .ratio_above_o          (ratio_above),
@@ -527,7 +517,7 @@ module tg_acq_search
             found_q      <= 1'b0;
             recentre_q   <= 1'b0;
             ratio_ok_q   <= 1'b0;
-            template_q   <= template_i;
+            template_q   <= setup_i.template_mode;
             frac_valid_q <= 1'b0;
           end
         end
@@ -658,8 +648,8 @@ module tg_acq_search
   always_comb begin
     tone_max = '0;
     for (int t = 0; t < NumTone; t++) begin
-      if (tone_valid_i[t] && (tone_i[t] > tone_max)) begin
-        tone_max = tone_i[t];
+      if (setup_i.tone_valid[t] && (setup_i.tone[t] > tone_max)) begin
+        tone_max = setup_i.tone[t];
       end
     end
   end

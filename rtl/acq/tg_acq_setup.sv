@@ -4,9 +4,10 @@
 
 module tg_acq_setup
   import tg_pkg::*;
+  import tg_acq_pkg::*;
 #(
-    parameter int unsigned PosW      = 14,
-    parameter int unsigned TemplateW = 11
+    parameter int unsigned PosW      = AcqPosW,
+    parameter int unsigned TemplateW = AcqTemplateW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,20 +22,7 @@ module tg_acq_setup
     input  logic        [   ChanW-1:0]            spacing_chan_i,
     input  logic        [ NumTone-1:0][ChanW-1:0] tone_chan_i,
     output logic                                  last_o,
-
-    output logic signed [     PosW-1:0]                        nominal_o,
-    output logic        [     PosW-1:0]                        window_o,
-    output logic        [  NumChan-1:0]                        partner_valid_o,
-    output logic        [  NumChan-1:0][   PosW-1:0]           partner_o,
-    output logic        [  NumChan-1:0]                        claim_valid_o,
-    output logic        [  NumChan-1:0][   PosW-1:0]           claim_o,
-    output logic        [  NumChan-1:0][NumTone-1:0]           claim_tone_valid_o,
-    output logic        [  NumChan-1:0][NumTone-1:0][PosW-1:0] claim_tone_o,
-    output logic        [  NumTone-1:0]                        tone_valid_o,
-    output logic        [  NumTone-1:0][   PosW-1:0]           tone_o,
-    output logic                                               template_o,
-    output logic        [TemplateW-1:0]                        width_o,
-    output logic        [          3:0]                        width_log_o
+    output acq_setup_t                            setup_o
 );
 
   `include "tg_assert.svh"
@@ -193,25 +181,30 @@ module tg_acq_setup
   end
 
 
-  assign last_o             = run_i && (setup_step_q == 2'd2);
-  assign nominal_o          = nominal_q;
-  assign window_o           = window_q;
-  assign partner_valid_o    = partner_valid_q;
-  assign partner_o          = partner_q;
-  assign claim_valid_o      = claim_valid_q;
-  assign claim_o            = claim_pos_q;
-  assign claim_tone_valid_o = claim_tone_valid_q;
-  assign claim_tone_o       = claim_tone_q;
-  assign tone_valid_o       = tone_valid_q;
-  assign tone_o             = tone_q;
-  assign template_o         = template_mode_q;
-  assign width_o            = width_q;
-  assign width_log_o        = width_log_q;
+  assign last_o = run_i && (setup_step_q == 2'd2);
+
+  always_comb begin
+    setup_o                  = '0;
+    setup_o.nominal          = nominal_q;
+    setup_o.window           = window_q;
+    setup_o.partner_valid    = partner_valid_q;
+    setup_o.partner          = partner_q;
+    setup_o.claim_valid      = claim_valid_q;
+    setup_o.claim            = claim_pos_q;
+    setup_o.claim_tone_valid = claim_tone_valid_q;
+    setup_o.claim_tone       = claim_tone_q;
+    setup_o.tone_valid       = tone_valid_q;
+    setup_o.tone             = tone_q;
+    setup_o.template_mode    = template_mode_q;
+    setup_o.width            = width_q;
+    setup_o.width_log        = width_log_q;
+  end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  `TG_ASSERT_INIT(SetupWidths_A, (PosW == AcqPosW) && (TemplateW == AcqTemplateW))
   `TG_ASSERT_IMPL(WidthInRange_A, run_i && (setup_step_q == 2'd2),
                   (width_q != '0) && (width_q <= TemplateW'(WidthMax)))
 

@@ -594,6 +594,24 @@ def case_abandon(rng):
     return settings, signals, 300.0, 16 * LOOK_CYCLES + 1_500_000, schedule
 
 
+def case_gen(rng):
+    """Generation steps on channel 1 while its request waits behind channel 0
+    and while its look captures, and on channel 0 while its look is in the
+    transform. Each request is renewed under the new generation later."""
+    settings = {}
+    for c in (0, 1):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_search_bins": 1792,
+                         f"c{c}_k_log2": 0, f"c{c}_m8": 0, f"c{c}_ratio_thr": 3 * 256,
+                         f"c{c}_var_thr": 256, f"c{c}_req_start": 100, f"c{c}_looks": 5})
+    schedule = [(200_000, "gen1", 1), (300_000, "regen1", 1),
+                (560_000, "gen0", 1), (570_000, "regen0", 1),
+                (900_000, "gen1", 2), (950_000, "regen1", 1)]
+    signals = {0: [(77.0, 1500.0, 0.0, [])], 1: [(-310.3, 1500.0, 0.4, [])]}
+    return (settings, signals, 300.0, 13 * LOOK_CYCLES + 1_500_000, schedule,
+            [[0, 77.0, 0.0], [1, -310.3, 0.0]], [],
+            [[200_000, 1, False], [560_000, 0, True], [900_000, 1, True]])
+
+
 def case_fft(rng):
     """Two equal lines one bin either side of the nominal.
 
@@ -835,7 +853,7 @@ def case_line18(rng):
 CASES = {"detect": case_detect, "far": case_far, "line14": case_line14, "line18": case_line18, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
-         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
+         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon, "gen": case_gen,
          "claimlines": case_claimlines, "edge": case_edge, "pmpair": case_pmpair,
          "probe": case_probe}
 
@@ -892,7 +910,8 @@ def write_case(case, out, seed):
     dsp.write_params(out, {"case": case, "seed": seed, "settings": settings,
                            "schedule": [list(e) for e in schedule],
                            "expect_detect": expect[0] if expect else [],
-                           "expect_first": expect[1] if len(expect) > 1 else []})
+                           "expect_first": expect[1] if len(expect) > 1 else [],
+                           "expect_gen": expect[2] if len(expect) > 2 else []})
 
 
 # =============================================================================
@@ -1039,7 +1058,7 @@ def check_case(directory):
     offset = settings["time_offset"]
     samples = dsp.read_samples(directory / "acq_in.txt", 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
-    results = _rows(directory / "result_out.txt", 6)
+    results = _rows(directory / "result_out.txt", 7)
     grants = _rows(directory / "grant_out.txt", 2)
     events = _rows(directory / "event_out.txt", 4)
     reqs = _rows(directory / "req_out.txt", 4)
@@ -1062,7 +1081,10 @@ def check_case(directory):
     for t, name, v in schedule:
         if name.startswith("enable") and not v:
             timeline.append((int(t), 0, "disable", int(name[6:])))
+        if name.startswith("gen"):
+            timeline.append((int(t), 0, "disable", int(name[3:])))
     timeline.sort(key=lambda e: (e[0], e[1]))
+    _check_generations(chk, schedule, grants, results, params.get("expect_gen", []))
 
     detect_events = []
     looks_after_reset = [0] * 4
@@ -1075,7 +1097,7 @@ def check_case(directory):
         if what in ("abandon", "disable"):
             windows[item].clear()
             continue
-        cycle, c, kind, freq, rate, t_ref = (int(v) for v in item)
+        cycle, c, kind, freq, rate, t_ref, _ = (int(v) for v in item)
         looks_after_reset[c] = min(65535, looks_after_reset[c] + 1)
         cfgs = [ChanCfg(_settings_at(settings, schedule, cycle), j) for j in range(4)]
         cfg = cfgs[c]
@@ -1138,15 +1160,55 @@ def check_case(directory):
     seen_events = [(int(r[0]), int(r[1]), int(r[3]) & 0xFFFF) for r in events if int(r[2]) == EV_DETECT]
     chk.equal("EvDetect events (cycle, chan, x_c)", seen_events, detect_events)
     enables = {c: [(0, int(settings.get(f"c{c}_enable", 0)))] for c in range(4)}
+    enable_now = {c: int(settings.get(f"c{c}_enable", 0)) for c in range(4)}
+    gen_now = {c: [0, 0] for c in range(4)}
     for t, name, v in sorted(schedule, key=lambda e: e[0]):
         if name.startswith("enable"):
-            enables[int(name[6:])].append((int(t), int(v)))
+            enable_now[int(name[6:])] = int(v)
+        elif name.startswith("gen"):
+            gen_now[int(name[3:])][0] = int(v)
+        elif name.startswith("regen"):
+            gen_now[int(name[5:])][1] = gen_now[int(name[5:])][0]
+        else:
+            continue
+        # a stale request waits no more than one of a disabled channel
+        c = int(name[-1])
+        enables[c].append((int(t), int(enable_now[c] and gen_now[c][0] == gen_now[c][1])))
     _check_queue(chk, grants, results, reqs, resets, enables)
     looks = _rows(directory / "looks_out.txt", 2)
     for c in range(4):
         chk.equal(f"looks_o[{c}] at the end", int(looks[c, 1]), looks_after_reset[c])
     _check_detections(chk, params.get("expect_detect", []), results, offset)
     return chk
+
+
+def _generation_at(schedule, c, cycle):
+    gen = 0
+    for t, name, value in sorted(schedule, key=lambda e: e[0]):
+        if name == f"gen{c}" and t <= cycle:
+            gen = int(value)
+    return gen
+
+
+def _check_generations(chk, schedule, grants, results, expect):
+    """No result of a look whose generation changed, every result of the current one."""
+    steps = [(int(t), int(name[3:])) for t, name, _ in schedule if name.startswith("gen")]
+    if not steps:
+        return
+    intervals = _grant_intervals(grants)
+    spanning = []
+    for r in results:
+        cycle, c = int(r[0]), int(r[1])
+        rise = max((g for g, f, ch in intervals if ch == c and g <= cycle <= f), default=None)
+        if rise is not None and any(ch == c and rise <= t < cycle for t, ch in steps):
+            spanning.append((cycle, c))
+    chk.equal("results of looks whose generation changed (cycle, chan)", spanning, [])
+    wrong = [(int(r[0]), int(r[1]), int(r[6])) for r in results
+             if int(r[6]) != _generation_at(schedule, int(r[1]), int(r[0]))]
+    chk.equal("results whose generation is not the channel's (cycle, chan, gen)", wrong, [])
+    for t, c, running in expect:
+        seen = any(ch == c and g <= t < f for g, f, ch in intervals)
+        chk.equal(f"channel {c} look running at its generation step at cycle {t}", seen, running)
 
 
 def _check_detections(chk, expect, results, offset):
@@ -1255,7 +1317,7 @@ def dump_look(directory, index, out):
     settings = params["settings"]
     samples = dsp.read_samples(directory / "acq_in.txt", 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
-    row = _rows(directory / "result_out.txt", 6)[index]
+    row = _rows(directory / "result_out.txt", 7)[index]
     c, t_ref = int(row[1]), int(row[5])
     k = 1 << ChanCfg(settings, c).k_log2
     mine = np.nonzero(samples[:, 0] == c)[0]

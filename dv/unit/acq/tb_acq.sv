@@ -78,12 +78,16 @@ module tb_acq;
   // Pending stays high across results and falls in the cycle after the last
   // one, while the schedule pauses it, and in reset.
 
-  int looks_left[NumChan];
-  int looks_seen[NumChan];
-  bit paused    [NumChan];
+  // The generation of a request is the channel's generation when the schedule
+  // last renewed it, so a generation step leaves the request stale until then.
+  int              looks_left[NumChan];
+  int              looks_seen[NumChan];
+  bit              paused    [NumChan];
+  logic [GenW-1:0] req_gen   [NumChan];
 
   task automatic update_requests();
     for (int c = 0; c < NumChan; c++) begin
+      req[c].gen = req_gen[c];
       if (rst_n && !paused[c] && cycle >= chan_get(
               c, "req_start", 100
           ) && looks_seen[c] < looks_left[c]) begin
@@ -145,6 +149,10 @@ module tb_acq;
       paused[c] = 1'b1;
     end else if (name.substr(0, 4) == "raise") begin
       paused[c] = 1'b0;
+    end else if (name.substr(0, 2) == "gen") begin
+      cfg[c].gen = value[GenW-1:0];
+    end else if (name.substr(0, 4) == "regen") begin
+      req_gen[c] = cfg[c].gen;
     end else if (name.substr(0, 5) == "enable") begin
       cfg[c].enable = value[0];
     end else begin
@@ -171,8 +179,9 @@ module tb_acq;
     end
     if (rst_n === 1'b1) begin
       if (result.valid === 1'b1) begin
-        $fwrite(result_fd, "%0d %0d %0d %0d %0d %0d\n", cycle, int'(result.chan), int'(result.kind),
-                longint'(result.freq), longint'(result.rate), longint'(result.t_ref));
+        $fwrite(result_fd, "%0d %0d %0d %0d %0d %0d %0d\n", cycle, int'(result.chan),
+                int'(result.kind), longint'(result.freq), longint'(result.rate),
+                longint'(result.t_ref), int'(result.gen));
       end
       if (event_out.valid === 1'b1) begin
         $fwrite(event_fd, "%0d %0d %0d %0d\n", cycle, int'(event_out.chan), int'(event_out.code),
@@ -238,6 +247,7 @@ module tb_acq;
       looks_left[c] = int'(chan_get(c, "looks", 0));
       looks_seen[c] = 0;
       paused[c]     = 1'b0;
+      req_gen[c]    = '0;
     end
     time_now = '0;
 

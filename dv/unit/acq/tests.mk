@@ -12,7 +12,7 @@ acq_SRCS  := dv/unit/acq/tb_acq.sv
 # ============================================================================
 
 ACQ_CASES := detect fft nearest template square queue partner sweep pm abandon claimlines edge pmpair probe \
-             far line14 line18
+             far line14 line18 gen
 
 acq_detect_SEED   := 31
 acq_fft_SEED      := 30
@@ -31,6 +31,7 @@ acq_probe_SEED      := 43
 acq_far_SEED        := 44
 acq_line14_SEED     := 45
 acq_line18_SEED     := 46
+acq_gen_SEED        := 47
 
 define acq_test
 TESTS += acq_$(1)
