@@ -25,7 +25,6 @@ module tg_acq
 
   localparam int unsigned PosW = AcqPosW;
   localparam int unsigned BinShift = 22;
-  localparam int unsigned WordW2 = 2 * AcqW;
   localparam int unsigned FrameW = 4;
   localparam int unsigned FitTimeW = 49;
   localparam int unsigned PmPos = AcqNumPos;
@@ -358,103 +357,32 @@ module tg_acq
   end
 
   // ===========================================================================
-  // Capture banks
+  // Capture banks, FFT engine and periodogram
   // ===========================================================================
 
-  logic [         1:0]               bank_req;
-  logic [         1:0]               bank_we;
-  logic [         1:0][FftLog2N-1:0] bank_addr;
-  logic [         1:0][  WordW2-1:0] bank_wdata;
-  logic [         1:0][  WordW2-1:0] bank_rdata;
-  logic                              fft_bank_req;
-  logic                              fft_bank_we;
-  logic [FftLog2N-1:0]               fft_bank_addr;
-  logic [  WordW2-1:0]               fft_bank_wdata;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      if (fft_busy && (fft_bank_q == 1'(b))) begin
-        bank_req[b]   = fft_bank_req;
-        bank_we[b]    = fft_bank_we;
-        bank_addr[b]  = fft_bank_addr;
-        bank_wdata[b] = fft_bank_wdata;
-      end else begin
-        bank_req[b]   = sample_hit && (frame_q[0] == 1'(b));
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = sample_q;
-        bank_wdata[b] = {acq_i.re, acq_i.im};
-      end
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : gen_bank
-    tg_ram_sp #(
-        .Depth(FftN),
-        .Width(WordW2)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (bank_req[b]),
-        .we_i   (bank_we[b]),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata[b]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // ===========================================================================
-  // FFT engine and periodogram
-  // ===========================================================================
-
-  logic                pgm_req;
-  logic                pgm_we;
-  logic [FftLog2N-1:0] pgm_addr;
-  logic [        31:0] pgm_wdata;
-  logic [        31:0] pgm_rdata;
-  logic                fft_pgm_req;
-  logic                fft_pgm_we;
-  logic [FftLog2N-1:0] fft_pgm_addr;
-  logic [        31:0] fft_pgm_wdata;
   logic                srch_pgm_req;
   logic                srch_pgm_we;
   logic [FftLog2N-1:0] srch_pgm_addr;
   logic [        31:0] srch_pgm_wdata;
+  logic [        31:0] pgm_rdata;
 
-  tg_acq_fft u_fft (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (fft_start),
-      .first_i     (frame_q == '0),
-      .busy_o      (fft_busy),
-      .done_o      (fft_done),
-      .bank_req_o  (fft_bank_req),
-      .bank_we_o   (fft_bank_we),
-      .bank_addr_o (fft_bank_addr),
-      .bank_wdata_o(fft_bank_wdata),
-      .bank_rdata_i(bank_rdata[fft_bank_q]),
-      .pgm_req_o   (fft_pgm_req),
-      .pgm_we_o    (fft_pgm_we),
-      .pgm_addr_o  (fft_pgm_addr),
-      .pgm_wdata_o (fft_pgm_wdata),
-      .pgm_rdata_i (pgm_rdata)
-  );
-
-  assign pgm_req   = fft_busy ? fft_pgm_req : srch_pgm_req;
-  assign pgm_we    = fft_busy ? fft_pgm_we : srch_pgm_we;
-  assign pgm_addr  = fft_busy ? fft_pgm_addr : srch_pgm_addr;
-  assign pgm_wdata = fft_busy ? fft_pgm_wdata : srch_pgm_wdata;
-
-  tg_ram_sp #(
-      .Depth(FftN),
-      .Width(32)
-  ) u_pgm (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (pgm_req),
-      .we_i   (pgm_we),
-      .addr_i (pgm_addr),
-      .wdata_i(pgm_wdata),
-      .rdata_o(pgm_rdata)
+  tg_acq_engine u_engine (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sample_i       (sample_hit),
+      .sample_bank_i  (frame_q[0]),
+      .sample_addr_i  (sample_q),
+      .sample_word_i  ({acq_i.re, acq_i.im}),
+      .fft_start_i    (fft_start),
+      .fft_first_i    (frame_q == '0),
+      .fft_bank_i     (fft_bank_q),
+      .fft_busy_o     (fft_busy),
+      .fft_done_o     (fft_done),
+      .srch_req_i     (srch_pgm_req),
+      .srch_we_i      (srch_pgm_we),
+      .srch_addr_i    (srch_pgm_addr),
+      .srch_wdata_i   (srch_pgm_wdata),
+      .pgm_rdata_o    (pgm_rdata)
   );
 
   // ===========================================================================

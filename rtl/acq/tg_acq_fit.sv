@@ -4,6 +4,7 @@
 
 module tg_acq_fit
   import tg_pkg::*;
+  import tg_acq_pkg::*;
 #(
     parameter int unsigned TimeLowW = 49
 ) (
@@ -32,8 +33,7 @@ module tg_acq_fit
 
   localparam int unsigned Depth = 8;
   localparam int unsigned IdxW = $clog2(Depth);
-  localparam int unsigned Entries = NumChan * Depth;
-  localparam int unsigned StampW = 24;
+  localparam int unsigned StampW = AcqStampW;
   localparam int unsigned StampLsb = 14;
   localparam int unsigned PosLsb = 18;
   localparam int unsigned SampW = 16;
@@ -60,11 +60,6 @@ module tg_acq_fit
   localparam logic [2:0] EstimateLast = 3'd5;
   localparam logic [2:0] ClaimsLast = 3'd3;
 
-  typedef struct packed {
-    logic signed [NcoFreqW-1:0] freq;
-    logic [StampW-1:0]          stamp;
-  } entry_t;
-
   typedef enum logic [3:0] {
     FitIdle,
     FitCheck,
@@ -83,45 +78,6 @@ module tg_acq_fit
   } fit_state_e;
 
   // ===========================================================================
-  // Windows
-  // ===========================================================================
-
-  // Each channel keeps the length of its newest run of flagged entries, so the
-  // full-window check reads one counter instead of the flags of every entry.
-  entry_t [NumChan-1:0][Depth-1:0] entry_q;
-  logic   [NumChan-1:0][   IdxW:0] run_q;
-  entry_t                          entry_new;
-
-  assign entry_new.freq  = freq_i;
-  assign entry_new.stamp = start_time_i[StampLsb+:StampW];
-
-  for (genvar c = 0; c < NumChan; c++) begin : gen_window
-    logic write;
-
-    assign write = push_i && (chan_i == ChanW'(c));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        run_q[c] <= '0;
-      end else if (clear_i[c]) begin
-        run_q[c] <= '0;
-      end else if (write) begin
-        if (!flag_i) begin
-          run_q[c] <= '0;
-        end else if (run_q[c] != (IdxW + 1)'(Depth)) begin
-          run_q[c] <= run_q[c] + 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (write) begin
-        entry_q[c] <= {entry_q[c][Depth-2:0], entry_new};
-      end
-    end
-  end
-
-  // ===========================================================================
   // Sequencer
   // ===========================================================================
 
@@ -137,7 +93,7 @@ module tg_acq_fit
   logic                   draining;
 
   assign window = m8_q ? (IdxW + 1)'(8) : (IdxW + 1)'(4);
-  assign full   = run_q[chan_q] >= window;
+  assign full   = run >= window;
   assign issue  = (state_q == FitSums) && (index_q < window);
 
   always_comb begin
@@ -151,40 +107,28 @@ module tg_acq_fit
   end
 
   // ===========================================================================
-  // Window read
+  // Windows
   // ===========================================================================
 
-  // The entry is picked by a registered one-hot select and a balanced OR, so
-  // no address bit fans out to every bit of the 32 entries.
-  logic   [Entries-1:0] select_q;
-  logic   [Entries-1:0] select_d;
-  entry_t [Entries-1:0] entry_flat;
-  entry_t               entry_read;
-  entry_t               read_q;
+  logic   [IdxW:0] run;
+  acq_entry_t      read_q;
 
-  assign entry_flat = entry_q;
-
-  logic [$bits(entry_t)-1:0][Entries-1:0] column;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      select_d[e] = {chan_q, index_q[IdxW-1:0]} == (ChanW + IdxW)'(e);
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < $bits(entry_t); b++) begin
-      for (int e = 0; e < Entries; e++) begin
-        column[b][e] = select_q[e] && entry_flat[e][b];
-      end
-      entry_read[b] = |column[b];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    select_q <= select_d;
-    read_q   <= entry_read;
-  end
+  tg_acq_window #(
+      .Depth(Depth)
+  ) u_window (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .push_i  (push_i),
+      .chan_i  (chan_i),
+      .freq_i  (freq_i),
+      .stamp_i (start_time_i[StampLsb+:StampW]),
+      .flag_i  (flag_i),
+      .read_chan_i (chan_q),
+      .read_index_i(index_q[IdxW-1:0]),
+      .run_o   (run),
+      .entry_o (read_q)
+  );
 
   // ===========================================================================
   // Samples and sums
@@ -649,7 +593,6 @@ module tg_acq_fit
   `TG_ASSERT_IMPL(DrainedAtCentre_A, state_q == FitCentre, !draining)
   `TG_ASSERT_IMPL(CttPositive_A, state_q == FitMulX, ctt_q > '0)
   `TG_ASSERT_IMPL(CddNonNegative_A, state_q == FitMulX, !cdd_q[CenW-1])
-  `TG_ASSERT_ONEHOT0(SelectOneHot_A, select_q)
   `TG_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

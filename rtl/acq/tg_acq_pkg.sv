@@ -13,6 +13,7 @@ package tg_acq_pkg;
   localparam int unsigned AcqPosW = 14;  // signed bin positions
   localparam int unsigned AcqTemplateW = 11;  // template width in bins
   localparam int unsigned AcqNumPos = 4 * NumTone + 5;  // pattern test positions
+  localparam int unsigned AcqStampW = 24;  // look start in 16,384-cycle steps
 
   // ===========================================================================
   // Search setup of the served channel, offsets in bins after the power law
@@ -33,5 +34,11 @@ package tg_acq_pkg;
     logic [AcqTemplateW-1:0]                             width;
     logic [3:0]                                          width_log;
   } acq_setup_t;
+
+  // one M-window entry
+  typedef struct packed {
+    logic signed [NcoFreqW-1:0] freq;
+    logic [AcqStampW-1:0]       stamp;
+  } acq_entry_t;
 
 endpackage
