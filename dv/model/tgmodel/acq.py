@@ -597,7 +597,9 @@ def case_abandon(rng):
 def case_gen(rng):
     """Generation steps on channel 1 while its request waits behind channel 0
     and while its look captures, and on channel 0 while its look is in the
-    transform. Each request is renewed under the new generation later."""
+    transform. Each request is renewed under the new generation later, and
+    channel 0 is granted first after its renewal because the step cleared
+    its blocking bit."""
     settings = {}
     for c in (0, 1):
         settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_search_bins": 1792,
@@ -605,11 +607,11 @@ def case_gen(rng):
                          f"c{c}_var_thr": 256, f"c{c}_req_start": 100, f"c{c}_looks": 5})
     schedule = [(200_000, "gen1", 1), (300_000, "regen1", 1),
                 (560_000, "gen0", 1), (570_000, "regen0", 1),
-                (900_000, "gen1", 2), (950_000, "regen1", 1)]
+                (1_400_000, "gen1", 2), (1_450_000, "regen1", 1)]
     signals = {0: [(77.0, 1500.0, 0.0, [])], 1: [(-310.3, 1500.0, 0.4, [])]}
     return (settings, signals, 300.0, 13 * LOOK_CYCLES + 1_500_000, schedule,
             [[0, 77.0, 0.0], [1, -310.3, 0.0]], [],
-            [[200_000, 1, False], [560_000, 0, True], [900_000, 1, True]])
+            [[200_000, 1, False], [560_000, 0, True], [1_400_000, 1, True]])
 
 
 def case_fft(rng):
@@ -1279,7 +1281,12 @@ def _check_queue(chk, grants, results, reqs, resets, enables):
             return p and not recent
 
         for c in range(4):
-            if any(not waiting(c, t) for t in range(max(last_decision, decide - 3), decide + 1)):
+            # waiting only changes at these cycles, so they cover the whole interval
+            changes = [t for t, _, _ in pending[c]] + [t for t, _ in enables[c]] + \
+                [rc + k for rc in result_cycles[c] for k in (0, 1, 2, 3)]
+            times = {t for t in changes if last_decision <= t <= decide}
+            times.update(range(max(last_decision, decide - 3), decide + 1))
+            if any(not waiting(c, t) for t in sorted(times)):
                 for x in range(4):
                     blocking[x][c] = 0
                 waited[c] = 0
