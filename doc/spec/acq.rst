@@ -369,7 +369,12 @@ candidate as the carrier, x_c = x. Such a candidate lies within F_max of the
 band edge, beyond the limit L of 3.3.9, so the look recentres on it and the
 next look sees the position. A needed second-order or pair position is only
 left out of this look and causes no recentre. The test also gives no verdict,
-with x_c = x, when fewer than three positions are kept.
+with x_c = x, when fewer than three positions are kept, and when two usable
+tones lie in a ratio of 1, 2 or 3 (abs(F_a - k·F_b) <= 2 for k = 1, 2 or 3).
+In such a set every line has a second line of the set within 2 bins (n and
+n + d with d = e_a - k·e_b), so no position holds a single line of known power.
+Relations of three or more tones (F_c near F_a + F_b) are not checked, and
+rule 2 removes only the positions they bring together.
 
 The floor is the mean periodogram value over all 4096 bins,
 G_f = (Σ P[k]) >> 12, summed during the candidate pass after the claim
@@ -413,26 +418,28 @@ itself when the carrier hypothesis wins.
 
 In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
 
-The tone sets below keep a verdict for every candidate whose needed
-first-order positions lie in the band. Tone offsets are in bins of 3.3.2.
+The tone sets below show which sets keep a verdict for a candidate whose
+needed first-order positions lie in the band. Tone offsets are in bins of
+3.3.2.
 
 .. list-table::
    :header-rows: 1
 
    * - Tone set
-     - Kept positions
+     - Verdict and kept positions
    * - one tone, 3 <= F <= 1791 (0.53 to 318.9 kHz)
-     - 0 and +-F, and +-2F for F <= 895 (159.3 kHz)
-   * - two tones in a ratio of 2 (F_b within 2 bins of 2F_a, such as 50 and
-       100 kHz or 100 and 200 kHz)
-     - 0, +-(F_a + F_b) and +-2F_b while below 1792. +-F_a, +-F_b, +-2F_a
-       and the difference positions coincide and are left out
-   * - two tones in a ratio of 3 (F_b - F_a within 2 bins of 2F_a)
-     - every position except +-2F_a and the difference positions
+     - verdict on 0 and +-F, and on +-2F for F <= 895 (159.3 kHz)
+   * - two or more tones, none in a ratio of 1, 2 or 3 to another
+     - verdict whenever three positions remain after rules 1 to 3
+   * - two tones in a ratio of 1, 2 or 3 (such as 50 and 100 kHz, 100 and
+       200 kHz, or 33.3 and 100 kHz)
+     - no verdict, x_c = x
 
-Other sets keep a verdict whenever three positions remain. Two usable tones
-within 2 bins of each other leave out the candidate position with the
-difference positions.
+A channel whose tones lie in a ratio of 1, 2 or 3 is therefore detected on
+the strongest line of its pattern, which is its carrier only when the
+carrier is that line (for example both tones below about 1.2 rad). The
+supervisor's sideband test has no verdict for such a set either
+(3.5.6.1), so a lock on another line is not corrected.
 
 The ratio test of 3.3.10 is taken at the candidate, the strongest line of the
 fitted pattern within the searched bins whichever line it is. With two tones
@@ -629,8 +636,8 @@ F = centre + (((16·x_c + δ) << 18) >>> log2 p) (NCO word, 40-bit, with the
 δ of 3.3.15 in the template search), the start time
 T = (look start >> 14) mod 2^24 and the ratio-test flag. A look with no
 candidate enters with the flag clear and F of the centre. The window is
-cleared on a detection, a recentre, an abandoned look and while the
-channel's enable is low.
+cleared on a detection, a recentre, an abandoned look, while the
+channel's enable is low and in the first cycle of a new generation.
 
 When the window holds M entries, all with the flag set, the trend is fitted
 to the M newest (i = 0 to M-1, newest last) with
@@ -722,7 +729,8 @@ in simulation, tone counts as noted).
    * - sub-bin offset
      - 12
    * - PM reads and pattern test
-     - 30 with no tone, about 15,300 with five tones
+     - 30 with no tone, about 13,100 with five tones and every position kept
+       (counted from the sequencer's steps, not measured)
    * - pattern and partner-sideband erasure
      - 1,900, plus 9 per erased line
    * - second-peak pass and ratio test
@@ -744,12 +752,16 @@ The unit is built from the modules below.
    * - Module
      - Function
    * - ``tg_acq``
-     - look control, capture banks, periodogram RAM, results
+     - look control and results
+   * - ``tg_acq_pkg``
+     - widths, the setup record and the M-window entry
    * - ``tg_acq_queue``
      - look queue
+   * - ``tg_acq_engine``
+     - capture banks, FFT engine and periodogram RAM
    * - ``tg_acq_setup``
      - positions of the served channel's search (nominal, window, partners,
-       claims, tones and template width)
+       claims, tones and template width), passed on as one record
    * - ``tg_acq_fft``
      - stage sequencer and periodogram accumulation
    * - ``tg_acq_bfly``
@@ -759,7 +771,8 @@ The unit is built from the modules below.
    * - ``tg_acq_search``
      - pass sequencer, read tags, carrier and neighbour reads
    * - ``tg_acq_returns``
-     - returned periodogram words, line maxima, second peak and ratio test
+     - returned periodogram words, line maxima, floor sum, second peak and
+       ratio test
    * - ``tg_acq_cands``
      - four largest local maxima, partner flags and the choice of candidate
    * - ``tg_acq_probe``
@@ -771,13 +784,20 @@ The unit is built from the modules below.
    * - ``tg_acq_lines``
      - positions of claimed and pattern lines for erasure
    * - ``tg_acq_fraction``
-     - sub-bin offset of the candidate
+     - sub-bin offset of the candidate and its larger neighbour
+   * - ``tg_acq_keep``
+     - pattern positions kept for the tone set, the pair of largest index and
+       the ratio check
    * - ``tg_acq_pm``
-     - PM pattern test
+     - PM pattern fit
+   * - ``tg_acq_carrier``
+     - carrier of the look, recentre limit and fine position
    * - ``tg_acq_bessel``
      - Bessel table (generated by ``rtl/acq/gen/tg_acq_gen_bessel.py``)
+   * - ``tg_acq_window``
+     - M-window entries and flagged runs of every channel
    * - ``tg_acq_fit``
-     - M-windows, trend, variance test and estimate
+     - trend, variance test and estimate
    * - ``tg_acq_seqmul``, ``tg_acq_seqdiv``
      - shift-add multiplier and restoring divider of the trend
 

@@ -14,6 +14,7 @@ rtl/acq/tg_acq_cands.sv
 rtl/acq/tg_acq_probe.sv
 rtl/acq/tg_acq_template.sv
 rtl/acq/tg_acq_returns.sv
+rtl/acq/tg_acq_carrier.sv
 rtl/acq/tg_acq_search.sv
 rtl/acq/tg_acq_seqmul.sv
 rtl/acq/tg_acq_seqdiv.sv

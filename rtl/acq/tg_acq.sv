@@ -109,7 +109,7 @@ module tg_acq
   logic                                  clear_look_q;
   logic        [ NumChan-1:0][     15:0] looks_q;
   logic        [    GenW-1:0]            gen_q;
-  logic        [ NumChan-1:0][GenW-1:0]  gen_seen_q;
+  logic        [ NumChan-1:0][ GenW-1:0] gen_seen_q;
 
   logic                                  sample_hit;
   logic                                  frame_end;
@@ -367,22 +367,22 @@ module tg_acq
   logic [        31:0] pgm_rdata;
 
   tg_acq_engine u_engine (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .sample_i       (sample_hit),
-      .sample_bank_i  (frame_q[0]),
-      .sample_addr_i  (sample_q),
-      .sample_word_i  ({acq_i.re, acq_i.im}),
-      .fft_start_i    (fft_start),
-      .fft_first_i    (frame_q == '0),
-      .fft_bank_i     (fft_bank_q),
-      .fft_busy_o     (fft_busy),
-      .fft_done_o     (fft_done),
-      .srch_req_i     (srch_pgm_req),
-      .srch_we_i      (srch_pgm_we),
-      .srch_addr_i    (srch_pgm_addr),
-      .srch_wdata_i   (srch_pgm_wdata),
-      .pgm_rdata_o    (pgm_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sample_i     (sample_hit),
+      .sample_bank_i(frame_q[0]),
+      .sample_addr_i(sample_q),
+      .sample_word_i({acq_i.re, acq_i.im}),
+      .fft_start_i  (fft_start),
+      .fft_first_i  (frame_q == '0),
+      .fft_bank_i   (fft_bank_q),
+      .fft_busy_o   (fft_busy),
+      .fft_done_o   (fft_done),
+      .srch_req_i   (srch_pgm_req),
+      .srch_we_i    (srch_pgm_we),
+      .srch_addr_i  (srch_pgm_addr),
+      .srch_wdata_i (srch_pgm_wdata),
+      .pgm_rdata_o  (pgm_rdata)
   );
 
   // ===========================================================================
@@ -391,8 +391,8 @@ module tg_acq
 
   localparam int unsigned TemplateW = AcqTemplateW;
 
-  acq_setup_t                       setup;
-  logic        [  NumTone-1:0][  ChanW-1:0]           tone_chan;
+  acq_setup_t                          setup;
+  logic       [NumTone-1:0][ChanW-1:0] tone_chan;
 
   always_comb begin
     for (int t = 0; t < NumTone; t++) begin
@@ -404,36 +404,36 @@ module tg_acq
       .PosW     (PosW),
       .TemplateW(TemplateW)
   ) u_setup (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .run_i             (state_q == LookSetup),
-      .cfg_i             (cfg_i),
-      .claim_i           (claim_i),
-      .centre_i          (centre_q),
-      .power_shift_i     (power_shift_q),
-      .rate_chan_i       (chan_copy_q[CopyRate]),
-      .limit_chan_i      (chan_copy_q[CopyLimit]),
-      .spacing_chan_i    (chan_copy_q[CopySpacing]),
-      .tone_chan_i       (tone_chan),
-      .last_o            (setup_last),
-      .setup_o           (setup)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (state_q == LookSetup),
+      .cfg_i         (cfg_i),
+      .claim_i       (claim_i),
+      .centre_i      (centre_q),
+      .power_shift_i (power_shift_q),
+      .rate_chan_i   (chan_copy_q[CopyRate]),
+      .limit_chan_i  (chan_copy_q[CopyLimit]),
+      .spacing_chan_i(chan_copy_q[CopySpacing]),
+      .tone_chan_i   (tone_chan),
+      .last_o        (setup_last),
+      .setup_o       (setup)
   );
 
   // ===========================================================================
   // Search, pattern test and trend
   // ===========================================================================
 
-  logic                                  pm_start;
-  logic                                  pm_done;
-  logic        [PmPos-1:0][31:0]         pm_power;
-  logic        [PmPos-1:0]               pm_valid;
-  logic        [     31:0]               pm_floor;
-  logic                                  pm_pair_valid;
-  logic        [ToneIdxW-1:0]            pm_pair_low;
-  logic        [ToneIdxW-1:0]            pm_pair_high;
-  logic signed [   PosW-1:0]             pm_offset;
-  logic        [NumTone-1:0][ 3:0][14:0] bessel;
-  logic        [NumTone-1:0][15:0]       tone_index;
+  logic                                   pm_start;
+  logic                                   pm_done;
+  logic        [   PmPos-1:0][31:0]       pm_power;
+  logic        [   PmPos-1:0]             pm_valid;
+  logic        [        31:0]             pm_floor;
+  logic                                   pm_pair_valid;
+  logic        [ToneIdxW-1:0]             pm_pair_low;
+  logic        [ToneIdxW-1:0]             pm_pair_high;
+  logic signed [    PosW-1:0]             pm_offset;
+  logic        [ NumTone-1:0][ 3:0][14:0] bessel;
+  logic        [ NumTone-1:0][15:0]       tone_index;
 
   always_comb begin
     for (int t = 0; t < NumTone; t++) begin
@@ -445,36 +445,36 @@ module tg_acq
       .PosW     (PosW),
       .TemplateW(TemplateW)
   ) u_search (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (search_start_q),
-      .chan_i            (chan_q),
-      .power_shift_i     (power_shift_q),
-      .cfg_i             (cfg_i),
-      .setup_i           (setup),
-      .bessel_i          (bessel),
-      .index_i           (tone_index),
-      .pm_start_o        (pm_start),
-      .pm_power_o        (pm_power),
-      .pm_valid_o        (pm_valid),
-      .pm_floor_o        (pm_floor),
-      .pm_pair_valid_o   (pm_pair_valid),
-      .pm_pair_low_o     (pm_pair_low),
-      .pm_pair_high_o    (pm_pair_high),
-      .pm_done_i         (pm_done),
-      .pm_offset_i       (pm_offset),
-      .pgm_req_o         (srch_pgm_req),
-      .pgm_we_o          (srch_pgm_we),
-      .pgm_addr_o        (srch_pgm_addr),
-      .pgm_wdata_o       (srch_pgm_wdata),
-      .pgm_rdata_i       (pgm_rdata),
-      .done_o            (search_done),
-      .found_o           (search_found),
-      .recentre_o        (search_recentre),
-      .recentre_pos_o    (search_recentre_pos),
-      .ratio_ok_o        (search_ratio_ok),
-      .carrier_o         (search_carrier),
-      .carrier_fine_o    (search_carrier_fine)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (search_start_q),
+      .chan_i         (chan_q),
+      .power_shift_i  (power_shift_q),
+      .cfg_i          (cfg_i),
+      .setup_i        (setup),
+      .bessel_i       (bessel),
+      .index_i        (tone_index),
+      .pm_start_o     (pm_start),
+      .pm_power_o     (pm_power),
+      .pm_valid_o     (pm_valid),
+      .pm_floor_o     (pm_floor),
+      .pm_pair_valid_o(pm_pair_valid),
+      .pm_pair_low_o  (pm_pair_low),
+      .pm_pair_high_o (pm_pair_high),
+      .pm_done_i      (pm_done),
+      .pm_offset_i    (pm_offset),
+      .pgm_req_o      (srch_pgm_req),
+      .pgm_we_o       (srch_pgm_we),
+      .pgm_addr_o     (srch_pgm_addr),
+      .pgm_wdata_o    (srch_pgm_wdata),
+      .pgm_rdata_i    (pgm_rdata),
+      .done_o         (search_done),
+      .found_o        (search_found),
+      .recentre_o     (search_recentre),
+      .recentre_pos_o (search_recentre_pos),
+      .ratio_ok_o     (search_ratio_ok),
+      .carrier_o      (search_carrier),
+      .carrier_fine_o (search_carrier_fine)
   );
 
   tg_acq_pm #(

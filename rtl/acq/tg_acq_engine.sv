@@ -12,7 +12,7 @@ module tg_acq_engine
     input logic                sample_i,
     input logic                sample_bank_i,
     input logic [FftLog2N-1:0] sample_addr_i,
-    input logic [2*AcqW-1:0]   sample_word_i,
+    input logic [  2*AcqW-1:0] sample_word_i,
 
     // transform of the bank just filled
     input  logic fft_start_i,
@@ -33,8 +33,8 @@ module tg_acq_engine
 
   localparam int unsigned WordW2 = 2 * AcqW;
 
-  logic fft_busy;
-  logic fft_done;
+  logic                              fft_busy;
+  logic                              fft_done;
 
   // ===========================================================================
   // Capture banks

@@ -110,8 +110,8 @@ module tg_acq_fit
   // Windows
   // ===========================================================================
 
-  logic   [IdxW:0] run;
-  acq_entry_t      read_q;
+  logic       [IdxW:0] run;
+  acq_entry_t          read_q;
 
   tg_acq_window #(
       .Depth(Depth)

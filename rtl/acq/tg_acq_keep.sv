@@ -16,12 +16,13 @@ module tg_acq_keep
     input logic [NumTone-1:0][PosW-1:0] tone_i,
     input logic [NumTone-1:0][    15:0] index_i,
 
-    output logic                                   done_o,
-    output logic                                   pair_valid_o,
-    output logic        [$clog2(NumTone)-1:0]      pair_low_o,
-    output logic        [$clog2(NumTone)-1:0]      pair_high_o,
-    output logic signed [ NumPos-1:0][   PosW-1:0] offset_o,
-    output logic        [ NumPos-1:0]              keep_o
+    output logic                                        done_o,
+    output logic                                        pair_valid_o,
+    output logic        [$clog2(NumTone)-1:0]           pair_low_o,
+    output logic        [$clog2(NumTone)-1:0]           pair_high_o,
+    output logic signed [         NumPos-1:0][PosW-1:0] offset_o,
+    output logic        [         NumPos-1:0]           keep_o,
+    output logic                                        related_o
 );
 
   `include "tg_assert.svh"
@@ -45,23 +46,24 @@ module tg_acq_keep
     return value[PosW-1] ? PosW'(-value) : PosW'(value);
   endfunction
 
-  keep_state_e                            state_q;
-  logic                                   pair_valid_q;
-  logic        [ToneIdxW-1:0]             pair_low_q;
-  logic        [ToneIdxW-1:0]             pair_high_q;
-  logic signed [  NumPos-1:0][  PosW-1:0] offset_q;
-  logic        [  NumPos-1:0]             exist_q;
-  logic        [  NumPos-1:0]             keep_q;
-  logic        [ PosIdxW-1:0]             first_q;
-  logic        [ PosIdxW-1:0]             second_q;
+  keep_state_e                          state_q;
+  logic                                 pair_valid_q;
+  logic        [ToneIdxW-1:0]           pair_low_q;
+  logic        [ToneIdxW-1:0]           pair_high_q;
+  logic signed [  NumPos-1:0][PosW-1:0] offset_q;
+  logic        [  NumPos-1:0]           exist_q;
+  logic        [  NumPos-1:0]           keep_q;
+  logic                                 related_q;
+  logic        [ PosIdxW-1:0]           first_q;
+  logic        [ PosIdxW-1:0]           second_q;
 
   // ===========================================================================
   // Pair of largest index
   // ===========================================================================
 
-  logic                pair_valid;
-  logic [ToneIdxW-1:0] pair_low;
-  logic [ToneIdxW-1:0] pair_high;
+  logic                                 pair_valid;
+  logic        [ToneIdxW-1:0]           pair_low;
+  logic        [ToneIdxW-1:0]           pair_high;
 
   always_comb begin
     logic                best_found;
@@ -106,7 +108,7 @@ module tg_acq_keep
 
   always_comb begin
     offset = '0;
-    exist  = '0;
+    exist = '0;
     exist[0] = 1'b1;
     for (int t = 0; t < NumTone; t++) begin
       offset[4*t+1] = PosW'(tone_i[t]);
@@ -127,6 +129,30 @@ module tg_acq_keep
   end
 
   // ===========================================================================
+  // Tones in a ratio of 1, 2 or 3
+  // ===========================================================================
+
+  // Every line of such a set has a second line within the resolution, so no
+  // position holds a single line and the fit has no verdict.
+  logic related;
+
+  always_comb begin
+    related = 1'b0;
+    for (int i = 0; i < NumTone; i++) begin
+      for (int j = 0; j < NumTone; j++) begin
+        for (int k = 1; k <= 3; k++) begin
+          logic signed [PosW+1:0] gap;
+          gap = (PosW + 2)'(tone_i[i]) - (PosW + 2)'(k) * (PosW + 2)'(tone_i[j]);
+          if ((i != j) && tone_valid_i[i] && tone_valid_i[j]
+              && (gap <= (PosW + 2)'(Resolution)) && (gap >= -(PosW + 2)'(Resolution))) begin
+            related = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Coincidence walk, one ordered pair of positions per cycle
   // ===========================================================================
 
@@ -139,22 +165,23 @@ module tg_acq_keep
   logic                      walk_end;
 
   assign distance = (PosW + 1)'(first_offset_q) - (PosW + 1)'(second_offset_q);
-  assign close    = compare_q && ((distance[PosW] ? -distance : distance) <= (PosW + 1)'(Resolution));
+  assign close = compare_q && ((distance[PosW] ? -distance : distance) <= (PosW + 1)'(Resolution));
   assign walk_end = (first_q == PosIdxW'(NumPos - 1)) && (second_q == PosIdxW'(NumPos - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= KeepIdle;
-      pair_valid_q  <= 1'b0;
-      pair_low_q    <= '0;
-      pair_high_q   <= '0;
-      offset_q      <= '0;
-      exist_q       <= '0;
-      keep_q        <= '0;
-      first_q       <= '0;
-      second_q      <= '0;
-      compare_q     <= 1'b0;
-      compare_pos_q <= '0;
+      state_q         <= KeepIdle;
+      pair_valid_q    <= 1'b0;
+      pair_low_q      <= '0;
+      pair_high_q     <= '0;
+      offset_q        <= '0;
+      exist_q         <= '0;
+      keep_q          <= '0;
+      related_q       <= 1'b0;
+      first_q         <= '0;
+      second_q        <= '0;
+      compare_q       <= 1'b0;
+      compare_pos_q   <= '0;
       first_offset_q  <= '0;
       second_offset_q <= '0;
     end else begin
@@ -177,8 +204,9 @@ module tg_acq_keep
         end
 
         KeepOffsets: begin
-          offset_q <= offset;
-          exist_q  <= exist;
+          offset_q  <= offset;
+          exist_q   <= exist;
+          related_q <= related;
           for (int p = 0; p < NumPos; p++) begin
             keep_q[p] <= exist[p] && (abs_pos(offset[p]) < PosW'(UsableBins));
           end
@@ -221,6 +249,7 @@ module tg_acq_keep
   assign pair_high_o  = pair_high_q;
   assign offset_o     = offset_q;
   assign keep_o       = keep_q;
+  assign related_o    = related_q;
 
   // ===========================================================================
   // Assertions

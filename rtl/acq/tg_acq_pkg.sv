@@ -20,19 +20,19 @@ package tg_acq_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic signed [AcqPosW-1:0]                           nominal;
-    logic [AcqPosW-1:0]                                  window;
-    logic [NumChan-1:0]                                  partner_valid;
-    logic [NumChan-1:0][AcqPosW-1:0]                     partner;
-    logic [NumChan-1:0]                                  claim_valid;
-    logic [NumChan-1:0][AcqPosW-1:0]                     claim;
-    logic [NumChan-1:0][NumTone-1:0]                     claim_tone_valid;
-    logic [NumChan-1:0][NumTone-1:0][AcqPosW-1:0]        claim_tone;
-    logic [NumTone-1:0]                                  tone_valid;
-    logic [NumTone-1:0][AcqPosW-1:0]                     tone;
-    logic                                                template_mode;
-    logic [AcqTemplateW-1:0]                             width;
-    logic [3:0]                                          width_log;
+    logic signed [AcqPosW-1:0]                    nominal;
+    logic [AcqPosW-1:0]                           window;
+    logic [NumChan-1:0]                           partner_valid;
+    logic [NumChan-1:0][AcqPosW-1:0]              partner;
+    logic [NumChan-1:0]                           claim_valid;
+    logic [NumChan-1:0][AcqPosW-1:0]              claim;
+    logic [NumChan-1:0][NumTone-1:0]              claim_tone_valid;
+    logic [NumChan-1:0][NumTone-1:0][AcqPosW-1:0] claim_tone;
+    logic [NumTone-1:0]                           tone_valid;
+    logic [NumTone-1:0][AcqPosW-1:0]              tone;
+    logic                                         template_mode;
+    logic [AcqTemplateW-1:0]                      width;
+    logic [3:0]                                   width_log;
   } acq_setup_t;
 
   // one M-window entry

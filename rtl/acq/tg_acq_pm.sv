@@ -11,16 +11,16 @@ module tg_acq_pm
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                              start_i,
-    input logic [NumTone-1:0]                tone_valid_i,
-    input logic [NumTone-1:0][     PosW-1:0] tone_i,
-    input logic [NumTone-1:0][         15:0] index_i,
-    input logic                              pair_valid_i,
-    input logic [$clog2(NumTone)-1:0]        pair_low_i,
-    input logic [$clog2(NumTone)-1:0]        pair_high_i,
-    input logic [ NumPos-1:0][         31:0] power_i,
-    input logic [ NumPos-1:0]                power_valid_i,
-    input logic [         31:0]              floor_i,
+    input logic                                 start_i,
+    input logic [        NumTone-1:0]           tone_valid_i,
+    input logic [        NumTone-1:0][PosW-1:0] tone_i,
+    input logic [        NumTone-1:0][    15:0] index_i,
+    input logic                                 pair_valid_i,
+    input logic [$clog2(NumTone)-1:0]           pair_low_i,
+    input logic [$clog2(NumTone)-1:0]           pair_high_i,
+    input logic [         NumPos-1:0][    31:0] power_i,
+    input logic [         NumPos-1:0]           power_valid_i,
+    input logic [               31:0]           floor_i,
 
     output logic                                 done_o,
     output logic signed [   PosW-1:0]            offset_o,
@@ -102,48 +102,48 @@ module tg_acq_pm
   // State
   // ===========================================================================
 
-  pm_state_e                                         state_q;
-  hyp_kind_e                                         kind_q;
-  logic        [ToneIdxW-1:0]                        tone_a_q;
-  logic        [ToneIdxW-1:0]                        tone_b_q;
-  logic        [         1:0]                        sign_q;
-  logic        [ PosIdxW-1:0]                        pos_q;
-  logic        [ToneIdxW-1:0]                        tone_q;
-  logic        [  ToneIdxW:0]                        bessel_count_q;
-  logic        [  PosIdxW:0]                         kept_q;
-  logic        [         4:0]                        shift_q;
-  logic        [   DiffW-1:0]                        max_q;
-  logic        [        31:0]                        power_sel_q;
-  logic                                              sel_valid_q;
-  logic        [ NumPos-1:0][AmpW-1:0]               q_q;
-  logic signed [    AmpW-1:0]                        q_sel_q;
-  logic        [ NumTone-1:0][  1:0]                 hyp_abs_q;
-  logic        [ NumTone-1:0]                        hyp_neg_q;
-  logic signed [    PosW-1:0]                        hyp_offset_q;
-  logic        [ NumTone-1:0][  2:0]                 pos_vec_q;
-  logic        [ NumTone-1:0][ 14:0]                 line_q;
-  logic        [    AmpW-1:0]                        amp_q;
-  logic        [    AmpW-1:0]                        energy_q;
-  logic signed [  2*AmpW:0]                          qe_q;
-  logic        [  2*AmpW-1:0]                        ee_q;
-  logic signed [    SumW-1:0]                        dot_q;
-  logic        [    SumW-1:0]                        norm_q;
-  logic signed [    LogW-1:0]                        log_dot_q;
-  logic signed [    LogW-1:0]                        log_norm_q;
-  logic signed [    LogW-1:0]                        best_q;
-  logic signed [    PosW-1:0]                        best_offset_q;
-  logic                                              first_hyp_q;
-  logic                                              done_q;
-  logic        [ NumTone-1:0][  3:0][14:0]           bessel_q;
+  pm_state_e                                  state_q;
+  hyp_kind_e                                  kind_q;
+  logic        [ToneIdxW-1:0]                 tone_a_q;
+  logic        [ToneIdxW-1:0]                 tone_b_q;
+  logic        [         1:0]                 sign_q;
+  logic        [ PosIdxW-1:0]                 pos_q;
+  logic        [ToneIdxW-1:0]                 tone_q;
+  logic        [  ToneIdxW:0]                 bessel_count_q;
+  logic        [   PosIdxW:0]                 kept_q;
+  logic        [         4:0]                 shift_q;
+  logic        [   DiffW-1:0]                 max_q;
+  logic        [        31:0]                 power_sel_q;
+  logic                                       sel_valid_q;
+  logic        [  NumPos-1:0][AmpW-1:0]       q_q;
+  logic signed [    AmpW-1:0]                 q_sel_q;
+  logic        [ NumTone-1:0][     1:0]       hyp_abs_q;
+  logic        [ NumTone-1:0]                 hyp_neg_q;
+  logic signed [    PosW-1:0]                 hyp_offset_q;
+  logic        [ NumTone-1:0][     2:0]       pos_vec_q;
+  logic        [ NumTone-1:0][    14:0]       line_q;
+  logic        [    AmpW-1:0]                 amp_q;
+  logic        [    AmpW-1:0]                 energy_q;
+  logic signed [    2*AmpW:0]                 qe_q;
+  logic        [  2*AmpW-1:0]                 ee_q;
+  logic signed [    SumW-1:0]                 dot_q;
+  logic        [    SumW-1:0]                 norm_q;
+  logic signed [    LogW-1:0]                 log_dot_q;
+  logic signed [    LogW-1:0]                 log_norm_q;
+  logic signed [    LogW-1:0]                 best_q;
+  logic signed [    PosW-1:0]                 best_offset_q;
+  logic                                       first_hyp_q;
+  logic                                       done_q;
+  logic        [ NumTone-1:0][     3:0][14:0] bessel_q;
 
   // ===========================================================================
   // Bessel table
   // ===========================================================================
 
-  logic [             7:0] point;
-  logic [             3:0][14:0] bessel_value;
-  logic [            16:0] point_wide;
-  logic [    ToneIdxW-1:0] bessel_tone;
+  logic        [         7:0]                 point;
+  logic        [         3:0][    14:0]       bessel_value;
+  logic        [        16:0]                 point_wide;
+  logic        [ToneIdxW-1:0]                 bessel_tone;
 
   assign bessel_tone = ToneIdxW'(bessel_count_q);
   assign point_wide  = (17'(index_i[bessel_tone]) + 17'd64) >> 7;
@@ -160,12 +160,12 @@ module tg_acq_pm
   // Hypothesis vector
   // ===========================================================================
 
-  logic [NumTone-1:0][1:0] hyp_abs;
-  logic [NumTone-1:0]      hyp_neg;
-  logic                    hyp_valid;
-  logic signed [PosW-1:0]  hyp_offset;
-  logic signed [PosW-1:0]  offset_a;
-  logic signed [PosW-1:0]  offset_b;
+  logic        [NumTone-1:0][1:0] hyp_abs;
+  logic        [NumTone-1:0]      hyp_neg;
+  logic                           hyp_valid;
+  logic signed [   PosW-1:0]      hyp_offset;
+  logic signed [   PosW-1:0]      offset_a;
+  logic signed [   PosW-1:0]      offset_b;
 
   assign offset_a = sign_q[1] ? -PosW'(tone_i[tone_a_q]) : PosW'(tone_i[tone_a_q]);
   assign offset_b = sign_q[0] ? -PosW'(tone_i[tone_b_q]) : PosW'(tone_i[tone_b_q]);
@@ -198,7 +198,7 @@ module tg_acq_pm
   // (+,+), (-,-), (+,-), (-,+)
   logic [NumTone-1:0][2:0] pos_vec;
   logic [PosIdxW-1:0]      pos_rel;
-  logic [1:0]              pair_rel;
+  logic [        1:0]      pair_rel;
 
   assign pos_rel  = PosIdxW'(pos_q - 1'b1);
   assign pair_rel = 2'(pos_q - PosIdxW'(FirstPair));
@@ -289,32 +289,32 @@ module tg_acq_pm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= PmIdle;
-      kind_q            <= HypCarrier;
-      tone_a_q          <= '0;
-      tone_b_q          <= '0;
-      sign_q            <= '0;
-      pos_q             <= '0;
-      tone_q            <= '0;
-      bessel_count_q    <= '0;
-      kept_q            <= '0;
-      shift_q           <= '0;
-      max_q             <= '0;
-      sel_valid_q       <= 1'b0;
-      best_q            <= '0;
-      best_offset_q     <= '0;
-      first_hyp_q       <= 1'b0;
-      done_q            <= 1'b0;
-      amp_q             <= '0;
-      energy_q          <= '0;
-      dot_q             <= '0;
-      norm_q            <= '0;
-      log_dot_q         <= '0;
-      log_norm_q        <= '0;
-      hyp_abs_q         <= '0;
-      hyp_neg_q         <= '0;
-      hyp_offset_q      <= '0;
-      pos_vec_q         <= '0;
+      state_q        <= PmIdle;
+      kind_q         <= HypCarrier;
+      tone_a_q       <= '0;
+      tone_b_q       <= '0;
+      sign_q         <= '0;
+      pos_q          <= '0;
+      tone_q         <= '0;
+      bessel_count_q <= '0;
+      kept_q         <= '0;
+      shift_q        <= '0;
+      max_q          <= '0;
+      sel_valid_q    <= 1'b0;
+      best_q         <= '0;
+      best_offset_q  <= '0;
+      first_hyp_q    <= 1'b0;
+      done_q         <= 1'b0;
+      amp_q          <= '0;
+      energy_q       <= '0;
+      dot_q          <= '0;
+      norm_q         <= '0;
+      log_dot_q      <= '0;
+      log_norm_q     <= '0;
+      hyp_abs_q      <= '0;
+      hyp_neg_q      <= '0;
+      hyp_offset_q   <= '0;
+      pos_vec_q      <= '0;
     end else begin
       done_q <= 1'b0;
       unique case (state_q)

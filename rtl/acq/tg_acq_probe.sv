@@ -50,26 +50,26 @@ module tg_acq_probe
     return value[PosW-1] ? PosW'(-value) : PosW'(value);
   endfunction
 
-  logic        [   CandW-1:0] cand_q;
-  logic        [   ChanW-1:0] chan_q;
-  logic                       side_q;
-  logic        [         1:0] step_q;
-  logic        [ PosIdxW-1:0] slot_q;
-  logic                       end_q;
+  logic        [  CandW-1:0] cand_q;
+  logic        [  ChanW-1:0] chan_q;
+  logic                      side_q;
+  logic        [        1:0] step_q;
+  logic        [PosIdxW-1:0] slot_q;
+  logic                      end_q;
 
   // ===========================================================================
   // Position: three bins around each partner or test position
   // ===========================================================================
 
-  logic signed [    PosW-1:0] centre;
-  logic signed [    PosW-1:0] span;
-  logic signed [    PosW-1:0] base;
-  logic                       enable;
+  logic signed [   PosW-1:0] centre;
+  logic signed [   PosW-1:0] span;
+  logic signed [   PosW-1:0] base;
+  logic                      enable;
 
-  logic                       first_order;
+  logic                      first_order;
 
-  assign span        = offset_i[slot_q];
-  assign centre      = PosW'(candidate_i + span);
+  assign span = offset_i[slot_q];
+  assign centre = PosW'(candidate_i + span);
   assign first_order = (slot_q != '0) && (slot_q < PosIdxW'(FirstPair))
                      && (((slot_q - 1'b1) & PosIdxW'(2)) == '0);
 
@@ -94,8 +94,7 @@ module tg_acq_probe
   assign end_o = end_q;
 
   // a kept first-order position left out at the band edge
-  assign outside_o = pattern_i && !end_q && pm_mode_i && keep_i[slot_q] && first_order
-                   && (abs_pos(
+  assign outside_o = pattern_i && !end_q && pm_mode_i && keep_i[slot_q] && first_order && (abs_pos(
       centre
   ) >= PosW'(UsableBins));
   assign cand_o = cand_q;
@@ -104,14 +103,14 @@ module tg_acq_probe
   // Walk: step -1, 0, +1, then side, then channel or position, then candidate
   // ===========================================================================
 
-  logic [   CandW-1:0] cand_d;
-  logic [   ChanW-1:0] chan_d;
-  logic                side_d;
-  logic [         1:0] step_d;
-  logic [ PosIdxW-1:0] slot_d;
-  logic                end_d;
-  logic                group_end;
-  logic                next_side;
+  logic [  CandW-1:0] cand_d;
+  logic [  ChanW-1:0] chan_d;
+  logic               side_d;
+  logic [        1:0] step_d;
+  logic [PosIdxW-1:0] slot_d;
+  logic               end_d;
+  logic               group_end;
+  logic               next_side;
 
   always_comb begin
     cand_d = cand_q;
@@ -144,12 +143,12 @@ module tg_acq_probe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q  <= '0;
-      chan_q  <= '0;
-      side_q  <= 1'b0;
-      step_q  <= '0;
-      slot_q  <= '0;
-      end_q   <= 1'b0;
+      cand_q <= '0;
+      chan_q <= '0;
+      side_q <= 1'b0;
+      step_q <= '0;
+      slot_q <= '0;
+      end_q  <= 1'b0;
     end else if (partner_start_i) begin
       cand_q <= '0;
       chan_q <= '0;
@@ -157,17 +156,17 @@ module tg_acq_probe
       step_q <= '0;
       end_q  <= 1'b0;
     end else if (pattern_start_i) begin
-      slot_q  <= PosIdxW'(1);
-      side_q  <= 1'b0;
-      step_q  <= '0;
-      end_q   <= !(|keep_i[NumPos-1:1]) || !pm_mode_i;
+      slot_q <= PosIdxW'(1);
+      side_q <= 1'b0;
+      step_q <= '0;
+      end_q  <= !(|keep_i[NumPos-1:1]) || !pm_mode_i;
     end else if ((partner_i || pattern_i) && !end_q) begin
-      cand_q  <= cand_d;
-      chan_q  <= chan_d;
-      side_q  <= side_d;
-      step_q  <= step_d;
-      slot_q  <= slot_d;
-      end_q   <= end_d;
+      cand_q <= cand_d;
+      chan_q <= chan_d;
+      side_q <= side_d;
+      step_q <= step_d;
+      slot_q <= slot_d;
+      end_q  <= end_d;
     end
   end
 

@@ -55,25 +55,25 @@ module tg_acq_returns
 
   `include "tg_assert.svh"
 
-  logic [    PgmW-1:0]           left_q;
-  logic [    PgmW-1:0]           centre_q;
-  logic                          centre_allowed_q;
-  logic [FftLog2N-1:0]           centre_bin_q;
-  logic [    PgmW-1:0]           run_max_q;
-  logic [    PgmW-1:0]           second_q;
-  logic [    PgmW-1:0]           near_lo_q;
-  logic [    PgmW-1:0]           near_hi_q;
-  logic [  NumPos-1:1][PgmW-1:0] pm_power_q;
-  logic [  NumPos-1:1]           pm_valid_q;
-  logic [FftLog2N+PgmW-1:0]      total_q;
-  logic [         2:0]           ratio_step_q;
-  logic [        31:0]           ratio_low_q;
-  logic [        31:0]           ratio_high_q;
-  logic [      PgmW:0]           ratio_peak_q;
-  logic [        47:0]           ratio_lhs_q;
-  logic [        47:0]           ratio_rhs_q;
-  logic [    PgmW-1:0]           line_max;
-  logic                          line_end;
+  logic [         PgmW-1:0]           left_q;
+  logic [         PgmW-1:0]           centre_q;
+  logic                               centre_allowed_q;
+  logic [     FftLog2N-1:0]           centre_bin_q;
+  logic [         PgmW-1:0]           run_max_q;
+  logic [         PgmW-1:0]           second_q;
+  logic [         PgmW-1:0]           near_lo_q;
+  logic [         PgmW-1:0]           near_hi_q;
+  logic [       NumPos-1:1][PgmW-1:0] pm_power_q;
+  logic [       NumPos-1:1]           pm_valid_q;
+  logic [FftLog2N+PgmW-1:0]           total_q;
+  logic [              2:0]           ratio_step_q;
+  logic [             31:0]           ratio_low_q;
+  logic [             31:0]           ratio_high_q;
+  logic [           PgmW:0]           ratio_peak_q;
+  logic [             47:0]           ratio_lhs_q;
+  logic [             47:0]           ratio_rhs_q;
+  logic [         PgmW-1:0]           line_max;
+  logic                               line_end;
 
   assign line_max = (rdata_i > run_max_q) ? rdata_i : run_max_q;
   assign line_end = valid_i && last_of_three_i && pm_read_i;

@@ -18,20 +18,20 @@ module tg_acq_search
     input logic      [        1:0] power_shift_i,
     input chan_cfg_t [NumChan-1:0] cfg_i,
 
-    input acq_setup_t                                 setup_i,
-    input logic       [NumTone-1:0][  3:0][14:0]      bessel_i,
-    input logic       [NumTone-1:0][ 15:0]            index_i,
+    input acq_setup_t                           setup_i,
+    input logic       [NumTone-1:0][ 3:0][14:0] bessel_i,
+    input logic       [NumTone-1:0][15:0]       index_i,
 
     // pattern test
-    output logic                                 pm_start_o,
-    output logic        [     NumPos-1:0][31:0]  pm_power_o,
-    output logic        [     NumPos-1:0]        pm_valid_o,
-    output logic        [           31:0]        pm_floor_o,
-    output logic                                 pm_pair_valid_o,
-    output logic        [$clog2(NumTone)-1:0]    pm_pair_low_o,
-    output logic        [$clog2(NumTone)-1:0]    pm_pair_high_o,
-    input  logic                                 pm_done_i,
-    input  logic signed [   PosW-1:0]       pm_offset_i,
+    output logic                                    pm_start_o,
+    output logic        [         NumPos-1:0][31:0] pm_power_o,
+    output logic        [         NumPos-1:0]       pm_valid_o,
+    output logic        [               31:0]       pm_floor_o,
+    output logic                                    pm_pair_valid_o,
+    output logic        [$clog2(NumTone)-1:0]       pm_pair_low_o,
+    output logic        [$clog2(NumTone)-1:0]       pm_pair_high_o,
+    input  logic                                    pm_done_i,
+    input  logic signed [           PosW-1:0]       pm_offset_i,
 
     // periodogram port
     output logic                pgm_req_o,
@@ -118,14 +118,12 @@ module tg_acq_search
   logic                                 pm_mode_q;
 
   logic        [FftLog2N+1:0]           stream_q;
-  logic        [    PosW-1:0]           tone_max_q;
-  logic        [    PosW-1:0]           carrier_limit_q;
   logic                                 outside_q;
   logic signed [    PosW-1:0]           pm_carrier;
 
-  logic        [   NumPos-1:1]           pm_valid;
-  logic        [   NumPos-1:1][PgmW-1:0] pm_power;
-  logic        [       PgmW-1:0]         pm_floor;
+  logic        [  NumPos-1:1]           pm_valid;
+  logic        [  NumPos-1:1][PgmW-1:0] pm_power;
+  logic        [    PgmW-1:0]           pm_floor;
 
   logic                                 found_q;
   logic                                 recentre_q;
@@ -144,7 +142,6 @@ module tg_acq_search
   logic        [    PgmW-1:0]           near_hi;
   logic signed [         4:0]           fraction;
   logic        [    PgmW-1:0]           near_max;
-  logic signed [    PosW+3:0]           carrier_fine_q;
   logic                                 near_issue;
 
   tg_acq_fraction #(
@@ -206,9 +203,10 @@ module tg_acq_search
   // Pattern positions kept for the tone set
   // ===========================================================================
 
-  logic                                   keep_done;
-  logic signed [NumPos-1:0][    PosW-1:0] keep_offset;
-  logic        [NumPos-1:0]               keep;
+  logic                               keep_done;
+  logic signed [NumPos-1:0][PosW-1:0] keep_offset;
+  logic        [NumPos-1:0]           keep;
+  logic                               related;
 
   tg_acq_keep #(
       .PosW  (PosW),
@@ -225,7 +223,8 @@ module tg_acq_search
       .pair_low_o  (pm_pair_low_o),
       .pair_high_o (pm_pair_high_o),
       .offset_o    (keep_offset),
-      .keep_o      (keep)
+      .keep_o      (keep),
+      .related_o   (related)
   );
 
   // ===========================================================================
@@ -579,7 +578,7 @@ module tg_acq_search
         SrchPmWait: begin
           if (pm_done_i) begin
             carrier_q <= pm_carrier;
-            if (abs_pos(pm_carrier) > carrier_limit_q) begin
+            if (abs_pos(pm_carrier) > carrier_limit) begin
               recentre_q <= 1'b1;
               state_q    <= SrchDone;
             end else begin
@@ -634,47 +633,32 @@ module tg_acq_search
   end
 
   // ===========================================================================
-  // Carrier of the look and its limit
+  // Carrier of the look, its limit and its fine position
   // ===========================================================================
 
-  // Without an outer line the test cannot place the carrier, so the candidate
-  // is kept.
-  assign pm_carrier = outside_q ? candidate_q : PosW'(candidate_q - pm_offset_i);
+  logic        [PosW-1:0] carrier_limit;
+  logic signed [PosW+3:0] carrier_fine;
 
-  // Past the limit the carrier lies in the guard band, or one of its own
-  // first-order lines falls outside the usable band.
-  logic [PosW-1:0] tone_max;
-
-  always_comb begin
-    tone_max = '0;
-    for (int t = 0; t < NumTone; t++) begin
-      if (setup_i.tone_valid[t] && (setup_i.tone[t] > tone_max)) begin
-        tone_max = setup_i.tone[t];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tone_max_q <= tone_max;
-    if (tone_max_q >= PosW'(UsableBins - 1)) begin
-      carrier_limit_q <= '0;
-    end else if (tone_max_q + PosW'(GuardBins) > PosW'(UsableBins - 1)) begin
-      carrier_limit_q <= PosW'(UsableBins - 1) - tone_max_q;
-    end else begin
-      carrier_limit_q <= PosW'(GuardBins);
-    end
-  end
-
-  // ===========================================================================
-  // Fine carrier
-  // ===========================================================================
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == SrchDone) begin
-      carrier_fine_q <= ((PosW + 4)'(carrier_q) <<< 4) + (frac_valid_q ? (PosW + 4)'(fraction) : '0)
-          + (template_q ? (PosW + 4)'(tfraction) : '0);
-    end
-  end
+  tg_acq_carrier #(
+      .PosW(PosW)
+  ) u_carrier (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tone_valid_i    (setup_i.tone_valid),
+      .tone_i          (setup_i.tone),
+      .outside_i       (outside_q || related),
+      .candidate_i     (candidate_q),
+      .pm_offset_i     (pm_offset_i),
+      .carrier_o       (pm_carrier),
+      .limit_o         (carrier_limit),
+      .fine_i          (state_q == SrchDone),
+      .carrier_i       (carrier_q),
+      .fraction_valid_i(frac_valid_q),
+      .fraction_i      (fraction),
+      .template_i      (template_q),
+      .tfraction_i     (tfraction),
+      .fine_o          (carrier_fine)
+  );
 
   // ===========================================================================
   // Outputs
@@ -690,7 +674,7 @@ module tg_acq_search
   assign recentre_pos_o = carrier_q;
   assign ratio_ok_o     = ratio_ok_q;
   assign carrier_o      = carrier_q;
-  assign carrier_fine_o = carrier_fine_q;
+  assign carrier_fine_o = carrier_fine;
 
   // ===========================================================================
   // Assertions

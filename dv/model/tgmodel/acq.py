@@ -258,11 +258,18 @@ def kept_positions(tones, x):
     return kept, outside
 
 
+def related_tones(tones):
+    """Two usable tones in a ratio of 1, 2 or 3 within the resolution of 3.3.8."""
+    return any(i != j and abs(fi - k * fj) <= 2
+               for i, (_, fi, _) in enumerate(tones) for j, (_, fj, _) in enumerate(tones)
+               for k in (1, 2, 3))
+
+
 def pattern_offset(tones, x, floor, at, near):
     """Carrier offset sum(n_i F_i) of the winning hypothesis, 0 without a verdict."""
     count = len(tones)
     kept, outside = kept_positions(tones, x)
-    if outside or len(kept) < 3:
+    if outside or len(kept) < 3 or related_tones(tones):
         return 0
     powers = [(at(x) if not any(e) else near(x + v)) - floor for e, v in kept]
     sh = max(0, max(abs(w) for w in powers).bit_length() - 15)
