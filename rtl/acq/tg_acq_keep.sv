@@ -61,36 +61,22 @@ module tg_acq_keep
   // Pair of largest index
   // ===========================================================================
 
-  logic                                 pair_valid;
-  logic        [ToneIdxW-1:0]           pair_low;
-  logic        [ToneIdxW-1:0]           pair_high;
+  // Two walks over the tones, the first for the largest index and the second
+  // for the largest of the others, on indices registered at the start.
+  logic        [ NumTone-1:0][    15:0] index_q;
+  logic        [ToneIdxW-1:0]           rank_tone_q;
+  logic                                 rank_second_q;
+  logic                                 rank_found_q;
+  logic        [        15:0]           rank_index_q;
+  logic        [ToneIdxW-1:0]           best_q;
+  logic                                 best_found_q;
+  logic        [ToneIdxW-1:0]           next_q;
+  logic                                 rank_take;
+  logic                                 rank_last;
 
-  always_comb begin
-    logic                best_found;
-    logic                next_found;
-    logic [ToneIdxW-1:0] best;
-    logic [ToneIdxW-1:0] next;
-    best_found = 1'b0;
-    next_found = 1'b0;
-    best       = '0;
-    next       = '0;
-    for (int t = 0; t < NumTone; t++) begin
-      if (tone_valid_i[t] && (!best_found || (index_i[t] > index_i[best]))) begin
-        best_found = 1'b1;
-        best       = ToneIdxW'(t);
-      end
-    end
-    for (int t = 0; t < NumTone; t++) begin
-      if (tone_valid_i[t] && (ToneIdxW'(t) != best)
-          && (!next_found || (index_i[t] > index_i[next]))) begin
-        next_found = 1'b1;
-        next       = ToneIdxW'(t);
-      end
-    end
-    pair_valid = best_found && next_found;
-    pair_low   = (best < next) ? best : next;
-    pair_high  = (best < next) ? next : best;
-  end
+  assign rank_take = tone_valid_i[rank_tone_q] && (!rank_second_q || (rank_tone_q != best_q))
+                   && (!rank_found_q || (index_q[rank_tone_q] > rank_index_q));
+  assign rank_last = rank_tone_q == ToneIdxW'(NumTone - 1);
 
   // ===========================================================================
   // Offsets from the candidate
@@ -178,6 +164,14 @@ module tg_acq_keep
       exist_q         <= '0;
       keep_q          <= '0;
       related_q       <= 1'b0;
+      index_q         <= '0;
+      rank_tone_q     <= '0;
+      rank_second_q   <= 1'b0;
+      rank_found_q    <= 1'b0;
+      rank_index_q    <= '0;
+      best_q          <= '0;
+      best_found_q    <= 1'b0;
+      next_q          <= '0;
       first_q         <= '0;
       second_q        <= '0;
       compare_q       <= 1'b0;
@@ -186,6 +180,12 @@ module tg_acq_keep
       second_offset_q <= '0;
     end else begin
       compare_q <= 1'b0;
+      if (start_i) begin
+        index_q       <= index_i;
+        rank_tone_q   <= '0;
+        rank_second_q <= 1'b0;
+        rank_found_q  <= 1'b0;
+      end
       if (close) begin
         keep_q[compare_pos_q] <= 1'b0;
       end
@@ -197,10 +197,28 @@ module tg_acq_keep
         end
 
         KeepRank: begin
-          pair_valid_q <= pair_valid;
-          pair_low_q   <= pair_low;
-          pair_high_q  <= pair_high;
-          state_q      <= KeepOffsets;
+          if (rank_take) begin
+            rank_found_q <= 1'b1;
+            rank_index_q <= index_q[rank_tone_q];
+            if (rank_second_q) begin
+              next_q <= rank_tone_q;
+            end else begin
+              best_q <= rank_tone_q;
+            end
+          end
+          rank_tone_q <= rank_last ? '0 : rank_tone_q + 1'b1;
+          if (rank_last && !rank_second_q) begin
+            rank_second_q <= 1'b1;
+            rank_found_q  <= 1'b0;
+            best_found_q  <= rank_found_q || rank_take;
+          end else if (rank_last) begin
+            pair_valid_q <= best_found_q && (rank_found_q || rank_take);
+            pair_low_q   <= (rank_take ? rank_tone_q : next_q) < best_q
+                          ? (rank_take ? rank_tone_q : next_q) : best_q;
+            pair_high_q  <= (rank_take ? rank_tone_q : next_q) < best_q
+                          ? best_q : (rank_take ? rank_tone_q : next_q);
+            state_q <= KeepOffsets;
+          end
         end
 
         KeepOffsets: begin

@@ -315,6 +315,10 @@ module tg_acq_pm
       hyp_neg_q      <= '0;
       hyp_offset_q   <= '0;
       pos_vec_q      <= '0;
+      q_sel_q        <= '0;
+      line_q         <= '0;
+      qe_q           <= '0;
+      ee_q           <= '0;
     end else begin
       done_q <= 1'b0;
       unique case (state_q)
