@@ -499,7 +499,10 @@ The look passes the ratio test when 256·P_peak > ratio_thr·P_second
 The rates per look below were computed by the model's line search on float
 periodograms of one PM carrier in noise, with K = 4, the reset registers
 (1405 search bins, ratio threshold 3) and -10 kHz/s, 200 looks per point
-(``make acq-stats``). A detection passes the ratio test with x_c within 1.5
+(``make acq-stats``). They were taken with the pattern test that 3.3.8
+replaced, which scored the raw powers at the single-tone positions only, and
+``make acq-stats`` has not been run on the present fit, so the rows with two
+tones in particular do not describe it. A detection passes the ratio test with x_c within 1.5
 bins of the carrier at mid-look. A false candidate places the carrier
 elsewhere without recentring, and a recentre asks for a new centre on the
 carrier or on one of its lines. Tones are at 100 kHz, and the pair at 100
