@@ -502,8 +502,8 @@ periodograms of one PM carrier in noise, with K = 4, the reset registers
 (``make acq-stats``). They were taken with the pattern test that 3.3.8
 replaced, which scored the raw powers at the single-tone positions only, and
 ``make acq-stats`` has not been run on the present fit, so the rows with two
-tones in particular do not describe it. A detection passes the ratio test with x_c within 1.5
-bins of the carrier at mid-look. A false candidate places the carrier
+tones in particular do not describe it. A detection passes the ratio test
+with x_c within 1.5 bins of the carrier at mid-look. A false candidate places the carrier
 elsewhere without recentring, and a recentre asks for a new centre on the
 carrier or on one of its lines. Tones are at 100 kHz, and the pair at 100
 and 30 kHz. Offsets are of the carrier from the nominal.
