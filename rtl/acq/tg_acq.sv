@@ -4,6 +4,7 @@
 
 module tg_acq
   import tg_pkg::*;
+  import tg_acq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -22,11 +23,12 @@ module tg_acq
 
   `include "tg_assert.svh"
 
-  localparam int unsigned PosW = 14;
+  localparam int unsigned PosW = AcqPosW;
   localparam int unsigned BinShift = 22;
-  localparam int unsigned WordW2 = 2 * AcqW;
   localparam int unsigned FrameW = 4;
   localparam int unsigned FitTimeW = 49;
+  localparam int unsigned PmPos = AcqNumPos;
+  localparam int unsigned ToneIdxW = $clog2(NumTone);
 
   // copies of the channel register
   localparam int unsigned CopyCapture = 0;
@@ -61,7 +63,7 @@ module tg_acq
 
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
-      pending[c] = req_i[c].pending && cfg_i[c].enable;
+      pending[c] = req_i[c].pending && cfg_i[c].enable && (req_i[c].gen == cfg_i[c].gen);
       reacq[c]   = req_i[c].reacq;
     end
   end
@@ -106,6 +108,8 @@ module tg_acq
   logic        [ NumChan-1:0]            disabled_q;
   logic                                  clear_look_q;
   logic        [ NumChan-1:0][     15:0] looks_q;
+  logic        [    GenW-1:0]            gen_q;
+  logic        [ NumChan-1:0][ GenW-1:0] gen_seen_q;
 
   logic                                  sample_hit;
   logic                                  frame_end;
@@ -130,7 +134,7 @@ module tg_acq
                     && !abandon_q;
   assign frame_end = sample_hit && (sample_q == '1);
   assign fft_start = frame_end;
-  assign lost = (state_q != LookIdle) && !(req_i[chan_q].pending && cfg_i[chan_q].enable);
+  assign lost = (state_q != LookIdle) && (!pending[chan_q] || (cfg_i[chan_q].gen != gen_q));
   assign look_done  = result_valid_q || ((state_q == LookResult) && abandon_q)
                     || ((state_q == LookDrain) && !fft_busy);
 
@@ -314,6 +318,25 @@ module tg_acq
     end
   end
 
+  // generation of the look, taken from its request at the grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+    end else if (chan_load) begin
+      gen_q <= req_i[grant_chan].gen;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_seen_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        gen_seen_q[c] <= cfg_i[c].gen;
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumCopy; i++) begin : gen_chan_copy
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,130 +351,48 @@ module tg_acq
   // M-window clears, the served channel's after its look
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
-      window_clear[c] = disabled_q[c] || (clear_look_q && (chan_q == ChanW'(c)));
+      window_clear[c] = disabled_q[c] || (clear_look_q && (chan_q == ChanW'(c)))
+                      || (gen_seen_q[c] != cfg_i[c].gen);
     end
   end
 
   // ===========================================================================
-  // Capture banks
+  // Capture banks, FFT engine and periodogram
   // ===========================================================================
 
-  logic [         1:0]               bank_req;
-  logic [         1:0]               bank_we;
-  logic [         1:0][FftLog2N-1:0] bank_addr;
-  logic [         1:0][  WordW2-1:0] bank_wdata;
-  logic [         1:0][  WordW2-1:0] bank_rdata;
-  logic                              fft_bank_req;
-  logic                              fft_bank_we;
-  logic [FftLog2N-1:0]               fft_bank_addr;
-  logic [  WordW2-1:0]               fft_bank_wdata;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      if (fft_busy && (fft_bank_q == 1'(b))) begin
-        bank_req[b]   = fft_bank_req;
-        bank_we[b]    = fft_bank_we;
-        bank_addr[b]  = fft_bank_addr;
-        bank_wdata[b] = fft_bank_wdata;
-      end else begin
-        bank_req[b]   = sample_hit && (frame_q[0] == 1'(b));
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = sample_q;
-        bank_wdata[b] = {acq_i.re, acq_i.im};
-      end
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : gen_bank
-    tg_ram_sp #(
-        .Depth(FftN),
-        .Width(WordW2)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (bank_req[b]),
-        .we_i   (bank_we[b]),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata[b]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // ===========================================================================
-  // FFT engine and periodogram
-  // ===========================================================================
-
-  logic                pgm_req;
-  logic                pgm_we;
-  logic [FftLog2N-1:0] pgm_addr;
-  logic [        31:0] pgm_wdata;
-  logic [        31:0] pgm_rdata;
-  logic                fft_pgm_req;
-  logic                fft_pgm_we;
-  logic [FftLog2N-1:0] fft_pgm_addr;
-  logic [        31:0] fft_pgm_wdata;
   logic                srch_pgm_req;
   logic                srch_pgm_we;
   logic [FftLog2N-1:0] srch_pgm_addr;
   logic [        31:0] srch_pgm_wdata;
+  logic [        31:0] pgm_rdata;
 
-  tg_acq_fft u_fft (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (fft_start),
-      .first_i     (frame_q == '0),
-      .busy_o      (fft_busy),
-      .done_o      (fft_done),
-      .bank_req_o  (fft_bank_req),
-      .bank_we_o   (fft_bank_we),
-      .bank_addr_o (fft_bank_addr),
-      .bank_wdata_o(fft_bank_wdata),
-      .bank_rdata_i(bank_rdata[fft_bank_q]),
-      .pgm_req_o   (fft_pgm_req),
-      .pgm_we_o    (fft_pgm_we),
-      .pgm_addr_o  (fft_pgm_addr),
-      .pgm_wdata_o (fft_pgm_wdata),
-      .pgm_rdata_i (pgm_rdata)
-  );
-
-  assign pgm_req   = fft_busy ? fft_pgm_req : srch_pgm_req;
-  assign pgm_we    = fft_busy ? fft_pgm_we : srch_pgm_we;
-  assign pgm_addr  = fft_busy ? fft_pgm_addr : srch_pgm_addr;
-  assign pgm_wdata = fft_busy ? fft_pgm_wdata : srch_pgm_wdata;
-
-  tg_ram_sp #(
-      .Depth(FftN),
-      .Width(32)
-  ) u_pgm (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (pgm_req),
-      .we_i   (pgm_we),
-      .addr_i (pgm_addr),
-      .wdata_i(pgm_wdata),
-      .rdata_o(pgm_rdata)
+  tg_acq_engine u_engine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sample_i     (sample_hit),
+      .sample_bank_i(frame_q[0]),
+      .sample_addr_i(sample_q),
+      .sample_word_i({acq_i.re, acq_i.im}),
+      .fft_start_i  (fft_start),
+      .fft_first_i  (frame_q == '0),
+      .fft_bank_i   (fft_bank_q),
+      .fft_busy_o   (fft_busy),
+      .fft_done_o   (fft_done),
+      .srch_req_i   (srch_pgm_req),
+      .srch_we_i    (srch_pgm_we),
+      .srch_addr_i  (srch_pgm_addr),
+      .srch_wdata_i (srch_pgm_wdata),
+      .pgm_rdata_o  (pgm_rdata)
   );
 
   // ===========================================================================
   // Search setup
   // ===========================================================================
 
-  localparam int unsigned TemplateW = 11;
+  localparam int unsigned TemplateW = AcqTemplateW;
 
-  logic signed [     PosW-1:0]                        setup_nominal;
-  logic        [     PosW-1:0]                        setup_window;
-  logic        [  NumChan-1:0]                        setup_partner_valid;
-  logic        [  NumChan-1:0][   PosW-1:0]           setup_partner;
-  logic        [  NumChan-1:0]                        setup_claim_valid;
-  logic        [  NumChan-1:0][   PosW-1:0]           setup_claim;
-  logic        [  NumChan-1:0][NumTone-1:0]           setup_claim_tone_valid;
-  logic        [  NumChan-1:0][NumTone-1:0][PosW-1:0] setup_claim_tone;
-  logic        [  NumTone-1:0]                        setup_tone_valid;
-  logic        [  NumTone-1:0][   PosW-1:0]           setup_tone;
-  logic                                               setup_template;
-  logic        [TemplateW-1:0]                        setup_width;
-  logic        [          3:0]                        setup_width_log;
-  logic        [  NumTone-1:0][  ChanW-1:0]           tone_chan;
+  acq_setup_t                          setup;
+  logic       [NumTone-1:0][ChanW-1:0] tone_chan;
 
   always_comb begin
     for (int t = 0; t < NumTone; t++) begin
@@ -463,44 +404,36 @@ module tg_acq
       .PosW     (PosW),
       .TemplateW(TemplateW)
   ) u_setup (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .run_i             (state_q == LookSetup),
-      .cfg_i             (cfg_i),
-      .claim_i           (claim_i),
-      .centre_i          (centre_q),
-      .power_shift_i     (power_shift_q),
-      .rate_chan_i       (chan_copy_q[CopyRate]),
-      .limit_chan_i      (chan_copy_q[CopyLimit]),
-      .spacing_chan_i    (chan_copy_q[CopySpacing]),
-      .tone_chan_i       (tone_chan),
-      .last_o            (setup_last),
-      .nominal_o         (setup_nominal),
-      .window_o          (setup_window),
-      .partner_valid_o   (setup_partner_valid),
-      .partner_o         (setup_partner),
-      .claim_valid_o     (setup_claim_valid),
-      .claim_o           (setup_claim),
-      .claim_tone_valid_o(setup_claim_tone_valid),
-      .claim_tone_o      (setup_claim_tone),
-      .tone_valid_o      (setup_tone_valid),
-      .tone_o            (setup_tone),
-      .template_o        (setup_template),
-      .width_o           (setup_width),
-      .width_log_o       (setup_width_log)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (state_q == LookSetup),
+      .cfg_i         (cfg_i),
+      .claim_i       (claim_i),
+      .centre_i      (centre_q),
+      .power_shift_i (power_shift_q),
+      .rate_chan_i   (chan_copy_q[CopyRate]),
+      .limit_chan_i  (chan_copy_q[CopyLimit]),
+      .spacing_chan_i(chan_copy_q[CopySpacing]),
+      .tone_chan_i   (tone_chan),
+      .last_o        (setup_last),
+      .setup_o       (setup)
   );
 
   // ===========================================================================
   // Search, pattern test and trend
   // ===========================================================================
 
-  logic                                  pm_start;
-  logic                                  pm_done;
-  logic        [4*NumTone:0][31:0]       pm_power;
-  logic        [4*NumTone:0]             pm_valid;
-  logic signed [   PosW-1:0]             pm_offset;
-  logic        [NumTone-1:0][ 3:0][14:0] bessel;
-  logic        [NumTone-1:0][15:0]       tone_index;
+  logic                                   pm_start;
+  logic                                   pm_done;
+  logic        [   PmPos-1:0][31:0]       pm_power;
+  logic        [   PmPos-1:0]             pm_valid;
+  logic        [        31:0]             pm_floor;
+  logic                                   pm_pair_valid;
+  logic        [ToneIdxW-1:0]             pm_pair_low;
+  logic        [ToneIdxW-1:0]             pm_pair_high;
+  logic signed [    PosW-1:0]             pm_offset;
+  logic        [ NumTone-1:0][ 3:0][14:0] bessel;
+  logic        [ NumTone-1:0][15:0]       tone_index;
 
   always_comb begin
     for (int t = 0; t < NumTone; t++) begin
@@ -512,43 +445,36 @@ module tg_acq
       .PosW     (PosW),
       .TemplateW(TemplateW)
   ) u_search (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (search_start_q),
-      .chan_i            (chan_q),
-      .power_shift_i     (power_shift_q),
-      .cfg_i             (cfg_i),
-      .nominal_i         (setup_nominal),
-      .window_i          (setup_window),
-      .partner_valid_i   (setup_partner_valid),
-      .partner_i         (setup_partner),
-      .claim_valid_i     (setup_claim_valid),
-      .claim_i           (setup_claim),
-      .claim_tone_valid_i(setup_claim_tone_valid),
-      .claim_tone_i      (setup_claim_tone),
-      .tone_valid_i      (setup_tone_valid),
-      .tone_i            (setup_tone),
-      .bessel_i          (bessel),
-      .template_i        (setup_template),
-      .width_i           (setup_width),
-      .width_log_i       (setup_width_log),
-      .pm_start_o        (pm_start),
-      .pm_power_o        (pm_power),
-      .pm_valid_o        (pm_valid),
-      .pm_done_i         (pm_done),
-      .pm_offset_i       (pm_offset),
-      .pgm_req_o         (srch_pgm_req),
-      .pgm_we_o          (srch_pgm_we),
-      .pgm_addr_o        (srch_pgm_addr),
-      .pgm_wdata_o       (srch_pgm_wdata),
-      .pgm_rdata_i       (pgm_rdata),
-      .done_o            (search_done),
-      .found_o           (search_found),
-      .recentre_o        (search_recentre),
-      .recentre_pos_o    (search_recentre_pos),
-      .ratio_ok_o        (search_ratio_ok),
-      .carrier_o         (search_carrier),
-      .carrier_fine_o    (search_carrier_fine)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (search_start_q),
+      .chan_i         (chan_q),
+      .power_shift_i  (power_shift_q),
+      .cfg_i          (cfg_i),
+      .setup_i        (setup),
+      .bessel_i       (bessel),
+      .index_i        (tone_index),
+      .pm_start_o     (pm_start),
+      .pm_power_o     (pm_power),
+      .pm_valid_o     (pm_valid),
+      .pm_floor_o     (pm_floor),
+      .pm_pair_valid_o(pm_pair_valid),
+      .pm_pair_low_o  (pm_pair_low),
+      .pm_pair_high_o (pm_pair_high),
+      .pm_done_i      (pm_done),
+      .pm_offset_i    (pm_offset),
+      .pgm_req_o      (srch_pgm_req),
+      .pgm_we_o       (srch_pgm_we),
+      .pgm_addr_o     (srch_pgm_addr),
+      .pgm_wdata_o    (srch_pgm_wdata),
+      .pgm_rdata_i    (pgm_rdata),
+      .done_o         (search_done),
+      .found_o        (search_found),
+      .recentre_o     (search_recentre),
+      .recentre_pos_o (search_recentre_pos),
+      .ratio_ok_o     (search_ratio_ok),
+      .carrier_o      (search_carrier),
+      .carrier_fine_o (search_carrier_fine)
   );
 
   tg_acq_pm #(
@@ -557,11 +483,15 @@ module tg_acq
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (pm_start),
-      .tone_valid_i (setup_tone_valid),
-      .tone_i       (setup_tone),
+      .tone_valid_i (setup.tone_valid),
+      .tone_i       (setup.tone),
       .index_i      (tone_index),
       .power_i      (pm_power),
       .power_valid_i(pm_valid),
+      .floor_i      (pm_floor),
+      .pair_valid_i (pm_pair_valid),
+      .pair_low_i   (pm_pair_low),
+      .pair_high_i  (pm_pair_high),
       .done_o       (pm_done),
       .offset_o     (pm_offset),
       .bessel_o     (bessel)
@@ -592,11 +522,17 @@ module tg_acq
   // Results, counters and events
   // ===========================================================================
 
+  // A commit applied in the cycle before the pulse is seen only here, so the
+  // result of the old setting is withheld in its own cycle.
+  logic result_live;
+
+  assign result_live = result_valid_q && (cfg_i[chan_q].gen == gen_q);
+
   for (genvar c = 0; c < NumChan; c++) begin : gen_looks
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         looks_q[c] <= '0;
-      end else if (result_valid_q && (chan_q == ChanW'(c)) && (looks_q[c] != '1)) begin
+      end else if (result_live && (chan_q == ChanW'(c)) && (looks_q[c] != '1)) begin
         looks_q[c] <= looks_q[c] + 1'b1;
       end
     end
@@ -605,7 +541,7 @@ module tg_acq
   // detection and recentre events in the cycle of their result
   always_comb begin
     event_o       = '0;
-    event_o.valid = result_valid_q && (result_kind_q != AcqNone);
+    event_o.valid = result_live && (result_kind_q != AcqNone);
     event_o.chan  = chan_q;
     event_o.code  = (result_kind_q == AcqRecentre) ? EvRecentre : EvDetect;
     event_o.arg   = (result_kind_q == AcqRecentre) ? 16'(search_recentre_pos) : 16'(search_carrier);
@@ -613,12 +549,13 @@ module tg_acq
 
   always_comb begin
     result_o       = '0;
-    result_o.valid = result_valid_q;
+    result_o.valid = result_live;
     result_o.chan  = chan_q;
     result_o.kind  = result_kind_q;
     result_o.freq  = result_freq_q;
     result_o.rate  = result_rate_q;
     result_o.t_ref = end_time_q;
+    result_o.gen   = gen_q;
   end
 
   assign grant_o = grant;
@@ -635,6 +572,7 @@ module tg_acq
   `TG_ASSERT(ChanCopies_A, chan_copy_q == {NumCopy{chan_q}})
   `TG_ASSERT_ONEHOT0(GrantOneHot_A, grant)
   `TG_ASSERT_KNOWN(ResultValidKnown_A, result_o.valid)
+  `TG_ASSERT_IMPL(ResultOfSetting_A, result_o.valid, result_o.gen == cfg_i[result_o.chan].gen)
   `TG_COVER(AllWaiting_C, &waiting)
 
 endmodule

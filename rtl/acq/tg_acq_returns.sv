@@ -5,7 +5,8 @@
 module tg_acq_returns
   import tg_pkg::*;
 #(
-    parameter int unsigned PgmW = 32
+    parameter int unsigned PgmW   = 32,
+    parameter int unsigned NumPos = 4 * NumTone + 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +26,8 @@ module tg_acq_returns
     // sequencer
     input logic            choose_i,
     input logic            pm_read_i,
+    input logic            pass1_i,
+    input logic            pass1_first_i,
     input logic            pass2_i,
     input logic            pass2_first_i,
     input logic            template_second_i,
@@ -34,6 +37,7 @@ module tg_acq_returns
     input  logic            ratio_i,
     input  logic [PgmW-1:0] peak_i,
     input  logic            peak_near_i,
+    input  logic [PgmW-1:0] near_max_i,
     input  logic [    15:0] ratio_thr_i,
     output logic            ratio_last_o,
     output logic            ratio_above_o,
@@ -44,30 +48,32 @@ module tg_acq_returns
     output logic [    PgmW-1:0]           line_max_o,
     output logic [    PgmW-1:0]           near_lo_o,
     output logic [    PgmW-1:0]           near_hi_o,
-    output logic [ 4*NumTone:1][PgmW-1:0] pm_power_o,
-    output logic [ 4*NumTone:1]           pm_valid_o
+    output logic [  NumPos-1:1][PgmW-1:0] pm_power_o,
+    output logic [  NumPos-1:1]           pm_valid_o,
+    output logic [    PgmW-1:0]           floor_o
 );
 
   `include "tg_assert.svh"
 
-  logic [    PgmW-1:0]           left_q;
-  logic [    PgmW-1:0]           centre_q;
-  logic                          centre_allowed_q;
-  logic [FftLog2N-1:0]           centre_bin_q;
-  logic [    PgmW-1:0]           run_max_q;
-  logic [    PgmW-1:0]           second_q;
-  logic [    PgmW-1:0]           near_lo_q;
-  logic [    PgmW-1:0]           near_hi_q;
-  logic [ 4*NumTone:1][PgmW-1:0] pm_power_q;
-  logic [ 4*NumTone:1]           pm_valid_q;
-  logic [         2:0]           ratio_step_q;
-  logic [        31:0]           ratio_low_q;
-  logic [        31:0]           ratio_high_q;
-  logic [      PgmW:0]           ratio_peak_q;
-  logic [        47:0]           ratio_lhs_q;
-  logic [        47:0]           ratio_rhs_q;
-  logic [    PgmW-1:0]           line_max;
-  logic                          line_end;
+  logic [         PgmW-1:0]           left_q;
+  logic [         PgmW-1:0]           centre_q;
+  logic                               centre_allowed_q;
+  logic [     FftLog2N-1:0]           centre_bin_q;
+  logic [         PgmW-1:0]           run_max_q;
+  logic [         PgmW-1:0]           second_q;
+  logic [         PgmW-1:0]           near_lo_q;
+  logic [         PgmW-1:0]           near_hi_q;
+  logic [       NumPos-1:1][PgmW-1:0] pm_power_q;
+  logic [       NumPos-1:1]           pm_valid_q;
+  logic [FftLog2N+PgmW-1:0]           total_q;
+  logic [              2:0]           ratio_step_q;
+  logic [             31:0]           ratio_low_q;
+  logic [             31:0]           ratio_high_q;
+  logic [           PgmW:0]           ratio_peak_q;
+  logic [             47:0]           ratio_lhs_q;
+  logic [             47:0]           ratio_rhs_q;
+  logic [         PgmW-1:0]           line_max;
+  logic                               line_end;
 
   assign line_max = (rdata_i > run_max_q) ? rdata_i : run_max_q;
   assign line_end = valid_i && last_of_three_i && pm_read_i;
@@ -117,6 +123,15 @@ module tg_acq_returns
       second_q <= template_second_power_i;
     end
 
+    // every bin once, for the floor of the pattern fit
+    if (pass1_i) begin
+      if (pass1_first_i) begin
+        total_q <= '0;
+      end else if (valid_i && judge_i) begin
+        total_q <= total_q + (FftLog2N + PgmW)'(rdata_i);
+      end
+    end
+
     if (valid_i && beside_i) begin
       if (side_i) begin
         near_hi_q <= rdata_i;
@@ -147,14 +162,9 @@ module tg_acq_returns
     end
   end
 
-  // The line search adds the larger neighbour of the peak, because the carrier
-  // spreads over two bins when it falls between them or drifts during a look.
-  logic [PgmW-1:0] near_max_q;
-
-  always_ff @(posedge clk_i) begin
-    near_max_q <= (near_hi_q >= near_lo_q) ? near_hi_q : near_lo_q;
-  end
-
+  // The line search adds the larger neighbour of the peak, chosen by the
+  // fraction, because the carrier spreads over two bins when it falls between
+  // them or drifts during a look.
   // 256 P_peak against the threshold times P_second, in two halves
   always_ff @(posedge clk_i) begin
     if (ratio_i) begin
@@ -162,7 +172,7 @@ module tg_acq_returns
         3'd0: begin
           ratio_low_q  <= second_q[15:0] * ratio_thr_i;
           ratio_high_q <= second_q[31:16] * ratio_thr_i;
-          ratio_peak_q <= {1'b0, peak_i} + (peak_near_i ? {1'b0, near_max_q} : '0);
+          ratio_peak_q <= {1'b0, peak_i} + (peak_near_i ? {1'b0, near_max_i} : '0);
         end
         3'd1: begin
           ratio_rhs_q <= {16'd0, ratio_low_q} + {ratio_high_q, 16'd0};
@@ -187,6 +197,7 @@ module tg_acq_returns
   assign near_hi_o = near_hi_q;
   assign pm_power_o = pm_power_q;
   assign pm_valid_o = pm_valid_q;
+  assign floor_o = PgmW'(total_q >> FftLog2N);
 
   assign ratio_last_o = ratio_i && (ratio_step_q == 3'd3);
   assign ratio_above_o = ratio_lhs_q > ratio_rhs_q;
@@ -195,7 +206,7 @@ module tg_acq_returns
   // Assertions
   // ===========================================================================
 
-  `TG_ASSERT_IMPL(SlotInRange_A, line_end, (slot_i != '0) && (slot_i <= 5'(4 * NumTone)))
+  `TG_ASSERT_IMPL(SlotInRange_A, line_end, (slot_i != '0) && (slot_i <= 5'(NumPos - 1)))
   `TG_ASSERT_IMPL(BesideAlone_A, valid_i && beside_i, !first_of_three_i && !last_of_three_i)
   `TG_ASSERT_KNOWN(PmValidKnown_A, pm_valid_q)
 

@@ -4,9 +4,11 @@
 
 module tg_acq_search
   import tg_pkg::*;
+  import tg_acq_pkg::*;
 #(
-    parameter int unsigned PosW      = 14,
-    parameter int unsigned TemplateW = 11
+    parameter int unsigned PosW      = AcqPosW,
+    parameter int unsigned TemplateW = AcqTemplateW,
+    parameter int unsigned NumPos    = AcqNumPos
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,30 +18,20 @@ module tg_acq_search
     input logic      [        1:0] power_shift_i,
     input chan_cfg_t [NumChan-1:0] cfg_i,
 
-    // offsets from the look's centre, bins after the power law
-    input logic signed [   PosW-1:0]                        nominal_i,
-    input logic        [   PosW-1:0]                        window_i,
-    input logic        [NumChan-1:0]                        partner_valid_i,
-    input logic        [NumChan-1:0][   PosW-1:0]           partner_i,
-    input logic        [NumChan-1:0]                        claim_valid_i,
-    input logic        [NumChan-1:0][   PosW-1:0]           claim_i,
-    input logic        [NumChan-1:0][NumTone-1:0]           claim_tone_valid_i,
-    input logic        [NumChan-1:0][NumTone-1:0][PosW-1:0] claim_tone_i,
-    input logic        [NumTone-1:0]                        tone_valid_i,
-    input logic        [NumTone-1:0][   PosW-1:0]           tone_i,
-    input logic        [NumTone-1:0][        3:0][    14:0] bessel_i,
-
-    // template search, main-lobe width in bins and its ceiling log2
-    input logic                 template_i,
-    input logic [TemplateW-1:0] width_i,
-    input logic [          3:0] width_log_i,
+    input acq_setup_t                           setup_i,
+    input logic       [NumTone-1:0][ 3:0][14:0] bessel_i,
+    input logic       [NumTone-1:0][15:0]       index_i,
 
     // pattern test
-    output logic                            pm_start_o,
-    output logic        [4*NumTone:0][31:0] pm_power_o,
-    output logic        [4*NumTone:0]       pm_valid_o,
-    input  logic                            pm_done_i,
-    input  logic signed [   PosW-1:0]       pm_offset_i,
+    output logic                                    pm_start_o,
+    output logic        [         NumPos-1:0][31:0] pm_power_o,
+    output logic        [         NumPos-1:0]       pm_valid_o,
+    output logic        [               31:0]       pm_floor_o,
+    output logic                                    pm_pair_valid_o,
+    output logic        [$clog2(NumTone)-1:0]       pm_pair_low_o,
+    output logic        [$clog2(NumTone)-1:0]       pm_pair_high_o,
+    input  logic                                    pm_done_i,
+    input  logic signed [           PosW-1:0]       pm_offset_i,
 
     // periodogram port
     output logic                pgm_req_o,
@@ -58,6 +50,7 @@ module tg_acq_search
 );
 
   `include "tg_assert.svh"
+
 
   localparam int unsigned NumCand = 4;
   localparam int unsigned CandW = $clog2(NumCand);
@@ -125,13 +118,12 @@ module tg_acq_search
   logic                                 pm_mode_q;
 
   logic        [FftLog2N+1:0]           stream_q;
-  logic        [    PosW-1:0]           tone_max_q;
-  logic        [    PosW-1:0]           carrier_limit_q;
   logic                                 outside_q;
   logic signed [    PosW-1:0]           pm_carrier;
 
-  logic        [ 4*NumTone:1]           pm_valid;
-  logic        [ 4*NumTone:1][PgmW-1:0] pm_power;
+  logic        [  NumPos-1:1]           pm_valid;
+  logic        [  NumPos-1:1][PgmW-1:0] pm_power;
+  logic        [    PgmW-1:0]           pm_floor;
 
   logic                                 found_q;
   logic                                 recentre_q;
@@ -149,7 +141,7 @@ module tg_acq_search
   logic        [    PgmW-1:0]           near_lo;
   logic        [    PgmW-1:0]           near_hi;
   logic signed [         4:0]           fraction;
-  logic signed [    PosW+3:0]           carrier_fine_q;
+  logic        [    PgmW-1:0]           near_max;
   logic                                 near_issue;
 
   tg_acq_fraction #(
@@ -162,7 +154,8 @@ module tg_acq_search
       .lower_i   (near_lo),
       .upper_i   (near_hi),
       .done_o    (frac_done),
-      .fraction_o(fraction)
+      .fraction_o(fraction),
+      .near_o    (near_max)
   );
 
   assign near_issue = (state_q == SrchFraction) && (frac_step_q < 2'd2);
@@ -193,17 +186,45 @@ module tg_acq_search
       .done_o            (erase_done),
       .candidate_i       (candidate_q),
       .carrier_i         (carrier_q),
-      .claim_valid_i     (claim_valid_i),
-      .claim_i           (claim_i),
-      .claim_tone_valid_i(claim_tone_valid_i),
-      .claim_tone_i      (claim_tone_i),
-      .partner_valid_i   (partner_valid_i),
-      .partner_i         (partner_i),
-      .tone_valid_i      (tone_valid_i),
-      .tone_i            (tone_i),
+      .claim_valid_i     (setup_i.claim_valid),
+      .claim_i           (setup_i.claim),
+      .claim_tone_valid_i(setup_i.claim_tone_valid),
+      .claim_tone_i      (setup_i.claim_tone),
+      .partner_valid_i   (setup_i.partner_valid),
+      .partner_i         (setup_i.partner),
+      .tone_valid_i      (setup_i.tone_valid),
+      .tone_i            (setup_i.tone),
       .bessel_i          (bessel_i),
       .we_o              (erase_write),
       .addr_o            (erase_bin)
+  );
+
+  // ===========================================================================
+  // Pattern positions kept for the tone set
+  // ===========================================================================
+
+  logic                               keep_done;
+  logic signed [NumPos-1:0][PosW-1:0] keep_offset;
+  logic        [NumPos-1:0]           keep;
+  logic                               related;
+
+  tg_acq_keep #(
+      .PosW  (PosW),
+      .NumPos(NumPos)
+  ) u_keep (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     ((state_q == SrchIdle) && start_i),
+      .tone_valid_i(setup_i.tone_valid),
+      .tone_i      (setup_i.tone),
+      .index_i     (index_i),
+      .done_o      (keep_done),
+      .pair_valid_o(pm_pair_valid_o),
+      .pair_low_o  (pm_pair_low_o),
+      .pair_high_o (pm_pair_high_o),
+      .offset_o    (keep_offset),
+      .keep_o      (keep),
+      .related_o   (related)
   );
 
   // ===========================================================================
@@ -232,7 +253,8 @@ module tg_acq_search
 
   tg_acq_probe #(
       .PosW   (PosW),
-      .NumCand(NumCand)
+      .NumCand(NumCand),
+      .NumPos (NumPos)
   ) u_probe (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -242,10 +264,10 @@ module tg_acq_search
       .pattern_i      (state_q == SrchPmRead),
       .pm_mode_i      (pm_mode_q),
       .candidate_i    (candidate_q),
-      .partner_valid_i(partner_valid_i),
-      .partner_pos_i  (partner_i),
-      .tone_valid_i   (tone_valid_i),
-      .tone_i         (tone_i),
+      .partner_valid_i(setup_i.partner_valid),
+      .partner_pos_i  (setup_i.partner),
+      .offset_i       (keep_offset),
+      .keep_i         (keep),
       .cand_o         (probe_cand),
       .cand_valid_i   (probe_cand_valid),
       .cand_bin_i     (probe_cand_bin),
@@ -302,8 +324,8 @@ module tg_acq_search
   assign stream_allowed = usable(
       stream_off
   ) && (abs_pos(
-      PosW'(stream_off - nominal_i)
-  ) <= window_i);
+      PosW'(stream_off - setup_i.nominal)
+  ) <= setup_i.window);
   assign stream_issue   = ((state_q == SrchPass1) || (state_q == SrchPass2))
                         && (stream_q <= (FftLog2N + 2)'(StreamLast));
 
@@ -334,14 +356,14 @@ module tg_acq_search
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       ((state_q == SrchIdle) && start_i),
-      .width_i       (width_i),
-      .width_log_i   (width_log_i),
+      .width_i       (setup_i.width),
+      .width_log_i   (setup_i.width_log),
       .clear_i       (state_q == SrchClaims),
       .second_start_i(state_q == SrchTchoose),
       .pass1_i       (state_q == SrchTpass1),
       .pass2_i       (state_q == SrchTpass2),
-      .nominal_i     (nominal_i),
-      .window_i      (window_i),
+      .nominal_i     (setup_i.nominal),
+      .window_i      (setup_i.window),
       .candidate_i   (candidate_q),
       .issue_o       (tissue),
       .addr_o        (taddr),
@@ -373,7 +395,8 @@ module tg_acq_search
   logic ratio_above;
 
   tg_acq_returns #(
-      .PgmW(PgmW)
+      .PgmW  (PgmW),
+      .NumPos(NumPos)
   ) u_returns (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -389,6 +412,8 @@ module tg_acq_search
       .rdata_i                (pgm_rdata_i),
       .choose_i               (state_q == SrchChoose),
       .pm_read_i              (state_q == SrchPmRead),
+      .pass1_i                (state_q == SrchPass1),
+      .pass1_first_i          ((state_q == SrchPass1) && (stream_q == '0)),
       .pass2_i                (state_q == SrchPass2),
       .pass2_first_i          (stream_q == '0),
       .template_second_i      ((state_q == SrchTpass2) && !tissue),
@@ -396,6 +421,7 @@ module tg_acq_search
       .ratio_i                (state_q == SrchRatio),
       .peak_i                 (peak_q),
       .peak_near_i            (frac_valid_q),
+      .near_max_i             (near_max),
       .ratio_thr_i            (cfg_i[chan_q].acq.ratio_thr),
       .ratio_last_o           (ratio_last),
       .ratio_above_o          (ratio_above),
@@ -406,7 +432,8 @@ module tg_acq_search
       .near_lo_o              (near_lo),
       .near_hi_o              (near_hi),
       .pm_power_o             (pm_power),
-      .pm_valid_o             (pm_valid)
+      .pm_valid_o             (pm_valid),
+      .floor_o                (pm_floor)
   );
 
   always_comb begin
@@ -489,7 +516,7 @@ module tg_acq_search
             found_q      <= 1'b0;
             recentre_q   <= 1'b0;
             ratio_ok_q   <= 1'b0;
-            template_q   <= template_i;
+            template_q   <= setup_i.template_mode;
             frac_valid_q <= 1'b0;
           end
         end
@@ -551,7 +578,7 @@ module tg_acq_search
         SrchPmWait: begin
           if (pm_done_i) begin
             carrier_q <= pm_carrier;
-            if (abs_pos(pm_carrier) > carrier_limit_q) begin
+            if (abs_pos(pm_carrier) > carrier_limit) begin
               recentre_q <= 1'b1;
               state_q    <= SrchDone;
             end else begin
@@ -606,47 +633,32 @@ module tg_acq_search
   end
 
   // ===========================================================================
-  // Carrier of the look and its limit
+  // Carrier of the look, its limit and its fine position
   // ===========================================================================
 
-  // Without an outer line the test cannot place the carrier, so the candidate
-  // is kept.
-  assign pm_carrier = outside_q ? candidate_q : PosW'(candidate_q - pm_offset_i);
+  logic        [PosW-1:0] carrier_limit;
+  logic signed [PosW+3:0] carrier_fine;
 
-  // Past the limit the carrier lies in the guard band, or one of its own
-  // first-order lines falls outside the usable band.
-  logic [PosW-1:0] tone_max;
-
-  always_comb begin
-    tone_max = '0;
-    for (int t = 0; t < NumTone; t++) begin
-      if (tone_valid_i[t] && (tone_i[t] > tone_max)) begin
-        tone_max = tone_i[t];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tone_max_q <= tone_max;
-    if (tone_max_q >= PosW'(UsableBins - 1)) begin
-      carrier_limit_q <= '0;
-    end else if (tone_max_q + PosW'(GuardBins) > PosW'(UsableBins - 1)) begin
-      carrier_limit_q <= PosW'(UsableBins - 1) - tone_max_q;
-    end else begin
-      carrier_limit_q <= PosW'(GuardBins);
-    end
-  end
-
-  // ===========================================================================
-  // Fine carrier
-  // ===========================================================================
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == SrchDone) begin
-      carrier_fine_q <= ((PosW + 4)'(carrier_q) <<< 4) + (frac_valid_q ? (PosW + 4)'(fraction) : '0)
-          + (template_q ? (PosW + 4)'(tfraction) : '0);
-    end
-  end
+  tg_acq_carrier #(
+      .PosW(PosW)
+  ) u_carrier (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tone_valid_i    (setup_i.tone_valid),
+      .tone_i          (setup_i.tone),
+      .outside_i       (outside_q || related),
+      .candidate_i     (candidate_q),
+      .pm_offset_i     (pm_offset_i),
+      .carrier_o       (pm_carrier),
+      .limit_o         (carrier_limit),
+      .fine_i          (state_q == SrchDone),
+      .carrier_i       (carrier_q),
+      .fraction_valid_i(frac_valid_q),
+      .fraction_i      (fraction),
+      .template_i      (template_q),
+      .tfraction_i     (tfraction),
+      .fine_o          (carrier_fine)
+  );
 
   // ===========================================================================
   // Outputs
@@ -654,14 +666,15 @@ module tg_acq_search
 
   assign pm_start_o     = (state_q == SrchPmRead) && probe_end && reads_idle && !tag_out.valid;
   assign pm_power_o     = {pm_power, peak_q};
-  assign pm_valid_o     = {pm_valid, 1'b1};
+  assign pm_valid_o     = {pm_valid, keep[0]};
+  assign pm_floor_o     = pm_floor;
   assign done_o         = done_q;
   assign found_o        = found_q;
   assign recentre_o     = recentre_q;
   assign recentre_pos_o = carrier_q;
   assign ratio_ok_o     = ratio_ok_q;
   assign carrier_o      = carrier_q;
-  assign carrier_fine_o = carrier_fine_q;
+  assign carrier_fine_o = carrier_fine;
 
   // ===========================================================================
   // Assertions
@@ -669,6 +682,7 @@ module tg_acq_search
 
   `TG_ASSERT_IMPL(StartWhenIdle_A, start_i, state_q == SrchIdle)
   `TG_ASSERT_IMPL(OneAccess_A, erase_write, !stream_issue && !probe_issue)
+  `TG_ASSERT_IMPL(KeepReady_A, state_q == SrchPmRead, keep_done)
   `TG_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

@@ -215,6 +215,97 @@ def template_search(p, cfg, searched):
 FRACTION = [int(round(16 * np.sqrt(q / 32) / (1 + np.sqrt(q / 32)))) for q in range(33)]
 
 
+def pattern_positions(tones):
+    """Test positions of 3.3.8 as (tone vector, offset, first order), in number order."""
+    count = len(tones)
+
+    def vector(pairs):
+        e = [0] * count
+        for i, v in pairs:
+            e[i] = v
+        return e
+
+    positions = [(vector([]), 0, False)]
+    for i, (_, f_bins, _) in enumerate(tones):
+        positions.append((vector([(i, 1)]), f_bins, True))
+        positions.append((vector([(i, -1)]), -f_bins, True))
+        positions.append((vector([(i, 2)]), 2 * f_bins, False))
+        positions.append((vector([(i, -2)]), -2 * f_bins, False))
+    if count >= 2:
+        ranked = sorted(range(count), key=lambda i: (-tones[i][2], tones[i][0]))
+        j, k = sorted(ranked[:2])
+        fj, fk = tones[j][1], tones[k][1]
+        for sj, sk in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+            positions.append((vector([(j, sj), (k, sk)]), sj * fj + sk * fk, False))
+    return positions
+
+
+def kept_positions(tones, x):
+    """Kept positions and whether a needed first-order position is missing."""
+    positions = pattern_positions(tones)
+    kept = []
+    outside = False
+    for a, (e, v, first) in enumerate(positions):
+        if abs(v) >= USABLE:
+            continue
+        if any(b != a and abs(v - w) <= 2 for b, (_, w, _) in enumerate(positions)):
+            continue
+        if v != 0 or any(e):
+            if abs(x + v) >= USABLE:
+                outside = outside or first
+                continue
+        kept.append((e, v))
+    return kept, outside
+
+
+def related_tones(tones):
+    """Two usable tones in a ratio of 1, 2 or 3 within the resolution of 3.3.8."""
+    return any(i != j and abs(fi - k * fj) <= 2
+               for i, (_, fi, _) in enumerate(tones) for j, (_, fj, _) in enumerate(tones)
+               for k in (1, 2, 3))
+
+
+def pattern_offset(tones, x, floor, at, near):
+    """Carrier offset sum(n_i F_i) of the winning hypothesis, 0 without a verdict."""
+    count = len(tones)
+    kept, outside = kept_positions(tones, x)
+    if outside or len(kept) < 3 or related_tones(tones):
+        return 0
+    powers = [(at(x) if not any(e) else near(x + v)) - floor for e, v in kept]
+    sh = max(0, max(abs(w) for w in powers).bit_length() - 15)
+    q = [w >> sh for w in powers]
+    vectors = [[0] * count]
+    for i in range(count):
+        for sign in (1, -1):
+            v = [0] * count
+            v[i] = sign
+            vectors.append(v)
+    for i in range(count):
+        for j in range(i + 1, count):
+            for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
+                v = [0] * count
+                v[i] = si
+                v[j] = sj
+                vectors.append(v)
+    best = None
+    best_score = None
+    for n_vec in vectors:
+        u = 0
+        nn = 0
+        for qv, (e, _) in zip(q, kept):
+            a = 32767
+            for i, (_, _, m) in enumerate(tones):
+                a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
+            big_e = (a * a + (1 << 14)) >> 15
+            u += qv * big_e
+            nn += big_e * big_e
+        score = -(1 << 15) if u <= 0 or nn == 0 else 2 * lg(u) - lg(nn)
+        if best_score is None or score > best_score:
+            best_score = score
+            best = n_vec
+    return sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+
+
 def process_look(p, c, cfgs, claims, centre, law):
     """Search, sub-bin offset, pattern test, recentre and ratio test.
 
@@ -287,61 +378,9 @@ def process_look(p, c, cfgs, claims, centre, law):
     # pattern test
     tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
     x_c = x
-    outside = False
     if tones:
-        count = len(tones)
-        tests = [[0] * count]
-        powers = [at(x)]
-        for i, (_, f_bins, _) in enumerate(tones):
-            for sign in (1, -1):
-                if abs(x + sign * f_bins) < USABLE:
-                    e = [0] * count
-                    e[i] = sign
-                    tests.append(e)
-                    powers.append(near(x + sign * f_bins))
-                else:
-                    outside = True
-            for sign in (2, -2):
-                if abs(x + sign * f_bins) < USABLE:
-                    e = [0] * count
-                    e[i] = sign
-                    tests.append(e)
-                    powers.append(near(x + sign * f_bins))
-        sh = max(0, max(powers).bit_length() - 16)
-        q = [v >> sh for v in powers]
-        vectors = [[0] * count]
-        for i in range(count):
-            for sign in (1, -1):
-                v = [0] * count
-                v[i] = sign
-                vectors.append(v)
-        for i in range(count):
-            for j in range(i + 1, count):
-                for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
-                    v = [0] * count
-                    v[i] = si
-                    v[j] = sj
-                    vectors.append(v)
-        best = None
-        best_score = None
-        for n_vec in vectors:
-            u = 0
-            nn = 0
-            for qv, e in zip(q, tests):
-                a = 32767
-                for i, (_, _, m) in enumerate(tones):
-                    a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
-                big_e = (a * a + (1 << 14)) >> 15
-                u += qv * big_e
-                nn += big_e * big_e
-            score = -(1 << 15) if u == 0 or nn == 0 else 2 * lg(u) - lg(nn)
-            if best_score is None or score > best_score:
-                best_score = score
-                best = n_vec
-        # without its outer lines the test cannot place the carrier, so the
-        # candidate is kept as the carrier
-        if not outside:
-            x_c = x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+        floor = int(p.sum()) >> 12
+        x_c = x - pattern_offset(tones, x, floor, at, near)
 
     # recentre on the carrier when it lies in the guard band or beyond, or a
     # first-order line of its own (with neighbours) leaves the usable band
@@ -560,6 +599,26 @@ def case_abandon(rng):
                 (5_200_000, "reset", 1), (5_200_020, "reset", 0)]
     signals = {0: [(77.0, 1500.0, 0.0, [])], 1: [(-310.3, 1500.0, 0.4, [])]}
     return settings, signals, 300.0, 16 * LOOK_CYCLES + 1_500_000, schedule
+
+
+def case_gen(rng):
+    """Generation steps on channel 1 while its request waits behind channel 0
+    and while its look captures, and on channel 0 while its look is in the
+    transform. Each request is renewed under the new generation later, and
+    channel 0 is granted first after its renewal because the step cleared
+    its blocking bit."""
+    settings = {}
+    for c in (0, 1):
+        settings.update({f"c{c}_enable": 1, f"c{c}_mod": 1, f"c{c}_search_bins": 1792,
+                         f"c{c}_k_log2": 0, f"c{c}_m8": 0, f"c{c}_ratio_thr": 3 * 256,
+                         f"c{c}_var_thr": 256, f"c{c}_req_start": 100, f"c{c}_looks": 5})
+    schedule = [(200_000, "gen1", 1), (300_000, "regen1", 1),
+                (560_000, "gen0", 1), (570_000, "regen0", 1),
+                (1_400_000, "gen1", 2), (1_450_000, "regen1", 1)]
+    signals = {0: [(77.0, 1500.0, 0.0, [])], 1: [(-310.3, 1500.0, 0.4, [])]}
+    return (settings, signals, 300.0, 13 * LOOK_CYCLES + 1_500_000, schedule,
+            [[0, 77.0, 0.0], [1, -310.3, 0.0]], [],
+            [[200_000, 1, False], [560_000, 0, True], [1_400_000, 1, True]])
 
 
 def case_fft(rng):
@@ -803,7 +862,7 @@ def case_line18(rng):
 CASES = {"detect": case_detect, "far": case_far, "line14": case_line14, "line18": case_line18, "fft": case_fft, "nearest": case_nearest,
          "square": case_square,
          "template": case_template, "queue": case_queue, "partner": case_partner,
-         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon,
+         "sweep": case_sweep, "pm": case_pm, "abandon": case_abandon, "gen": case_gen,
          "claimlines": case_claimlines, "edge": case_edge, "pmpair": case_pmpair,
          "probe": case_probe}
 
@@ -860,7 +919,8 @@ def write_case(case, out, seed):
     dsp.write_params(out, {"case": case, "seed": seed, "settings": settings,
                            "schedule": [list(e) for e in schedule],
                            "expect_detect": expect[0] if expect else [],
-                           "expect_first": expect[1] if len(expect) > 1 else []})
+                           "expect_first": expect[1] if len(expect) > 1 else [],
+                           "expect_gen": expect[2] if len(expect) > 2 else []})
 
 
 # =============================================================================
@@ -1007,7 +1067,7 @@ def check_case(directory):
     offset = settings["time_offset"]
     samples = dsp.read_samples(directory / "acq_in.txt", 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
-    results = _rows(directory / "result_out.txt", 6)
+    results = _rows(directory / "result_out.txt", 7)
     grants = _rows(directory / "grant_out.txt", 2)
     events = _rows(directory / "event_out.txt", 4)
     reqs = _rows(directory / "req_out.txt", 4)
@@ -1030,7 +1090,10 @@ def check_case(directory):
     for t, name, v in schedule:
         if name.startswith("enable") and not v:
             timeline.append((int(t), 0, "disable", int(name[6:])))
+        if name.startswith("gen"):
+            timeline.append((int(t), 0, "disable", int(name[3:])))
     timeline.sort(key=lambda e: (e[0], e[1]))
+    _check_generations(chk, schedule, grants, results, params.get("expect_gen", []))
 
     detect_events = []
     looks_after_reset = [0] * 4
@@ -1043,7 +1106,7 @@ def check_case(directory):
         if what in ("abandon", "disable"):
             windows[item].clear()
             continue
-        cycle, c, kind, freq, rate, t_ref = (int(v) for v in item)
+        cycle, c, kind, freq, rate, t_ref, _ = (int(v) for v in item)
         looks_after_reset[c] = min(65535, looks_after_reset[c] + 1)
         cfgs = [ChanCfg(_settings_at(settings, schedule, cycle), j) for j in range(4)]
         cfg = cfgs[c]
@@ -1106,15 +1169,55 @@ def check_case(directory):
     seen_events = [(int(r[0]), int(r[1]), int(r[3]) & 0xFFFF) for r in events if int(r[2]) == EV_DETECT]
     chk.equal("EvDetect events (cycle, chan, x_c)", seen_events, detect_events)
     enables = {c: [(0, int(settings.get(f"c{c}_enable", 0)))] for c in range(4)}
+    enable_now = {c: int(settings.get(f"c{c}_enable", 0)) for c in range(4)}
+    gen_now = {c: [0, 0] for c in range(4)}
     for t, name, v in sorted(schedule, key=lambda e: e[0]):
         if name.startswith("enable"):
-            enables[int(name[6:])].append((int(t), int(v)))
+            enable_now[int(name[6:])] = int(v)
+        elif name.startswith("gen"):
+            gen_now[int(name[3:])][0] = int(v)
+        elif name.startswith("regen"):
+            gen_now[int(name[5:])][1] = gen_now[int(name[5:])][0]
+        else:
+            continue
+        # a stale request waits no more than one of a disabled channel
+        c = int(name[-1])
+        enables[c].append((int(t), int(enable_now[c] and gen_now[c][0] == gen_now[c][1])))
     _check_queue(chk, grants, results, reqs, resets, enables)
     looks = _rows(directory / "looks_out.txt", 2)
     for c in range(4):
         chk.equal(f"looks_o[{c}] at the end", int(looks[c, 1]), looks_after_reset[c])
     _check_detections(chk, params.get("expect_detect", []), results, offset)
     return chk
+
+
+def _generation_at(schedule, c, cycle):
+    gen = 0
+    for t, name, value in sorted(schedule, key=lambda e: e[0]):
+        if name == f"gen{c}" and t <= cycle:
+            gen = int(value)
+    return gen
+
+
+def _check_generations(chk, schedule, grants, results, expect):
+    """No result of a look whose generation changed, every result of the current one."""
+    steps = [(int(t), int(name[3:])) for t, name, _ in schedule if name.startswith("gen")]
+    if not steps:
+        return
+    intervals = _grant_intervals(grants)
+    spanning = []
+    for r in results:
+        cycle, c = int(r[0]), int(r[1])
+        rise = max((g for g, f, ch in intervals if ch == c and g <= cycle <= f), default=None)
+        if rise is not None and any(ch == c and rise <= t < cycle for t, ch in steps):
+            spanning.append((cycle, c))
+    chk.equal("results of looks whose generation changed (cycle, chan)", spanning, [])
+    wrong = [(int(r[0]), int(r[1]), int(r[6])) for r in results
+             if int(r[6]) != _generation_at(schedule, int(r[1]), int(r[0]))]
+    chk.equal("results whose generation is not the channel's (cycle, chan, gen)", wrong, [])
+    for t, c, running in expect:
+        seen = any(ch == c and g <= t < f for g, f, ch in intervals)
+        chk.equal(f"channel {c} look running at its generation step at cycle {t}", seen, running)
 
 
 def _check_detections(chk, expect, results, offset):
@@ -1185,7 +1288,12 @@ def _check_queue(chk, grants, results, reqs, resets, enables):
             return p and not recent
 
         for c in range(4):
-            if any(not waiting(c, t) for t in range(max(last_decision, decide - 3), decide + 1)):
+            # waiting only changes at these cycles, so they cover the whole interval
+            changes = [t for t, _, _ in pending[c]] + [t for t, _ in enables[c]] + \
+                [rc + k for rc in result_cycles[c] for k in (0, 1, 2, 3)]
+            times = {t for t in changes if last_decision <= t <= decide}
+            times.update(range(max(last_decision, decide - 3), decide + 1))
+            if any(not waiting(c, t) for t in sorted(times)):
                 for x in range(4):
                     blocking[x][c] = 0
                 waited[c] = 0
@@ -1223,7 +1331,7 @@ def dump_look(directory, index, out):
     settings = params["settings"]
     samples = dsp.read_samples(directory / "acq_in.txt", 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
-    row = _rows(directory / "result_out.txt", 6)[index]
+    row = _rows(directory / "result_out.txt", 7)[index]
     c, t_ref = int(row[1]), int(row[5])
     k = 1 << ChanCfg(settings, c).k_log2
     mine = np.nonzero(samples[:, 0] == c)[0]
