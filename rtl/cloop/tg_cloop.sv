@@ -34,9 +34,22 @@ module tg_cloop
   localparam logic [5:0] CycTable = 6'd3;
   localparam logic [5:0] CycRestore = 6'd6;
   localparam logic [5:0] CycWord = 6'd20;
-  localparam logic [5:0] CycSmooth = 6'd22;
   localparam logic [5:0] CycPsiLeak = 6'd26;
   localparam logic [5:0] CycHist = 6'd27;
+  localparam logic [5:0] CycAdvance = 6'd27;
+  localparam logic [5:0] CycRotate = 6'd28;
+
+  // ===========================================================================
+  // Channel select copies
+  // ===========================================================================
+
+  localparam int unsigned CmdW = $bits(loop_cmd_t);
+  localparam int unsigned CopyCmd = 0;
+  localparam int unsigned CopyCfg = 3;
+  localparam int unsigned CopyLocal = 4;
+  localparam int unsigned CopyDisc = 5;
+  localparam int unsigned CopySymErr = 6;
+  localparam int unsigned SelCopies = 9;
 
   // ===========================================================================
   // Sequencer and sample register
@@ -55,6 +68,92 @@ module tg_cloop
   logic        [  TimeW-1:0] time_q;
   logic                      sc_q;
 
+  logic                      step;
+  logic                      strobe;
+
+  assign step   = busy_q;
+  assign strobe = cmd_q.load || cmd_q.restore || cmd_q.step;
+
+  // The channels arrive in the fixed slot order, so the channel at the head
+  // of the state bank is known before its sample. Its one-hot code is held
+  // in copies, one per group of loads, kept apart by the flow.
+  logic [    ChanW-1:0]              head_q;
+  logic [SelCopies-1:0][NumChan-1:0] head_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (step && cyc_q == CycRotate) begin
+      head_q <= head_q + 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < SelCopies; k++) begin : g_head_sel
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_sel_q[k] <= NumChan'(1);
+      end else if (step && cyc_q == CycRotate) begin
+        head_sel_q[k] <= {head_sel_q[k][NumChan-2:0], head_sel_q[k][NumChan-1]};
+      end
+    end
+  end
+
+  logic [NumChan-1:0] serve;
+
+  assign serve = head_sel_q[CopyLocal];
+
+  // command and setting of the head channel
+  typedef struct packed {
+    loop_bw_e                  bw;
+    logic [15:0]               dwell;
+    logic signed [MetricW-1:0] lock_thr;
+    logic signed [MetricW-1:0] flock_thr;
+    logic                      sc;
+  } cfg_pick_t;
+
+  localparam int unsigned CfgW = $bits(cfg_pick_t);
+
+  logic      [NumChan-1:0][CmdW-1:0] cmd_term;
+  cfg_pick_t [NumChan-1:0]           cfg_term;
+  logic      [   CmdW-1:0]           cmd_pick;
+  cfg_pick_t                         cfg_pick;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_pick_term
+    assign cmd_term[c] = cmd_i[c];
+    assign cfg_term[c] = '{
+            bw: cfg_i[c].loop.bw,
+            dwell: cfg_i[c].loop.narrow_dwell,
+            lock_thr: cfg_i[c].loop.lock_thr,
+            flock_thr: cfg_i[c].loop.flock_thr,
+            sc: cfg_i[c].modulation != ModPm
+        };
+  end
+
+  tg_cloop_pick #(
+      .Width (CmdW),
+      .Ways  (NumChan),
+      .Copies(3)
+  ) u_cmd_pick (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .term_i(cmd_term),
+      .sel_i (head_sel_q[CopyCmd+:3]),
+      .pick_o(cmd_pick)
+  );
+
+  tg_cloop_pick #(
+      .Width (CfgW),
+      .Ways  (NumChan),
+      .Copies(1)
+  ) u_cfg_pick (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .term_i(cfg_term),
+      .sel_i (head_sel_q[CopyCfg]),
+      .pick_o(cfg_pick)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -65,7 +164,7 @@ module tg_cloop
       busy_q <= 1'b1;
       cyc_q  <= '0;
       chan_q <= loop_i.chan;
-      cmd_q  <= cmd_i[loop_i.chan];
+      cmd_q  <= loop_cmd_t'(cmd_pick);
     end else if (busy_q) begin
       cyc_q  <= cyc_q + 1'b1;
       busy_q <= cyc_q != 6'(CycLast);
@@ -76,60 +175,72 @@ module tg_cloop
     if (loop_i.valid) begin
       re_q          <= loop_i.re;
       im_q          <= loop_i.im;
-      target_q      <= cfg_i[loop_i.chan].loop.bw;
-      dwell_limit_q <= cfg_i[loop_i.chan].loop.narrow_dwell;
-      lock_thr_q    <= cfg_i[loop_i.chan].loop.lock_thr;
-      flock_thr_q   <= cfg_i[loop_i.chan].loop.flock_thr;
+      target_q      <= cfg_pick.bw;
+      dwell_limit_q <= cfg_pick.dwell;
+      lock_thr_q    <= cfg_pick.lock_thr;
+      flock_thr_q   <= cfg_pick.flock_thr;
       time_q        <= time_i;
-      sc_q          <= cfg_i[loop_i.chan].modulation != ModPm;
+      sc_q          <= cfg_pick.sc;
     end
   end
-
-  logic step;
-  logic strobe;
-
-  assign step   = busy_q;
-  assign strobe = cmd_q.load || cmd_q.restore || cmd_q.step;
 
   // ===========================================================================
   // Per-channel loop state
   // ===========================================================================
 
-  logic        [NumChan-1:0][ IntW-1:0] freq_q;
-  logic        [NumChan-1:0][ IntW-1:0] rate_q;
-  logic        [NumChan-1:0][ IntW-1:0] fs_q;
-  logic        [NumChan-1:0][ IntW-1:0] rs_q;
-  logic        [NumChan-1:0][ PsiW-1:0] psi_q;
-  loop_mode_e  [NumChan-1:0]            mode_q;
-  loop_bw_e    [NumChan-1:0]            bw_q;
-  logic        [NumChan-1:0][     15:0] dwell_q;
-  logic        [NumChan-1:0][TimeW-1:0] tick_time_q;
+  // The head entry is the state of the channel in service. It is read in
+  // place until the bank rotates at CycRotate, which stores the new state
+  // at the tail.
+  localparam loop_state_t StateInit = '{
+      freq: '0,
+      rate: '0,
+      fs: '0,
+      rs: '0,
+      psi: '0,
+      mode: LoopHold,
+      bw: Bw100,
+      dwell: '0
+  };
 
-  // working copy of the channel, read at the start of its update
-  logic signed [   IntW-1:0]            freq_w_q;
-  logic signed [   IntW-1:0]            rate_w_q;
-  logic signed [   IntW-1:0]            fs_w_q;
-  logic signed [   IntW-1:0]            rs_w_q;
-  logic signed [   PsiW-1:0]            psi_w_q;
-  loop_mode_e                           mode_w_q;
-  loop_bw_e                             bw_w_q;
-  logic        [       15:0]            dwell_w_q;
-  logic                                 entry_q;
-  logic                                 pll_entry;
+  loop_state_t            head;
+  loop_state_t            tail;
+  logic signed [IntW-1:0] freq_w;
+  logic signed [IntW-1:0] rate_w;
+  logic signed [IntW-1:0] fs_w;
+  logic signed [IntW-1:0] rs_w;
+  logic signed [PsiW-1:0] psi_w;
+  loop_mode_e             mode_w;
+  loop_bw_e               bw_w;
+  logic        [    15:0] dwell_w;
+  logic                   entry_q;
+  logic                   pll_entry;
 
-  assign pll_entry = is_pll(cmd_q.mode) && !is_pll(mode_q[chan_q]);
+  tg_cloop_bank #(
+      .Width($bits(loop_state_t)),
+      .Depth(NumChan),
+      .Init (StateInit)
+  ) u_bank (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .advance_i(step && cyc_q == CycAdvance),
+      .tail_i   (tail),
+      .head_o   (head)
+  );
+
+  assign freq_w  = head.freq;
+  assign rate_w  = head.rate;
+  assign fs_w    = head.fs;
+  assign rs_w    = head.rs;
+  assign psi_w   = head.psi;
+  assign mode_w  = head.mode;
+  assign bw_w    = head.bw;
+  assign dwell_w = head.dwell;
+
+  assign pll_entry = is_pll(cmd_q.mode) && !is_pll(head.mode);
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycStart) begin
-      freq_w_q  <= freq_q[chan_q];
-      rate_w_q  <= rate_q[chan_q];
-      fs_w_q    <= fs_q[chan_q];
-      rs_w_q    <= rs_q[chan_q];
-      psi_w_q   <= psi_q[chan_q];
-      mode_w_q  <= mode_q[chan_q];
-      bw_w_q    <= bw_q[chan_q];
-      dwell_w_q <= dwell_q[chan_q];
-      entry_q   <= pll_entry;
+      entry_q <= pll_entry;
     end
   end
 
@@ -155,7 +266,7 @@ module tg_cloop
   /* verilator lint_on UNUSEDSIGNAL */
 
   tg_cloop_shift_rom u_dwell_rom (
-      .bw_i   (bw_w_q),
+      .bw_i   (bw_w),
       .shift_o(dwell_least)
   );
 
@@ -165,28 +276,28 @@ module tg_cloop
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycSetup) begin
-      dwell_next_q <= (dwell_w_q == '1) ? dwell_w_q : dwell_w_q + 1'b1;
+      dwell_next_q <= (dwell_w == '1) ? dwell_w : dwell_w + 1'b1;
       settle_q     <= dwell_least.settle;
     end
     if (step && cyc_q == CycBw) begin
       reseed_q    <= 1'b0;
       dwell_new_q <= dwell_next_q;
-      if (!is_pll(cmd_q.mode) || !is_pll(mode_w_q)) begin
+      if (!is_pll(cmd_q.mode) || !is_pll(mode_w)) begin
         bw_new_q    <= bw_floor;
         dwell_new_q <= '0;
-      end else if (target_q > bw_w_q) begin
+      end else if (target_q > bw_w) begin
         bw_new_q    <= target_q;
         dwell_new_q <= '0;
-      end else if (target_q < bw_w_q) begin
+      end else if (target_q < bw_w) begin
         if (dwell_done) begin
-          bw_new_q    <= loop_bw_e'(bw_w_q - 1'b1);
+          bw_new_q    <= loop_bw_e'(bw_w - 1'b1);
           reseed_q    <= !strobe;
           dwell_new_q <= '0;
         end else begin
-          bw_new_q <= bw_w_q;
+          bw_new_q <= bw_w;
         end
       end else begin
-        bw_new_q <= bw_w_q;
+        bw_new_q <= bw_w;
       end
     end
   end
@@ -238,7 +349,7 @@ module tg_cloop
       .rst_ni       (rst_ni),
       .busy_i       (busy_q),
       .cyc_i        (cyc_q),
-      .chan_i       (chan_q),
+      .sel_i        (head_sel_q[CopyDisc]),
       .re_i         (re_q),
       .im_i         (im_q),
       .mode_i       (cmd_q.mode),
@@ -290,10 +401,10 @@ module tg_cloop
     assign sym_flock_thr[c] = cfg_i[c].loop.flock_thr;
     assign sym_rate[c] = cfg_i[c].demod.sym_rate;
     assign line_rate[c] = cfg_i[c].acq.line_min_rate;
-    assign sym_restart[c] = step && cyc_q == CycStart && cmd_q.load && chan_q == ChanW'(c);
-    assign sym_lock_start[c] = step && cyc_q == CycStart && pll_entry && chan_q == ChanW'(c);
+    assign sym_restart[c] = step && cyc_q == CycStart && cmd_q.load && serve[c];
+    assign sym_lock_start[c] = step && cyc_q == CycStart && pll_entry && serve[c];
     assign sym_handover[c]   = step && cyc_q == CycStart && !cmd_q.load &&
-        cmd_q.mode == LoopCostas && mode_q[chan_q] == LoopPll && chan_q == ChanW'(c);
+        cmd_q.mode == LoopCostas && head.mode == LoopPll && serve[c];
     assign sym_fresh[c] = sym_restart[c] || sym_handover[c];
   end
 
@@ -328,9 +439,9 @@ module tg_cloop
       .restart_i  (sym_restart),
       .busy_i     (busy_q),
       .cyc_i      (cyc_q),
-      .chan_i     (chan_q),
+      .sel_i      (head_sel_q[CopySymErr+:3]),
       .mode_i     (cmd_q.mode),
-      .change_i   (cmd_q.mode != mode_w_q),
+      .change_i   (cmd_q.mode != mode_w),
       .end8_i     (end8),
       .end32_i    (end32),
       .err_o      (err_sym),
@@ -359,9 +470,9 @@ module tg_cloop
   always_ff @(posedge clk_i) begin
     if (step && cyc_q == CycRecall) begin
       if (hist_count == '0) begin
-        rm_rate_q <= RateW'(rs_w_q >>> RateFracW);
+        rm_rate_q <= RateW'(rs_w >>> RateFracW);
         rm_age_q  <= '0;
-        rm_freq_q <= fs_w_q;
+        rm_freq_q <= fs_w;
       end else begin
         rm_rate_q <= hist_rate;
         rm_age_q  <= (AgeW + 1)'({hist_count - 1'b1, BlockW'(0)}) + (AgeW + 1)'(block) + 1'b1;
@@ -391,11 +502,11 @@ module tg_cloop
   tg_cloop_hist u_hist (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .chan_i (chan_q),
-      .load_i (step && cyc_q == CycStart),
-      .pick_i (step && cyc_q == CycSetup),
-      .write_i(hist_write),
-      .clear_i(hist_clear),
+      .load_i   (step && cyc_q == CycStart),
+      .pick_i   (step && cyc_q == CycSetup),
+      .write_i  (hist_write),
+      .clear_i  (hist_clear),
+      .advance_i(step && cyc_q == CycAdvance),
       .freq_i (fs_new),
       .rate_i (RateW'(rs_new >>> RateFracW)),
       .freq_o (hist_freq),
@@ -410,8 +521,6 @@ module tg_cloop
   logic signed [          IntW-1:0] rate_new;
   logic signed [          IntW-1:0] freq_new;
   logic        [IntW-FreqFracW-1:0] word;
-  logic signed [          IntW-1:0] fs_next;
-  logic signed [          IntW-1:0] rs_next;
   logic signed [          PsiW-1:0] psi_add;
   logic signed [          PsiW-1:0] psi_leak;
 
@@ -433,18 +542,16 @@ module tg_cloop
       .err_narrow_i  (err_narrow),
       .end8_i        (end8),
       .end32_i       (end32),
-      .freq_w_i      (freq_w_q),
-      .rate_w_i      (rate_w_q),
-      .fs_w_i        (fs_w_q),
-      .rs_w_i        (rs_w_q),
-      .psi_w_i       (psi_w_q),
+      .freq_w_i      (freq_w),
+      .rate_w_i      (rate_w),
+      .fs_w_i        (fs_w),
+      .rs_w_i        (rs_w),
+      .psi_w_i       (psi_w),
       .restore_freq_i(restore_freq_q),
       .restore_rate_i(restore_rate_q),
       .freq_new_o    (freq_new),
       .rate_new_o    (rate_new),
       .word_o        (word),
-      .fs_next_o     (fs_next),
-      .rs_next_o     (rs_next),
       .fs_new_o      (fs_new),
       .rs_new_o      (rs_new),
       .psi_add_o     (psi_add),
@@ -452,46 +559,56 @@ module tg_cloop
   );
 
   // ===========================================================================
-  // State write-back
+  // State write-back and status
   // ===========================================================================
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_state
+  logic signed [PsiW-1:0] psi_new;
+
+  assign psi_new = strobe ? '0 : psi_add - psi_leak;
+
+  always_comb begin
+    tail = '{
+        freq: freq_new,
+        rate: rate_new,
+        fs: fs_new,
+        rs: rs_new,
+        psi: psi_new,
+        mode: cmd_q.mode,
+        bw: bw_new_q,
+        dwell: dwell_new_q
+    };
+  end
+
+  loop_mode_e  [NumChan-1:0]            mode_q;
+  loop_bw_e    [NumChan-1:0]            bw_q;
+  logic signed [NumChan-1:0][FreqW-1:0] freq_q;
+  logic signed [NumChan-1:0][RateW-1:0] rate_q;
+  logic signed [NumChan-1:0][     15:0] dev_q;
+  logic        [NumChan-1:0][TimeW-1:0] tick_time_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_status_q
     logic we;
 
-    assign we = step && chan_q == ChanW'(c);
+    assign we = step && serve[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        freq_q[c]      <= '0;
-        rate_q[c]      <= '0;
-        fs_q[c]        <= '0;
-        rs_q[c]        <= '0;
-        psi_q[c]       <= '0;
         mode_q[c]      <= LoopHold;
         bw_q[c]        <= Bw100;
-        dwell_q[c]     <= '0;
+        freq_q[c]      <= '0;
+        rate_q[c]      <= '0;
+        dev_q[c]       <= '0;
         tick_time_q[c] <= '0;
       end else if (we) begin
         unique case (cyc_q)
-          CycStart: tick_time_q[c] <= time_q;
+          CycStart:   tick_time_q[c] <= time_q;
           CycWord: begin
-            freq_q[c]  <= freq_new;
-            rate_q[c]  <= rate_new;
-            mode_q[c]  <= cmd_q.mode;
-            bw_q[c]    <= bw_new_q;
-            dwell_q[c] <= dwell_new_q;
+            mode_q[c] <= cmd_q.mode;
+            bw_q[c]   <= bw_new_q;
+            freq_q[c] <= FreqW'(freq_new);
+            rate_q[c] <= RateW'(rate_new >>> RateFracW);
           end
-          CycSmooth: begin
-            fs_q[c] <= fs_next;
-            rs_q[c] <= rs_next;
-          end
-          CycPsiLeak: begin
-            if (strobe) begin
-              psi_q[c] <= '0;
-            end else begin
-              psi_q[c] <= psi_add - psi_leak;
-            end
-          end
+          CycPsiLeak: dev_q[c] <= 16'(psi_new >>> 16);
           default: begin
           end
         endcase
@@ -526,7 +643,7 @@ module tg_cloop
   for (genvar c = 0; c < NumChan; c++) begin : g_source
     logic mode_we;
 
-    assign mode_we = step && cyc_q == CycStart && chan_q == ChanW'(c);
+    assign mode_we = step && cyc_q == CycStart && serve[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -553,10 +670,10 @@ module tg_cloop
     assign status_o[c].freq_lock   = use_sym[c] ? sym_freq_lock[c] : freq_lock[c];
     assign status_o[c].phase_lock  = use_sym[c] ? sym_phase_lock[c] : phase_lock[c];
     assign status_o[c].freq        = freq_q[c];
-    assign status_o[c].rate        = RateW'($signed(rate_q[c]) >>> RateFracW);
+    assign status_o[c].rate        = rate_q[c];
     assign status_o[c].lock_metric = use_sym[c] ? sym_lock_metric[c] : lock_metric[c];
     assign status_o[c].phase_var   = use_sym[c] ? sym_phase_var[c] : phase_var[c];
-    assign status_o[c].phase_dev   = 16'($signed(psi_q[c]) >>> 16);
+    assign status_o[c].phase_dev   = dev_q[c];
     assign status_o[c].amplitude   = sc_mod_q[c] ? sym_amplitude[c] : amplitude[c];
     assign status_o[c].t_tick      = tick_time_q[c];
   end
@@ -566,6 +683,8 @@ module tg_cloop
   // ===========================================================================
 
   `TG_ASSERT(a_no_overlap, !(loop_i.valid && busy_q))
+  `TG_ASSERT(a_slot_order, !loop_i.valid || loop_i.chan == head_q)
+  `TG_ASSERT(a_head_copy, !(busy_q && cyc_q <= CycRotate) || serve == NumChan'(1) << chan_q)
   `TG_ASSERT(a_one_strobe, !busy_q || $onehot0({cmd_q.load, cmd_q.restore, cmd_q.step}))
   `TG_ASSERT(a_nco_slot, !nco_o.valid || (busy_q && cyc_q == 6'(CycNco + 1)))
   `TG_ASSERT_KNOWN(a_nco_known, nco_o)

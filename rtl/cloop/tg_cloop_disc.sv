@@ -11,7 +11,7 @@ module tg_cloop_disc
 
     input logic                      busy_i,
     input logic        [        5:0] cyc_i,
-    input logic        [  ChanW-1:0] chan_i,
+    input logic        [NumChan-1:0] sel_i,
     input logic signed [  LoopW-1:0] re_i,
     input logic signed [  LoopW-1:0] im_i,
     input loop_mode_e                mode_i,
@@ -201,10 +201,10 @@ module tg_cloop_disc
     norm_t             nn;
   } disc_state_t;
 
-  disc_state_t [NumChan-1:0] state_q;
-  disc_state_t               work_q;
-  disc_state_t               store;
-  logic                      step;
+  disc_state_t head;
+  disc_state_t work_q;
+  disc_state_t store;
+  logic        step;
 
   assign step = busy_i;
 
@@ -235,7 +235,7 @@ module tg_cloop_disc
     if (!rst_ni) begin
       work_q <= '0;
     end else if (step && cyc_i == CycLoad) begin
-      work_q <= state_q[chan_i];
+      work_q <= head;
     end else if (step && cyc_i == CycFilt) begin
       if (restart_i) begin
         work_q.gear_w <= '0;
@@ -622,7 +622,7 @@ module tg_cloop_disc
   assign amp_shift      = 6'(32) - 6'(work_q.nn.lead[LeadW-1:1]) - 6'(work_q.nn.lead[0]);
   assign amp_wide       = $unsigned(np) >> amp_shift;
   assign fill_settled   = work_q.skip_n == '0;
-  assign phase_lock_now = phase_lock_o[chan_i];
+  assign phase_lock_now = |(phase_lock_o & sel_i);
 
   // a held phase lock is released only below 3/4 of the threshold
   always_ff @(posedge clk_i) begin
@@ -650,7 +650,7 @@ module tg_cloop_disc
         phase_var_o[c]   <= '0;
         freq_lock_o[c]   <= '0;
         phase_lock_o[c]  <= '0;
-      end else if (step && end32 && chan_i == ChanW'(c)) begin
+      end else if (step && end32 && sel_i[c]) begin
         unique case (cyc_i)
           CycLock: lock_metric_o[c] <= sat_metric(np >>> 16);
           CycAmp:  amplitude_o[c] <= (amp_wide > 65535) ? 16'hffff : amp_wide[15:0];
@@ -684,19 +684,18 @@ module tg_cloop_disc
     store.prev32_im = end32 ? m32_im : work_q.prev32_im;
   end
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_state
-    logic we;
-
-    assign we = step && cyc_i == CycStore && chan_i == ChanW'(c);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[c] <= '0;
-      end else if (we) begin
-        state_q[c] <= store;
-      end
-    end
-  end
+  // The bank shifts at CycStore, so the stored state goes to the tail and
+  // the next channel comes to the head.
+  tg_cloop_bank #(
+      .Width($bits(disc_state_t)),
+      .Depth(NumChan)
+  ) u_bank (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .advance_i(step && cyc_i == CycStore - 1'b1),
+      .tail_i   (store),
+      .head_o   (head)
+  );
 
   // ===========================================================================
   // Assertions
@@ -704,6 +703,7 @@ module tg_cloop_disc
 
   `TG_ASSERT(a_known_lock, !$isunknown({freq_lock_o, phase_lock_o}))
   `TG_ASSERT(a_norm_nonzero, !(step && cyc_i == CycLead) || (wpow_q != '0 && npow_q != '0))
-  `TG_ASSERT_STABLE(a_chan_stable, step && cyc_i != CycLoad, chan_i)
+  `TG_ASSERT_STABLE(a_sel_stable, step && cyc_i != CycLoad && cyc_i <= CycStore, sel_i)
+  `TG_ASSERT(a_sel_onehot, !step || $onehot(sel_i))
 
 endmodule

@@ -35,8 +35,6 @@ module tg_cloop_filt
     output logic signed [          IntW-1:0] freq_new_o,
     output logic signed [          IntW-1:0] rate_new_o,
     output logic        [IntW-FreqFracW-1:0] word_o,
-    output logic signed [          IntW-1:0] fs_next_o,
-    output logic signed [          IntW-1:0] rs_next_o,
     output logic signed [          IntW-1:0] fs_new_o,
     output logic signed [          IntW-1:0] rs_new_o,
     output logic signed [          PsiW-1:0] psi_add_o,
@@ -239,8 +237,6 @@ module tg_cloop_filt
   assign freq_new_o = freq_new_q;
   assign rate_new_o = rate_new_q;
   assign word_o     = word_q[IntW-1:FreqFracW];
-  assign fs_next_o  = fs_next;
-  assign rs_next_o  = rs_next;
   assign fs_new_o   = fs_new_q;
   assign rs_new_o   = rs_new_q;
   assign psi_add_o  = psi_add_q;

@@ -81,6 +81,21 @@ package tg_cloop_pkg;
   } sym_contrib_t;
 
   // ===========================================================================
+  // Loop state of one channel
+  // ===========================================================================
+
+  typedef struct packed {
+    logic signed [IntW-1:0] freq;
+    logic signed [IntW-1:0] rate;
+    logic signed [IntW-1:0] fs;
+    logic signed [IntW-1:0] rs;
+    logic signed [PsiW-1:0] psi;
+    loop_mode_e             mode;
+    loop_bw_e               bw;
+    logic [15:0]            dwell;
+  } loop_state_t;
+
+  // ===========================================================================
   // Functions of the symbol pipelines
   // ===========================================================================
 

@@ -16,13 +16,13 @@ module tg_cloop_symerr
     input logic          [NumChan-1:0][SymRateW-1:0] line_rate_i,
     input logic          [NumChan-1:0]               restart_i,
 
-    input logic                   busy_i,
-    input logic       [      5:0] cyc_i,
-    input logic       [ChanW-1:0] chan_i,
-    input loop_mode_e             mode_i,
-    input logic                   change_i,
-    input logic                   end8_i,
-    input logic                   end32_i,
+    input logic                          busy_i,
+    input logic       [5:0]              cyc_i,
+    input logic       [2:0][NumChan-1:0] sel_i,
+    input loop_mode_e                    mode_i,
+    input logic                          change_i,
+    input logic                          end8_i,
+    input logic                          end32_i,
 
     output logic signed [   ErrW-1:0]       err_o,
     output logic        [NumChan-1:0][15:0] amplitude_o
@@ -132,7 +132,7 @@ module tg_cloop_symerr
     logic add_we;
     logic fresh;
 
-    assign take_we = busy_i && cyc_i == CycTake && take && chan_i == ChanW'(c);
+    assign take_we = busy_i && cyc_i == CycTake && take && sel_i[0][c];
     assign add_we  = contrib_i.valid && contrib_i.chan == ChanW'(c);
     assign fresh   = take_we || tag_q[c] != contrib_i.mode || count_q[c] == '0;
 
@@ -180,18 +180,61 @@ module tg_cloop_symerr
   logic signed [      MulW-1:0] mul_p;
   logic signed [      SumW-1:0] mean_in;
 
+  // terms of the channel in service, one select copy per group of bits
+  typedef struct packed {
+    logic signed [SumW-1:0] sum;
+    loop_mode_e             tag;
+    logic [CountW-1:0]      count;
+    mod_e                   modulation;
+    logic [SymRateW-1:0]    sym_rate;
+    logic [SymRateW-1:0]    line_rate;
+    logic [15:0]            amp;
+    logic signed [ErrW-1:0] hold;
+  } take_pick_t;
+
+  logic signed [NumChan-1:0][ErrW-1:0] hold_q;
+  take_pick_t  [NumChan-1:0]           term;
+  take_pick_t                          pick;
+  logic signed [   ErrW-1:0]           hold_pick_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_term
+    assign term[c] = '{
+            sum: sum_q[c],
+            tag: tag_q[c],
+            count: count_q[c],
+            modulation: mod_i[c],
+            sym_rate: sym_rate_i[c],
+            line_rate: line_rate_i[c],
+            amp: demod_i[c].amp,
+            hold: hold_q[c]
+        };
+  end
+
+  tg_cloop_pick #(
+      .Width ($bits(take_pick_t)),
+      .Ways  (NumChan),
+      .Copies(3)
+  ) u_pick (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .term_i(term),
+      .sel_i (sel_i),
+      .pick_o(pick)
+  );
+
   always_ff @(posedge clk_i) begin
     if (busy_i && cyc_i == CycTake) begin
-      take_sum_q   <= sum_q[chan_i];
-      take_count_q <= (tag_q[chan_i] == mode_i) ? count_q[chan_i] : '0;
+      take_sum_q   <= pick.sum;
+      take_count_q <= (pick.tag == mode_i) ? pick.count : '0;
       take_q       <= take;
       change_q     <= change_i;
       mode_q       <= mode_i;
-      mod_q        <= mod_i[chan_i];
-      rate_op_q    <= (sym_rate_i[chan_i][SymRateW-1:29] != '0) ? '1 : sym_rate_i[chan_i][28:12];
-      amp_q        <= demod_i[chan_i].amp;
-      line_q       <= sym_rate_i[chan_i] >= line_rate_i[chan_i];
-      rate_word_q  <= sym_rate_i[chan_i];
+      mod_q        <= pick.modulation;
+      rate_op_q    <= (pick.sym_rate[SymRateW-1:29] != '0) ? '1 : pick.sym_rate[28:12];
+      amp_q        <= pick.amp;
+      line_q       <= pick.sym_rate >= pick.line_rate;
+      rate_word_q  <= pick.sym_rate;
+      hold_pick_q  <= pick.hold;
     end
     if (busy_i && cyc_i == CycMean) begin
       line_shift_q <= (!line_q || rate_lead <= 5'(LineLead)) ? '0 : LineShiftW'(rate_lead - 5'(LineLead));
@@ -243,8 +286,7 @@ module tg_cloop_symerr
   // Error and hold
   // ===========================================================================
 
-  logic signed [NumChan-1:0][ErrW-1:0] hold_q;
-  logic signed [   ErrW-1:0]           err_new;
+  logic signed [ErrW-1:0] err_new;
 
   // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL, whose terms
   // arrive at a quarter. After a line search both FLLs are scaled down by the
@@ -253,7 +295,7 @@ module tg_cloop_symerr
   // coasted error slowly.
   always_comb begin
     if (take_count_q == '0) begin
-      err_new = change_q ? '0 : $signed(hold_q[chan_i]);
+      err_new = change_q ? '0 : hold_pick_q;
     end else begin
       unique case (mode_q)
         LoopFllWide: err_new = sat_err(mul_p >>> (5'd10 + 5'(line_shift_q)));
@@ -276,8 +318,8 @@ module tg_cloop_symerr
     logic hold_we;
     logic amp_we;
 
-    assign hold_we = busy_i && cyc_i == CycErr && chan_i == ChanW'(c) && (take_q || change_q);
-    assign amp_we  = busy_i && cyc_i == CycAmpOut && chan_i == ChanW'(c);
+    assign hold_we = busy_i && cyc_i == CycErr && sel_i[0][c] && (take_q || change_q);
+    assign amp_we  = busy_i && cyc_i == CycAmpOut && sel_i[0][c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -302,6 +344,7 @@ module tg_cloop_symerr
   // ===========================================================================
 
   `TG_ASSERT_KNOWN(a_err_known, err_o)
+  `TG_ASSERT(a_sel_onehot, !busy_i || $onehot(sel_i[0]))
   `TG_ASSERT(a_contrib_mode,
              !contrib_i.valid || contrib_i.mode inside {LoopCostas, LoopFllWide, LoopFllNarrow})
 
