@@ -102,27 +102,12 @@ module tg_cloop_disc
   // Functions
   // ===========================================================================
 
-  // The clamps test the bits above the result instead of comparing.
-  function automatic logic signed [ErrW-1:0] sat_err(input logic signed [NormW-1:0] value);
-    if (value[NormW-1:ErrW-1] != '0 && value[NormW-1:ErrW-1] != '1) begin
-      return value[NormW-1] ? ErrW'(-(1 << (ErrW - 1))) : ErrW'((1 << (ErrW - 1)) - 1);
-    end
-    return value[ErrW-1:0];
-  endfunction
-
-  function automatic logic signed [MetricW-1:0] sat_metric(input logic signed [NmulW:0] value);
-    if (value[NmulW:MetricW-1] != '0 && value[NmulW:MetricW-1] != '1) begin
-      return value[NmulW] ? MetricW'(-(1 << (MetricW - 1))) : MetricW'((1 << (MetricW - 1)) - 1);
-    end
-    return value[MetricW-1:0];
-  endfunction
-
   // value << up >> lead, saturated to ErrW
   function automatic logic signed [ErrW-1:0] scale(
       input logic signed [StateW-1:0] value, input logic [LeadW-1:0] lead, input int unsigned up);
     logic signed [NormW-1:0] wide;
     wide = NormW'(value) <<< up;
-    return sat_err(wide >>> lead);
+    return sat_err(64'(wide) >>> lead);
   endfunction
 
   function automatic logic [StateW-1:0] abs_state(input logic signed [StateW-1:0] value);
@@ -156,19 +141,6 @@ module tg_cloop_disc
   function automatic logic [RecipIdxW-1:0] table_index(input logic [StateW-1:0] value,
                                                        input logic [LeadW-1:0] lead);
     return RecipIdxW'((value << (LeadW'(StateW - 1) - lead)) >> (StateW - 1 - RecipIdxW));
-  endfunction
-
-  // The filters start as running means after a restart, so the normalizer
-  // follows a new carrier within a few blocks instead of one time constant.
-  function automatic logic [3:0] gear(input logic [GearW-1:0] count, input logic [3:0] shift);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < GearW; i++) begin
-      if (count[i]) begin
-        pos = 4'(i + 1);
-      end
-    end
-    return (pos < shift) ? pos : shift;
   endfunction
 
   // ===========================================================================
@@ -416,9 +388,9 @@ module tg_cloop_disc
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_i == CycEff) begin
-      wide_eff_q   <= gear(work_q.gear_w, 4'(WideShift));
-      narrow_eff_q <= gear(work_q.gear_n, narrow_shift);
-      lock_eff_q   <= gear(work_q.gear_l, lock_shift_i);
+      wide_eff_q   <= gear(GearCountW'(work_q.gear_w), 4'(WideShift));
+      narrow_eff_q <= gear(GearCountW'(work_q.gear_n), narrow_shift);
+      lock_eff_q   <= gear(GearCountW'(work_q.gear_l), lock_shift_i);
     end
     for (int k = 0; k < 7; k++) begin
       if (step && cyc_i == CycDiff) begin
@@ -438,7 +410,7 @@ module tg_cloop_disc
   end
 
   // taken after the filter step, as the flags need it
-  assign lock_eff_new = gear(work_q.gear_l, lock_shift_i);
+  assign lock_eff_new = gear(GearCountW'(work_q.gear_l), lock_shift_i);
 
   // ===========================================================================
   // Signal power, magnitude and normalizers
@@ -592,13 +564,13 @@ module tg_cloop_disc
       narrow_ok_q <= work_q.skip_n == '0;
     end
     if (step && cyc_i == CycPll) begin
-      err_pll_o <= sat_err(np_wide >>> (3 + half_lead));
+      err_pll_o <= sat_err(64'(np_wide) >>> (3 + half_lead));
     end
     if (step && cyc_i == CycWide) begin
-      err_wide_o <= wide_ok_q ? sat_err(np_wide >>> (ErrUp + 3)) : '0;
+      err_wide_o <= wide_ok_q ? sat_err(64'(np_wide) >>> (ErrUp + 3)) : '0;
     end
     if (step && cyc_i == CycNarrow) begin
-      err_narrow_o <= narrow_ok_q ? sat_err(np_wide >>> (ErrUp + 3)) : '0;
+      err_narrow_o <= narrow_ok_q ? sat_err(64'(np_wide) >>> (ErrUp + 3)) : '0;
     end
   end
 
@@ -630,7 +602,7 @@ module tg_cloop_disc
       lock_hold_q <= phase_lock_now ? lock_thr_i - (lock_thr_i >>> 2) : lock_thr_i;
     end
     if (step && cyc_i == CycLock) begin
-      metric_q <= sat_metric(np >>> 16);
+      metric_q <= sat_metric(64'(np) >>> 16);
     end
   end
 
@@ -638,7 +610,7 @@ module tg_cloop_disc
     if (!rst_ni) begin
       fmetric_q <= '0;
     end else if (step && end32 && cyc_i == CycFreq) begin
-      fmetric_q <= sat_metric(np >>> 16);
+      fmetric_q <= sat_metric(64'(np) >>> 16);
     end
   end
 
@@ -652,7 +624,7 @@ module tg_cloop_disc
         phase_lock_o[c]  <= '0;
       end else if (step && end32 && sel_i[c]) begin
         unique case (cyc_i)
-          CycLock: lock_metric_o[c] <= sat_metric(np >>> 16);
+          CycLock: lock_metric_o[c] <= sat_metric(64'(np) >>> 16);
           CycAmp:  amplitude_o[c] <= (amp_wide > 65535) ? 16'hffff : amp_wide[15:0];
           CycFlags: begin
             phase_lock_o[c] <= fill_settled && lock_full_q && metric_q >= lock_hold_q;

@@ -107,6 +107,41 @@ package tg_cloop_pkg;
     return value[UnitW-1:0];
   endfunction
 
+  // ===========================================================================
+  // Saturation and restart gear
+  // ===========================================================================
+
+  // The clamps test the bits above the result instead of comparing. Every
+  // argument is sign-extended to 64 bits at the call.
+  function automatic logic signed [ErrW-1:0] sat_err(input logic signed [63:0] value);
+    if (value[63:ErrW-1] != '0 && value[63:ErrW-1] != '1) begin
+      return value[63] ? ErrW'(-(1 << (ErrW - 1))) : ErrW'((1 << (ErrW - 1)) - 1);
+    end
+    return value[ErrW-1:0];
+  endfunction
+
+  function automatic logic signed [MetricW-1:0] sat_metric(input logic signed [63:0] value);
+    if (value[63:MetricW-1] != '0 && value[63:MetricW-1] != '1) begin
+      return value[63] ? MetricW'(-(1 << (MetricW - 1))) : MetricW'((1 << (MetricW - 1)) - 1);
+    end
+    return value[MetricW-1:0];
+  endfunction
+
+  // A filter starts as a running mean after a restart: the shift follows the
+  // leading one of its fill count up to the filter's own shift.
+  localparam int unsigned GearCountW = 15;
+
+  function automatic logic [3:0] gear(input logic [GearCountW-1:0] count, input logic [3:0] shift);
+    logic [4:0] pos;
+    pos = '0;
+    for (int i = 0; i < GearCountW; i++) begin
+      if (count[i]) begin
+        pos = 5'(i + 1);
+      end
+    end
+    return (pos < 5'(shift)) ? 4'(pos) : shift;
+  endfunction
+
   // position of the leading one
   function automatic logic [3:0] lead16(input logic [15:0] value);
     logic [3:0] pos;

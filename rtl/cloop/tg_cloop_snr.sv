@@ -33,17 +33,6 @@ module tg_cloop_snr
 
   localparam logic signed [StateW-1:0] One = StateW'(2 ** 21);
 
-  function automatic logic [3:0] gear(input logic [FillW-1:0] count);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < FillW; i++) begin
-      if (count[i]) begin
-        pos = 4'(i + 1);
-      end
-    end
-    return (pos < 4'(PowerShift)) ? pos : 4'(PowerShift);
-  endfunction
-
   // ===========================================================================
   // Mean |y|^2 per channel
   // ===========================================================================
@@ -72,7 +61,7 @@ module tg_cloop_snr
     end
   end
 
-  assign step = StateW'(diff_q >>> gear(fill_q[chan_q]));
+  assign step = StateW'(diff_q >>> gear(GearCountW'(fill_q[chan_q]), 4'(PowerShift)));
 
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
     always_ff @(posedge clk_i or negedge rst_ni) begin

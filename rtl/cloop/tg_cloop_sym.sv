@@ -62,18 +62,6 @@ module tg_cloop_sym
   // Functions
   // ===========================================================================
 
-  // running mean after a restart, then shift
-  function automatic logic [3:0] gear(input logic [FillW-1:0] count, input logic [3:0] shift);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < FillW; i++) begin
-      if (count[i]) begin
-        pos = 4'(i + 1);
-      end
-    end
-    return (pos < shift) ? pos : shift;
-  endfunction
-
   // The lock filter holds Q8.19, one integer bit fewer than z, so its input is
   // limited to +-128. The lag and lock states are cleared at each start, so
   // the first update loads the input exactly and no later one can leave the
@@ -570,8 +558,8 @@ module tg_cloop_sym
   logic        [       3:0] lag_gear;
   logic        [       3:0] lock_gear;
 
-  assign lag_gear    = gear(lag_fill_q[chan_q[16]], 4'(LagShift));
-  assign lock_gear   = gear(lock_fill_q[chan_q[14]], 4'(LockShift));
+  assign lag_gear    = gear(GearCountW'(lag_fill_q[chan_q[16]]), 4'(LagShift));
+  assign lock_gear   = gear(GearCountW'(lock_fill_q[chan_q[14]]), 4'(LockShift));
   assign lag_step_re = StateW'(lag_diff_re16_q >>> lag_gear);
   assign lag_step_im = StateW'(lag_diff_im16_q >>> lag_gear);
   assign lock_step   = StateW'(lock_diff14_q >>> lock_gear);

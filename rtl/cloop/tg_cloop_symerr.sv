@@ -101,13 +101,6 @@ module tg_cloop_symerr
     return pos;
   endfunction
 
-  // clamp by the bits above the result
-  function automatic logic signed [ErrW-1:0] sat_err(input logic signed [MulW-1:0] value);
-    if (value[MulW-1:ErrW-1] != '0 && value[MulW-1:ErrW-1] != '1) begin
-      return value[MulW-1] ? ErrMin : ErrMax;
-    end
-    return value[ErrW-1:0];
-  endfunction
 
   // ===========================================================================
   // Per-channel sums since the last update
@@ -240,7 +233,7 @@ module tg_cloop_symerr
       line_shift_q <= (!line_q || rate_lead <= 5'(LineLead)) ? '0 : LineShiftW'(rate_lead - 5'(LineLead));
     end
     if (busy_i && cyc_i == CycMeanOut) begin
-      mean_q <= sat_err(mul_p >>> 14);
+      mean_q <= sat_err(64'(mul_p) >>> 14);
     end
   end
 
@@ -298,9 +291,10 @@ module tg_cloop_symerr
       err_new = change_q ? '0 : hold_pick_q;
     end else begin
       unique case (mode_q)
-        LoopFllWide: err_new = sat_err(mul_p >>> (5'd10 + 5'(line_shift_q)));
+        LoopFllWide: err_new = sat_err(64'(mul_p) >>> (5'd10 + 5'(line_shift_q)));
         LoopFllNarrow:
-        err_new = sat_err(mul_p >>> (((mod_q == ModQpsk) ? 5'd9 : 5'd8) + 5'(line_shift_q >> 1)));
+        err_new =
+            sat_err(64'(mul_p) >>> (((mod_q == ModQpsk) ? 5'd9 : 5'd8) + 5'(line_shift_q >> 1)));
         default: err_new = mean_q;
       endcase
     end

@@ -65,28 +65,8 @@ module tg_cloop_symind
   // Functions
   // ===========================================================================
 
-  // clamp by the bits above the result
-  function automatic logic signed [MetricW-1:0] sat_metric(input logic signed [2*UnitW:0] value);
-    if (value[2*UnitW:MetricW-1] != '0 && value[2*UnitW:MetricW-1] != '1) begin
-      return value[2*UnitW] ? MetricW'(-32768) : MetricW'(32767);
-    end
-    return value[MetricW-1:0];
-  endfunction
-
   function automatic logic [StateW-1:0] abs_state(input logic signed [StateW-1:0] value);
     return value[StateW-1] ? StateW'(-value) : StateW'(value);
-  endfunction
-
-  function automatic logic [3:0] freq_gear(input logic [FerrFillW-1:0] count,
-                                           input logic [3:0] shift);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < FerrFillW; i++) begin
-      if (count[i]) begin
-        pos = 4'(i + 1);
-      end
-    end
-    return (pos < shift) ? pos : shift;
   endfunction
 
   // filter length in symbols from the leading one of the rate word, about
@@ -215,12 +195,12 @@ module tg_cloop_symind
   logic signed [MetricW-1:0] smetric_d_q[14:9];
 
   always_ff @(posedge clk_i) begin
-    fmetric8_q     <= sat_metric(freq_prod >>> 14);
+    fmetric8_q     <= sat_metric(64'(freq_prod) >>> 14);
     fmetric_d_q[9] <= fmetric8_q;
     for (int s = 10; s <= 16; s++) begin
       fmetric_d_q[s] <= fmetric_d_q[s-1];
     end
-    smetric8_q     <= sat_metric(sine_prod >>> 14);
+    smetric8_q     <= sat_metric(64'(sine_prod) >>> 14);
     smetric_d_q[9] <= smetric8_q;
     for (int s = 10; s <= 14; s++) begin
       smetric_d_q[s] <= smetric_d_q[s-1];
@@ -253,7 +233,7 @@ module tg_cloop_symind
     ferr_abs16_q  <= ferr_abs15_q;
   end
 
-  assign ferr_gear = freq_gear(ferr_fill_q[chan15_i], fshift15_q);
+  assign ferr_gear = gear(GearCountW'(ferr_fill_q[chan15_i]), fshift15_q);
   assign ferr_step = FerrW'(ferr_diff15_q >>> ferr_gear);
 
   for (genvar c = 0; c < NumChan; c++) begin : g_ferr

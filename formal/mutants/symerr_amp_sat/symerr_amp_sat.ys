@@ -3,7 +3,7 @@
 # -----------------------------------------------------------------------------
 
 # original
-read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/cloop/tg_cloop_pkg.sv gold/rtl/cloop/tg_cloop_symerr.sv --top tg_cloop_symerr
+read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/cloop/tg_cloop_pkg.sv gold/rtl/cloop/tg_cloop_pick.sv gold/rtl/cloop/tg_cloop_symerr.sv --top tg_cloop_symerr
 hierarchy -top tg_cloop_symerr
 proc
 memory
@@ -12,7 +12,7 @@ rename tg_cloop_symerr gold
 design -stash gold
 
 # planted fault
-read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/cloop/tg_cloop_pkg.sv gate/rtl/cloop/tg_cloop_symerr.sv --top tg_cloop_symerr
+read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/cloop/tg_cloop_pkg.sv gate/rtl/cloop/tg_cloop_pick.sv gate/rtl/cloop/tg_cloop_symerr.sv --top tg_cloop_symerr
 hierarchy -top tg_cloop_symerr
 proc
 memory
