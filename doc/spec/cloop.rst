@@ -687,14 +687,75 @@ are never in its pipeline together, and that its outputs are known.
 3.4.12 Structure
 ----------------
 
-The per-channel state of the loop-branch path (integrators, smoother, psi, block sums, power and lock
-filters, normalizers and history pointers) is held in registers that are written through per-channel
-enables. In the first cycle after the sample register the state of the updated channel is copied into
-working registers through one registered channel select, and every later step of the update reads only
-those copies. The results are written back in fixed cycles of the update. Each pipeline stage of this
-path holds at most one multiplier of up to 18 x 18 bits or one adder wider than 16 bits, and each
-first-order filter of 3.4.4 is formed in three stages (difference, shift and sum). The symbol path of
-3.4.10 reads its per-channel state at fixed stages of its own pipeline.
+The loop-branch path serves the channels in the fixed slot order of tg_chan (0, 1, 2, 3), one update
+every 256 cycles, and keeps its per-channel state in rotating banks. Each bank holds one entry per
+channel. The entry at the head belongs to the channel in service, and the bank shifts by one entry
+once per update, so the stored state goes to the tail and the next channel comes to the head. No
+channel select exists on the state. Each bank shift is driven by registered copies of one strobe, one
+copy for every 64 flip-flops at most. The history ring of 3.4.7 rotates with the loop state, and its
+oldest entry is read through a one-hot position held in two copies. Every step of an update reads
+the head entry or the working registers loaded from it, and each pipeline stage holds at most one
+multiplier of up to 18 x 18 bits or one adder wider than 16 bits. Each first-order filter of 3.4.4
+is formed in three stages (difference, shift and sum).
+
+The per-channel terms that are not rotated (commands, settings, symbol sums, the symbol-path error
+held between updates and the status fields) are read or written through a one-hot code of the
+channel at the head. That code advances with the banks and is held in nine copies, three for the
+command, one for the settings, one for the write enables of the engine's own status registers, one
+for the discriminator and three for the symbol error, so that none drives more than about 64 loads.
+The engine asserts that every loop-branch sample carries the channel at the head of the banks.
+
+The following table gives the schedule of one update, in cycles counted from the cycle in which
+``loop_i.valid`` is high.
+
+========= ==========================================================================================
+Cycle     Step
+========= ==========================================================================================
+0         sample register, command and setting of the channel at the head, restart strobes of the
+          symbol path, history pointers
+1         dwell count, oldest history position, symbol sums taken
+2 to 4    bandwidth decision, history recall, lag products and block powers
+3         gain and shift tables
+6         coast restore value
+7 to 24   power and lock filters, normalizers, discriminator outputs, symbol error
+13 to 20  gain products, rate and frequency integrators, NCO word
+20        mode, bw, freq and rate written to the status registers
+22 to 26  smoother, phase deviation and its leak
+25        discriminator bank shifts
+27        history write
+28        loop-state and history banks shift, head code advances
+62        NCO word registered, ``nco_o.valid`` in cycle 63
+========= ==========================================================================================
+
+The following table gives the state bits of one channel.
+
+============================================================== ==========
+State                                                          Bits
+============================================================== ==========
+Loop state bank (frequency, rate, smoothed pair, psi, mode, bw,  246
+dwell)
+Discriminator bank (block count, block sums, block means,        612
+power and lock filters, gears, skips, normalizers)
+History ring (16 entries of 48 + 32 bits, pointer, count)       1,289
+Status registers of the loop-branch path                         216
+Symbol error sums, hold and amplitude                             66
+============================================================== ==========
+
+The symbol path of 3.4.10 reads its per-channel state at fixed stages of its own pipeline and is not
+rotated, because its symbols arrive in the order of tg_demod.
+
+The following table gives the multipliers.
+
+============================================== ===========
+Use                                            Multipliers
+============================================== ===========
+Lag products and block powers                  4
+Normalizing multiplier of the discriminators   1
+Loop filter gains K1, K2, K3                   3
+Coast restore                                  1
+Symbol error mean, energy and rate scale       1
+Symbol path (3.4.10)                           20
+============================================== ===========
 
 The engine is divided into modules. tg_cloop holds the sequencer, the per-channel loop state, the
 bandwidth control, the coast memory and the outputs. tg_cloop_disc holds the loop-branch discriminators
