@@ -170,7 +170,7 @@ Unit         Cells     Area (um²)   Slack    Worst path start                  
 tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
 tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]                    u_hb1 ... u_mul_lo.prod_q[0][26]
 tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                                u_pm.prod_q[29]
-tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
+tg_cloop     315,199   3,577,530    -4.872   u_sym.chan_q[32]                             u_sym.lag_re_q[83]
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
 tg_demod     285,651   3,147,241    -1.367   u_resid.u_cordic.y_q[0][129]                 u_resid.u_cordic.y_q[0][154]
 tg_rng       161,406   1,862,087    -0.582   u_polar.u_cordic.y_q[16]                     u_polar.u_cordic.x_q[35]
@@ -251,49 +251,70 @@ script stays.
 2.2.1 tg_cloop Restructure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before the change below, tg_cloop gave 361,222 cells, 3,933,560 um² and
--126.06 ns, with the worst path from chan_q[0] to u_disc.xw_im_q[191]. Each
-update copies the state of its channel into working registers through
-one registered channel select in its first cycle, works on those copies only
-and writes the results back through per-channel enables, so no channel
-select of the loop-branch path feeds arithmetic. The first-order filters of
-the discriminator are split into difference, shift and sum stages, the magnitude estimate and the saturating
-sums of the loop filter and smoother take one adder per stage, and the clamps
-test the bits above the result instead of comparing. The per-tick outputs of
-the backend_quick test matched those of the earlier RTL over the first 111 ms
-of the run, the part that both runs completed, and the test passes on the new
-RTL.
+The loop-branch state of tg_cloop (loop state, discriminator state and
+history ring) is held in rotating banks, as the tg_cloop specification
+describes under structure. The channel in service is always at the head of
+each bank, so the channel register no longer selects any state. The
+remaining per-channel reads (commands, settings and the symbol error terms)
+take a one-hot code of the head channel from nine copies, and the oldest
+history entry is read through a one-hot position in two copies. Each copy
+is kept apart by the keep attribute, and each bank shift is driven by one
+registered strobe for every 64 flip-flops. The previous run of this unit
+gave 313,017 cells, 3,615,512 um² and -106.53 ns, with 11,825 failing
+endpoints, of which 11,302 started at chan_q[0] (2,283 loads).
 
-The discriminator, which held the -126.06 ns path, was synthesized alone on
-the new RTL with ``make synth UNIT=tg_cloop_disc UNIT_FLIST="rtl/common/common.f
-rtl/cloop/cloop.f"``. The following table gives its figures.
+The following table gives the figures of ``make synth UNIT=tg_cloop`` on the
+new RTL. Slacks are worst values in ns, with ideal clocks and data pins only.
 
-============================ ============== =====================
-Figure                       Value          Make target
-============================ ============== =====================
-cells after synthesis        92,967         make synth
-cell area after synthesis    1,125,559 um²  make synth
-setup slack, slow            -1.729         make synth
-setup slack, fast            +3.119         make synth
-============================ ============== =====================
+================================ ============== =====================
+Figure                           Value          Make target
+================================ ============== =====================
+cells after synthesis            315,199        make synth
+cell area after synthesis        3,577,530 um²  make synth
+cell area budget                 1,000,000 um²
+sg13g2_buf_1 after synthesis     150,546        make synth
+flip-flops after synthesis       19,476         make synth
+setup slack, slow                -4.872         make synth
+hold slack, slow                 -0.193         make synth
+setup slack, fast                +3.028         make synth
+hold slack, fast                 -0.370         make synth
+failing endpoints, slow          1,105          make synth
+================================ ============== =====================
 
-Its failing paths start at the input ports of the sample and the cycle
-count, which are registers inside tg_cloop and carry the 30 % input delay
-only when the discriminator is taken alone, or lie in the 18 x 18 products
-of the normalizing multiplier (-1.025 ns) and of the complex multiplier bank
-(-0.323 ns). No other register path fails.
+Placement was not run, because synthesis leaves negative setup slack. The
+unit misses its area budget by a factor of 3.6. The buffers of the mapping
+take 1.09 mm² and the flip-flops 0.95 mm², and the 30 multipliers of the
+engine are still in place, so the area is set by the state and by the
+datapath width and not by the selects.
 
-In the whole unit the worst path now consists of the channel register alone.
-chan_q[0] drives 2,283 loads from a sg13g2_dfrbpq_1 without a buffer. Of the
-116.8 ns arrival, 91.0 ns are spent on that net and 17.9 ns in the first
-multiplexer it drives, whose input slew is 130 ns, and the logic behind them
-(the select of the symbol rate and its comparison in u_symerr) takes 7.9 ns. 11,302 of the
-11,825 failing endpoints start at chan_q[0]. Of the others, the worst are
-chan_q[1] (-44.9 ns), the history read pointer u_hist.oldest_q (-4.70 ns),
-the symbol pipeline's channel register u_sym.chan_q (-2.78 ns), the 18 x 18
-products in u_sym and in the loop filter (-1.70 ns to -1.35 ns), the
-smoother sums from fs_new_q (-1.22 ns) and the arm normalizer of u_sym.u_ind
-(-1.08 ns).
+The following table gives the worst failing paths, grouped by start point.
+
+================================== =========== =========== ================================
+Start point                        Slack (ns)  Endpoints   Path
+================================== =========== =========== ================================
+u_sym.chan_q                       -4.872      415         per-channel selects of the
+                                                           symbol filters, then gear,
+                                                           shift and sum
+u_restore_mul.b_q                  -2.695      7           32 x 14 coast restore product
+cfg_i (input ports)                -1.962      5           lock threshold to the symbol
+                                                           phase-lock flags
+u_sym 18 x 18 products             -1.907      111         squares, fourth power, lag,
+                                                           normalizer
+u_filt gain products               -1.784      24          K1, K2, K3 products
+u_sym.u_ind.arm_a1_q               -1.409      23          arm normalizer
+u_disc complex multiplier bank     -1.314      27          lag products and block powers
+u_filt sums and loop bank head     -0.874      446         48-bit saturating sums
+others                             -0.719      47          discriminator filter sums,
+                                                           symbol gain product
+================================== =========== =========== ================================
+
+The symbol path of tg_cloop_sym and tg_cloop_symind still reads its
+per-channel state through its pipelined channel register, and its worst
+stage selects a fill count, forms the gear and then shifts and adds in one
+cycle. The coast restore product is wider than 18 x 18 bits. Neither was
+changed in this restructure. The 18 x 18 products and the 48-bit sums fail by
+up to 1.9 ns, about half of which is the chain of sg13g2_buf_1 cells that the
+mapping inserts, so their figures after placement are not known.
 
 2.3 tg_chan
 -----------
