@@ -695,7 +695,8 @@ channel select exists on the state. Each bank shift is driven by registered copi
 copy for every 64 flip-flops at most. The history ring of 3.4.7 rotates with the loop state, and its
 oldest entry is read through a one-hot position held in two copies. Every step of an update reads
 the head entry or the working registers loaded from it, and each pipeline stage holds at most one
-multiplier of up to 18 x 18 bits or one adder wider than 16 bits. Each first-order filter of 3.4.4
+multiplier or one adder wider than 16 bits. Every multiplier is at most 18 x 18 bits except the coast
+restore product, which is 32 x 14 bits. Each first-order filter of 3.4.4
 is formed in three stages (difference, shift and sum).
 
 The per-channel terms that are not rotated (commands, settings, symbol sums, the symbol-path error
