@@ -11,7 +11,7 @@ module tg_cloop_disc
 
     input logic                      busy_i,
     input logic        [        5:0] cyc_i,
-    input logic        [  ChanW-1:0] chan_i,
+    input logic        [NumChan-1:0] sel_i,
     input logic signed [  LoopW-1:0] re_i,
     input logic signed [  LoopW-1:0] im_i,
     input loop_mode_e                mode_i,
@@ -102,27 +102,12 @@ module tg_cloop_disc
   // Functions
   // ===========================================================================
 
-  // The clamps test the bits above the result instead of comparing.
-  function automatic logic signed [ErrW-1:0] sat_err(input logic signed [NormW-1:0] value);
-    if (value[NormW-1:ErrW-1] != '0 && value[NormW-1:ErrW-1] != '1) begin
-      return value[NormW-1] ? ErrW'(-(1 << (ErrW - 1))) : ErrW'((1 << (ErrW - 1)) - 1);
-    end
-    return value[ErrW-1:0];
-  endfunction
-
-  function automatic logic signed [MetricW-1:0] sat_metric(input logic signed [NmulW:0] value);
-    if (value[NmulW:MetricW-1] != '0 && value[NmulW:MetricW-1] != '1) begin
-      return value[NmulW] ? MetricW'(-(1 << (MetricW - 1))) : MetricW'((1 << (MetricW - 1)) - 1);
-    end
-    return value[MetricW-1:0];
-  endfunction
-
   // value << up >> lead, saturated to ErrW
   function automatic logic signed [ErrW-1:0] scale(
       input logic signed [StateW-1:0] value, input logic [LeadW-1:0] lead, input int unsigned up);
     logic signed [NormW-1:0] wide;
     wide = NormW'(value) <<< up;
-    return sat_err(wide >>> lead);
+    return sat_err(64'(wide) >>> lead);
   endfunction
 
   function automatic logic [StateW-1:0] abs_state(input logic signed [StateW-1:0] value);
@@ -158,19 +143,6 @@ module tg_cloop_disc
     return RecipIdxW'((value << (LeadW'(StateW - 1) - lead)) >> (StateW - 1 - RecipIdxW));
   endfunction
 
-  // The filters start as running means after a restart, so the normalizer
-  // follows a new carrier within a few blocks instead of one time constant.
-  function automatic logic [3:0] gear(input logic [GearW-1:0] count, input logic [3:0] shift);
-    logic [3:0] pos;
-    pos = '0;
-    for (int i = 0; i < GearW; i++) begin
-      if (count[i]) begin
-        pos = 4'(i + 1);
-      end
-    end
-    return (pos < shift) ? pos : shift;
-  endfunction
-
   // ===========================================================================
   // Per-channel state
   // ===========================================================================
@@ -201,10 +173,10 @@ module tg_cloop_disc
     norm_t             nn;
   } disc_state_t;
 
-  disc_state_t [NumChan-1:0] state_q;
-  disc_state_t               work_q;
-  disc_state_t               store;
-  logic                      step;
+  disc_state_t head;
+  disc_state_t work_q;
+  disc_state_t store;
+  logic        step;
 
   assign step = busy_i;
 
@@ -235,7 +207,7 @@ module tg_cloop_disc
     if (!rst_ni) begin
       work_q <= '0;
     end else if (step && cyc_i == CycLoad) begin
-      work_q <= state_q[chan_i];
+      work_q <= head;
     end else if (step && cyc_i == CycFilt) begin
       if (restart_i) begin
         work_q.gear_w <= '0;
@@ -416,9 +388,9 @@ module tg_cloop_disc
 
   always_ff @(posedge clk_i) begin
     if (step && cyc_i == CycEff) begin
-      wide_eff_q   <= gear(work_q.gear_w, 4'(WideShift));
-      narrow_eff_q <= gear(work_q.gear_n, narrow_shift);
-      lock_eff_q   <= gear(work_q.gear_l, lock_shift_i);
+      wide_eff_q   <= gear(GearCountW'(work_q.gear_w), 4'(WideShift));
+      narrow_eff_q <= gear(GearCountW'(work_q.gear_n), narrow_shift);
+      lock_eff_q   <= gear(GearCountW'(work_q.gear_l), lock_shift_i);
     end
     for (int k = 0; k < 7; k++) begin
       if (step && cyc_i == CycDiff) begin
@@ -438,7 +410,7 @@ module tg_cloop_disc
   end
 
   // taken after the filter step, as the flags need it
-  assign lock_eff_new = gear(work_q.gear_l, lock_shift_i);
+  assign lock_eff_new = gear(GearCountW'(work_q.gear_l), lock_shift_i);
 
   // ===========================================================================
   // Signal power, magnitude and normalizers
@@ -592,13 +564,13 @@ module tg_cloop_disc
       narrow_ok_q <= work_q.skip_n == '0;
     end
     if (step && cyc_i == CycPll) begin
-      err_pll_o <= sat_err(np_wide >>> (3 + half_lead));
+      err_pll_o <= sat_err(64'(np_wide) >>> (3 + half_lead));
     end
     if (step && cyc_i == CycWide) begin
-      err_wide_o <= wide_ok_q ? sat_err(np_wide >>> (ErrUp + 3)) : '0;
+      err_wide_o <= wide_ok_q ? sat_err(64'(np_wide) >>> (ErrUp + 3)) : '0;
     end
     if (step && cyc_i == CycNarrow) begin
-      err_narrow_o <= narrow_ok_q ? sat_err(np_wide >>> (ErrUp + 3)) : '0;
+      err_narrow_o <= narrow_ok_q ? sat_err(64'(np_wide) >>> (ErrUp + 3)) : '0;
     end
   end
 
@@ -622,7 +594,7 @@ module tg_cloop_disc
   assign amp_shift      = 6'(32) - 6'(work_q.nn.lead[LeadW-1:1]) - 6'(work_q.nn.lead[0]);
   assign amp_wide       = $unsigned(np) >> amp_shift;
   assign fill_settled   = work_q.skip_n == '0;
-  assign phase_lock_now = phase_lock_o[chan_i];
+  assign phase_lock_now = |(phase_lock_o & sel_i);
 
   // a held phase lock is released only below 3/4 of the threshold
   always_ff @(posedge clk_i) begin
@@ -630,7 +602,7 @@ module tg_cloop_disc
       lock_hold_q <= phase_lock_now ? lock_thr_i - (lock_thr_i >>> 2) : lock_thr_i;
     end
     if (step && cyc_i == CycLock) begin
-      metric_q <= sat_metric(np >>> 16);
+      metric_q <= sat_metric(64'(np) >>> 16);
     end
   end
 
@@ -638,7 +610,7 @@ module tg_cloop_disc
     if (!rst_ni) begin
       fmetric_q <= '0;
     end else if (step && end32 && cyc_i == CycFreq) begin
-      fmetric_q <= sat_metric(np >>> 16);
+      fmetric_q <= sat_metric(64'(np) >>> 16);
     end
   end
 
@@ -650,9 +622,9 @@ module tg_cloop_disc
         phase_var_o[c]   <= '0;
         freq_lock_o[c]   <= '0;
         phase_lock_o[c]  <= '0;
-      end else if (step && end32 && chan_i == ChanW'(c)) begin
+      end else if (step && end32 && sel_i[c]) begin
         unique case (cyc_i)
-          CycLock: lock_metric_o[c] <= sat_metric(np >>> 16);
+          CycLock: lock_metric_o[c] <= sat_metric(64'(np) >>> 16);
           CycAmp:  amplitude_o[c] <= (amp_wide > 65535) ? 16'hffff : amp_wide[15:0];
           CycFlags: begin
             phase_lock_o[c] <= fill_settled && lock_full_q && metric_q >= lock_hold_q;
@@ -684,19 +656,18 @@ module tg_cloop_disc
     store.prev32_im = end32 ? m32_im : work_q.prev32_im;
   end
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_state
-    logic we;
-
-    assign we = step && cyc_i == CycStore && chan_i == ChanW'(c);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[c] <= '0;
-      end else if (we) begin
-        state_q[c] <= store;
-      end
-    end
-  end
+  // The bank shifts at CycStore, so the stored state goes to the tail and
+  // the next channel comes to the head.
+  tg_cloop_bank #(
+      .Width($bits(disc_state_t)),
+      .Depth(NumChan)
+  ) u_bank (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .advance_i(step && cyc_i == CycStore - 1'b1),
+      .tail_i   (store),
+      .head_o   (head)
+  );
 
   // ===========================================================================
   // Assertions
@@ -704,6 +675,7 @@ module tg_cloop_disc
 
   `TG_ASSERT(a_known_lock, !$isunknown({freq_lock_o, phase_lock_o}))
   `TG_ASSERT(a_norm_nonzero, !(step && cyc_i == CycLead) || (wpow_q != '0 && npow_q != '0))
-  `TG_ASSERT_STABLE(a_chan_stable, step && cyc_i != CycLoad, chan_i)
+  `TG_ASSERT_STABLE(a_sel_stable, step && cyc_i != CycLoad && cyc_i <= CycStore, sel_i)
+  `TG_ASSERT(a_sel_onehot, !step || $onehot(sel_i))
 
 endmodule
