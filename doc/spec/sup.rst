@@ -592,6 +592,14 @@ BPSK, UQPSK  1/2 cycle    1024        512
 QPSK         1/4 cycle    512         256
 ============ ============ =========== ============
 
+The detector enters TRACK disarmed. It is also disarmed in the cycle a modulation commit is seen (3.5.8),
+and it then rearms at the first tick at which abs(phase_dev) is below the rearm level of the new
+modulation. This handover rule is needed because ``phase_dev`` is not cleared at the commit. Under a
+Doppler rate it holds a standing deviation (about 0.4 cycles at 10 kHz/s in the 100 Hz loop), which lies
+below the PM threshold but above the BPSK one, so an armed detector would count a slip as soon as the
+lock indicator holds after a PM to BPSK commit. While the standing deviation stays above the new rearm
+level, the detector stays disarmed and no slip is counted.
+
 3.5.8 Modulation Commit
 -----------------------
 
@@ -648,7 +656,8 @@ follows a change of ``cfg_i`` one cycle later. No output of tg_sup depends combi
 ----------------------------------
 
 The supervisor asserts that at most one strobe of a command is set, that ``acq_req_o.pending`` of a
-channel is low in every state but SEARCH, that a load is never issued while a look of the channel is
+channel is low in every state but SEARCH, that a slip is raised only in TRACK with the detector armed
+and that a commit disarms it, that a load is never issued while a look of the channel is
 granted and unanswered, and that the TRACK exit bound below holds. It also asserts that the commanded
 mode in PULL_IN is the one of the sub-mode (FLL_WIDE, FLL_NARROW, or PLL in PM and COSTAS otherwise, for
 the modulation in force) and that the mode in TRACK is PLL in PM and COSTAS otherwise. ``tg_sup_band``

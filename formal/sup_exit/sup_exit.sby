@@ -12,7 +12,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top tb_sup_exit tg_pkg.sv tg_mul_model.sv tg_sup_ext.sv tg_sup_chan.sv tb_sup_exit.sv
+read_slang -D FORMAL -U SYNTHESIS --top tb_sup_exit tg_pkg.sv tg_mul_model.sv tg_sup_ext.sv tg_sup_chan_cfg.sv tg_sup_chan_slip.sv tg_sup_chan.sv tb_sup_exit.sv
 prep -top tb_sup_exit
 async2sync
 chformal -remove -cover
@@ -26,5 +26,7 @@ chformal -remove -assert tb_sup_exit/c:*a_no_load_in_look tb_sup_exit/c:*a_event
 ../../rtl/common/tg_assert.svh
 tg_mul_model.sv
 ../../rtl/sup/tg_sup_ext.sv
+../../rtl/sup/tg_sup_chan_cfg.sv
+../../rtl/sup/tg_sup_chan_slip.sv
 ../../rtl/sup/tg_sup_chan.sv
 tb_sup_exit.sv

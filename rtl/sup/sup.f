@@ -8,5 +8,7 @@ rtl/sup/tg_sup_fit.sv
 rtl/sup/tg_sup_sbt.sv
 rtl/sup/tg_sup_band.sv
 rtl/sup/tg_sup_ext.sv
+rtl/sup/tg_sup_chan_cfg.sv
+rtl/sup/tg_sup_chan_slip.sv
 rtl/sup/tg_sup_chan.sv
 rtl/sup/tg_sup.sv

@@ -61,20 +61,7 @@ module tg_sup_chan
   // once or this many ticks have passed.
   localparam logic [TickW-1:0] CoastGuard = TickW'(8192);
 
-  // PULL_IN stage limits in ticks
   localparam int unsigned StageW = TickW;
-  localparam logic [StageW-1:0] WideMin = StageW'(1024);
-  localparam logic [StageW-1:0] NarrowMin = StageW'(1024);
-  localparam logic [StageW-1:0] PhaseMax = StageW'(4096);
-
-  // After a line search both FLL stages only hold the detected frequency
-  // while timing and the frequency error are confirmed, so they are short.
-  localparam logic [StageW-1:0] LineMin = StageW'(256);
-
-  // tg_cloop holds phase_lock low for 256 symbols after COSTAS starts, so the
-  // phase stage gets 2^(35 - msb) more ticks, at least 512 symbol periods
-  localparam int unsigned SymShift = 35;
-  localparam int unsigned SymMsbMin = 16;
 
   typedef enum logic [1:0] {
     PullWide   = 2'd0,
@@ -86,89 +73,25 @@ module tg_sup_chan
   // Derived configuration
   // ===========================================================================
 
-  logic       [ 7:0] lc;
-  logic              psk;
-  loop_mode_e        phase_mode;
-  logic       [15:0] slip_thr;
-  logic       [15:0] slip_rearm;
-
-  assign lc         = (cfg_i.loop.lock_count == '0) ? 8'd1 : cfg_i.loop.lock_count;
-  assign psk        = cfg_i.modulation != ModPm;
-  assign phase_mode = psk ? LoopCostas : LoopPll;
-
-  // a slip is one cycle in PM and 1/P cycle in COSTAS, detected at half that
-  always_comb begin
-    unique case (cfg_i.modulation)
-      ModPm: begin
-        slip_thr   = 16'd2048;
-        slip_rearm = 16'd1024;
-      end
-      ModQpsk: begin
-        slip_thr   = 16'd512;
-        slip_rearm = 16'd256;
-      end
-      default: begin
-        slip_thr   = 16'd1024;
-        slip_rearm = 16'd512;
-      end
-    endcase
-  end
-
-  // leading one of the symbol rate word
-  logic [4:0] rate_msb;
-
-  always_comb begin
-    rate_msb = '0;
-    for (int b = 0; b < SymRateW; b++) begin
-      if (cfg_i.demod.sym_rate[b]) begin
-        rate_msb = 5'(b);
-      end
-    end
-  end
-
-  logic [StageW-1:0] phase_limit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_limit_q <= PhaseMax;
-    end else if (!psk) begin
-      phase_limit_q <= PhaseMax;
-    end else if (rate_msb <= 5'(SymMsbMin)) begin
-      phase_limit_q <= PhaseMax + (StageW'(1) << (SymShift - SymMsbMin));
-    end else begin
-      phase_limit_q <= PhaseMax + (StageW'(1) << (5'(SymShift) - rate_msb));
-    end
-  end
-
-  power_law_e              power_law_d;
-  power_law_e              power_law_q;
-  logic                    line;
+  logic       [       7:0] lc;
+  logic                    psk;
+  loop_mode_e              phase_mode;
+  logic       [StageW-1:0] phase_limit;
   logic       [StageW-1:0] wide_min;
   logic       [StageW-1:0] narrow_min;
 
-  always_comb begin
-    power_law_d = PowerX1;
-    if (cfg_i.demod.sym_rate >= cfg_i.acq.line_min_rate) begin
-      unique case (cfg_i.modulation)
-        ModBpsk, ModUqpsk: power_law_d = PowerX2;
-        ModQpsk:           power_law_d = PowerX4;
-        default:           power_law_d = PowerX1;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_law_q <= PowerX1;
-    end else begin
-      power_law_q <= power_law_d;
-    end
-  end
-
-  assign power_law_o = power_law_q;
-  assign line        = power_law_q != PowerX1;
-  assign wide_min    = line ? LineMin : WideMin;
-  assign narrow_min  = line ? LineMin : NarrowMin;
+  tg_sup_chan_cfg u_cfg (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .lc_o         (lc),
+      .psk_o        (psk),
+      .phase_mode_o (phase_mode),
+      .phase_limit_o(phase_limit),
+      .wide_min_o   (wide_min),
+      .narrow_min_o (narrow_min),
+      .power_law_o  (power_law_o)
+  );
 
   // ===========================================================================
   // Detection extrapolation
@@ -210,7 +133,6 @@ module tg_sup_chan
   logic        [         1:0] centre_wait_q;
   logic                       look_q;
   logic                       granted_q;
-  logic                       slip_armed_q;
   mod_e                       mod_q;
   logic signed [NcoFreqW-1:0] centre_q;
   logic        [        15:0] ref_amp_q;
@@ -249,6 +171,8 @@ module tg_sup_chan
 
   logic [15:0]       raise;
   logic [15:0][15:0] raise_arg;
+  logic [15:0]       raise_all;
+  logic [15:0][15:0] raise_all_arg;
   logic [15:0]       pending_q;
   logic [15:0][15:0] arg_q;
 
@@ -268,9 +192,9 @@ module tg_sup_chan
       end
     end else begin
       for (int e = 0; e < 16; e++) begin
-        if (raise[e]) begin
+        if (raise_all[e]) begin
           pending_q[e] <= 1'b1;
-          arg_q[e]     <= raise_arg[e];
+          arg_q[e]     <= raise_all_arg[e];
         end else if (event_ack_i[e]) begin
           pending_q[e] <= 1'b0;
         end
@@ -293,14 +217,11 @@ module tg_sup_chan
   logic       [ 7:0] miss_d;
   logic              reacq_d;
   logic       [ 1:0] centre_wait_d;
-  logic              slip_armed_d;
   logic              faded_d;
   logic              faded_q;
-  logic       [15:0] slips_d;
   logic       [15:0] false_locks_d;
 
   loop_cmd_t         cmd_q;
-  logic       [15:0] slips_q;
   logic       [15:0] false_locks_q;
 
   // loads the NCO at the nominal word with zero rate
@@ -328,10 +249,6 @@ module tg_sup_chan
   function automatic logic [15:0] state_arg(input sup_state_e from, input sup_state_e to);
     return {10'd0, from, to};
   endfunction
-
-  logic [15:0] phase_dev_abs;
-
-  assign phase_dev_abs = loop_i.phase_dev[15] ? 16'(-loop_i.phase_dev) : loop_i.phase_dev;
 
   // The wide FLL's 8-tick blocks pass a carrier a few kHz away almost
   // unattenuated, so with another channel's nominal that close the loop would
@@ -379,9 +296,7 @@ module tg_sup_chan
     miss_d        = miss_q;
     reacq_d       = reacq_q;
     centre_wait_d = centre_wait_q;
-    slip_armed_d  = slip_armed_q;
     faded_d       = faded_q;
-    slips_d       = slips_q;
     false_locks_d = false_locks_q;
     ext_start     = 1'b0;
     raise         = '0;
@@ -476,10 +391,9 @@ module tg_sup_chan
               if (locked && reached(good_q, lc)) begin
                 state_d         = SupTrack;
                 bad_d           = '0;
-                slip_armed_d    = 1'b0;
                 cmd_d.step      = 1'b1;
                 cmd_d.step_freq = '0;
-              end else if ((!fll_hold && reached(miss_q, lc)) || stage_q >= phase_limit_q) begin
+              end else if ((!fll_hold && reached(miss_q, lc)) || stage_q >= phase_limit) begin
                 good_d     = '0;
                 miss_d     = '0;
                 pull_d     = first_pull;
@@ -518,20 +432,6 @@ module tg_sup_chan
             false_locks_d = false_locks_q + 1'b1;
           end
         end
-
-        // slips, disarmed until the deviation has fallen back
-        if (tick_i && state_d == SupTrack) begin
-          if (phase_dev_abs < slip_rearm) begin
-            slip_armed_d = 1'b1;
-          end else if (slip_armed_q && phase_dev_abs >= slip_thr && loop_i.phase_lock) begin
-            slip_armed_d      = 1'b0;
-            raise[EvSlip]     = 1'b1;
-            raise_arg[EvSlip] = {15'd0, !loop_i.phase_dev[15]};
-            if (slips_q != '1) begin
-              slips_d = slips_q + 1'b1;
-            end
-          end
-        end
       end
 
       SupCoast: begin
@@ -567,6 +467,37 @@ module tg_sup_chan
   end
 
   // ===========================================================================
+  // Cycle slips
+  // ===========================================================================
+
+  logic slip;
+  logic slip_positive;
+
+  tg_sup_chan_slip u_slip (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (cfg_i.enable),
+      .tick_i      (tick_i),
+      .track_i     (state_q == SupTrack && state_d == SupTrack),
+      .commit_i    (commit),
+      .modulation_i(cfg_i.modulation),
+      .phase_dev_i (loop_i.phase_dev),
+      .phase_lock_i(loop_i.phase_lock),
+      .slip_o      (slip),
+      .positive_o  (slip_positive),
+      .slips_o     (slips_o)
+  );
+
+  always_comb begin
+    raise_all     = raise;
+    raise_all_arg = raise_arg;
+    if (slip) begin
+      raise_all[EvSlip]     = 1'b1;
+      raise_all_arg[EvSlip] = {15'd0, slip_positive};
+    end
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -582,11 +513,9 @@ module tg_sup_chan
       stage_q       <= '0;
       reacq_q       <= 1'b0;
       centre_wait_q <= '0;
-      slip_armed_q  <= 1'b0;
       faded_q       <= 1'b0;
       mod_q         <= ModPm;
       cmd_q         <= '0;
-      slips_q       <= '0;
       false_locks_q <= '0;
     end else if (!cfg_i.enable) begin
       state_q       <= SupIdle;
@@ -598,7 +527,6 @@ module tg_sup_chan
       stage_q       <= '0;
       reacq_q       <= 1'b0;
       centre_wait_q <= '0;
-      slip_armed_q  <= 1'b0;
       faded_q       <= 1'b0;
       mod_q         <= cfg_i.modulation;
       cmd_q         <= park('0, cfg_i.nominal);
@@ -615,10 +543,8 @@ module tg_sup_chan
       mod_q         <= cfg_i.modulation;
       reacq_q       <= reacq_d;
       centre_wait_q <= centre_wait_d;
-      slip_armed_q  <= slip_armed_d;
       faded_q       <= faded_d;
       cmd_q         <= cmd_d;
-      slips_q       <= slips_d;
       false_locks_q <= false_locks_d;
       if (tick_i) begin
         block_q <= block_q + 1'b1;
@@ -698,7 +624,6 @@ module tg_sup_chan
 
   assign cmd_o          = cmd_q;
   assign state_o        = state_q;
-  assign slips_o        = slips_q;
   assign false_locks_o  = false_locks_q;
   assign claim_o.valid  = state_q == SupPullIn || state_q == SupTrack || state_q == SupCoast;
   assign claim_o.freq   = claim_freq_q;
@@ -739,6 +664,6 @@ module tg_sup_chan
   `TG_ASSERT(a_pending_search, !look_q || state_q == SupSearch)
   `TG_ASSERT(a_no_load_in_look, !(granted_q && !result_valid_i && cmd_d.load && !cmd_q.load))
   `TG_ASSERT(a_track_bound, state_q != SupTrack || bad_q < lc)
-  `TG_ASSERT(a_event_overrun, (raise & pending_q & ~event_ack_i) == '0)
+  `TG_ASSERT(a_event_overrun, (raise_all & pending_q & ~event_ack_i) == '0)
 
 endmodule
