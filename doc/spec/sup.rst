@@ -621,6 +621,30 @@ A commit between PM and a suppressed-carrier mode during COAST keeps the power r
 taken from the other kind of amplitude. The return test then compares unlike amplitudes, and the coast
 time-out bounds the result.
 
+3.5.8.1 Setting Generation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel's ``cfg.gen`` is its setting generation (Tregaron-TTC Interface, section 5.1). It moves
+with every commit that renews the setting, and the supervisor sees the new value in the cycle after the
+commit is applied, called the renewal cycle below. Requests, results and verdicts of the channel are
+handled by the following rules.
+
+1. ``acq_req_o[c].gen`` holds the generation at the time the request was raised. In the renewal cycle
+   the request is dropped, which makes tg_acq abandon a look in progress.
+2. A result is taken only if its ``gen`` equals ``cfg.gen``. Any other result is discarded. It starts
+   no extrapolation, load or sub-band step and does not end the request.
+3. In SEARCH the renewal cycle loads the new nominal word with rate 0 and HOLD and restarts the
+   sub-band sequence at sub-band 0. The next request is raised once the load has reached tg_cloop, as
+   after every load in SEARCH. An extrapolation started under the old generation ends without the
+   transition to PULL_IN.
+4. ``sbt_eligible_o[c]`` is low in the renewal cycle, so tg_sup_sbt aborts any test of the channel and
+   counts it as untested. A false-lock verdict presented in the renewal cycle is ignored, because it was
+   fitted under the old setting. A later verdict always comes from a test started under the current
+   generation.
+
+In PULL_IN, TRACK and COAST a renewal changes neither the state nor the loop mode. No event is raised
+for a discarded result or verdict.
+
 3.5.9 Events
 ------------
 
@@ -656,8 +680,9 @@ follows a change of ``cfg_i`` one cycle later. No output of tg_sup depends combi
 ----------------------------------
 
 The supervisor asserts that at most one strobe of a command is set, that ``acq_req_o.pending`` of a
-channel is low in every state but SEARCH, that a slip is raised only in TRACK with the detector armed
-and that a commit disarms it, that a load is never issued while a look of the channel is
+channel is low in every state but SEARCH, that a pending request carries the current generation outside
+the renewal cycle, that a slip is raised only in TRACK with the detector armed and that a commit
+disarms it, that a load is never issued while a look of the channel is
 granted and unanswered, and that the TRACK exit bound below holds. It also asserts that the commanded
 mode in PULL_IN is the one of the sub-mode (FLL_WIDE, FLL_NARROW, or PLL in PM and COSTAS otherwise, for
 the modulation in force) and that the mode in TRACK is PLL in PM and COSTAS otherwise. ``tg_sup_band``

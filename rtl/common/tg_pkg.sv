@@ -340,6 +340,7 @@ package tg_pkg;
     logic                       reacq;
     logic signed [NcoFreqW-1:0] centre;     // NCO word held during the look
     power_law_e                 power_law;
+    logic [GenW-1:0]            gen;        // setting generation of the request
   } acq_req_t;
 
   typedef struct packed {
@@ -349,6 +350,7 @@ package tg_pkg;
     logic signed [FreqW-1:0] freq;   // estimate at t_ref
     logic signed [RateW-1:0] rate;
     logic [TimeW-1:0]        t_ref;  // end of the last look
+    logic [GenW-1:0]         gen;    // setting generation of the look
   } acq_result_t;
 
   typedef struct packed {

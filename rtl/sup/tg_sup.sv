@@ -96,7 +96,7 @@ module tg_sup
         .cfg_i         (cfg_i[c]),
         .power_law_i   (power_law_o[c]),
         .search_i      (state_o[c] == SupSearch),
-        .result_valid_i(acq_i.valid && acq_i.chan == ChanW'(c)),
+        .result_valid_i(acq_i.valid && acq_i.chan == ChanW'(c) && acq_i.gen == cfg_i[c].gen),
         .kind_i        (acq_i.kind),
         .freq_i        (acq_i.freq),
         .step_o        (band_step[c]),

@@ -8,7 +8,7 @@ module tg_sup_band
     input logic clk_i,
     input logic rst_ni,
 
-    // only the nominal word and the search fields are used
+    // only the generation, the nominal word and the search fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input chan_cfg_t               cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +78,20 @@ module tg_sup_band
   logic            next_neg_d;
   logic            advance;
 
+  // a new setting generation starts the sequence again at sub-band 0
+  logic [GenW-1:0] gen_q;
+  logic            restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+    end else begin
+      gen_q <= cfg_i.gen;
+    end
+  end
+
+  assign restart = !search_i || cfg_i.gen != gen_q;
+
   always_comb begin
     next_mag_d = '0;
     next_neg_d = 1'b0;
@@ -134,7 +148,7 @@ module tg_sup_band
       next_mag_q <= next_mag_d;
       next_neg_q <= next_neg_d;
 
-      if (!search_i) begin
+      if (restart) begin
         dwell_q <= '0;
         mag_q   <= '0;
         neg_q   <= 1'b0;
@@ -148,7 +162,7 @@ module tg_sup_band
         dwell_q <= dwell_q + 1'b1;
       end
 
-      if (!search_i || advance) begin
+      if (restart || advance) begin
         fresh_q <= 2'd2;
       end else if (fresh_q != '0) begin
         fresh_q <= fresh_q - 1'b1;

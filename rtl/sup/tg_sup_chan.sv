@@ -9,7 +9,7 @@ module tg_sup_chan
     input logic rst_ni,
 
     input logic                      tick_i,
-    // the generation is checked in the sideband test engine
+    // the acquisition fields are read by tg_acq and tg_sup_band
     /* verilator lint_off UNUSEDSIGNAL */
     input chan_cfg_t                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -102,12 +102,13 @@ module tg_sup_chan
   logic        [FreqW-1:0] ext_sum_q;
   logic signed [RateW-1:0] ext_rate_q;
   logic                    ext_start;
+  logic                    result_take;
 
   tg_sup_ext u_ext (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(cfg_i.enable),
-      .take_i  (result_valid_i),
+      .take_i  (result_take),
       .start_i (ext_start),
       .result_i(result_i),
       .time_i  (time_i),
@@ -116,6 +117,42 @@ module tg_sup_chan
       .freq_o  (ext_sum_q),
       .rate_o  (ext_rate_q)
   );
+
+  // ===========================================================================
+  // Setting generation
+  // ===========================================================================
+
+  // Results, extrapolations and verdicts count only under the generation
+  // they were made for. renewed marks the first cycle of a new generation.
+  logic [GenW-1:0] gen_q;
+  logic [GenW-1:0] ext_gen_q;
+  logic [GenW-1:0] look_gen_q;
+  logic            renewed;
+  logic            result_current;
+  logic            ext_current;
+  logic            verdict;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q     <= '0;
+      ext_gen_q <= '0;
+    end else begin
+      gen_q <= cfg_i.gen;
+      if (ext_start) begin
+        ext_gen_q <= cfg_i.gen;
+      end
+    end
+  end
+
+  assign renewed        = cfg_i.gen != gen_q;
+  assign result_current = result_valid_i && result_i.gen == cfg_i.gen;
+  assign result_take    = result_current;
+  assign ext_current    = ext_done && ext_gen_q == cfg_i.gen;
+
+  // The verdict registered in the cycle a new generation arrives comes from a
+  // test of the old setting. Later ones cannot, because sbt_eligible_o falls
+  // in that cycle and aborts any test of the channel.
+  assign verdict        = false_lock_i && !renewed;
 
   // ===========================================================================
   // State
@@ -143,7 +180,7 @@ module tg_sup_chan
   logic        [   TickW-1:0] limit;
 
   assign update   = tick_i && block_q == 5'd31;
-  assign acq_mine = result_valid_i && state_q == SupSearch;
+  assign acq_mine = result_current && state_q == SupSearch;
 
   always_comb begin
     unique case (state_q)
@@ -333,7 +370,10 @@ module tg_sup_chan
       end
 
       SupSearch: begin
-        if (acq_mine && result_i.kind == AcqRecentre) begin
+        if (renewed) begin
+          cmd_d         = park(cmd_d, cfg_i.nominal);
+          centre_wait_d = CentreWait;
+        end else if (acq_mine && result_i.kind == AcqRecentre) begin
           cmd_d         = park(cmd_d, NcoFreqW'(result_i.freq >>> FreqFracW));
           centre_wait_d = CentreWait;
         end else if (acq_mine && result_i.kind == AcqNone && band_step_i) begin
@@ -342,7 +382,7 @@ module tg_sup_chan
         end else if (acq_mine && result_i.kind == AcqDetect) begin
           ext_start = 1'b1;
         end
-        if (ext_done) begin
+        if (ext_current && !renewed) begin
           state_d    = SupPullIn;
           pull_d     = first_pull;
           good_d     = '0;
@@ -418,7 +458,7 @@ module tg_sup_chan
         end else if (update) begin
           bad_d = '0;
         end
-        if (state_d == SupTrack && false_lock_i) begin
+        if (state_d == SupTrack && verdict) begin
           state_d                = SupPullIn;
           pull_d                 = PullNarrow;
           good_d                 = '0;
@@ -585,17 +625,19 @@ module tg_sup_chan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      look_q    <= 1'b0;
-      granted_q <= 1'b0;
-      centre_q  <= '0;
+      look_q     <= 1'b0;
+      granted_q  <= 1'b0;
+      look_gen_q <= '0;
+      centre_q   <= '0;
     end else begin
-      if (result_valid_i || state_d != SupSearch || !cfg_i.enable) begin
+      if (result_current || renewed || state_d != SupSearch || !cfg_i.enable) begin
         look_q <= 1'b0;
       end else if (!look_q && centre_wait_d == '0 && !ext_busy_q && !ext_start) begin
-        look_q   <= 1'b1;
-        centre_q <= cmd_q.freq[FreqW-1:FreqFracW];
+        look_q     <= 1'b1;
+        look_gen_q <= cfg_i.gen;
+        centre_q   <= cmd_q.freq[FreqW-1:FreqFracW];
       end
-      if (result_valid_i || !cfg_i.enable) begin
+      if (result_valid_i || renewed || !cfg_i.enable) begin
         granted_q <= 1'b0;
       end else if (grant_i) begin
         granted_q <= 1'b1;
@@ -607,6 +649,7 @@ module tg_sup_chan
   assign acq_req_o.reacq     = reacq_q;
   assign acq_req_o.centre    = centre_q;
   assign acq_req_o.power_law = power_law_o;
+  assign acq_req_o.gen       = look_gen_q;
 
   // ===========================================================================
   // Outputs
@@ -627,7 +670,7 @@ module tg_sup_chan
   assign false_locks_o  = false_locks_q;
   assign claim_o.valid  = state_q == SupPullIn || state_q == SupTrack || state_q == SupCoast;
   assign claim_o.freq   = claim_freq_q;
-  assign sbt_eligible_o = state_q == SupTrack && !psk && cfg_i.tone.enable != '0;
+  assign sbt_eligible_o = state_q == SupTrack && !psk && cfg_i.tone.enable != '0 && !renewed;
 
   // ===========================================================================
   // Assertions
@@ -655,14 +698,16 @@ module tg_sup_chan
 
 `ifndef FORMAL
   // the extrapolation holds the operands of one result
-  `TG_ASSERT(a_one_result_in_ext, !(ext_busy_q && result_valid_i))
+  `TG_ASSERT(a_one_result_in_ext, !(ext_busy_q && result_current))
   `TG_ASSERT(a_one_strobe, $onehot0({cmd_q.load, cmd_q.restore, cmd_q.step}))
   `TG_ASSERT(a_pull_mode, state_q != SupPullIn || cmd_q.mode == pull_mode(pull_q, mod_q))
   `TG_ASSERT(a_track_mode, state_q != SupTrack || cmd_q.mode == pull_mode(PullPhase, mod_q))
   `TG_ASSERT_KNOWN(a_state_known, state_q)
 `endif
   `TG_ASSERT(a_pending_search, !look_q || state_q == SupSearch)
-  `TG_ASSERT(a_no_load_in_look, !(granted_q && !result_valid_i && cmd_d.load && !cmd_q.load))
+  `TG_ASSERT(a_no_load_in_look,
+             !(granted_q && !result_valid_i && !renewed && cmd_d.load && !cmd_q.load))
+  `TG_ASSERT(a_request_gen, !look_q || renewed || look_gen_q == cfg_i.gen)
   `TG_ASSERT(a_track_bound, state_q != SupTrack || bad_q < lc)
   `TG_ASSERT(a_event_overrun, (raise_all & pending_q & ~event_ack_i) == '0)
 
