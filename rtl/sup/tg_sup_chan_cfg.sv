@@ -120,6 +120,8 @@ module tg_sup_chan_cfg
 
   `TG_ASSERT(a_lock_count, lc_o != '0)
   `TG_ASSERT(a_phase_limit, phase_limit_q >= PhaseMax)
+`ifndef FORMAL
   `TG_ASSERT_KNOWN(a_power_law_known, power_law_q)
+`endif
 
 endmodule

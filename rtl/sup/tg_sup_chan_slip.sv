@@ -111,6 +111,6 @@ module tg_sup_chan_slip
 
   `TG_ASSERT(a_slip_in_track, !slip_o || (track_i && tick_i && armed_q))
   `TG_ASSERT(a_disarmed_after_slip, !slip_o || !armed_d)
-  `TG_ASSERT_IMPL(a_commit_disarms, enable_i && commit_i, !armed_d)
+  `TG_ASSERT(a_commit_disarms, !(enable_i && commit_i) || !armed_d)
 
 endmodule
