@@ -91,6 +91,7 @@ module tg_acq_fit
   logic                   full;
   logic                   issue;
   logic                   draining;
+  logic       [   IdxW:0] run;
 
   assign window = m8_q ? (IdxW + 1)'(8) : (IdxW + 1)'(4);
   assign full   = run >= window;
@@ -110,8 +111,7 @@ module tg_acq_fit
   // Windows
   // ===========================================================================
 
-  logic       [IdxW:0] run;
-  acq_entry_t          read_q;
+  acq_entry_t read_q;
 
   tg_acq_window #(
       .Depth(Depth)

@@ -120,6 +120,7 @@ module tg_acq_search
   logic        [FftLog2N+1:0]           stream_q;
   logic                                 outside_q;
   logic signed [    PosW-1:0]           pm_carrier;
+  logic        [    PosW-1:0]           carrier_limit;
 
   logic        [  NumPos-1:1]           pm_valid;
   logic        [  NumPos-1:1][PgmW-1:0] pm_power;
@@ -636,7 +637,6 @@ module tg_acq_search
   // Carrier of the look, its limit and its fine position
   // ===========================================================================
 
-  logic        [PosW-1:0] carrier_limit;
   logic signed [PosW+3:0] carrier_fine;
 
   tg_acq_carrier #(
