@@ -470,12 +470,52 @@ setup TNS                       0.00 ns        clock tree synthesis
 2.6 Full-Size Synthesis
 -----------------------
 
-``make synth UNIT=tg_top SYNTH_MEMORY_MAX_BITS=65536`` was started on the RTL
-from before this release's tg_cloop, tg_sup and tg_acq changes. The flat
-netlist was still in the ABC mapping step after more than three hours, with
-3.7 GB of memory, and the run was stopped, so tg_core and tg_top have no
-figures. The unit figures of 2.2 add up to about 1.6 million cells, nearly
-half of them sg13g2_buf_1 from the mapping.
+The flat ``make synth UNIT=tg_top SYNTH_MEMORY_MAX_BITS=65536`` was still in
+the ABC mapping step after more than three hours, with 3.7 GB of memory, and
+was stopped. ``make synth-hier`` therefore synthesizes every unit alone with
+``make synth``, then tg_top with the ten units as black boxes (the glue: reset
+synchronizer, tg_core's wiring and the tie cells), joins the eleven netlists
+and times the whole with OpenSTA at both corners, using the same constraints
+and the same timing script as the unit runs. The units' ports keep the same
+flattened names in the glue and in their own netlists, because both come from
+the same front end. The glue netlist carries the default parameter lists of
+the unit instances, which the join removes, because the units were
+synthesized with those defaults. The target fails if a netlist, a module or a
+timing figure is missing.
+
+The following table gives the figures of ``make -j2 synth-hier`` on the RTL
+of commit 9709b03, before this release's unit changes. It took about 75
+minutes with two jobs on a loaded machine, of which the longest unit
+(tg_cloop) took 13 minutes of mapping and the joined timing about one minute.
+Buffers are the sg13g2_buf cells that the mapping places for fan-out, which
+global placement removes and replaces by its own.
+
+=========== ========== ============== ============== =====================
+Unit        Cells      Area (um²)     Buffers (um²)  Make target
+=========== ========== ============== ============== =====================
+tg_front    14,456     193,717        16,047         make synth-hier
+tg_chan     228,408    2,865,834      891,940        make synth-hier
+tg_acq      195,186    3,635,643      751,203        make synth-hier
+tg_cloop    312,188    3,608,742      1,226,080      make synth-hier
+tg_sup      206,504    2,304,194      810,980        make synth-hier
+tg_demod    285,973    3,150,664      1,071,923      make synth-hier
+tg_rng      161,457    1,864,833      636,730        make synth-hier
+tg_meas     45,809     672,648        124,566        make synth-hier
+tg_csr      92,867     1,552,958      620,800        make synth-hier
+tg_out      90,495     1,889,873      414,070        make synth-hier
+glue        41         385            0              make synth-hier
+tg_top      1,633,384  21,739,490     6,564,338      make synth-hier
+=========== ========== ============== ============== =====================
+
+The worst setup slack of the joined netlist is -107.868 ns at the slow corner
+and -39.229 ns at the fast corner, both on tg_cloop's channel register as in
+the unit run, and the worst hold slack before hold repair is -0.563 ns (slow)
+and -0.370 ns (fast). The paths between units have not been
+listed apart from the others. The full-size area is 2.3 times the 9.4 mm²
+of the architecture's budget, and 6.56 mm² of it are the mapping's buffers.
+tg_csr grew from 88,390 to 92,867 cells with the setting generation, whose
+change detector compares the shadow and active nominal frequency and tone
+fields of every channel.
 
 2.7 Gate-Level Check
 --------------------
