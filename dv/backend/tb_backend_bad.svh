@@ -155,6 +155,8 @@ function automatic void bad_pick_line(tb_random rng, int c);
   end
 endfunction
 
+`include "tb_backend_falselock.svh"
+
 // ===========================================================================
 // Cases
 // ===========================================================================
@@ -256,7 +258,7 @@ function automatic bit configure_bad(string name, tb_random rng, inout real run_
       cfg[0].loop.narrow_dwell = '0;
     end
 
-    default: return 1'b0;
+    default: return configure_falselock(name, rng, run_ms);
   endcase
   return 1'b1;
 endfunction

@@ -5,10 +5,14 @@
 import argparse
 import sys
 from concurrent.futures import ThreadPoolExecutor
+from functools import lru_cache
+from pathlib import Path
 
-from tgmodel import usecases
-from tgmodel.dsp import Checker
-from tgmodel.loops import NUM_CHAN, run_one
+import numpy as np
+
+from tgmodel import sbfit, sbtest, usecases
+from tgmodel.dsp import FS, R_CH, Checker
+from tgmodel.loops import NUM_CHAN, SUP_TRACK, load_bench, load_track, lock_time, run_one, window
 
 CASES = ("uc2", "falselock", "fade", "slip")
 
@@ -72,6 +76,426 @@ def trials(opts):
     return checker.finish()
 
 
+# =============================================================================
+# Sideband test as built, measured as the reference model measures it
+# =============================================================================
+
+TEST_S = sbfit.TEST_LEN / R_CH
+FIRST_TEST_S = 0.053     # a test under way and the channel's own, after the TRACK entry
+TEST_PERIOD_S = 0.105    # four tests and fits, the longest wait between a channel's tests
+TESTS_IN_LIMIT = 2       # tests that fit in 1 s with the step and pull-in (tg_sup 3.5.6.3)
+CLEAR_LIMIT_S = 1.0
+POWER_SCALE = 2.0 ** 44  # position power word of a line of unit power
+FLOOR_HZ = (750e3, -750e3, 850e3, -850e3)
+SUP_PULL_IN = 2
+STATE_NAMES = {SUP_TRACK: "TRACK", SUP_PULL_IN: "PULL_IN"}
+
+
+def built_tones(tones):
+    return sbfit.tone_set((1 << len(tones)) - 1, [f for f, _ in tones], [m for _, m in tones])
+
+
+def position_hz(tones):
+    """Offset of every position from the NCO in pow_i order, None where unused."""
+    freqs = [f for f, _ in tones]
+    lines = sbfit.position_lines(built_tones(tones))
+    return ([None if line is None else sum(n * freqs[k] for k, n in line.items())
+             for line in lines] + list(FLOOR_HZ))
+
+
+def line_cn0(tones, line, cn0_db):
+    return cn0_db + 20 * np.log10(max(abs(sbtest.amplitude(tones, line)), 1e-12))
+
+
+@lru_cache(maxsize=None)
+def model_moves(tones, lock, cn0_db, trials):
+    """Share of model tests with the NCO on lock that end on each line, the
+    lock itself when no false lock is found, and the share of each code."""
+    built = built_tones(tones)
+    kept, hyps = sbfit.layout(built)
+    steps = {code: n for code, n in hyps}
+    where = position_hz(tones)
+    used = kept + list(range(sbfit.NUM_LINE, sbfit.NUM_POS))
+    freqs = np.array([where[p] for p in used], dtype=float)
+    rng = np.random.default_rng(sbtest.seed_of("falselock", tones, cn0_db, lock))
+    power = sbtest.measure_coherent(rng, sbtest.Plant(tones, lock), freqs, TEST_S, cn0_db,
+                                    trials)
+    lands, codes = {}, {}
+    count = len(power)
+    for row in power:
+        words = [0] * sbfit.NUM_POS
+        for p, value in zip(used, row):
+            words[p] = min((1 << sbfit.POW_W) - 1, int(value * POWER_SCALE))
+        verdict = sbfit.fit(built, words)
+        code = verdict["code"] if verdict["false"] else None
+        land = lock
+        if code is not None:
+            n = steps[code]
+            land = tuple(lock[k] - n.get(k, 0) for k in range(len(lock)))
+        lands[land] = lands.get(land, 0) + 1
+        codes[code] = codes.get(code, 0) + 1
+    return ({k: v / count for k, v in lands.items()}, {k: v / count for k, v in codes.items()})
+
+
+def model_expectation(tones, lock, cn0_db, trials=400):
+    """Model shares for one lock: flagged by its first test, first code, and
+    on the carrier after the tests that fit in the 1 s limit. A landing on a
+    line below the weakest line a loop holds counts as not cleared."""
+    lands, codes = model_moves(tones, lock, cn0_db, trials)
+    zero = (0,) * len(tones)
+    state = {lock: 1.0}
+    for _ in range(TESTS_IN_LIMIT):
+        step = {}
+        for line, share in state.items():
+            if line is None or not sbtest.lockable(tones, line, cn0_db):
+                step[None] = step.get(None, 0) + share
+                continue
+            for target, p in model_moves(tones, line, cn0_db, trials)[0].items():
+                step[target] = step.get(target, 0) + share * p
+        state = step
+    flagged = 1 - codes.get(None, 0)
+    first = max((c for c in codes if c is not None), key=lambda c: codes[c], default=None)
+    return {"flagged": flagged, "code": first, "cleared": state.get(zero, 0.0)}
+
+
+# =============================================================================
+# Case lists
+# =============================================================================
+
+def one_tone(index, hertz=100e3):
+    return ((hertz, index),)
+
+
+PAIR = ((100e3, 1.8), (30e3, 1.8))
+KIND_NAMES = {1: "first sideband", 2: "2f line", 3: "cross product"}
+
+
+def kind_of(line):
+    used = [n for n in line if n]
+    return 3 if len(used) == 2 else 2 if abs(used[0]) == 2 else 1
+
+
+def force(tones, line, cn0_db, state):
+    return {"tones": tones, "line": line, "cn0": cn0_db, "state": state}
+
+
+def force_list():
+    """Every force of the requirement: each first sideband of one tone of 0.8,
+    1.0 and 1.4 rad, each +-2f_k line of those tones and of the two tones of
+    1.8 rad rms, and each cross-product of the two tones, at 45 and 60 dB-Hz,
+    in TRACK and in PULL_IN."""
+    forces = []
+    for state in (SUP_TRACK, SUP_PULL_IN):
+        for cn0 in (45.0, 60.0):
+            for index in (0.8, 1.0, 1.4):
+                for line in ((1,), (-1,), (2,), (-2,)):
+                    forces.append(force(one_tone(index), line, cn0, state))
+            for line in ((2, 0), (-2, 0), (0, 2), (0, -2), (1, 1), (1, -1), (-1, 1), (-1, -1)):
+                forces.append(force(PAIR, line, cn0, state))
+    return forces
+
+
+def forces_run():
+    """Forces that the bench runs, and those on lines too weak to hold a lock."""
+    run, weak = [], []
+    for f in force_list():
+        (run if line_cn0(f["tones"], f["line"], f["cn0"]) >= sbtest.LOCK_CN0_DB
+         else weak).append(f)
+    return run, weak
+
+
+# make test: a first sideband at 1.4 rad, a 2f line and a cross-product in
+# TRACK, and a first sideband in PULL_IN
+FORCE_SHORT = [force(one_tone(1.4), (1,), 45.0, SUP_TRACK),
+               force(one_tone(1.4), (-2,), 60.0, SUP_TRACK),
+               force(PAIR, (1, -1), 60.0, SUP_TRACK),
+               force(one_tone(1.0), (-1,), 45.0, SUP_PULL_IN)]
+
+CARRIER_SETS = [one_tone(0.8), one_tone(1.0), one_tone(1.2), one_tone(1.4), PAIR,
+                ((100e3, 1.0), (50e3, 1.0)), ((100e3, 1.8), (50e3, 1.8)),
+                one_tone(1.0, 200e3)]
+
+
+def carrier_list():
+    """Every carrier-lock set at 45 and 60 dB-Hz. The first run holds the sets
+    with tones in a ratio of 2 and the two tones at 45 dB-Hz, whose carrier is
+    at 26.3 dB-Hz."""
+    entries = [force(tones, (0,) * len(tones), cn0, 0)
+               for cn0 in (45.0, 60.0) for tones in CARRIER_SETS]
+    first = [6 + 8, 4, 5, 7 + 8]
+    return [entries[k] for k in first] + [e for k, e in enumerate(entries) if k not in first]
+
+
+CARRIER_SHORT = [force(one_tone(1.2), (0,), 45.0, 0), force(PAIR, (0, 0), 60.0, 0),
+                 force(((100e3, 1.0), (50e3, 1.0)), (0, 0), 60.0, 0),
+                 force(one_tone(1.0, 200e3), (0,), 45.0, 0)]
+CARRIER_TESTS_SHORT = 2
+CARRIER_TESTS_LONG = 10
+
+
+def tone_text(tones):
+    if len(tones) == 2 and tones[0][1] == tones[1][1]:
+        return (f"{tones[0][0] / 1e3:g} and {tones[1][0] / 1e3:g} kHz at "
+                f"{tones[0][1]:g} rad each")
+    return " + ".join(f"{f / 1e3:g} kHz at {m:g} rad" for f, m in tones)
+
+
+def line_text(line):
+    return sbtest.combo_name(line) if any(line) else "carrier"
+
+
+def plusargs(entries, track_after_ms=None):
+    words = []
+    for c, e in enumerate(entries):
+        words += [f"+fl_tones{c}={len(e['tones'])}", f"+fl_index{c}={e['tones'][0][1]:g}",
+                  f"+fl_fa{c}={e['tones'][0][0]:g}", f"+fl_cn0{c}={e['cn0']:g}",
+                  f"+fl_state{c}={e['state']}", f"+fl_na{c}={e['line'][0]}"]
+        if len(e["tones"]) > 1:
+            words += [f"+fl_fb{c}={e['tones'][1][0]:g}", f"+fl_nb{c}={e['line'][1]}"]
+    if track_after_ms is not None:
+        words.append(f"+fl_track_after_ms={track_after_ms:g}")
+    return words
+
+
+def runs_of(entries):
+    return [entries[k:k + NUM_CHAN] for k in range(0, len(entries), NUM_CHAN)]
+
+
+# =============================================================================
+# Evaluation of one run
+# =============================================================================
+
+def planned_match(directory, entries, checker):
+    """The run's channels carry the planned tone sets and states."""
+    notes = usecases.load_case(directory)
+    seen = {int(e[0]): (int(e[1]), float(e[2]), int(e[3])) for e in notes.get("fl_chan", [])}
+    good = True
+    for c, e in enumerate(entries):
+        plan = (len(e["tones"]), e["tones"][0][1], e["state"])
+        got = seen.get(c)
+        good &= checker.true(f"chan {c} set up as planned", got is not None and got[0] == plan[0]
+                             and abs(got[1] - plan[1]) < 1e-9 and got[2] == plan[2],
+                             f"{got} against {plan}")
+    return good
+
+
+def evaluate_forces(directory, entries, checker, target, trials=400):
+    """Every force flagged and back on the carrier within 1 s, with the
+    model's expectation printed beside it. Returns one row per force."""
+    planned_match(directory, entries, checker)
+    outcomes = {o["chan"]: o for o in usecases.falselock_outcomes(directory)}
+    starts = {int(e[0]): float(e[1]) for e in usecases.load_case(directory).get("force", [])}
+    info = load_bench(directory)
+    rows = []
+    for c, e in enumerate(entries):
+        model = model_expectation(e["tones"], e["line"], e["cn0"], trials)
+        label = (f"{KIND_NAMES[kind_of(e['line'])]} {line_text(e['line'])}, "
+                 f"{tone_text(e['tones'])}, {e['cn0']:g} dB-Hz, {STATE_NAMES[e['state']]}")
+        name = f"seed {int(info['seed'])} chan {c}, {label}"
+        print(f"{target}: {name}: model flags the first test in {100 * model['flagged']:.1f} %, "
+              f"most often with code {model['code']}, carrier after {TESTS_IN_LIMIT} tests in "
+              f"{100 * model['cleared']:.1f} %")
+        o = outcomes.get(c)
+        if not checker.true(f"{name}: forced", o is not None,
+                            "the channel never reached the state of its force"):
+            rows.append({"label": label, "seed": int(info["seed"]), "chan": c, "flagged": False,
+                         "clear_s": None, "ok": False})
+            continue
+        print(f"{target}: {name}: {o['text']}")
+        good = checker.true(f"{name}: NCO on the forced line after the force", o["on_line"],
+                            f"{o['seen']:.0f} Hz against {o['offset']:.0f} Hz")
+        good &= checker.equal(f"{name}: code of the forced line", o["code"],
+                              force_code(e["line"]))
+        good &= checker.true(f"{name}: false lock flagged", o["flagged"], o["text"])
+        good &= checker.true(f"{name}: decided within the run", o["decided"], o["text"])
+        good &= checker.true(f"{name}: carrier lock held within 1 s of the force", o["cleared"],
+                             o["text"])
+        good &= checker.equal(f"{name}: false-lock flags before the force", o["early_flags"], 0)
+        good &= checker.equal(f"{name}: false-lock flags with the NCO on the carrier",
+                              o["carrier_flags"], 0)
+        if o["counters"] is not None:
+            good &= checker.above(f"{name}: false-lock counter", o["counters"][1], 1)
+        found = lock_time(window(load_track(directory, c), starts[c])) if c in starts else None
+        clear_s = found - starts[c] if o["cleared"] and found is not None else None
+        rows.append({"label": label, "seed": int(info["seed"]), "chan": c,
+                     "flagged": o["flagged"], "clear_s": clear_s, "ok": good})
+    return rows
+
+
+def force_code(line):
+    """Hypothesis code of a forced line of one or two tones (tg_sup 3.5.6.1)."""
+    used = [(k, n) for k, n in enumerate(line) if n]
+    if len(used) == 2:
+        return 16 + (0 if used[0][1] > 0 else 2) + (0 if used[1][1] > 0 else 1)
+    k, n = used[0]
+    if abs(n) == 2:
+        return 56 + 2 * k + (0 if n > 0 else 1)
+    return 1 + 2 * k + (0 if n > 0 else 1)
+
+
+def carrier_hold(track, lines):
+    """Longest stay in TRACK with the NCO on the carrier, s."""
+    t = track["n"] / FS
+    on = (track["state"] == SUP_TRACK) & \
+        (np.abs(track["loop_hz"] - track["true_hz"]) <= usecases.LINE_TOLERANCE_HZ)
+    best, start = 0.0, None
+    for k in range(len(t)):
+        if on[k] and start is None:
+            start = t[k]
+        if start is not None and (not on[k] or k == len(t) - 1):
+            best = max(best, t[k] - start)
+            start = None
+    return best
+
+
+def tests_in(hold_s):
+    """Finished sideband tests that a stay of hold_s in TRACK is sure to hold."""
+    return 0 if hold_s < FIRST_TEST_S else 1 + int((hold_s - FIRST_TEST_S) // TEST_PERIOD_S)
+
+
+def evaluate_carriers(directory, entries, tests, checker, target, trials=2000):
+    """No false-lock verdict on a carrier lock over the stated number of tests."""
+    from tgmodel.plant import load_plant
+    planned_match(directory, entries, checker)
+    events = usecases.load_events(directory)
+    info = load_bench(directory)
+    rows = []
+    for c, e in enumerate(entries):
+        model = model_expectation(e["tones"], e["line"], e["cn0"], trials)
+        p = model["flagged"]
+        label = f"carrier, {tone_text(e['tones'])}, {e['cn0']:g} dB-Hz"
+        name = f"seed {int(info['seed'])} chan {c}, {label}"
+        print(f"{target}: {name}: model verdict on the carrier in {100 * p:.2f} % of "
+              f"{trials} tests, no verdict in {tests} tests with probability "
+              f"{(1 - p) ** tests:.3f}")
+        params = load_plant(directory, f"ch{c}")
+        track = load_track(directory, c)
+        lines = usecases.line_offsets(params)
+        hold = carrier_hold(track, lines)
+        flags = usecases.events_of(events, c, usecases.SRC_SUP, usecases.EV_FALSE_LOCK)
+        on_carrier = [int(f[4]) for f in flags
+                      if usecases.classify(usecases.offset_before(track, f[0] / FS), lines) == 0]
+        other = len(flags) - len(on_carrier)
+        print(f"{target}: {name}: TRACK on the carrier for {hold * 1e3:.0f} ms at most "
+              f"({tests_in(hold)} tests), {len(on_carrier)} flags on the carrier "
+              f"{on_carrier}, {other} flags elsewhere")
+        good = checker.above(f"{name}: sideband tests on the carrier", tests_in(hold), tests)
+        good &= checker.equal(f"{name}: false-lock flags with the NCO on the carrier",
+                              len(on_carrier), 0)
+        rows.append({"label": label, "seed": int(info["seed"]), "chan": c,
+                     "flagged": bool(on_carrier), "clear_s": None, "tests": tests_in(hold),
+                     "ok": good})
+    return rows
+
+
+def print_rows(target, rows, carrier):
+    for r in rows:
+        if carrier:
+            detail = f"tests {r['tests']}, verdict {'yes' if r['flagged'] else 'no'}"
+        else:
+            clear = f"{r['clear_s'] * 1e3:.0f} ms" if r["clear_s"] is not None else "not cleared"
+            detail = f"flagged {'yes' if r['flagged'] else 'no'}, time to clear {clear}"
+        print(f"{target}: row seed {r['seed']} chan {r['chan']}: {r['label']}: {detail}: "
+              f"{'pass' if r['ok'] else 'FAIL'}")
+
+
+def evaluate_force_short(directory, checker):
+    rows = evaluate_forces(directory, FORCE_SHORT, checker, "backend_falselock_set")
+    print_rows("backend_falselock_set", rows, False)
+    return [r["label"] for r in rows if not r["ok"]]
+
+
+def evaluate_carrier_short(directory, checker):
+    rows = evaluate_carriers(directory, CARRIER_SHORT, CARRIER_TESTS_SHORT, checker,
+                             "backend_carrier_lock")
+    print_rows("backend_carrier_lock", rows, True)
+    return [r["label"] for r in rows if not r["ok"]]
+
+
+EVALUATORS = {"fl_force_short": evaluate_force_short, "fl_carrier_short": evaluate_carrier_short}
+
+
+# =============================================================================
+# Whole sets, independent runs over the jobs
+# =============================================================================
+
+def set_trials(opts):
+    carrier = opts.set == "carrier"
+    if carrier:
+        entries, weak = carrier_list(), []
+        extra = [f"+fl_tests={opts.tests}"]
+        case = "fl_carrier"
+    else:
+        entries, weak = forces_run()
+        extra = []
+        case = "fl_force"
+    runs = runs_of(entries)
+    if opts.runs:
+        runs = runs[:opts.runs]
+    user = opts.plusargs.split() if opts.plusargs else []
+    jobs = [(opts.first_seed + k, run) for k, run in enumerate(runs)]
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(
+            lambda job: run_one(opts.bench, case, job[0], opts.out,
+                                plusargs(job[1]) + extra + user), jobs))
+    checker = Checker(opts.target)
+    rows = []
+    for (seed, run), (directory, ok) in zip(jobs, results):
+        if not checker.true(f"simulation {directory.name}", ok):
+            rows += [{"label": "simulation failed", "seed": seed, "chan": c, "flagged": False,
+                      "clear_s": None, "tests": 0, "ok": False} for c in range(len(run))]
+            continue
+        if carrier:
+            rows += evaluate_carriers(directory, run, opts.tests, checker, opts.target)
+        else:
+            rows += evaluate_forces(directory, run, checker, opts.target)
+    print_rows(opts.target, rows, carrier)
+    for f in weak:
+        print(f"{opts.target}: not run: {KIND_NAMES[kind_of(f['line'])]} "
+              f"{line_text(f['line'])}, {tone_text(f['tones'])}, {f['cn0']:g} dB-Hz, "
+              f"{STATE_NAMES[f['state']]}: line at "
+              f"{line_cn0(f['tones'], f['line'], f['cn0']):.1f} dB-Hz, below the "
+              f"{sbtest.LOCK_CN0_DB:g} dB-Hz a loop holds")
+    passed = sum(r["ok"] for r in rows)
+    left = len(runs_of(entries)) - len(runs)
+    if carrier:
+        print(f"{opts.target}: no verdict over {opts.tests} tests on {passed} of {len(rows)} "
+              f"carrier locks (target all){f', {left} runs not started' if left else ''}")
+    else:
+        print(f"{opts.target}: flagged and back on the carrier within 1 s in {passed} of "
+              f"{len(rows)} forces (target all), {len(weak)} forces on lines below "
+              f"{sbtest.LOCK_CN0_DB:g} dB-Hz not run"
+              f"{f', {left} runs not started' if left else ''}")
+    checker.equal(f"{opts.target}: rows that pass", passed, len(rows))
+    return checker.finish()
+
+
+def print_plusargs(opts):
+    if opts.set == "force_short":
+        words = plusargs(FORCE_SHORT, track_after_ms=10.0)
+    else:
+        words = plusargs(CARRIER_SHORT) + [f"+fl_tests={CARRIER_TESTS_SHORT}"]
+    print(" ".join(words))
+    return 0
+
+
+def print_model(opts):
+    """Model expectation of every force and carrier lock of the sets."""
+    entries, weak = forces_run()
+    seen = set()
+    for e in entries + weak + carrier_list():
+        key = (e["tones"], e["line"], e["cn0"])
+        if key in seen:
+            continue
+        seen.add(key)
+        m = model_expectation(e["tones"], e["line"], e["cn0"], opts.trials)
+        print(f"{line_text(e['line']):9s} {tone_text(e['tones']):32s} {e['cn0']:4g} dB-Hz "
+              f"line {line_cn0(e['tones'], e['line'], e['cn0']):5.1f} dB-Hz  flagged "
+              f"{100 * m['flagged']:6.2f} %  code {m['code']}  carrier after "
+              f"{TESTS_IN_LIMIT} tests {100 * m['cleared']:6.2f} %")
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="tgmodel.badlock")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -84,7 +508,27 @@ def main(argv=None):
     run.add_argument("--first-seed", type=int, default=1000)
     run.add_argument("--plusargs", default="")
     run.add_argument("--target", default="trials")
+    sets = sub.add_parser("sets", help="the whole forced or carrier-lock set, one row each")
+    sets.add_argument("--set", required=True, choices=("force", "carrier"))
+    sets.add_argument("--bench", required=True)
+    sets.add_argument("--out", required=True)
+    sets.add_argument("--jobs", type=int, default=2)
+    sets.add_argument("--first-seed", type=int, default=1000)
+    sets.add_argument("--runs", type=int, default=0, help="first runs only, 0 for all")
+    sets.add_argument("--tests", type=int, default=CARRIER_TESTS_LONG)
+    sets.add_argument("--plusargs", default="")
+    sets.add_argument("--target", default="trials")
+    args = sub.add_parser("plusargs", help="bench plusargs of a make test set")
+    args.add_argument("--set", required=True, choices=("force_short", "carrier_short"))
+    model = sub.add_parser("model", help="model expectation of every case of the sets")
+    model.add_argument("--trials", type=int, default=400)
     opts = parser.parse_args(argv)
+    if opts.command == "sets":
+        return set_trials(opts)
+    if opts.command == "plusargs":
+        return print_plusargs(opts)
+    if opts.command == "model":
+        return print_model(opts)
     return trials(opts)
 
 
