@@ -1573,6 +1573,89 @@ channel was back in TRACK on the carrier 58 to 114 ms after its force.
 forces were flagged and cleared, back on the carrier 48 to 289 ms after the
 force. The set of 100 trials has not been run.
 
+5.7.4 Forced-Lock and Carrier-Lock Sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases fl_force and fl_carrier take every channel's tone set, total C/N0,
+forced line and force state from plusargs, so that each run places four
+chosen cases on its four channels. The lists, the plusargs and the expected
+outcomes come from ``tgmodel.badlock``. Its model of the sideband test as
+built keeps the line positions of the tg_sup specification (3.5.6.1) alone,
+uses the fixed floor positions and applies the fixed-point fit of 3.5.6.2
+(``tgmodel.sbfit``) to position powers measured as in the model of 3.5.6.4.
+It gives for every case the share of tests that flag, the most frequent
+code and, for a force, the share on the carrier after the two tests that fit
+in 1 s. A landing on a line below 30 dB-Hz counts as not cleared there.
+Doppler offset, rate, loop settings and the force times follow the falselock
+case (5.7.2), with forces in TRACK 30 ms after the first TRACK entry (10 ms
+in the make test form) and in PULL_IN 4 ms after the first PULL_IN entry.
+
+The force set holds each first sideband of one tone of 0.8, 1.0 and 1.4 rad,
+each +-2f_k line of those tones and of tones A and B at 1.8 rad peak (1.8 rad
+rms), and each cross-product +-f_A +-f_B, at 45 and 60 dB-Hz of total C/N0,
+in TRACK and in PULL_IN. That gives 80 forces. The 16 forces onto 2f lines
+below 30 dB-Hz, the weakest line a loop holds in the model of 3.5.6.4, are
+left out and printed as not run. They are +-2f_A of 0.8 rad (22.6 dB-Hz) and
+of 1.0 rad (26.2 dB-Hz) and the four 2f lines of the two tones (25.3 dB-Hz),
+all at 45 dB-Hz. The remaining 64 forces run in 16 runs. Each force is judged
+by the criterion of the falselock case, and the force note must also carry
+the code of the planned line. The model flags every one of the 64 in its
+first test with the forced line's code and puts it on the carrier within two
+tests in every trial (``make falselock-model``, 2000 tests per line).
+
+The carrier-lock set holds one tone of 0.8, 1.0, 1.2 and 1.4 rad at 100 kHz,
+tones A and B at 1.8 rad peak, tones at 100 and 50 kHz at 1.0 rad and at 1.8
+rad peak, and one tone of 200 kHz at 1.0 rad, each at 45 and 60 dB-Hz. No
+line is forced, and a case passes when the channel holds TRACK with the NCO
+on the carrier for long enough to finish the stated number of sideband tests
+and no false-lock event is raised while the NCO is on the carrier. A stay of
+53 ms after the TRACK entry finishes the first test (one test under way and
+the channel's own), and every further 105 ms finishes another, so N tests
+need 53 + 105 (N - 1) ms. A false-lock event with the NCO on another line,
+after an acquisition on a sideband, is printed and not counted.
+
+The number of tests was fixed before the runs from the model. With the
+specification's limit of 0.1 % of tests that move a carrier lock, ten tests
+keep a lock free of a verdict with a probability of 0.99, and the long form
+therefore runs ten tests per lock, 160 in all. The make test form runs two
+tests on each of four locks. In 2000 model tests per case no carrier lock
+saw a verdict, except the tones at 100 and 50 kHz at 1.8 rad, which saw one
+in 23.3 % of tests at 45 dB-Hz and 24.5 % at 60 dB-Hz, with code 56 or 57
+(+-2f of the 100 kHz tone). The kept positions of that set, at +-150 and
++-200 kHz, also carry lines of third and fourth order of the 50 kHz tone,
+and the specification's rule that would drop them (3.5.6.1) is not built.
+The model therefore expects that case to fail its target. The carrier of tones A and B at 45 dB-Hz lies at 26.3
+dB-Hz, below the 30 dB-Hz a loop holds, so that case may never reach TRACK on
+the carrier.
+
+The make test forms end early once every case is decided, and their run
+length bounds the CPU time of a failing run. The TRACK entries fall near
+200 ms and a force that needs two tests is back on the carrier 510 ms after
+it (tg_sup specification, 3.5.6.3), so a force still undecided at 750 ms
+fails in the make test form, before the 1 s of the target. The trials forms
+run up to 1.6 s and 1.8 s.
+
+The following table lists the targets of the sets. RUNS limits a trials
+target to its first runs of four channels, and TRIALS_JOBS sets the number
+of runs in parallel.
+
+===================== ==========================================================================
+Target                Runs
+===================== ==========================================================================
+backend_falselock_set make test: +f_A at 1.4 rad and 45 dB-Hz, -2f_A at 1.4 rad and +f_A -f_B of
+                      tones A and B at 60 dB-Hz, all in TRACK, and -f_A at 1.0 rad and 45 dB-Hz
+                      in PULL_IN, seed 1, up to 750 ms
+backend_carrier_lock  make test: carrier locks of 1.2 rad and of 200 kHz at 45 dB-Hz, and of
+                      tones A and B and of 100 and 50 kHz at 1.0 rad at 60 dB-Hz, two tests each,
+                      seed 1, up to 800 ms
+trials-falselock-set  the 64 forces in 16 runs; prints one row per force with its kind, line,
+                      tone set, C/N0, state, flag, time to clear and verdict, then the count
+                      against all 64
+trials-carrier-lock   the 16 carrier locks in 4 runs, ten tests each; prints one row per lock,
+                      then the count against all 16
+falselock-model       the model's shares of every case of both sets
+===================== ==========================================================================
+
 6 Register and Output Tests
 ===========================
 

@@ -232,6 +232,12 @@ CARRIER_SHORT = [force(one_tone(1.2), (0,), 45.0, 0), force(PAIR, (0, 0), 60.0, 
 CARRIER_TESTS_SHORT = 2
 CARRIER_TESTS_LONG = 10
 
+# Run lengths of the make test forms. A force that needs two tests is back on
+# the carrier 510 ms after it (tg_sup 3.5.6.3), and the TRACK entries fall
+# near 200 ms, so a force still undecided at 750 ms fails there.
+FORCE_SHORT_MS = 750.0
+CARRIER_SHORT_MS = 800.0
+
 
 def tone_text(tones):
     if len(tones) == 2 and tones[0][1] == tones[1][1]:
@@ -297,7 +303,7 @@ def evaluate_forces(directory, entries, checker, target, trials=400):
               f"{100 * model['cleared']:.1f} %")
         o = outcomes.get(c)
         if not checker.true(f"{name}: forced", o is not None,
-                            "the channel never reached the state of its force"):
+                            "" if o is not None else "the channel never reached its state"):
             rows.append({"label": label, "seed": int(info["seed"]), "chan": c, "flagged": False,
                          "clear_s": None, "ok": False})
             continue
@@ -472,9 +478,10 @@ def set_trials(opts):
 
 def print_plusargs(opts):
     if opts.set == "force_short":
-        words = plusargs(FORCE_SHORT, track_after_ms=10.0)
+        words = plusargs(FORCE_SHORT, track_after_ms=10.0) + [f"+run_ms={FORCE_SHORT_MS:g}"]
     else:
-        words = plusargs(CARRIER_SHORT) + [f"+fl_tests={CARRIER_TESTS_SHORT}"]
+        words = plusargs(CARRIER_SHORT) + [f"+fl_tests={CARRIER_TESTS_SHORT}",
+                                           f"+run_ms={CARRIER_SHORT_MS:g}"]
     print(" ".join(words))
     return 0
 
