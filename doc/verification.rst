@@ -1660,9 +1660,9 @@ backend_carrier_lock passes (``make run-test T=backend_carrier_lock``, 410 ms
 of signal, 11.6 CPU minutes). Every channel held TRACK on the carrier for 160
 to 233 ms, two tests or more, with no false-lock event. backend_falselock_set
 fails (``make run-test T=backend_falselock_set``, 750 ms, 20.6 CPU minutes).
-The forces onto +f_A at 1.4 rad, +f_A -f_B and -f_A in PULL_IN were flagged in
-their first decided test with the forced line's code and were phase-locked on
-the carrier 40, 40 and 110 ms after the force. The force onto -2f_A at 1.4 rad
+The forces onto +f_A at 1.4 rad, +f_A -f_B and -f_A in PULL_IN were each
+flagged once, with the forced line's code, and were phase-locked on the
+carrier 40, 40 and 110 ms after the force. The force onto -2f_A at 1.4 rad
 and 60 dB-Hz held TRACK on the line for 41 ms, then lost lock and stayed in
 COAST on the line to the end of the run without a flag, as channel 1 of
 backend_falselock does on +2f_A.
