@@ -1667,6 +1667,21 @@ and 60 dB-Hz held TRACK on the line for 41 ms, then lost lock and stayed in
 COAST on the line to the end of the run without a flag, as channel 1 of
 backend_falselock does on +2f_A.
 
+Of the trials forms only the first run of each was started, and the
+figures below were read from the track logs while the runs went on.
+``make trials-falselock-set RUNS=1 TRIALS_JOBS=1`` (seed 1000, the four first
+sidebands of 0.8 and 1.0 rad at 45 dB-Hz in TRACK) flagged +f_A at 0.8 rad,
++f_A at 1.0 rad and -f_A at 1.0 rad 20, 73 and 24 ms after the force and had
+them back in TRACK on the carrier 48, 110 and 52 ms after it. The force onto
+-f_A at 0.8 rad, a line at 36.3 dB-Hz, left TRACK for COAST 58 ms after the
+force without a flag, the failure of the -2f_A force above on a first
+sideband. ``make trials-carrier-lock RUNS=1 TRIALS_JOBS=1`` (seed 1000) showed
+the verdict that the model predicts. The channel with tones at 100 and 50 kHz
+at 1.8 rad and 60 dB-Hz was in TRACK on the carrier from 372 ms and was
+stepped by +200 kHz at 400 ms with the NCO on the carrier. The two tones A and
+B at 45 dB-Hz held TRACK for 12 ms and then went to COAST. The other 14 runs of
+the force set and 3 runs of the carrier set have not been run.
+
 6 Register and Output Tests
 ===========================
 
