@@ -1670,9 +1670,10 @@ backend_falselock does on +2f_A.
 Of the trials forms only the first run of each was started, and the
 figures below were read from the track logs while the runs went on.
 ``make trials-falselock-set RUNS=1 TRIALS_JOBS=1`` (seed 1000, the four first
-sidebands of 0.8 and 1.0 rad at 45 dB-Hz in TRACK) flagged +f_A at 0.8 rad,
-+f_A at 1.0 rad and -f_A at 1.0 rad 20, 73 and 24 ms after the force and had
-them back in TRACK on the carrier 48, 110 and 52 ms after it. The force onto
+sidebands of 0.8 and 1.0 rad at 45 dB-Hz in TRACK) took +f_A at 0.8 rad,
++f_A at 1.0 rad and -f_A at 1.0 rad from TRACK to PULL_IN, the false-lock
+transition, 20, 73 and 24 ms after the force and had them back in TRACK on
+the carrier 48, 110 and 52 ms after it. The force onto
 -f_A at 0.8 rad, a line at 36.3 dB-Hz, left TRACK for COAST 58 ms after the
 force without a flag, the failure of the -2f_A force above on a first
 sideband. ``make trials-carrier-lock RUNS=1 TRIALS_JOBS=1`` (seed 1000) showed
