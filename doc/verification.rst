@@ -1678,8 +1678,13 @@ the carrier 48, 110 and 52 ms after it. The force onto
 force without a flag, the failure of the -2f_A force above on a first
 sideband. ``make trials-carrier-lock RUNS=1 TRIALS_JOBS=1`` (seed 1000) showed
 the verdict that the model predicts. The channel with tones at 100 and 50 kHz
-at 1.8 rad and 60 dB-Hz was in TRACK on the carrier from 372 ms and was
-stepped by +200 kHz at 400 ms with the NCO on the carrier. The two tones A and
+at 1.8 rad and 60 dB-Hz never held the carrier. Each of its six stays in
+TRACK on the carrier up to 1.2 s ended in a step of +200 kHz, at 400 ms and
+every 150 ms after, and each lock on the +200 kHz line was flagged back to
+the carrier about 37 ms later. Because the tones are harmonically related,
+the plant's tone phases fix the relative phase of the lines that share a
+position, so a given phase set gives the same verdict at every test. The
+model's share of 23 to 25 % is the share over random phases. The two tones A and
 B at 45 dB-Hz held TRACK for 12 ms and then went to COAST. The other 14 runs of
 the force set and 3 runs of the carrier set have not been run.
 
