@@ -1676,7 +1676,9 @@ transition, 20, 73 and 24 ms after the force and had them back in TRACK on
 the carrier 48, 110 and 52 ms after it. The force onto
 -f_A at 0.8 rad, a line at 36.3 dB-Hz, left TRACK for COAST 58 ms after the
 force without a flag, the failure of the -2f_A force above on a first
-sideband. ``make trials-carrier-lock RUNS=1 TRIALS_JOBS=1`` (seed 1000) showed
+sideband. The finished run's evaluation passes 3 of the 4 forces, with phase
+lock on the carrier 30, 90 and 30 ms after the force, and finds no flag for
+-f_A at 0.8 rad. ``make trials-carrier-lock RUNS=1 TRIALS_JOBS=1`` (seed 1000) showed
 the verdict that the model predicts. The channel with tones at 100 and 50 kHz
 at 1.8 rad and 60 dB-Hz never held the carrier. Each of its six stays in
 TRACK on the carrier up to 1.2 s ended in a step of +200 kHz, at 400 ms and
