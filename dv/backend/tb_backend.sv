@@ -215,6 +215,7 @@ module tb_backend;
   `include "tb_backend_sc.svh"
   `include "tb_backend_pm.svh"
   `include "tb_backend_bad.svh"
+  `include "tb_backend_stale.svh"
 
   task automatic configure(string name);
     tb_random rng;
@@ -233,6 +234,7 @@ module tb_backend;
     case_k_log2            = WeakKLog2;
     pm_defaults();
     bad_defaults();
+    stale_defaults();
 
     for (int c = 0; c < NumChan; c++) begin
       signal[c]            = new();
@@ -309,7 +311,7 @@ module tb_backend;
 
       default: begin
         known = configure_sc(name, rng, run_ms) || configure_pm(name, rng, run_ms) ||
-            configure_bad(name, rng, run_ms);
+            configure_bad(name, rng, run_ms) || configure_stale(name, rng, run_ms);
         if (!known) begin
           tb_error($sformatf("unknown case %s", name));
           run_ms = 1.0;
@@ -598,6 +600,7 @@ module tb_backend;
     $fclose(epoch_fd);
     bad_close();
     pm_close();
+    stale_close();
 
     // the wideband section's work was done, and the core answered it
     tb_check(nco_words > 0, "no NCO word from the core");

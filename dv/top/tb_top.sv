@@ -352,6 +352,7 @@ module tb_top;
   `include "tb_top_live.svh"
   `include "tb_top_sc.svh"
   `include "tb_top_uc.svh"
+  `include "tb_top_stale.svh"
 
   // ===========================================================================
   // Run
@@ -492,6 +493,9 @@ module tb_top;
       "falselock": begin
         setup_falselock(rng, run_ms);
       end
+      "stale": begin
+        setup_stale(rng, run_ms);
+      end
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
         run_ms     = 1.0;
@@ -595,6 +599,10 @@ module tb_top;
       end
       "falselock": begin
         run_falselock(start_cycle, locked_at);
+        run_cycles = cycle;
+      end
+      "stale": begin
+        run_stale(start_cycle, locked_at);
         run_cycles = cycle;
       end
       "uc1": begin

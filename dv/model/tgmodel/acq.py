@@ -1240,6 +1240,163 @@ def dump_look(directory, index, out):
     dsp.write_samples(out, columns)
 
 
+# =============================================================================
+# PM carrier test at use-case tone sets
+# =============================================================================
+
+PM_NOISE = 256.0
+PM_CN0_DB = 60.0
+PM_HZ = {50: 50e3 / BIN_HZ, 100: 100e3 / BIN_HZ, 200: 200e3 / BIN_HZ, 30: 30e3 / BIN_HZ}
+PM_EDGE_BINS = 250e3 / BIN_HZ
+
+
+def pm_amplitude(cn0_db):
+    return PM_NOISE * np.sqrt(2 * 10 ** (cn0_db / 10) / dsp.R_ACQ)
+
+
+def pm_settings(c, tones, looks, centre=0):
+    """Channel c in PM at the whole usable band, one frame per look."""
+    settings = {f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
+                f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                f"c{c}_ratio_thr": 3 * 256, f"c{c}_var_thr": 512, f"c{c}_looks": looks,
+                f"c{c}_req_start": 100 + c, f"c{c}_centre": centre,
+                f"c{c}_tone_en": (1 << len(tones)) - 1}
+    for i, (f_bins, index) in enumerate(tones):
+        settings[f"c{c}_tone{i}_freq"] = int(round(f_bins * (1 << 17)))
+        settings[f"c{c}_tone{i}_index"] = int(round(index * 8192))
+    return settings
+
+
+def pm_line(carrier, tones, harmonics):
+    return carrier + sum(n * f for n, (f, _) in zip(harmonics, tones))
+
+
+def pm_first_carrier(base, tones, harmonics):
+    """Carrier near base, in 1/32 bin steps, at which the line of the given
+    harmonic numbers is the largest bin of a noise-free look by the widest
+    margin over every bin not next to it."""
+    n = np.arange(N)
+    best = None
+    for step in range(32):
+        carrier = base + step / 32
+        phase = 2 * np.pi * carrier * n / N
+        for i, (f_bins, index) in enumerate(tones):
+            phase = phase + index * np.sin(2 * np.pi * f_bins * n / N + 0.9 * i)
+        power = np.abs(np.fft.fft(np.exp(1j * phase))) ** 2
+        target = int(round(pm_line(carrier, tones, harmonics))) % N
+        others = np.delete(power, [(target + d) % N for d in (-1, 0, 1)])
+        margin = power[target] / others.max()
+        if best is None or margin > best[0]:
+            best = (margin, carrier)
+    return best[1]
+
+
+def pm_first(carriers, tones, cn0_db=PM_CN0_DB):
+    """Carriers in noise, each placed so that the line of its harmonic
+    numbers is the first peak. carriers holds (channel, base bin,
+    harmonic numbers)."""
+    settings, signals, expect, first = {}, {}, [], []
+    amp = pm_amplitude(cn0_db)
+    looks = 5
+    for c, base, harmonics in carriers:
+        carrier = pm_first_carrier(base, tones, harmonics)
+        settings.update(pm_settings(c, tones, looks))
+        signals[c] = [(carrier, amp, 0.4 * c,
+                       [(f, index, 0.9 * i + c) for i, (f, index) in enumerate(tones)])]
+        expect.append([c, carrier, 0.0])
+        first.append([c, int(round(pm_line(carrier, tones, harmonics)))])
+    cycles = (looks * len(carriers) + 2) * LOOK_CYCLES + 1_500_000
+    return settings, signals, PM_NOISE, cycles, [], expect, first
+
+
+def case_pm_first14(rng):
+    """One 100 kHz tone at 1.4 rad: the carrier, the upper and the lower
+    sideband each the first peak."""
+    tones = ((PM_HZ[100], 1.4),)
+    return pm_first(((0, 12.0, (0,)), (1, -37.0, (1,)), (2, 58.0, (-1,))), tones)
+
+
+# The cross-products of tones at exactly 100 and 30 kHz lie 0.04 bin apart in
+# their fraction of a bin, so scalloping cannot make each of them the first
+# peak. The tones are moved by 2 and 18 Hz to quarter and eighth fractions.
+PM_PAIR_TONES = ((561.75, 1.8), (168.625, 1.8))
+PM_PAIR_CN0_DB = 66.0
+
+
+def case_pm_first18(rng):
+    """Tones near 100 and 30 kHz at 1.8 rad: each of the four cross-products
+    the first peak."""
+    return pm_first(((0, 21.0, (1, 1)), (1, -44.0, (1, -1)), (2, 67.0, (-1, 1)),
+                     (3, -18.0, (-1, -1))), PM_PAIR_TONES, PM_PAIR_CN0_DB)
+
+
+def case_pm_harmonic(rng):
+    """Tones of 50 and 100 kHz, whose lines meet: both at 1.8 rad, both at
+    1.0 rad, and 1.8 with 1.0 rad."""
+    sets = (((PM_HZ[50], 1.8), (PM_HZ[100], 1.8)),
+            ((PM_HZ[50], 1.0), (PM_HZ[100], 1.0)),
+            ((PM_HZ[50], 1.8), (PM_HZ[100], 1.0)))
+    carriers = (120.3, -210.6, 15.2)
+    amp = pm_amplitude(PM_CN0_DB)
+    settings, signals, expect = {}, {}, []
+    for c, (tones, carrier) in enumerate(zip(sets, carriers)):
+        settings.update(pm_settings(c, tones, 5))
+        signals[c] = [(carrier, amp, 0.3 + c,
+                       [(f, index, 1.1 * i + 0.5 * c) for i, (f, index) in enumerate(tones)])]
+        expect.append([c, carrier, 0.0])
+    return settings, signals, PM_NOISE, 17 * LOOK_CYCLES + 1_500_000, [], expect
+
+
+# Channels 0 and 1 look from the nominal at carriers on the search edge, and
+# recentre. Channels 2 and 3 look from a centre at the same carriers, as after
+# that recentre, and detect.
+PM_EDGE_CARRIERS = ((0, PM_EDGE_BINS, 0), (1, -PM_EDGE_BINS, 0),
+                    (2, PM_EDGE_BINS, 1), (3, -PM_EDGE_BINS, 1))
+PM_EDGE_TONES = (((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.0), (PM_HZ[200], 1.0)))
+PM_RECENTRE = {"pm_edge": [(c, carrier) for c, carrier, centred in PM_EDGE_CARRIERS
+                           if not centred]}
+
+
+def case_pm_edge(rng):
+    """Carriers at +-250 kHz from the nominal with tones of 100 and 200 kHz,
+    1.4 and 1.0 rad on channels 0 and 2, 1.0 and 1.0 rad on 1 and 3."""
+    amp = pm_amplitude(PM_CN0_DB)
+    settings, signals, expect = {}, {}, []
+    for c, carrier, centred in PM_EDGE_CARRIERS:
+        tones = PM_EDGE_TONES[c % 2]
+        centre = int(round(carrier)) if centred else 0
+        settings.update(pm_settings(c, tones, 5, wrap40(centre << 22)))
+        settings[f"c{c}_search_bins"] = 1405
+        signals[c] = [(carrier - centre, amp, 0.7 * c,
+                       [(f, index, 0.8 * i + c) for i, (f, index) in enumerate(tones)])]
+        if centred:
+            expect.append([c, carrier, 0.0])
+    return settings, signals, PM_NOISE, 22 * LOOK_CYCLES + 1_500_000, [], expect
+
+
+CASES.update({"pm_first14": case_pm_first14, "pm_first18": case_pm_first18,
+              "pm_harmonic": case_pm_harmonic, "pm_edge": case_pm_edge})
+
+
+def check_pm_case(directory):
+    """The model check of check_case, and for looks from the nominal at an
+    edge carrier, every recentre on the carrier line."""
+    chk = check_case(directory)
+    params = dsp.read_params(directory)
+    results = _rows(Path(directory) / "result_out.txt", 6)
+    for c, carrier in PM_RECENTRE.get(params["case"], []):
+        mine = [r for r in results if int(r[1]) == c]
+        recentres = [r for r in mine if int(r[2]) == ACQ_RECENTRE]
+        chk.above(f"channel {c} recentres", len(recentres), 1)
+        chk.equal(f"channel {c} detections from the nominal",
+                  sum(1 for r in mine if int(r[2]) == ACQ_DETECT), 0)
+        for r in recentres:
+            seen = dsp.to_signed(int(r[3]), 48) / BIN_FREQ
+            chk.below(f"channel {c} recentre at cycle {int(r[0])}: error against the carrier "
+                      f"at {carrier:.2f} bins", abs(seen - carrier), 1.0)
+    return chk
+
+
 def main():
     parser = argparse.ArgumentParser(prog="tgmodel.acq")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -1269,3 +1426,4 @@ def main():
 
 if __name__ == "__main__":
     main()
+
