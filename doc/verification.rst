@@ -266,6 +266,42 @@ and for the use case 2 tone sets at 35, 38 and 41 dB-Hz. The target has no
 pass criterion, and its figures are given in 3.3.10 of the tg_acq
 specification.
 
+2.3.1 PM Carrier Test
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests hold PM carriers of the use-case tone sets in noise, with the
+whole usable band searched and one frame per look. Their expected results
+come from the model with the pattern fit of section 3.3.8 of the tg_acq
+specification (kept positions, floor and pair positions) in place of the
+earlier pattern test, and the rest of the check is that of the other tg_acq
+tests. The first-peak cases place each carrier, in steps of 1/32 bin, where
+the intended line is the largest bin of a noise-free look by the widest
+margin. The following table lists the tests.
+
+================ =================================================================
+Test             Stimulus and checks
+================ =================================================================
+acq_pm_first14   one 100 kHz tone at 1.4 rad, 60 dB-Hz, the carrier, the upper and
+                 the lower sideband each the first peak on one channel, the
+                 candidate of every look on the intended line, every result exact
+                 and each detection within 1 bin of the carrier
+acq_pm_first18   as acq_pm_first14 with tones of 1.8 rad at 561.75 and 168.625
+                 bins (2 and 18 Hz from 100 and 30 kHz) at 66 dB-Hz, each
+                 cross-product the first peak on one channel
+acq_pm_harmonic  tones of 50 and 100 kHz at 1.8 and 1.8, 1.0 and 1.0, and 1.8 and
+                 1.0 rad on three channels, 60 dB-Hz, every result exact and each
+                 detection within 1 bin of the carrier
+acq_pm_edge      carriers at +-250 kHz from the nominal with tones of 100 and 200
+                 kHz, 60 dB-Hz. Channels 0 and 1 look from the nominal, and every
+                 recentre lies within 1 bin of the carrier or one of its
+                 first-order lines. Channels 2 and 3 look from a centre on the
+                 lower 100 kHz line and on the carrier, and detect the carrier
+================ =================================================================
+
+The tones of acq_pm_first18 are moved from 100 and 30 kHz because the four
+cross-products of those two tones lie within 0.04 bin of each other in their
+fraction of a bin, so scalloping cannot make each of them the first peak.
+
 2.4 tg_demod
 ------------
 
@@ -1121,6 +1157,33 @@ candidate. With that rule the same trial, run as top_uc1 in its ``make test``
 form (seed 7), locked at 133.0 ms and passed. ``make top-usecases`` has not
 been run again since.
 
+4.9 Stale Work After Commits
+----------------------------
+
+top_stale (``make run-test T=top_stale``, seed 61) commits through APB on
+channel 0 a disable, a new nominal and tone set and an enable, about 11 us
+apart, at three points: while the channel's first request waits behind the
+looks of channels 1 to 3, which search empty bands at 64, 67 and 76 MHz, 3 ms
+into the first look of the channel alone, and 3 ms after its lock was forced
+onto the upper sideband of its 100 kHz tone, while the sideband test of that
+lock runs. The spacecraft carries tones of 1.0 rad at 100 kHz and 0.4 rad at
+20 kHz at 55 dB-Hz and +37 kHz, and the loop is configured for 300 Hz. The
+settings place the carrier at -150 kHz (setting A, tone 0 only), +87 kHz
+(setting B, both tones) and +137 kHz (setting C, tone 0 only) from the
+nominal. The queued commit goes from A to B, the running one from A to C and
+the sideband one from C, forced, to B.
+
+The check (``tgmodel.stale top``) takes the rule of section 5.1 of the
+interface document. From the apply of each disable until one look of the new
+setting can have ended (4096 samples of 128 cycles after the enable), the
+channel must give no detection, false-lock event or entry to PULL_IN, TRACK
+or COAST. It must give no false-lock event after the disable, and it must
+lock under the new setting within 250 ms, with the loop frequency of every
+record in TRACK with phase lock from five loop time constants after the lock
+within 0.3 B_L + 2 Hz of the plant's carrier. The queued and running points
+are placed by time alone, because the queue and the look are not visible at
+the pins.
+
 5 Back-end bench
 ================
 
@@ -1572,6 +1635,31 @@ channel was back in TRACK on the carrier 58 to 114 ms after its force.
 ``make trials-falselock N=4`` ran one run (seed 1000), in which all four
 forces were flagged and cleared, back on the carrier 48 to 289 ms after the
 force. The set of 100 trials has not been run.
+
+5.8 Commits over a Sideband Test
+--------------------------------
+
+backend_stale (``make run-test T=backend_stale``, seed 3) forces each of
+four channels in TRACK onto a first sideband of one 100 kHz tone of 1.4 rad
+at 60 dB-Hz, 10 ms after it enters TRACK, as in 5.7.1. The bench then
+commits on chan_cfg_t while the sideband test of the forced line runs, and
+advances ``gen`` by one for every change of enable, nominal or tone fields,
+as the commit path does. Channels 0 and 1 are disabled 6 and 14 ms after the
+force, and 1100 cycles later enabled again with the nominal moved by 40 kHz.
+Channels 2 and 3 take tone 0 at 104 kHz 8 and 18 ms after the force, without
+a disable. The run ends once each retuned channel has held TRACK with phase
+lock within 1.5 kHz of the carrier for 30 ms and each tone commit has been
+watched for 80 ms, or at 400 ms.
+
+The check (``tgmodel.stale backend``) requires for a retuned channel no
+detection, false-lock event or lock state before one look of the new setting
+can have ended, no false-lock event after the disable, and the hold on the
+carrier. After a tone commit the NCO must stay within 1.5 kHz of the carrier
+or of the forced line in every tracking sample, so a verdict of the old tone
+set is either discarded or steps by the 100 kHz it was made for. A step in
+units of the new tone would leave the NCO 4 kHz from the carrier. The commit
+times are fixed after the force and not placed against the end of a fit,
+which is not visible at the ports of tg_core.
 
 6 Register and Output Tests
 ===========================

@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import copy
 import functools
 from pathlib import Path
 
@@ -1347,29 +1348,207 @@ def case_pm_harmonic(rng):
     return settings, signals, PM_NOISE, 17 * LOOK_CYCLES + 1_500_000, [], expect
 
 
-# Channels 0 and 1 look from the nominal at carriers on the search edge, and
-# recentre. Channels 2 and 3 look from a centre at the same carriers, as after
-# that recentre, and detect.
-PM_EDGE_CARRIERS = ((0, PM_EDGE_BINS, 0), (1, -PM_EDGE_BINS, 0),
-                    (2, PM_EDGE_BINS, 1), (3, -PM_EDGE_BINS, 1))
-PM_EDGE_TONES = (((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.0), (PM_HZ[200], 1.0)))
-PM_RECENTRE = {"pm_edge": [(c, carrier) for c, carrier, centred in PM_EDGE_CARRIERS
-                           if not centred]}
+# =============================================================================
+# Pattern fit on kept positions (tg_acq specification 3.3.8)
+# =============================================================================
+
+
+def fit_positions(tones):
+    """Test positions of a tone set as (offset, tone vector, first order).
+    tones holds (tone number, F, index) of the usable tones in tone order."""
+    count = len(tones)
+    positions = [(0, [0] * count, False)]
+    for slot, (_, f_bins, _) in enumerate(tones):
+        for order in (1, -1, 2, -2):
+            e = [0] * count
+            e[slot] = order
+            positions.append((order * f_bins, e, abs(order) == 1))
+    if count >= 2:
+        pair = sorted(range(count), key=lambda slot: (-tones[slot][2], tones[slot][0]))[:2]
+        j, k = sorted(pair)
+        fj, fk = tones[j][1], tones[k][1]
+        for sign_j, sign_k in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+            e = [0] * count
+            e[j], e[k] = sign_j, sign_k
+            positions.append((sign_j * fj + sign_k * fk, e, False))
+    return positions
+
+
+def kept_positions(tones, x):
+    """Positions kept for candidate x, and whether a needed first-order
+    position lies outside the band of this look."""
+    existing = fit_positions(tones)
+    kept, missing_first = [], False
+    for index, (v, e, first) in enumerate(existing):
+        if abs(v) >= USABLE:
+            continue
+        if any(other != index and abs(v - w) <= 2 for other, (w, _, _) in enumerate(existing)):
+            continue
+        if abs(x + v) < USABLE:
+            kept.append((v, e))
+        elif first:
+            missing_first = True
+    return kept, missing_first
+
+
+def fit_hypotheses(count):
+    """Harmonic vectors of the hypotheses in the order of the fit."""
+    vectors = [[0] * count]
+    for i in range(count):
+        for sign in (1, -1):
+            v = [0] * count
+            v[i] = sign
+            vectors.append(v)
+    for i in range(count):
+        for j in range(i + 1, count):
+            for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
+                v = [0] * count
+                v[i], v[j] = si, sj
+                vectors.append(v)
+    return vectors
+
+
+def pattern_fit(p, x, tones, floor):
+    """Carrier x_c of candidate x by the fit of 3.3.8 on a claim-erased
+    periodogram, with floor = (sum of P) >> 12."""
+    kept, missing_first = kept_positions(tones, x)
+    if missing_first or len(kept) < 3:
+        return x
+
+    def at(pos):
+        return int(p[pos % N])
+
+    measured = []
+    for v, _ in kept:
+        g = at(x) if v == 0 else max(at(x + v - 1), at(x + v), at(x + v + 1))
+        measured.append(g - floor)
+    sh = max(0, max(abs(w) for w in measured).bit_length() - 15)
+    q = [w >> sh for w in measured]
+    best, best_score = None, None
+    for n_vec in fit_hypotheses(len(tones)):
+        u = 0
+        nn = 0
+        for qv, (_, e) in zip(q, kept):
+            a = 32767
+            for i, (_, _, m) in enumerate(tones):
+                a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
+            big_e = (a * a + (1 << 14)) >> 15
+            u += qv * big_e
+            nn += big_e * big_e
+        score = 2 * lg(u) - lg(nn) if u > 0 and nn > 0 else -(1 << 15)
+        if best_score is None or score > best_score:
+            best_score, best = score, n_vec
+    return x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+
+
+def process_look_fit(p, c, cfgs, claims, centre, law, look=None):
+    """process_look with the pattern fit of 3.3.8 in place of the earlier
+    pattern test. The candidate, its sub-bin offset and a look with no
+    candidate come from process_look run without the channel's tones."""
+    look = look or process_look
+    cfg = cfgs[c]
+    pw = POWER_P[law]
+    tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
+    if not tones:
+        return look(p, c, cfgs, claims, centre, law)
+    bare = list(cfgs)
+    bare[c] = copy.copy(cfg)
+    bare[c].tones = []
+    kind, x, _, delta, _ = look(p, c, bare, claims, centre, law)
+    if x is None:
+        return kind, x, x, delta, False
+
+    p = p.copy()
+
+    def erase(pos):
+        if abs(pos) > 2047:
+            return
+        for k in range(pos - ERASE, pos + ERASE + 1):
+            p[k % N] = 0
+
+    def at(pos):
+        return int(p[pos % N])
+
+    # claimed windows, then the floor
+    for j in range(dsp.NUM_CHAN):
+        if j == c or not claims[j][0]:
+            continue
+        base = pw * off(claims[j][1], centre)
+        erase(base)
+        if cfgs[j].mod == MOD_PM and pw == 1:
+            for _, f_bins, _ in cfgs[j].tones:
+                erase(base + f_bins)
+                erase(base - f_bins)
+    floor = int(np.sum(p.astype(np.int64))) >> 12
+    p_peak = at(x) + max(at(x - 1), at(x + 1))
+    x_c = pattern_fit(p, x, tones, floor)
+
+    limit = min(GUARD, max(0, USABLE - 1 - max(f_bins for _, f_bins, _ in tones)))
+    if abs(x_c) > limit:
+        return "recentre", x_c, x_c, delta, False
+
+    # second peak, erased as in process_look
+    nom = pw * off(cfg.nominal, centre)
+    offsets = np.array([o for o in range(-USABLE, USABLE + 1)
+                        if abs(o - nom) <= pw * cfg.search_bins], dtype=np.int64)
+    spacings, partner_tones = [], []
+    for j in range(dsp.NUM_CHAN):
+        if j != c and cfgs[j].enable:
+            s = pw * (off(cfgs[j].nominal, centre) - off(cfg.nominal, centre))
+            if 1 <= abs(s) <= 2047:
+                spacings.append(s)
+                if cfgs[j].mod == MOD_PM and pw == 1:
+                    partner_tones += [(s, f_bins) for _, f_bins, _ in cfgs[j].tones]
+    erase(x)
+    erase(x_c)
+    for s in spacings:
+        erase(x_c + s)
+    for _, f_bins, m in tones:
+        for n_h in (1, 2, 3):
+            if n_h == 1 or bessel(n_h, m) >= 2048:
+                erase(x_c + n_h * f_bins)
+                erase(x_c - n_h * f_bins)
+    for a_i in range(len(tones)):
+        for b_i in range(a_i + 1, len(tones)):
+            _, fa, ma = tones[a_i]
+            _, fb, mb = tones[b_i]
+            for na in (-3, -2, -1, 1, 2, 3):
+                for nb in (-3, -2, -1, 1, 2, 3):
+                    if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= PAIR_LIMIT:
+                        erase(x_c + na * fa + nb * fb)
+    for s, f_bins in partner_tones:
+        erase(x_c + s + f_bins)
+        erase(x_c + s - f_bins)
+    p_second = int(p[offsets % N].max()) if len(offsets) else 0
+    passed = 256 * p_peak > cfg.ratio_thr * p_second
+    return "look", x, x_c, delta, passed
+
+
+# Channels 0 and 1 look from the nominal at carriers on the search edge and
+# recentre. Channels 2 and 3 look at the same carriers from a centre on the
+# lower 100 kHz line and on the carrier, as after such a recentre, and detect.
+# On channel 3 the lower 100 kHz line is the first peak.
+PM_EDGE_CARRIERS = ((0, PM_EDGE_BINS, None), (1, -PM_EDGE_BINS, None),
+                    (2, PM_EDGE_BINS, -PM_HZ[100]), (3, -PM_EDGE_BINS, 0.0))
+PM_EDGE_TONES = (((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.0), (PM_HZ[200], 1.0)),
+                 ((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)))
+PM_RECENTRE = {"pm_edge": [(c, carrier, PM_EDGE_TONES[c])
+                           for c, carrier, line in PM_EDGE_CARRIERS if line is None]}
 
 
 def case_pm_edge(rng):
     """Carriers at +-250 kHz from the nominal with tones of 100 and 200 kHz,
-    1.4 and 1.0 rad on channels 0 and 2, 1.0 and 1.0 rad on 1 and 3."""
+    1.0 and 1.0 rad on channel 1, 1.4 and 1.0 rad on the others."""
     amp = pm_amplitude(PM_CN0_DB)
     settings, signals, expect = {}, {}, []
-    for c, carrier, centred in PM_EDGE_CARRIERS:
-        tones = PM_EDGE_TONES[c % 2]
-        centre = int(round(carrier)) if centred else 0
+    for c, carrier, line in PM_EDGE_CARRIERS:
+        tones = PM_EDGE_TONES[c]
+        centre = 0 if line is None else int(round(carrier + line))
         settings.update(pm_settings(c, tones, 5, wrap40(centre << 22)))
         settings[f"c{c}_search_bins"] = 1405
         signals[c] = [(carrier - centre, amp, 0.7 * c,
                        [(f, index, 0.8 * i + c) for i, (f, index) in enumerate(tones)])]
-        if centred:
+        if line is not None:
             expect.append([c, carrier, 0.0])
     return settings, signals, PM_NOISE, 22 * LOOK_CYCLES + 1_500_000, [], expect
 
@@ -1379,12 +1558,20 @@ CASES.update({"pm_first14": case_pm_first14, "pm_first18": case_pm_first18,
 
 
 def check_pm_case(directory):
-    """The model check of check_case, and for looks from the nominal at an
-    edge carrier, every recentre on the carrier line."""
-    chk = check_case(directory)
+    """check_case with the pattern fit of 3.3.8, and for looks from the
+    nominal at an edge carrier, every recentre on the carrier or one of its
+    first-order lines."""
+    global process_look
+    earlier = process_look
+    process_look = functools.partial(process_look_fit, look=earlier)
+    try:
+        chk = check_case(directory)
+    finally:
+        process_look = earlier
     params = dsp.read_params(directory)
     results = _rows(Path(directory) / "result_out.txt", 6)
-    for c, carrier in PM_RECENTRE.get(params["case"], []):
+    for c, carrier, tones in PM_RECENTRE.get(params["case"], []):
+        lines = [carrier] + [carrier + sign * f for f, _ in tones for sign in (1, -1)]
         mine = [r for r in results if int(r[1]) == c]
         recentres = [r for r in mine if int(r[2]) == ACQ_RECENTRE]
         chk.above(f"channel {c} recentres", len(recentres), 1)
@@ -1392,8 +1579,9 @@ def check_pm_case(directory):
                   sum(1 for r in mine if int(r[2]) == ACQ_DETECT), 0)
         for r in recentres:
             seen = dsp.to_signed(int(r[3]), 48) / BIN_FREQ
-            chk.below(f"channel {c} recentre at cycle {int(r[0])}: error against the carrier "
-                      f"at {carrier:.2f} bins", abs(seen - carrier), 1.0)
+            chk.below(f"channel {c} recentre at cycle {int(r[0])}: error against the nearest "
+                      f"first-order line of the carrier at {carrier:.2f} bins",
+                      min(abs(seen - line) for line in lines), 1.0)
     return chk
 
 

@@ -73,10 +73,9 @@ def top_case(directory, checker):
     params = load_plant(directory, "top")
     truth = load_truth(directory, "top")
     meas = run.channel(0)
-    ends = [run.at(f"{p}_disable") for p in TOP_PHASES[1:]] + [float("inf")]
-    restart = run.at("restart_disable")
-    if restart is not None:
-        ends[0] = restart
+    # each phase ends where the next one starts, the running phase at the force
+    ends = [run.at("restart_disable"), run.at("force"), float("inf")]
+    ends = [float("inf") if end is None else end for end in ends]
 
     for phase, end in zip(TOP_PHASES, ends):
         label = f"stale {phase}"
