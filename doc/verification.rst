@@ -302,6 +302,20 @@ The tones of acq_pm_first18 are moved from 100 and 30 kHz because the four
 cross-products of those two tones lie within 0.04 bin of each other in their
 fraction of a bin, so scalloping cannot make each of them the first peak.
 
+Each test was run once with ``make run-test`` on the tg_acq that still has
+the earlier pattern test, in 123 to 172 s of CPU time. acq_pm_first14
+passed all 90 checks. acq_pm_first18, acq_pm_harmonic and acq_pm_edge failed
+the exact comparison with the fit, and they stand in the known failures. On
+that RTL channel 2 of acq_pm_harmonic (50 kHz at 1.8 rad with 100 kHz at 1.0
+rad) detects 562 bins from its carrier. In the model of the fit, channel 3 of
+acq_pm_first18 takes the carrier 2F_1 away in 3 of 5 looks, because with the
+-2F_1 position out of the band the two cross-product hypotheses score within
+1 % of each other and scalloping decides. With tones of 100 and 200 kHz the
+fit keeps only 0 and +-(F_a + F_b), so channel 3 of acq_pm_edge, whose upper
+100 kHz line is the first peak, keeps two positions and takes that line as
+the carrier. Both of these contradict the expected detection on the carrier
+and are open with the tg_acq specification.
+
 2.4 tg_demod
 ------------
 
@@ -1184,6 +1198,18 @@ within 0.3 B_L + 2 Hz of the plant's carrier. The queued and running points
 are placed by time alone, because the queue and the look are not visible at
 the pins.
 
+``make run-test T=top_stale`` ran once on this release's RTL, 327 ms of
+signal in 1,199 s of CPU time (16.4 ms per CPU minute). The bench passed,
+and the post check failed one check of its own, because it took the records
+after the force as records of the running point. After that was corrected
+the post check was run again on the files of the same run, and all 28
+checks passed. The channel locked 66 ms after each of the queued, running and
+sideband commits, with the loop frequency within 0.9, 3.0 and 1.6 Hz of the
+carrier, and no event of the old setting was seen. The make-test form
+has not been run again since the correction. These placements do not show
+the stale verdict described for the tg_sup sideband test, which needs the
+disable to fall between the end of a fit and its step.
+
 5 Back-end bench
 ================
 
@@ -1660,6 +1686,14 @@ set is either discarded or steps by the 100 kHz it was made for. A step in
 units of the new tone would leave the NCO 4 kHz from the carrier. The commit
 times are fixed after the force and not placed against the end of a fit,
 which is not visible at the ports of tg_core.
+
+``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
+time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels
+0 and 1 were on the carrier in TRACK 65 and 71 ms after their enables, and
+the channels given the tone commit stayed on their forced lines, within 10.3 and 8.5 Hz
+of them, with no false-lock event after the commit. Neither placement fell
+between the end of a fit and its step, so the latched step of section 5.1 of
+the interface document is not yet covered.
 
 6 Register and Output Tests
 ===========================
