@@ -310,10 +310,10 @@ that RTL channel 2 of acq_pm_harmonic (50 kHz at 1.8 rad with 100 kHz at 1.0
 rad) detects 562 bins from its carrier. In the model of the fit, channel 3 of
 acq_pm_first18 takes the carrier 2F_1 away in 3 of 5 looks, because with the
 -2F_1 position out of the band the two cross-product hypotheses score within
-1 % of each other and scalloping decides. With tones of 100 and 200 kHz the
-fit keeps only 0 and +-(F_a + F_b), so channel 3 of acq_pm_edge, whose upper
-100 kHz line is the first peak, keeps two positions and takes that line as
-the carrier. Both of these contradict the expected detection on the carrier
+an eighth of a bit of each other and scalloping decides. With tones of 100
+and 200 kHz the fit keeps only 0 and +-(F_a + F_b), so channel 3 of
+acq_pm_edge, whose upper 100 kHz line is the first peak, keeps two positions
+and takes that line as the carrier. Both of these contradict the expected detection on the carrier
 and are open with the tg_acq specification.
 
 2.4 tg_demod
