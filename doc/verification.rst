@@ -1687,13 +1687,22 @@ units of the new tone would leave the NCO 4 kHz from the carrier. The commit
 times are fixed after the force and not placed against the end of a fit,
 which is not visible at the ports of tg_core.
 
+backend_stale_fit_retune (seed 5) and backend_stale_fit_tone (seed 6) place
+the commit inside a fit. Channel 0 runs alone and is forced onto the upper
+sideband of its tone 4 ms after it enters PULL_IN, so it enters TRACK on that
+line, and its first test starts at once because no other channel is tested.
+The test integrates for 25.0 ms and its fit takes up to 1.07 ms after the
+read-out (section 3.5.6.3 of the tg_sup specification), so the commit is
+made 25.3 ms after the TRACK entry. The first case disables, retunes and
+enables the channel there, and the second commits tone 0 at 104 kHz. Both
+are checked as the channels of backend_stale.
+
 ``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
 time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels
 0 and 1 were on the carrier in TRACK 65 and 71 ms after their enables, and
-the channels given the tone commit stayed on their forced lines, within 10.3 and 8.5 Hz
-of them, with no false-lock event after the commit. Neither placement fell
-between the end of a fit and its step, so the latched step of section 5.1 of
-the interface document is not yet covered.
+the NCO of the channels given the tone commit stayed within 10.3 and 8.5 Hz
+of the carrier or the forced line, with no false-lock event after the
+commit. These placements are not tied to the end of a fit.
 
 6 Register and Output Tests
 ===========================

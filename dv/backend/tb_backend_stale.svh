@@ -18,8 +18,15 @@ localparam longint StaleSoftResetCycles = 1100;  // disable to enable
 localparam real StaleHoldS = 0.03;  // on the carrier before the early end
 localparam real StaleToneWatchS = 0.08;  // after a tone commit
 
+// The first test of a channel that enters TRACK alone starts with that entry
+// and integrates for 25 ms, and its fit takes up to 1.07 ms after the
+// read-out, so a commit this long after the entry falls inside the fit.
+localparam real StaleInFitS = 25.3e-3;
+
 stale_kind_e stale_kind      [NumChan];
-real         stale_after_s   [NumChan];  // after the force
+real         stale_after_s   [NumChan];  // after the force, or after TRACK
+bit          stale_from_track[NumChan];  // timed from the first TRACK entry after the force
+longint      stale_track_at  [NumChan];
 longint      stale_disable_at[NumChan];
 longint      stale_enable_at [NumChan];
 longint      stale_on_carrier[NumChan];
@@ -34,8 +41,9 @@ int          stale_fd;
 function automatic void stale_defaults();
   stale_fd = 0;
   for (int c = 0; c < NumChan; c++) begin
-    stale_kind[c]    = StaleNone;
-    stale_after_s[c] = -1.0;
+    stale_kind[c]       = StaleNone;
+    stale_after_s[c]    = -1.0;
+    stale_from_track[c] = 1'b0;
   end
 endfunction
 
@@ -62,6 +70,26 @@ function automatic bit configure_stale(string name, tb_random rng, inout real ru
       end
       stale_after_s = '{0.006, 0.014, 0.008, 0.018};
       stale_fd      = $fopen({dir, "/stale.txt"}, "w");
+    end
+    // Channel 0 alone, forced in PULL_IN onto the upper sideband of one tone
+    // of 1.4 rad at 60 dB-Hz, so that it enters TRACK on that line and its
+    // first test starts at once. The commit falls inside the fit of that test:
+    // a disable, retune and enable, or tone 0 at 104 kHz.
+    "stale_fit_retune", "stale_fit_tone": begin
+      run_ms      = 400.0;
+      case_k_log2 = 0;
+      for (int c = 0; c < NumChan; c++) begin
+        bad_tones(c, 1'b0, 1.4);
+        signal[c].cn0_db = 60.0;
+        pm_doppler(rng, c, 60.0e3, 10.0e3);
+      end
+      bad_force_state[0]   = SupPullIn;
+      bad_force_after_s[0] = 0.004;
+      bad_force_n[0][0]    = 1;
+      stale_kind[0]        = name == "stale_fit_retune" ? StaleRetune : StaleTone;
+      stale_after_s[0]     = StaleInFitS;
+      stale_from_track[0]  = 1'b1;
+      stale_fd             = $fopen({dir, "/stale.txt"}, "w");
     end
     default: return 1'b0;
   endcase
@@ -105,6 +133,7 @@ always @(negedge clk) begin
     for (int c = 0; c < NumChan; c++) begin
       stale_disable_at[c] = -1;
       stale_enable_at[c]  = -1;
+      stale_track_at[c]   = -1;
       stale_on_carrier[c] = -1;
       stale_done[c]       = 1'b0;
       stale_forced_hz[c]  = 0.0;
@@ -112,9 +141,15 @@ always @(negedge clk) begin
   end else if (stale_fd != 0) begin
     all_done = 1'b1;
     for (int c = 0; c < NumChan; c++) begin
-      if (bad_force_done[c] && stale_disable_at[c] < 0 && stale_enable_at[c] < 0 &&
-          now - bad_force_cycle[c] >= longint'(stale_after_s[c] * Fs)) begin
+      if (bad_force_done[c] && stale_track_at[c] < 0 && chan_status[c].state == SupTrack) begin
+        stale_track_at[c] = now;
+      end
+      if (stale_kind[c] != StaleNone && bad_force_done[c] && stale_disable_at[c] < 0 &&
+          stale_enable_at[c] < 0 && (stale_from_track[c] ? stale_track_at[c] >= 0 &&
+          now - stale_track_at[c] >= longint'(stale_after_s[c] * Fs) :
+          now - bad_force_cycle[c] >= longint'(stale_after_s[c] * Fs))) begin
         stale_forced_hz[c] = bad_offset_hz(c);
+        if (stale_from_track[c]) $fdisplay(stale_fd, "track %0d %0d", c, stale_track_at[c]);
         if (stale_kind[c] == StaleRetune) stale_disable(c);
         else stale_tone_commit(c);
       end else if (stale_kind[c] == StaleRetune && stale_disable_at[c] >= 0 &&
@@ -138,7 +173,7 @@ always @(negedge clk) begin
           end
         end
       end
-      if (!stale_done[c]) all_done = 1'b0;
+      if (stale_kind[c] != StaleNone && !stale_done[c]) all_done = 1'b0;
     end
     if (all_done) bad_stop = 1'b1;
   end
@@ -147,6 +182,7 @@ end
 function automatic void stale_close();
   if (stale_fd == 0) return;
   for (int c = 0; c < NumChan; c++) begin
+    if (stale_kind[c] == StaleNone) continue;
     $fdisplay(stale_fd, "end %0d %0d %0d %0d", c, stale_done[c], stale_on_carrier[c],
               chan_status[c].state);
   end

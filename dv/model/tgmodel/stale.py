@@ -122,7 +122,9 @@ def backend_case(directory, checker):
     lines = [line.split() for line in Path(directory, "stale.txt").read_text().splitlines()]
     ends = {int(f[1]): f for f in lines if f[0] == "end"}
     commits = [f for f in lines if f[0] in ("retune", "tone")]
-    checker.equal("stale: channels given a commit after the force", len(commits), 4)
+    checker.above("stale: channels given a commit after the force", len(commits), 1)
+    checker.equal("stale: channels given a commit against channels planned", len(commits),
+                  len(ends))
     for fields in commits:
         chan = int(fields[1])
         label = f"stale channel {chan}"
