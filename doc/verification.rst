@@ -1688,14 +1688,19 @@ times are fixed after the force and not placed against the end of a fit,
 which is not visible at the ports of tg_core.
 
 backend_stale_fit_retune (seed 5) and backend_stale_fit_tone (seed 6) place
-the commit inside a fit. Channel 0 runs alone and is forced onto the upper
-sideband of its tone 4 ms after it enters PULL_IN, so it enters TRACK on that
-line, and its first test starts at once because no other channel is tested.
-The test integrates for 25.0 ms and its fit takes up to 1.07 ms after the
-read-out (section 3.5.6.3 of the tg_sup specification), so the commit is
-made 25.3 ms after the TRACK entry. The first case disables, retunes and
-enables the channel there, and the second commits tone 0 at 104 kHz. Both
-are checked as the channels of backend_stale.
+the commit against the step of a test. Channel 0 runs alone and is forced
+onto the upper sideband of its tone 4 ms after it enters PULL_IN, so it
+enters TRACK on that line, and its first test starts at once because no
+other channel is tested. The test integrates for 2,333,328 cycles (25 ms).
+A first run of backend_stale_fit_retune with the disable 25.3 ms after the
+TRACK entry passed, but its false-lock step came 2,334,952 cycles after the
+entry, 0.28 ms before the disable, so that run did not cover the finding.
+The commits are now placed from that step. The tone commit comes 400 cycles
+before it, between the end of the window and the step. The disable comes
+1500 cycles before it and the enable 1100 cycles after the disable, so a
+verdict that is not discarded would reach the new setting in SEARCH. Both
+cases are checked as the channels of backend_stale. The placement holds
+only while the fit takes as long as it did in that run.
 
 ``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
 time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels

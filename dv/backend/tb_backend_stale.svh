@@ -19,9 +19,13 @@ localparam real StaleHoldS = 0.03;  // on the carrier before the early end
 localparam real StaleToneWatchS = 0.08;  // after a tone commit
 
 // The first test of a channel that enters TRACK alone starts with that entry
-// and integrates for 25 ms, and its fit takes up to 1.07 ms after the
-// read-out, so a commit this long after the entry falls inside the fit.
-localparam real StaleInFitS = 25.3e-3;
+// and integrates for 2,333,328 cycles (25 ms). In a run with the commit 25.3
+// ms after the entry, the false-lock step of that test came 2,334,952 cycles
+// after the entry. A tone commit 400 cycles before the step falls between the
+// end of the window and the step. A disable 1500 cycles before it is followed
+// by the enable 1100 cycles later, so the verdict would reach the new setting.
+localparam longint StaleToneInFitCycles = 2_334_552;
+localparam longint StaleRetuneInFitCycles = 2_333_452;
 
 stale_kind_e stale_kind      [NumChan];
 real         stale_after_s   [NumChan];  // after the force, or after TRACK
@@ -83,13 +87,14 @@ function automatic bit configure_stale(string name, tb_random rng, inout real ru
         signal[c].cn0_db = 60.0;
         pm_doppler(rng, c, 60.0e3, 10.0e3);
       end
-      bad_force_state[0]   = SupPullIn;
+      bad_force_state[0] = SupPullIn;
       bad_force_after_s[0] = 0.004;
-      bad_force_n[0][0]    = 1;
-      stale_kind[0]        = name == "stale_fit_retune" ? StaleRetune : StaleTone;
-      stale_after_s[0]     = StaleInFitS;
-      stale_from_track[0]  = 1'b1;
-      stale_fd             = $fopen({dir, "/stale.txt"}, "w");
+      bad_force_n[0][0] = 1;
+      stale_kind[0] = name == "stale_fit_retune" ? StaleRetune : StaleTone;
+      stale_after_s[0]     = real'(name == "stale_fit_retune" ? StaleRetuneInFitCycles :
+                                   StaleToneInFitCycles) / Fs;
+      stale_from_track[0] = 1'b1;
+      stale_fd = $fopen({dir, "/stale.txt"}, "w");
     end
     default: return 1'b0;
   endcase

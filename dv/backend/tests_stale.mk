@@ -12,8 +12,8 @@ backend_stale_POST    := $(PYTHON) -m tgmodel.stale backend --dir $$TEST_DIR
 backend_stale_TIMEOUT := 3600
 
 # channel 0 alone, forced in PULL_IN onto the upper sideband of one tone of
-# 1.4 rad, then a disable, retune and enable, or a tone commit, 25.3 ms after
-# it enters TRACK, inside the fit of its first test
+# 1.4 rad, then a disable, retune and enable, or a tone commit, placed before
+# the step of its first test
 TESTS += backend_stale_fit_retune backend_stale_fit_tone
 backend_stale_fit_retune_BENCH   := backend
 backend_stale_fit_retune_ARGS    := +seed=5 +case=stale_fit_retune +chans=1
