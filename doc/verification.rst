@@ -1702,6 +1702,13 @@ verdict that is not discarded would reach the new setting in SEARCH. Both
 cases are checked as the channels of backend_stale. The placement holds
 only while the fit takes as long as it did in that run.
 
+``make run-test T=backend_stale_fit_tone`` passed, 175 ms of signal in 474 s
+of CPU time. The tone commit came 2,334,553 cycles after the TRACK entry, no
+false-lock event and no step followed, and the NCO stayed within 9.9 Hz of
+the forced line for the 80 ms watched. A run of the same seed without the
+commit, which would show that the test flags that line, has not been made.
+backend_stale_fit_retune has not been run with the placement from the step.
+
 ``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
 time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels
 0 and 1 were on the carrier in TRACK 65 and 71 ms after their enables, and
