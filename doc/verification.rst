@@ -1707,7 +1707,11 @@ of CPU time. The tone commit came 2,334,553 cycles after the TRACK entry, no
 false-lock event and no step followed, and the NCO stayed within 9.9 Hz of
 the forced line for the 80 ms watched. A run of the same seed without the
 commit, which would show that the test flags that line, has not been made.
-backend_stale_fit_retune has not been run with the placement from the step.
+``make run-test T=backend_stale_fit_retune`` then passed with the disable
+1,499 cycles before the cycle of the earlier run's step and the enable 1,101
+cycles after it. No false-lock event followed, where the run without the
+early disable had one, and the channel held the carrier under the new
+setting from 84 ms after the enable.
 
 ``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
 time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels
