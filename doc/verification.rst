@@ -266,6 +266,56 @@ and for the use case 2 tone sets at 35, 38 and 41 dB-Hz. The target has no
 pass criterion, and its figures are given in 3.3.10 of the tg_acq
 specification.
 
+2.3.1 PM Carrier Test
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests hold PM carriers of the use-case tone sets in noise, with the
+whole usable band searched and one frame per look. Their expected results
+come from the model with the pattern fit of section 3.3.8 of the tg_acq
+specification (kept positions, floor and pair positions) in place of the
+earlier pattern test, and the rest of the check is that of the other tg_acq
+tests. The first-peak cases place each carrier, in steps of 1/32 bin, where
+the intended line is the largest bin of a noise-free look by the widest
+margin. The following table lists the tests.
+
+================ =================================================================
+Test             Stimulus and checks
+================ =================================================================
+acq_pm_first14   one 100 kHz tone at 1.4 rad, 60 dB-Hz, the carrier, the upper and
+                 the lower sideband each the first peak on one channel, the
+                 candidate of every look on the intended line, every result exact
+                 and each detection within 1 bin of the carrier
+acq_pm_first18   as acq_pm_first14 with tones of 1.8 rad at 561.75 and 168.625
+                 bins (2 and 18 Hz from 100 and 30 kHz) at 66 dB-Hz, each
+                 cross-product the first peak on one channel
+acq_pm_harmonic  tones of 50 and 100 kHz at 1.8 and 1.8, 1.0 and 1.0, and 1.8 and
+                 1.0 rad on three channels, 60 dB-Hz, every result exact and each
+                 detection within 1 bin of the carrier
+acq_pm_edge      carriers at +-250 kHz from the nominal with tones of 100 and 200
+                 kHz, 60 dB-Hz. Channels 0 and 1 look from the nominal, and every
+                 recentre lies within 1 bin of the carrier or one of its
+                 first-order lines. Channels 2 and 3 look from a centre on the
+                 lower 100 kHz line and on the carrier, and detect the carrier
+================ =================================================================
+
+The tones of acq_pm_first18 are moved from 100 and 30 kHz because the four
+cross-products of those two tones lie within 0.04 bin of each other in their
+fraction of a bin, so scalloping cannot make each of them the first peak.
+
+Each test was run once with ``make run-test`` on the tg_acq that still has
+the earlier pattern test, in 123 to 172 s of CPU time. acq_pm_first14
+passed all 90 checks. acq_pm_first18, acq_pm_harmonic and acq_pm_edge failed
+the exact comparison with the fit, and they stand in the known failures. On
+that RTL channel 2 of acq_pm_harmonic (50 kHz at 1.8 rad with 100 kHz at 1.0
+rad) detects 562 bins from its carrier. In the model of the fit, channel 3 of
+acq_pm_first18 takes the carrier 2F_1 away in 3 of 5 looks, because with the
+-2F_1 position out of the band the two cross-product hypotheses score within
+an eighth of a bit of each other and scalloping decides. With tones of 100
+and 200 kHz the fit keeps only 0 and +-(F_a + F_b), so channel 3 of
+acq_pm_edge, whose upper 100 kHz line is the first peak, keeps two positions
+and takes that line as the carrier. Both of these contradict the expected detection on the carrier
+and are open with the tg_acq specification.
+
 2.4 tg_demod
 ------------
 
@@ -1121,6 +1171,45 @@ candidate. With that rule the same trial, run as top_uc1 in its ``make test``
 form (seed 7), locked at 133.0 ms and passed. ``make top-usecases`` has not
 been run again since.
 
+4.9 Stale Work After Commits
+----------------------------
+
+top_stale (``make run-test T=top_stale``, seed 61) commits through APB on
+channel 0 a disable, a new nominal and tone set and an enable, about 11 us
+apart, at three points: while the channel's first request waits behind the
+looks of channels 1 to 3, which search empty bands at 64, 67 and 76 MHz, 3 ms
+into the first look of the channel alone, and 3 ms after its lock was forced
+onto the upper sideband of its 100 kHz tone, while the sideband test of that
+lock runs. The spacecraft carries tones of 1.0 rad at 100 kHz and 0.4 rad at
+20 kHz at 55 dB-Hz and +37 kHz, and the loop is configured for 300 Hz. The
+settings place the carrier at -150 kHz (setting A, tone 0 only), +87 kHz
+(setting B, both tones) and +137 kHz (setting C, tone 0 only) from the
+nominal. The queued commit goes from A to B, the running one from A to C and
+the sideband one from C, forced, to B.
+
+The check (``tgmodel.stale top``) takes the rule of section 5.1 of the
+interface document. From the apply of each disable until one look of the new
+setting can have ended (4096 samples of 128 cycles after the enable), the
+channel must give no detection, false-lock event or entry to PULL_IN, TRACK
+or COAST. It must give no false-lock event after the disable, and it must
+lock under the new setting within 250 ms, with the loop frequency of every
+record in TRACK with phase lock from five loop time constants after the lock
+within 0.3 B_L + 2 Hz of the plant's carrier. The queued and running points
+are placed by time alone, because the queue and the look are not visible at
+the pins.
+
+``make run-test T=top_stale`` ran once on this release's RTL, 327 ms of
+signal in 1,199 s of CPU time (16.4 ms per CPU minute). The bench passed,
+and the post check failed one check of its own, because it took the records
+after the force as records of the running point. After that was corrected
+the post check was run again on the files of the same run, and all 28
+checks passed. The channel locked 66 ms after each of the queued, running and
+sideband commits, with the loop frequency within 0.9, 3.0 and 1.6 Hz of the
+carrier, and no event of the old setting was seen. The make-test form
+has not been run again since the correction. These placements do not show
+the stale verdict described for the tg_sup sideband test, which needs the
+disable to fall between the end of a fit and its step.
+
 5 Back-end bench
 ================
 
@@ -1639,7 +1728,8 @@ The following table lists the targets of the sets. RUNS limits a trials
 target to its first runs of four channels, and TRIALS_JOBS sets the number
 of runs in parallel.
 
-===================== ==========================================================================
+===================== ===================================================================
+
 Target                Runs
 ===================== ==========================================================================
 backend_falselock_set make test: +f_A at 1.4 rad and 45 dB-Hz, -2f_A at 1.4 rad and +f_A -f_B of
@@ -1689,6 +1779,64 @@ position, so a given phase set gives the same verdict at every test. The
 model's share of 23 to 25 % is the share over random phases. The two tones A and
 B at 45 dB-Hz held TRACK for 12 ms and then went to COAST. The other 14 runs of
 the force set and 3 runs of the carrier set have not been run.
+=======
+5.8 Commits over a Sideband Test
+--------------------------------
+
+backend_stale (``make run-test T=backend_stale``, seed 3) forces each of
+four channels in TRACK onto a first sideband of one 100 kHz tone of 1.4 rad
+at 60 dB-Hz, 10 ms after it enters TRACK, as in 5.7.1. The bench then
+commits on chan_cfg_t while the sideband test of the forced line runs, and
+advances ``gen`` by one for every change of enable, nominal or tone fields,
+as the commit path does. Channels 0 and 1 are disabled 6 and 14 ms after the
+force, and 1100 cycles later enabled again with the nominal moved by 40 kHz.
+Channels 2 and 3 take tone 0 at 104 kHz 8 and 18 ms after the force, without
+a disable. The run ends once each retuned channel has held TRACK with phase
+lock within 1.5 kHz of the carrier for 30 ms and each tone commit has been
+watched for 80 ms, or at 400 ms.
+
+The check (``tgmodel.stale backend``) requires for a retuned channel no
+detection, false-lock event or lock state before one look of the new setting
+can have ended, no false-lock event after the disable, and the hold on the
+carrier. After a tone commit the NCO must stay within 1.5 kHz of the carrier
+or of the forced line in every tracking sample, so a verdict of the old tone
+set is either discarded or steps by the 100 kHz it was made for. A step in
+units of the new tone would leave the NCO 4 kHz from the carrier. The commit
+times are fixed after the force and not placed against the end of a fit,
+which is not visible at the ports of tg_core.
+
+backend_stale_fit_retune (seed 5) and backend_stale_fit_tone (seed 6) place
+the commit against the step of a test. Channel 0 runs alone and is forced
+onto the upper sideband of its tone 4 ms after it enters PULL_IN, so it
+enters TRACK on that line, and its first test starts at once because no
+other channel is tested. The test integrates for 2,333,328 cycles (25 ms).
+A first run of backend_stale_fit_retune with the disable 25.3 ms after the
+TRACK entry passed, but its false-lock step came 2,334,952 cycles after the
+entry, 0.28 ms before the disable, so that run did not cover the finding.
+The commits are now placed from that step. The tone commit comes 400 cycles
+before it, between the end of the window and the step. The disable comes
+1500 cycles before it and the enable 1100 cycles after the disable, so a
+verdict that is not discarded would reach the new setting in SEARCH. Both
+cases are checked as the channels of backend_stale. The placement holds
+only while the fit takes as long as it did in that run.
+
+``make run-test T=backend_stale_fit_tone`` passed, 175 ms of signal in 474 s
+of CPU time. The tone commit came 2,334,553 cycles after the TRACK entry, no
+false-lock event and no step followed, and the NCO stayed within 9.9 Hz of
+the forced line for the 80 ms watched. A run of the same seed without the
+commit, which would show that the test flags that line, has not been made.
+``make run-test T=backend_stale_fit_retune`` then passed with the disable
+1,499 cycles before the cycle of the earlier run's step and the enable 1,101
+cycles after it. No false-lock event followed, where the run without the
+early disable had one, and the channel held the carrier under the new
+setting from 84 ms after the enable.
+
+``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
+time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels
+0 and 1 were on the carrier in TRACK 65 and 71 ms after their enables, and
+the NCO of the channels given the tone commit stayed within 10.3 and 8.5 Hz
+of the carrier or the forced line, with no false-lock event after the
+commit. These placements are not tied to the end of a fit.
 
 6 Register and Output Tests
 ===========================

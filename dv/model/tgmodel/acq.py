@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import copy
 import functools
 from pathlib import Path
 
@@ -1348,6 +1349,350 @@ def dump_look(directory, index, out):
     dsp.write_samples(out, columns)
 
 
+# =============================================================================
+# PM carrier test at use-case tone sets
+# =============================================================================
+
+PM_NOISE = 256.0
+PM_CN0_DB = 60.0
+PM_HZ = {50: 50e3 / BIN_HZ, 100: 100e3 / BIN_HZ, 200: 200e3 / BIN_HZ, 30: 30e3 / BIN_HZ}
+PM_EDGE_BINS = 250e3 / BIN_HZ
+
+
+def pm_amplitude(cn0_db):
+    return PM_NOISE * np.sqrt(2 * 10 ** (cn0_db / 10) / dsp.R_ACQ)
+
+
+def pm_settings(c, tones, looks, centre=0):
+    """Channel c in PM at the whole usable band, one frame per look."""
+    settings = {f"c{c}_enable": 1, f"c{c}_mod": MOD_PM, f"c{c}_nominal": 0,
+                f"c{c}_search_bins": 1792, f"c{c}_k_log2": 0, f"c{c}_m8": 0,
+                f"c{c}_ratio_thr": 3 * 256, f"c{c}_var_thr": 512, f"c{c}_looks": looks,
+                f"c{c}_req_start": 100 + c, f"c{c}_centre": centre,
+                f"c{c}_tone_en": (1 << len(tones)) - 1}
+    for i, (f_bins, index) in enumerate(tones):
+        settings[f"c{c}_tone{i}_freq"] = int(round(f_bins * (1 << 17)))
+        settings[f"c{c}_tone{i}_index"] = int(round(index * 8192))
+    return settings
+
+
+def pm_line(carrier, tones, harmonics):
+    return carrier + sum(n * f for n, (f, _) in zip(harmonics, tones))
+
+
+def pm_first_carrier(base, tones, harmonics):
+    """Carrier near base, in 1/32 bin steps, at which the line of the given
+    harmonic numbers is the largest bin of a noise-free look by the widest
+    margin over every bin not next to it."""
+    n = np.arange(N)
+    best = None
+    for step in range(32):
+        carrier = base + step / 32
+        phase = 2 * np.pi * carrier * n / N
+        for i, (f_bins, index) in enumerate(tones):
+            phase = phase + index * np.sin(2 * np.pi * f_bins * n / N + 0.9 * i)
+        power = np.abs(np.fft.fft(np.exp(1j * phase))) ** 2
+        target = int(round(pm_line(carrier, tones, harmonics))) % N
+        others = np.delete(power, [(target + d) % N for d in (-1, 0, 1)])
+        margin = power[target] / others.max()
+        if best is None or margin > best[0]:
+            best = (margin, carrier)
+    return best[1]
+
+
+def pm_first(carriers, tones, cn0_db=PM_CN0_DB):
+    """Carriers in noise, each placed so that the line of its harmonic
+    numbers is the first peak. carriers holds (channel, base bin,
+    harmonic numbers)."""
+    settings, signals, expect, first = {}, {}, [], []
+    amp = pm_amplitude(cn0_db)
+    looks = 5
+    for c, base, harmonics in carriers:
+        carrier = pm_first_carrier(base, tones, harmonics)
+        settings.update(pm_settings(c, tones, looks))
+        signals[c] = [(carrier, amp, 0.4 * c,
+                       [(f, index, 0.9 * i + c) for i, (f, index) in enumerate(tones)])]
+        expect.append([c, carrier, 0.0])
+        first.append([c, int(round(pm_line(carrier, tones, harmonics)))])
+    cycles = (looks * len(carriers) + 2) * LOOK_CYCLES + 1_500_000
+    return settings, signals, PM_NOISE, cycles, [], expect, first
+
+
+def case_pm_first14(rng):
+    """One 100 kHz tone at 1.4 rad: the carrier, the upper and the lower
+    sideband each the first peak."""
+    tones = ((PM_HZ[100], 1.4),)
+    return pm_first(((0, 12.0, (0,)), (1, -37.0, (1,)), (2, 58.0, (-1,))), tones)
+
+
+# The cross-products of tones at exactly 100 and 30 kHz lie 0.04 bin apart in
+# their fraction of a bin, so scalloping cannot make each of them the first
+# peak. The tones are moved by 2 and 18 Hz to quarter and eighth fractions.
+PM_PAIR_TONES = ((561.75, 1.8), (168.625, 1.8))
+PM_PAIR_CN0_DB = 66.0
+
+
+def case_pm_first18(rng):
+    """Tones near 100 and 30 kHz at 1.8 rad: each of the four cross-products
+    the first peak."""
+    return pm_first(((0, 21.0, (1, 1)), (1, -44.0, (1, -1)), (2, 67.0, (-1, 1)),
+                     (3, -18.0, (-1, -1))), PM_PAIR_TONES, PM_PAIR_CN0_DB)
+
+
+def case_pm_harmonic(rng):
+    """Tones of 50 and 100 kHz, whose lines meet: both at 1.8 rad, both at
+    1.0 rad, and 1.8 with 1.0 rad."""
+    sets = (((PM_HZ[50], 1.8), (PM_HZ[100], 1.8)),
+            ((PM_HZ[50], 1.0), (PM_HZ[100], 1.0)),
+            ((PM_HZ[50], 1.8), (PM_HZ[100], 1.0)))
+    carriers = (120.3, -210.6, 15.2)
+    amp = pm_amplitude(PM_CN0_DB)
+    settings, signals, expect = {}, {}, []
+    for c, (tones, carrier) in enumerate(zip(sets, carriers)):
+        settings.update(pm_settings(c, tones, 5))
+        signals[c] = [(carrier, amp, 0.3 + c,
+                       [(f, index, 1.1 * i + 0.5 * c) for i, (f, index) in enumerate(tones)])]
+        expect.append([c, carrier, 0.0])
+    return settings, signals, PM_NOISE, 17 * LOOK_CYCLES + 1_500_000, [], expect
+
+
+# =============================================================================
+# Pattern fit on kept positions (tg_acq specification 3.3.8)
+# =============================================================================
+
+
+def fit_positions(tones):
+    """Test positions of a tone set as (offset, tone vector, first order).
+    tones holds (tone number, F, index) of the usable tones in tone order."""
+    count = len(tones)
+    positions = [(0, [0] * count, False)]
+    for slot, (_, f_bins, _) in enumerate(tones):
+        for order in (1, -1, 2, -2):
+            e = [0] * count
+            e[slot] = order
+            positions.append((order * f_bins, e, abs(order) == 1))
+    if count >= 2:
+        pair = sorted(range(count), key=lambda slot: (-tones[slot][2], tones[slot][0]))[:2]
+        j, k = sorted(pair)
+        fj, fk = tones[j][1], tones[k][1]
+        for sign_j, sign_k in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+            e = [0] * count
+            e[j], e[k] = sign_j, sign_k
+            positions.append((sign_j * fj + sign_k * fk, e, False))
+    return positions
+
+
+def kept_positions(tones, x):
+    """Positions kept for candidate x, and whether a needed first-order
+    position lies outside the band of this look."""
+    existing = fit_positions(tones)
+    kept, missing_first = [], False
+    for index, (v, e, first) in enumerate(existing):
+        if abs(v) >= USABLE:
+            continue
+        if any(other != index and abs(v - w) <= 2 for other, (w, _, _) in enumerate(existing)):
+            continue
+        if abs(x + v) < USABLE:
+            kept.append((v, e))
+        elif first:
+            missing_first = True
+    return kept, missing_first
+
+
+def fit_hypotheses(count):
+    """Harmonic vectors of the hypotheses in the order of the fit."""
+    vectors = [[0] * count]
+    for i in range(count):
+        for sign in (1, -1):
+            v = [0] * count
+            v[i] = sign
+            vectors.append(v)
+    for i in range(count):
+        for j in range(i + 1, count):
+            for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
+                v = [0] * count
+                v[i], v[j] = si, sj
+                vectors.append(v)
+    return vectors
+
+
+def pattern_fit(p, x, tones, floor):
+    """Carrier x_c of candidate x by the fit of 3.3.8 on a claim-erased
+    periodogram, with floor = (sum of P) >> 12."""
+    kept, missing_first = kept_positions(tones, x)
+    if missing_first or len(kept) < 3:
+        return x
+
+    def at(pos):
+        return int(p[pos % N])
+
+    measured = []
+    for v, _ in kept:
+        g = at(x) if v == 0 else max(at(x + v - 1), at(x + v), at(x + v + 1))
+        measured.append(g - floor)
+    sh = max(0, max(abs(w) for w in measured).bit_length() - 15)
+    q = [w >> sh for w in measured]
+    best, best_score = None, None
+    for n_vec in fit_hypotheses(len(tones)):
+        u = 0
+        nn = 0
+        for qv, (_, e) in zip(q, kept):
+            a = 32767
+            for i, (_, _, m) in enumerate(tones):
+                a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
+            big_e = (a * a + (1 << 14)) >> 15
+            u += qv * big_e
+            nn += big_e * big_e
+        score = 2 * lg(u) - lg(nn) if u > 0 and nn > 0 else -(1 << 15)
+        if best_score is None or score > best_score:
+            best_score, best = score, n_vec
+    return x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+
+
+def process_look_fit(p, c, cfgs, claims, centre, law, look=None):
+    """process_look with the pattern fit of 3.3.8 in place of the earlier
+    pattern test. The candidate, its sub-bin offset and a look with no
+    candidate come from process_look run without the channel's tones."""
+    look = look or process_look
+    cfg = cfgs[c]
+    pw = POWER_P[law]
+    tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
+    if not tones:
+        return look(p, c, cfgs, claims, centre, law)
+    bare = list(cfgs)
+    bare[c] = copy.copy(cfg)
+    bare[c].tones = []
+    kind, x, _, delta, _ = look(p, c, bare, claims, centre, law)
+    if x is None:
+        return kind, x, x, delta, False
+
+    p = p.copy()
+
+    def erase(pos):
+        if abs(pos) > 2047:
+            return
+        for k in range(pos - ERASE, pos + ERASE + 1):
+            p[k % N] = 0
+
+    def at(pos):
+        return int(p[pos % N])
+
+    # claimed windows, then the floor
+    for j in range(dsp.NUM_CHAN):
+        if j == c or not claims[j][0]:
+            continue
+        base = pw * off(claims[j][1], centre)
+        erase(base)
+        if cfgs[j].mod == MOD_PM and pw == 1:
+            for _, f_bins, _ in cfgs[j].tones:
+                erase(base + f_bins)
+                erase(base - f_bins)
+    floor = int(np.sum(p.astype(np.int64))) >> 12
+    p_peak = at(x) + max(at(x - 1), at(x + 1))
+    x_c = pattern_fit(p, x, tones, floor)
+
+    limit = min(GUARD, max(0, USABLE - 1 - max(f_bins for _, f_bins, _ in tones)))
+    if abs(x_c) > limit:
+        return "recentre", x_c, x_c, delta, False
+
+    # second peak, erased as in process_look
+    nom = pw * off(cfg.nominal, centre)
+    offsets = np.array([o for o in range(-USABLE, USABLE + 1)
+                        if abs(o - nom) <= pw * cfg.search_bins], dtype=np.int64)
+    spacings, partner_tones = [], []
+    for j in range(dsp.NUM_CHAN):
+        if j != c and cfgs[j].enable:
+            s = pw * (off(cfgs[j].nominal, centre) - off(cfg.nominal, centre))
+            if 1 <= abs(s) <= 2047:
+                spacings.append(s)
+                if cfgs[j].mod == MOD_PM and pw == 1:
+                    partner_tones += [(s, f_bins) for _, f_bins, _ in cfgs[j].tones]
+    erase(x)
+    erase(x_c)
+    for s in spacings:
+        erase(x_c + s)
+    for _, f_bins, m in tones:
+        for n_h in (1, 2, 3):
+            if n_h == 1 or bessel(n_h, m) >= 2048:
+                erase(x_c + n_h * f_bins)
+                erase(x_c - n_h * f_bins)
+    for a_i in range(len(tones)):
+        for b_i in range(a_i + 1, len(tones)):
+            _, fa, ma = tones[a_i]
+            _, fb, mb = tones[b_i]
+            for na in (-3, -2, -1, 1, 2, 3):
+                for nb in (-3, -2, -1, 1, 2, 3):
+                    if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= PAIR_LIMIT:
+                        erase(x_c + na * fa + nb * fb)
+    for s, f_bins in partner_tones:
+        erase(x_c + s + f_bins)
+        erase(x_c + s - f_bins)
+    p_second = int(p[offsets % N].max()) if len(offsets) else 0
+    passed = 256 * p_peak > cfg.ratio_thr * p_second
+    return "look", x, x_c, delta, passed
+
+
+# Channels 0 and 1 look from the nominal at carriers on the search edge and
+# recentre. Channels 2 and 3 look at the same carriers from a centre on the
+# lower 100 kHz line and on the carrier, as after such a recentre, and detect.
+# On channel 3 the lower 100 kHz line is the first peak.
+PM_EDGE_CARRIERS = ((0, PM_EDGE_BINS, None), (1, -PM_EDGE_BINS, None),
+                    (2, PM_EDGE_BINS, -PM_HZ[100]), (3, -PM_EDGE_BINS, 0.0))
+PM_EDGE_TONES = (((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.0), (PM_HZ[200], 1.0)),
+                 ((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)))
+PM_RECENTRE = {"pm_edge": [(c, carrier, PM_EDGE_TONES[c])
+                           for c, carrier, line in PM_EDGE_CARRIERS if line is None]}
+
+
+def case_pm_edge(rng):
+    """Carriers at +-250 kHz from the nominal with tones of 100 and 200 kHz,
+    1.0 and 1.0 rad on channel 1, 1.4 and 1.0 rad on the others."""
+    amp = pm_amplitude(PM_CN0_DB)
+    settings, signals, expect = {}, {}, []
+    for c, carrier, line in PM_EDGE_CARRIERS:
+        tones = PM_EDGE_TONES[c]
+        centre = 0 if line is None else int(round(carrier + line))
+        settings.update(pm_settings(c, tones, 5, wrap40(centre << 22)))
+        settings[f"c{c}_search_bins"] = 1405
+        signals[c] = [(carrier - centre, amp, 0.7 * c,
+                       [(f, index, 0.8 * i + c) for i, (f, index) in enumerate(tones)])]
+        if line is not None:
+            expect.append([c, carrier, 0.0])
+    return settings, signals, PM_NOISE, 22 * LOOK_CYCLES + 1_500_000, [], expect
+
+
+CASES.update({"pm_first14": case_pm_first14, "pm_first18": case_pm_first18,
+              "pm_harmonic": case_pm_harmonic, "pm_edge": case_pm_edge})
+
+
+def check_pm_case(directory):
+    """check_case with the pattern fit of 3.3.8, and for looks from the
+    nominal at an edge carrier, every recentre on the carrier or one of its
+    first-order lines."""
+    global process_look
+    earlier = process_look
+    process_look = functools.partial(process_look_fit, look=earlier)
+    try:
+        chk = check_case(directory)
+    finally:
+        process_look = earlier
+    params = dsp.read_params(directory)
+    results = _rows(Path(directory) / "result_out.txt", 6)
+    for c, carrier, tones in PM_RECENTRE.get(params["case"], []):
+        lines = [carrier] + [carrier + sign * f for f, _ in tones for sign in (1, -1)]
+        mine = [r for r in results if int(r[1]) == c]
+        recentres = [r for r in mine if int(r[2]) == ACQ_RECENTRE]
+        chk.above(f"channel {c} recentres", len(recentres), 1)
+        chk.equal(f"channel {c} detections from the nominal",
+                  sum(1 for r in mine if int(r[2]) == ACQ_DETECT), 0)
+        for r in recentres:
+            seen = dsp.to_signed(int(r[3]), 48) / BIN_FREQ
+            chk.below(f"channel {c} recentre at cycle {int(r[0])}: error against the nearest "
+                      f"first-order line of the carrier at {carrier:.2f} bins",
+                      min(abs(seen - line) for line in lines), 1.0)
+    return chk
+
+
 def main():
     parser = argparse.ArgumentParser(prog="tgmodel.acq")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -1377,3 +1722,4 @@ def main():
 
 if __name__ == "__main__":
     main()
+
