@@ -82,17 +82,36 @@ module tg_cordic
   // Micro-rotations
   // ===========================================================================
 
+  // The direction of each stage (the sign of y) is held in one register per
+  // operand, loaded with y and kept apart, so no register drives all three
+  // adders. The folded y is never negative, so the first stage turns up.
+  localparam int DirCopies = 3;  // x, y, z
+
+  logic [DirCopies-1:0] dir_q[Iter];
+
+  assign dir_q[0] = '0;
+
   for (genvar j = 0; j < Iter; j++) begin : g_iter
     localparam int Shift = j + 1;
 
-    logic up;
-    assign up = !y_q[j][DataW-1];
+    logic signed [DataW-1:0] x_next;
+    logic signed [DataW-1:0] y_next;
+
+    assign x_next = !dir_q[j][0] ? x_q[j] + (y_q[j] >>> Shift) : x_q[j] - (y_q[j] >>> Shift);
+    assign y_next = !dir_q[j][1] ? y_q[j] - (x_q[j] >>> Shift) : y_q[j] + (x_q[j] >>> Shift);
 
     always_ff @(posedge clk_i) begin
-      x_q[j+1]      <= up ? x_q[j] + (y_q[j] >>> Shift) : x_q[j] - (y_q[j] >>> Shift);
-      y_q[j+1]      <= up ? y_q[j] - (x_q[j] >>> Shift) : y_q[j] + (x_q[j] >>> Shift);
-      z_q[j+1]      <= up ? z_q[j] + Atan[j] : z_q[j] - Atan[j];
+      x_q[j+1]      <= x_next;
+      y_q[j+1]      <= y_next;
+      z_q[j+1]      <= !dir_q[j][2] ? z_q[j] + Atan[j] : z_q[j] - Atan[j];
       octant_q[j+1] <= octant_q[j];
+    end
+
+    if (j < Iter - 1) begin : g_dir
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        dir_q[j+1] <= {DirCopies{y_next[DataW-1]}};
+      end
     end
   end
 
@@ -179,6 +198,7 @@ module tg_cordic
   `TG_ASSERT_KNOWN(a_valid_known, valid_o)
   `TG_ASSERT_IMPL(a_result_known, valid_o, !$isunknown({angle_o, mag_o}))
   `TG_ASSERT_IMPL(a_x_positive, valid_q[Iter], !x_q[Iter][DataW-1])
+  `TG_ASSERT_IMPL(a_dir_copies, valid_q[Iter-1], dir_q[Iter-1] == {DirCopies{y_q[Iter-1][DataW-1]}})
   `TG_ASSERT_IMPL(a_mag_range, valid_o, mag_o <= {1'b1, InW'(0)})
 
 endmodule

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tg_math_pkg.sv : saturation functions shared by the units
+// tg_math_pkg.sv : saturation and select functions of the units
 // -----------------------------------------------------------------------------
 
 package tg_math_pkg;
@@ -63,6 +63,25 @@ package tg_math_pkg;
       return -limit;
     end
     return value;
+  endfunction
+
+  // ===========================================================================
+  // One-hot read
+  // ===========================================================================
+
+  // Per-channel state is read as an AND-OR over entries with a registered
+  // one-hot select, so no binary select register drives a multiplexer tree.
+  localparam int unsigned PickMax = 32;
+
+  typedef logic [PickMax-1:0][MathW-1:0] pick_set_t;
+
+  function automatic math_t pick_hot(logic [PickMax-1:0] hot, pick_set_t entries);
+    math_t result;
+    result = '0;
+    for (int e = 0; e < PickMax; e++) begin
+      result |= entries[e] & {MathW{hot[e]}};
+    end
+    return result;
   endfunction
 
 endpackage

@@ -4,6 +4,7 @@
 
 module tg_demod_qarm
   import tg_pkg::*;
+  import tg_math_pkg::*;
   import tg_demod_pkg::*;
 (
     input logic clk_i,
@@ -268,6 +269,7 @@ module tg_demod_qarm
   // copy inverted so that synthesis does not merge the two, and each copy
   // selects half of the positions.
   localparam int unsigned HalfPos = NumPos / 2;
+  localparam int unsigned NumSum = NumChan * NumPos;
 
   logic signed [NumChan-1:0][NumPos-1:0][CorrW-1:0] corr_q;
 
@@ -297,19 +299,32 @@ module tg_demod_qarm
     end
   end
 
-  // The position that selects the updated sum is copied for either half of
-  // its bits, so no register drives the whole select.
-  localparam int unsigned CorrLoW = CorrW / 2;
+  // The sum to update is read in the same cycle through a one-hot select of
+  // channel and position, so the subtraction that follows starts at a register.
+  logic        [NumSum-1:0] corr_hot_q;
+  pick_set_t                corr_set;
+  logic signed [ CorrW-1:0] w_old_q;
 
-  logic [      1:0][QPosW-1:0] w_pos_sel_q;
-  logic [CorrW-1:0]            w_sel;
-
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    w_pos_sel_q <= {2{corr_pos_q}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_hot_q <= '0;
+    end else begin
+      corr_hot_q <= NumSum'(1) << {q1_chan_q, q1_pos_q};
+    end
   end
 
-  assign w_sel = {w_sums_q[w_pos_sel_q[1]][CorrW-1:CorrLoW], w_sums_q[w_pos_sel_q[0]][CorrLoW-1:0]};
+  always_comb begin
+    corr_set = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      for (int p = 0; p < NumPos; p++) begin
+        corr_set[c*NumPos+p] = MathW'(corr_q[c][p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_old_q <= CorrW'(pick_hot(PickMax'(corr_hot_q), corr_set));
+  end
 
   logic                                u_valid_q;
   logic        [ ChanW-1:0]            u_chan_q;
@@ -331,8 +346,8 @@ module tg_demod_qarm
     u_chan_q <= w_chan_q;
     u_pos_q  <= w_pos_q;
     u_log2_q <= w_log2_q;
-    u_old_q  <= $signed(w_sel);
-    u_step_q <= w_prod_q - $signed(w_sel);
+    u_old_q  <= w_old_q;
+    u_step_q <= w_prod_q - w_old_q;
     u_sums_q <= w_sums_q;
   end
 
@@ -463,7 +478,8 @@ module tg_demod_qarm
   // ===========================================================================
 
   `TG_ASSERT_KNOWN(a_qsym_valid_known, qsym_o.valid)
-  `TG_ASSERT(a_pos_copies, w_pos_sel_q == {2{w_pos_q}})
+  `TG_ASSERT_IMPL(a_sum_hot, corr_valid_q, corr_hot_q == NumSum'(1) << {corr_chan_q, corr_pos_q})
+  `TG_ASSERT_INIT(a_sum_count, NumSum <= PickMax)
   `TG_ASSERT_KNOWN(a_offset_known, offset_o)
   `TG_ASSERT_NEXT(a_qsym_spacing, qsym_o.valid, !qsym_o.valid)
   `TG_ASSERT_INIT(a_tree_size, NumPos == 8)

@@ -4,6 +4,7 @@
 
 module tg_demod_resid
   import tg_pkg::*;
+  import tg_math_pkg::*;
 #(
     parameter int unsigned PhaseW = 40
 ) (
@@ -53,18 +54,24 @@ module tg_demod_resid
 
   // the sums are read through the one-hot copy of the channel, so the
   // channel register drives no wide select
+  pick_set_t                                  sum_re_set;
+  pick_set_t                                  sum_im_set;
+  pick_set_t                                  count_set;
+
   always_comb begin
-    sel_re    = '0;
-    sel_im    = '0;
-    sel_count = '0;
+    sum_re_set = '0;
+    sum_im_set = '0;
+    count_set  = '0;
     for (int c = 0; c < NumChan; c++) begin
-      if (sel_i[c]) begin
-        sel_re |= sum_re_q[c];
-        sel_im |= sum_im_q[c];
-        sel_count |= count_q[c];
-      end
+      sum_re_set[c] = MathW'(sum_re_q[c]);
+      sum_im_set[c] = MathW'(sum_im_q[c]);
+      count_set[c]  = MathW'(count_q[c]);
     end
   end
+
+  assign sel_re    = SumW'(pick_hot(PickMax'(sel_i), sum_re_set));
+  assign sel_im    = SumW'(pick_hot(PickMax'(sel_i), sum_im_set));
+  assign sel_count = BlockLog2'(pick_hot(PickMax'(sel_i), count_set));
 
   assign next_re   = $signed(sel_re) + SumW'(re_i);
   assign next_im   = $signed(sel_im) + SumW'(im_i);

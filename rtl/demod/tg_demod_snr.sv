@@ -318,6 +318,7 @@ module tg_demod_snr
   logic        [         RadW-1:0] shifted_q;
   logic        [        MeanW-1:0] multiplier_q;
   logic        [         RadW-1:0] mean_square_q;
+  logic        [         RadW-1:0] addend_q;
   logic        [         RadW-1:0] radicand_q;
   logic        [     RootRemW-1:0] root_rem_q;
   logic        [        RootW-1:0] root_q;
@@ -353,6 +354,7 @@ module tg_demod_snr
       shifted_q     <= '0;
       multiplier_q  <= '0;
       mean_square_q <= '0;
+      addend_q      <= '0;
       radicand_q    <= '0;
       root_rem_q    <= '0;
       root_q        <= '0;
@@ -367,15 +369,16 @@ module tg_demod_snr
           slow_ready_q  <= count_q[slow_chan_q] != '0;
           iter_q        <= '0;
           mean_square_q <= '0;
+          addend_q      <= slow_mean[0] ? RadW'(slow_mean) : '0;
           slow_state_q  <= SlowSquare;
         end
         SlowSquare: begin
-          if (multiplier_q[0]) begin
-            mean_square_q <= mean_square_q + shifted_q;
-          end
-          shifted_q    <= shifted_q << 1;
-          multiplier_q <= multiplier_q >> 1;
-          iter_q       <= iter_q + IterW'(1);
+          // the addend is gated a cycle ahead, so the adder feeds the register alone
+          mean_square_q <= mean_square_q + addend_q;
+          addend_q      <= multiplier_q[1] ? shifted_q << 1 : '0;
+          shifted_q     <= shifted_q << 1;
+          multiplier_q  <= multiplier_q >> 1;
+          iter_q        <= iter_q + IterW'(1);
           if (iter_q == IterW'(MeanW - 1)) begin
             slow_state_q <= SlowDiff;
           end

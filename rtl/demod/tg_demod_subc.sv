@@ -154,34 +154,37 @@ module tg_demod_subc
   // a pending proportional step is taken once, by the channel's next sample
   // The state of the sample's channel is read through one-hot copies of its
   // channel, one per operand, so no select register drives the four reads.
-  logic              nco_active;
-  logic [PhaseW-1:0] nco_phase;
-  logic [PhaseW-1:0] nco_sc;
-  logic [PhaseW-1:0] nco_freq;
-  logic [PhaseW-1:0] nco_step;
+  logic                    nco_active;
+  logic      [ PhaseW-1:0] nco_phase;
+  logic      [ PhaseW-1:0] nco_sc;
+  logic      [ PhaseW-1:0] nco_freq;
+  logic      [ PhaseW-1:0] nco_step;
+
+  logic      [NumChan-1:0] step_pending;
+  pick_set_t               phase_set;
+  pick_set_t               sc_set;
+  pick_set_t               freq_set;
+  pick_set_t               step_set;
 
   always_comb begin
-    nco_active = 1'b0;
-    nco_phase  = '0;
-    nco_sc     = '0;
-    nco_freq   = '0;
-    nco_step   = '0;
+    phase_set = '0;
+    sc_set    = '0;
+    freq_set  = '0;
+    step_set  = '0;
     for (int c = 0; c < NumChan; c++) begin
-      if (sel_i[0][c]) begin
-        nco_active |= active[c];
-        nco_phase |= active[c] ? phase_q[c] : '0;
-      end
-      if (sel_i[1][c]) begin
-        nco_sc |= cfg_i[c].demod.sc_freq;
-      end
-      if (sel_i[2][c]) begin
-        nco_freq |= freq_int_q[c][ScFreqW-1:FreqShift];
-      end
-      if (sel_i[3][c] && (step_seq_q[c] != step_done_q[c])) begin
-        nco_step |= step_q[c];
-      end
+      step_pending[c] = step_seq_q[c] != step_done_q[c];
+      phase_set[c]    = MathW'(phase_q[c]);
+      sc_set[c]       = MathW'(cfg_i[c].demod.sc_freq);
+      freq_set[c]     = MathW'(freq_int_q[c][ScFreqW-1:FreqShift]);
+      step_set[c]     = MathW'(step_q[c]);
     end
   end
+
+  assign nco_active = |(sel_i[0] & active);
+  assign nco_phase  = PhaseW'(pick_hot(PickMax'(sel_i[0] & active), phase_set));
+  assign nco_sc     = PhaseW'(pick_hot(PickMax'(sel_i[1]), sc_set));
+  assign nco_freq   = PhaseW'(pick_hot(PickMax'(sel_i[2]), freq_set));
+  assign nco_step   = PhaseW'(pick_hot(PickMax'(sel_i[3] & step_pending), step_set));
 
   always_ff @(posedge clk_i) begin
     nco_active_q    <= nco_active;
@@ -352,33 +355,40 @@ module tg_demod_subc
   endfunction
 
   // the channel's loop state is read through the one-hot copies of its channel
-  logic                 sym_active;
-  logic [ArmRecipW-1:0] sym_recip;
-  logic [  SettleW-1:0] sym_settle;
-  logic [  ScRateW-1:0] sym_rate;
-  logic [     AmpW-1:0] sym_amp_i;
-  logic [     AmpW-1:0] sym_amp_q;
+  logic                      sym_active;
+  logic      [ArmRecipW-1:0] sym_recip;
+  logic      [  SettleW-1:0] sym_settle;
+  logic      [  ScRateW-1:0] sym_rate;
+  logic      [     AmpW-1:0] sym_amp_i;
+  logic      [     AmpW-1:0] sym_amp_q;
+
+  pick_set_t                 recip_set;
+  pick_set_t                 settle_set;
+  pick_set_t                 rate_set;
+  pick_set_t                 amp_i_set;
+  pick_set_t                 amp_q_set;
 
   always_comb begin
-    sym_active = 1'b0;
-    sym_recip  = '0;
-    sym_settle = '0;
-    sym_rate   = '0;
-    sym_amp_i  = '0;
-    sym_amp_q  = '0;
+    recip_set  = '0;
+    settle_set = '0;
+    rate_set   = '0;
+    amp_i_set  = '0;
+    amp_q_set  = '0;
     for (int c = 0; c < NumChan; c++) begin
-      if (sym_sel_i[0][c]) begin
-        sym_active |= active[c];
-        sym_recip |= recip[c];
-        sym_settle |= settle_q[c];
-        sym_rate |= cfg_i[c].demod.sym_rate[RateLsb+:ScRateW];
-      end
-      if (sym_sel_i[1][c]) begin
-        sym_amp_i |= amp_i_q[c];
-        sym_amp_q |= amp_q_q[c];
-      end
+      recip_set[c]  = MathW'(recip[c]);
+      settle_set[c] = MathW'(settle_q[c]);
+      rate_set[c]   = MathW'(cfg_i[c].demod.sym_rate[RateLsb+:ScRateW]);
+      amp_i_set[c]  = MathW'(amp_i_q[c]);
+      amp_q_set[c]  = MathW'(amp_q_q[c]);
     end
   end
+
+  assign sym_active = |(sym_sel_i[0] & active);
+  assign sym_recip  = ArmRecipW'(pick_hot(PickMax'(sym_sel_i[0]), recip_set));
+  assign sym_settle = SettleW'(pick_hot(PickMax'(sym_sel_i[0]), settle_set));
+  assign sym_rate   = ScRateW'(pick_hot(PickMax'(sym_sel_i[0]), rate_set));
+  assign sym_amp_i  = AmpW'(pick_hot(PickMax'(sym_sel_i[1]), amp_i_set));
+  assign sym_amp_q  = AmpW'(pick_hot(PickMax'(sym_sel_i[1]), amp_q_set));
 
   // one copy of the reciprocal for each of the five products it scales, so
   // synthesis keeps their operand registers apart
@@ -418,7 +428,7 @@ module tg_demod_subc
   logic signed [  AmpW:0]             amp_q_diff_q;
   logic        [AmpW-1:0]             amp_i_base_q;
   logic        [AmpW-1:0]             amp_q_base_q;
-  logic        [     1:0][ShiftW-1:0] amp_diff_shift_q;
+  logic        [     1:0][AmpFracW:0] amp_diff_hot_q;
   logic        [AmpW-1:0]             amp_i_next;
   logic        [AmpW-1:0]             amp_q_next;
   logic        [AmpW-1:0]             amp_i_new_q;
@@ -439,14 +449,33 @@ module tg_demod_subc
     amp_q_x8_q   <= (AmpW + 4)'(amp_q_new_q) << 3;
   end
 
-  // a copy of the filter shift for each arm
+  // The filter shift is held one-hot, in a copy for each arm, so the shift
+  // ahead of the filter adder is a single AND-OR level.
+  function automatic logic signed [AmpW:0] shift_hot(logic signed [AmpW:0] value,
+                                                     logic [AmpFracW:0] hot);
+    logic signed [AmpW:0] result;
+    result = '0;
+    for (int s = 0; s <= AmpFracW; s++) begin
+      result |= (value >>> s) & {(AmpW + 1) {hot[s]}};
+    end
+    return result;
+  endfunction
+
   (* keep *)
   always_ff @(posedge clk_i) begin
-    amp_diff_shift_q <= {2{amp_shift_q}};
+    amp_diff_hot_q <= {2{(AmpFracW + 1)'(1) << amp_shift_q}};
   end
 
-  assign amp_i_next = AmpW'($signed({1'b0, amp_i_base_q}) + (amp_i_diff_q >>> amp_diff_shift_q[0]));
-  assign amp_q_next = AmpW'($signed({1'b0, amp_q_base_q}) + (amp_q_diff_q >>> amp_diff_shift_q[1]));
+  assign amp_i_next = AmpW'($signed(
+      {1'b0, amp_i_base_q}
+  ) + shift_hot(
+      amp_i_diff_q, amp_diff_hot_q[0]
+  ));
+  assign amp_q_next = AmpW'($signed(
+      {1'b0, amp_q_base_q}
+  ) + shift_hot(
+      amp_q_diff_q, amp_diff_hot_q[1]
+  ));
 
   for (genvar c = 0; c < NumChan; c++) begin : g_amp
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -725,6 +754,8 @@ module tg_demod_subc
   `TG_ASSERT_NEXT(a_inactive_zero_phase, pm_i.valid && !active[pm_i.chan], nco_phase_q == '0)
   `TG_ASSERT(a_sel_matches, sel_i == {SubcSelCopies{NumChan'(1) << pm_i.chan}})
   `TG_ASSERT(a_mix_copies, mix_value_q == {2{data_q[SinCosLat].value}})
+  `TG_ASSERT_IMPL(a_amp_shift_hot, sym_valid_q[2], $onehot(amp_diff_hot_q[0])
+                  && (amp_diff_hot_q[1] == amp_diff_hot_q[0]))
   `TG_ASSERT_IMPL(a_lock_only_active, |lock_o, |active)
   `TG_ASSERT_IMPL(a_rate_range, sym_i.valid && active[sym_i.chan],
                   cfg_i[sym_i.chan].demod.sym_rate[SymRateW-1:RateLsb+ScRateW] == '0)

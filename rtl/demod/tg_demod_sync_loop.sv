@@ -123,30 +123,38 @@ module tg_demod_sync_loop
   end
 
   // previous halves and symbols of the channel, read through its one-hot copies
-  logic [StartupLog2-1:0] sel_start;
-  logic [     SymIqW-1:0] sel_h2_re;
-  logic [     SymIqW-1:0] sel_h2_im;
-  logic [     SymIqW-1:0] sel_y_re;
-  logic [     SymIqW-1:0] sel_y_im;
+  logic      [StartupLog2-1:0] sel_start;
+  logic      [     SymIqW-1:0] sel_h2_re;
+  logic      [     SymIqW-1:0] sel_h2_im;
+  logic      [     SymIqW-1:0] sel_y_re;
+  logic      [     SymIqW-1:0] sel_y_im;
+
+  pick_set_t                   start_set;
+  pick_set_t                   h2_re_set;
+  pick_set_t                   h2_im_set;
+  pick_set_t                   y_re_set;
+  pick_set_t                   y_im_set;
 
   always_comb begin
-    sel_start = '0;
-    sel_h2_re = '0;
-    sel_h2_im = '0;
-    sel_y_re  = '0;
-    sel_y_im  = '0;
+    start_set = '0;
+    h2_re_set = '0;
+    h2_im_set = '0;
+    y_re_set  = '0;
+    y_im_set  = '0;
     for (int c = 0; c < NumChan; c++) begin
-      if (sel_i[0][c]) begin
-        sel_start |= start_q[c];
-        sel_h2_re |= h2_re_q[c];
-        sel_h2_im |= h2_im_q[c];
-      end
-      if (sel_i[1][c]) begin
-        sel_y_re |= y_re_q[c];
-        sel_y_im |= y_im_q[c];
-      end
+      start_set[c] = MathW'(start_q[c]);
+      h2_re_set[c] = MathW'(h2_re_q[c]);
+      h2_im_set[c] = MathW'(h2_im_q[c]);
+      y_re_set[c]  = MathW'(y_re_q[c]);
+      y_im_set[c]  = MathW'(y_im_q[c]);
     end
   end
+
+  assign sel_start = StartupLog2'(pick_hot(PickMax'(sel_i[0]), start_set));
+  assign sel_h2_re = SymIqW'(pick_hot(PickMax'(sel_i[0]), h2_re_set));
+  assign sel_h2_im = SymIqW'(pick_hot(PickMax'(sel_i[0]), h2_im_set));
+  assign sel_y_re  = SymIqW'(pick_hot(PickMax'(sel_i[1]), y_re_set));
+  assign sel_y_im  = SymIqW'(pick_hot(PickMax'(sel_i[1]), y_im_set));
 
   // middle integral from the middle of the previous symbol to this one's
   always_ff @(posedge clk_i) begin
