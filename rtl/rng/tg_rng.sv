@@ -4,6 +4,7 @@
 
 module tg_rng
   import tg_pkg::*;
+  import tg_math_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -282,16 +283,22 @@ module tg_rng
     end
   end
 
+  pick_set_t phase_set;
+  pick_set_t psi_set;
+
   always_comb begin
-    phase_pick = '0;
-    psi_pick   = '0;
+    phase_set = '0;
+    psi_set   = '0;
     for (int c = 0; c < NumChan; c++) begin
       for (int k = 0; k < NumTone; k++) begin
-        phase_pick |= hold_phase_q[c][k] & {TonePhaseW{pick_phase_q[c*NumTone+k]}};
-        psi_pick |= hold_psi_q[c][k] & {TonePhaseW{pick_psi_q[c*NumTone+k]}};
+        phase_set[c*NumTone+k] = MathW'(hold_phase_q[c][k]);
+        psi_set[c*NumTone+k]   = MathW'(hold_psi_q[c][k]);
       end
     end
   end
+
+  assign phase_pick = TonePhaseW'(pick_hot(PickMax'(pick_phase_q), phase_set));
+  assign psi_pick = TonePhaseW'(pick_hot(PickMax'(pick_psi_q), psi_set));
 
   assign ref_hit = ref_valid && ref_chan == pick_chan_q && ref_tone == pick_tone_q;
 

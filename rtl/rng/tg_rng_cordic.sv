@@ -108,6 +108,25 @@ module tg_rng_cordic
     end
   end
 
+  // The sign fill of each shift is held as a mask of the top bits, so the
+  // sign bit of an operand drives one gate per filled bit and not one in
+  // every shifter term.
+  logic [Iter-1:0] fill_x_q;
+  logic [Iter-1:0] fill_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_x_q <= Iter'(1) << (Iter - 1);
+      fill_y_q <= Iter'(1) << (Iter - 1);
+    end else if (start_i) begin
+      fill_x_q <= Iter'(1) << (Iter - 1);
+      fill_y_q <= Iter'(1) << (Iter - 1);
+    end else if (busy_q && !last) begin
+      fill_x_q <= {1'b1, fill_x_q[Iter-1:1]};
+      fill_y_q <= {1'b1, fill_y_q[Iter-1:1]};
+    end
+  end
+
   // ===========================================================================
   // Rotation
   // ===========================================================================
@@ -134,17 +153,22 @@ module tg_rng_cordic
 
   logic [NumSlice-1:0][DataW-1:0] x_shift_slice;
   logic [NumSlice-1:0][DataW-1:0] y_shift_slice;
+  logic [   DataW-1:0]            x_fill;
+  logic [   DataW-1:0]            y_fill;
+
+  assign x_fill = {fill_x_q & {Iter{x_q[DataW-1]}}, (DataW - Iter)'(0)};
+  assign y_fill = {fill_y_q & {Iter{y_q[DataW-1]}}, (DataW - Iter)'(0)};
 
   for (genvar s = 0; s < NumSlice; s++) begin : g_slice
     localparam int Lo = s * SliceW;
     localparam int Width = (s == NumSlice - 1) ? DataW - Lo : SliceW;
 
     always_comb begin
-      x_shift_slice[s] = '0;
-      y_shift_slice[s] = '0;
+      x_shift_slice[s] = x_fill;
+      y_shift_slice[s] = y_fill;
       for (int j = 0; j < Iter; j++) begin
-        if (shift_x_q[s][j]) x_shift_slice[s] |= $signed(x_q >>> (j + 1));
-        if (shift_y_q[s][j]) y_shift_slice[s] |= $signed(y_q >>> (j + 1));
+        if (shift_x_q[s][j]) x_shift_slice[s] |= x_q >> (j + 1);
+        if (shift_y_q[s][j]) y_shift_slice[s] |= y_q >> (j + 1);
       end
     end
 
@@ -287,6 +311,8 @@ module tg_rng_cordic
   `TG_ASSERT_IMPL(a_result_known, done_o, !$isunknown({angle_o, mag_o}))
   `TG_ASSERT_IMPL(a_shift_onehot, rotate,
                   shift_x_q == {NumSlice{Iter'(1) << count_q}} && shift_y_q == shift_x_q)
+  `TG_ASSERT_IMPL(a_fill_mask, rotate,
+                  fill_x_q == ~(Iter'('1) >> (count_q + 1)) && fill_y_q == fill_x_q)
   `TG_ASSERT_IMPL(a_up_copies, busy_q, {up_x_q, up_y_q, up_z_q} == {3{!y_q[DataW-1]}})
   `TG_ASSERT_IMPL(a_mag_range, done_o, mag_o <= {1'b1, InW'(0)})
 

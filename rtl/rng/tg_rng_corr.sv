@@ -4,6 +4,7 @@
 
 module tg_rng_corr
   import tg_pkg::*;
+  import tg_math_pkg::*;
 #(
     parameter int unsigned AccW      = 41,
     parameter int unsigned LaneTones = 4,
@@ -156,40 +157,47 @@ module tg_rng_corr
   // only with the channel's next sample, a slot later at the earliest.
   localparam int unsigned NumEntry = NumChan * LaneTones;
 
-  logic [  NumEntry-1:0][TonePhaseW-1:0] nco_q;
-  logic [  NumEntry-1:0]                 read_sel_q;
-  logic [  NumEntry-1:0]                 write_sel_q;
-  logic [TonePhaseW-1:0]                 read_nco;
-  logic [TonePhaseW-1:0]                 read_nco_q;
-  logic [ ToneFreqW-1:0]                 freq;
-  logic [ ToneFreqW-1:0]                 freq_q;
-  logic [ ToneFreqW-1:0]                 read_freq_q;
-  logic [ ToneFreqW-1:0]                 first_freq;
-  tag_t [      TagLat:1]                 tag_q;
+  logic      [  NumEntry-1:0][TonePhaseW-1:0] nco_q;
+  logic      [  NumEntry-1:0]                 read_sel_q;
+  logic      [  NumEntry-1:0]                 write_sel_q;
+  logic      [TonePhaseW-1:0]                 read_nco;
+  logic      [TonePhaseW-1:0]                 read_nco_q;
+  logic      [ ToneFreqW-1:0]                 freq;
+  logic      [ ToneFreqW-1:0]                 freq_q;
+  logic      [ ToneFreqW-1:0]                 read_freq_q;
+  logic      [ ToneFreqW-1:0]                 first_freq;
+  tag_t      [      TagLat:1]                 tag_q;
 
   // The aided frequencies of the later tones are taken with the sample, so
   // every tone of a sample uses the frequencies of the same cycle.
-  logic [ ToneFreqW-1:0]                 later_freq;
+  logic      [ ToneFreqW-1:0]                 later_freq;
+
+  pick_set_t                                  first_set;
 
   always_comb begin
-    first_freq = '0;
+    first_set = '0;
     for (int c = 0; c < NumChan; c++) begin
-      first_freq |= freq_i[FirstTone][c] & {ToneFreqW{pm_hot_q[0][c]}};
+      first_set[c] = MathW'(freq_i[FirstTone][c]);
     end
   end
+
+  assign first_freq = ToneFreqW'(pick_hot(PickMax'(pm_hot_q[0]), first_set));
 
   if (LaneTones > 1) begin : g_freq_hold
     logic [LaneTones-1:1][ToneFreqW-1:0] hold_q;
 
     for (genvar j = 1; j < LaneTones; j++) begin : g_tone
-      logic [ToneFreqW-1:0] pick;
+      logic      [ToneFreqW-1:0] pick;
+      pick_set_t                 freq_set;
 
       always_comb begin
-        pick = '0;
+        freq_set = '0;
         for (int c = 0; c < NumChan; c++) begin
-          pick |= freq_i[FirstTone+j][c] & {ToneFreqW{pm_hot_q[j][c]}};
+          freq_set[c] = MathW'(freq_i[FirstTone+j][c]);
         end
       end
+
+      assign pick = ToneFreqW'(pick_hot(PickMax'(pm_hot_q[j]), freq_set));
 
       always_ff @(posedge clk_i) begin
         if (pm_valid_q[j]) begin
@@ -242,12 +250,16 @@ module tg_rng_corr
     end
   end
 
+  pick_set_t nco_set;
+
   always_comb begin
-    read_nco = '0;
+    nco_set = '0;
     for (int e = 0; e < NumEntry; e++) begin
-      read_nco |= nco_q[e] & {TonePhaseW{read_sel_q[e]}};
+      nco_set[e] = MathW'(nco_q[e]);
     end
   end
+
+  assign read_nco = TonePhaseW'(pick_hot(PickMax'(read_sel_q), nco_set));
 
   always_ff @(posedge clk_i) begin
     freq_q      <= freq;
@@ -447,16 +459,22 @@ module tg_rng_corr
     end
   end
 
+  pick_set_t acc_re_set;
+  pick_set_t acc_im_set;
+
   always_comb begin
-    read_acc_re = '0;
-    read_acc_im = '0;
+    acc_re_set = '0;
+    acc_im_set = '0;
     for (int c = 0; c < NumChan; c++) begin
       for (int s = 0; s < LaneTones; s++) begin
-        read_acc_re |= acc_re_q[c][s] & {AccW{acc_read_re_q[c*LaneTones+s]}};
-        read_acc_im |= acc_im_q[c][s] & {AccW{acc_read_im_q[c*LaneTones+s]}};
+        acc_re_set[c*LaneTones+s] = MathW'(acc_re_q[c][s]);
+        acc_im_set[c*LaneTones+s] = MathW'(acc_im_q[c][s]);
       end
     end
   end
+
+  assign read_acc_re = AccW'(pick_hot(PickMax'(acc_read_re_q), acc_re_set));
+  assign read_acc_im = AccW'(pick_hot(PickMax'(acc_read_im_q), acc_im_set));
 
   always_ff @(posedge clk_i) begin
     read_term_re_q <= term_re_q;

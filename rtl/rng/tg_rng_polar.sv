@@ -4,6 +4,7 @@
 
 module tg_rng_polar
   import tg_pkg::*;
+  import tg_math_pkg::*;
 #(
     parameter int unsigned AccW  = 41,
     parameter int unsigned LenW  = 24,
@@ -234,16 +235,22 @@ module tg_rng_polar
       .hot_o  (pick_im_q)
   );
 
+  pick_set_t closed_re_set;
+  pick_set_t closed_im_set;
+
   always_comb begin
-    pick_re = '0;
-    pick_im = '0;
+    closed_re_set = '0;
+    closed_im_set = '0;
     for (int c = 0; c < NumChan; c++) begin
       for (int k = 0; k < NumTone; k++) begin
-        pick_re |= closed_re_q[c][k] & {AccW{pick_re_q[c*NumTone+k]}};
-        pick_im |= closed_im_q[c][k] & {AccW{pick_im_q[c*NumTone+k]}};
+        closed_re_set[c*NumTone+k] = MathW'(closed_re_q[c][k]);
+        closed_im_set[c*NumTone+k] = MathW'(closed_im_q[c][k]);
       end
     end
   end
+
+  assign pick_re = AccW'(pick_hot(PickMax'(pick_re_q), closed_re_set));
+  assign pick_im = AccW'(pick_hot(PickMax'(pick_im_q), closed_im_set));
 
   always_ff @(posedge clk_i) begin
     pick_chan_q <= work_chan_q;

@@ -52,8 +52,8 @@ module tg_rng_ref
   // Tone 0 of every channel comes first, because the polar unit finishes the
   // tones of a channel in index order.
   logic [TimeW-1:0] epoch_time_q;
-  logic [TimeW-1:0] epoch_prev_q;
   logic             start;
+  logic             start_q;
   logic             run_q;
   logic [ChanW-1:0] chan_q;
   logic [ToneW-1:0] tone_q;
@@ -63,7 +63,9 @@ module tg_rng_ref
   logic [ChanW-1:0] next_chan;
   logic [ToneW-1:0] next_tone;
 
-  assign start     = (epoch_time_q != epoch_prev_q);
+  // A new epoch time is detected on entry, so the wide compare is not in front
+  // of the operand select.
+  assign start     = start_q;
   assign pair_end  = run_q && (part_q == PartW'(NumPart - 1));
   assign last_pair = (chan_q == ChanW'(NumChan - 1)) && (tone_q == ToneW'(NumTone - 1));
   assign next_chan = chan_q + ChanW'(1);
@@ -72,14 +74,14 @@ module tg_rng_ref
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_time_q <= '0;
-      epoch_prev_q <= '0;
+      start_q      <= 1'b0;
       run_q        <= 1'b0;
       chan_q       <= '0;
       tone_q       <= '0;
       part_q       <= '0;
     end else begin
       epoch_time_q <= epoch_time_i;
-      epoch_prev_q <= epoch_time_q;
+      start_q      <= epoch_time_i != epoch_time_q;
       if (start) begin
         run_q  <= 1'b1;
         chan_q <= '0;
