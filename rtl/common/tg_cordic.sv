@@ -87,31 +87,35 @@ module tg_cordic
   // adders. The folded y is never negative, so the first stage turns up.
   localparam int DirCopies = 3;  // x, y, z
 
-  logic [DirCopies-1:0] dir_q[Iter];
+  logic        [ Iter-1:1][DirCopies-1:0] dir_q;
+  logic        [ Iter-1:0][DirCopies-1:0] dir;
+  logic signed [DataW-1:0]                y_next[Iter];
 
-  assign dir_q[0] = '0;
+  assign dir[0] = '0;
+
+  // Each copy is a register of its own, because synthesis folds equal bits of
+  // one register into one.
+  for (genvar j = 1; j < Iter; j++) begin : g_dir
+    assign dir[j] = dir_q[j];
+
+    for (genvar k = 0; k < DirCopies; k++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        dir_q[j][k] <= y_next[j-1][DataW-1];
+      end
+    end
+  end
 
   for (genvar j = 0; j < Iter; j++) begin : g_iter
     localparam int Shift = j + 1;
 
-    logic signed [DataW-1:0] x_next;
-    logic signed [DataW-1:0] y_next;
-
-    assign x_next = !dir_q[j][0] ? x_q[j] + (y_q[j] >>> Shift) : x_q[j] - (y_q[j] >>> Shift);
-    assign y_next = !dir_q[j][1] ? y_q[j] - (x_q[j] >>> Shift) : y_q[j] + (x_q[j] >>> Shift);
+    assign y_next[j] = !dir[j][1] ? y_q[j] - (x_q[j] >>> Shift) : y_q[j] + (x_q[j] >>> Shift);
 
     always_ff @(posedge clk_i) begin
-      x_q[j+1]      <= x_next;
-      y_q[j+1]      <= y_next;
-      z_q[j+1]      <= !dir_q[j][2] ? z_q[j] + Atan[j] : z_q[j] - Atan[j];
+      x_q[j+1]      <= !dir[j][0] ? x_q[j] + (y_q[j] >>> Shift) : x_q[j] - (y_q[j] >>> Shift);
+      y_q[j+1]      <= y_next[j];
+      z_q[j+1]      <= !dir[j][2] ? z_q[j] + Atan[j] : z_q[j] - Atan[j];
       octant_q[j+1] <= octant_q[j];
-    end
-
-    if (j < Iter - 1) begin : g_dir
-      (* keep *)
-      always_ff @(posedge clk_i) begin
-        dir_q[j+1] <= {DirCopies{y_next[DataW-1]}};
-      end
     end
   end
 

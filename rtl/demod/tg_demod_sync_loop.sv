@@ -161,8 +161,6 @@ module tg_demod_sync_loop
     l1_chan_q    <= sym_i.chan;
     l1_go_q      <= sel_start[StartupLog2-1:LoopStartLog2] != '0;
     l1_settled_q <= sel_start == '1;
-    l1_mid_re_q  <= MidW'($signed(sel_h2_re)) + MidW'(sym_i.h1_i);
-    l1_mid_im_q  <= MidW'($signed(sel_h2_im)) + MidW'(sym_i.h1_q);
     l1_diff_re_q <= DiffW'(sym_i.i) - DiffW'($signed(sel_y_re));
     l1_diff_im_q <= DiffW'(sym_i.q) - DiffW'($signed(sel_y_im));
     l1_y_re_q    <= sym_i.i;
@@ -177,12 +175,17 @@ module tg_demod_sync_loop
   logic signed [SymIqW-1:0]           l1_yy_re_q;
   logic signed [SymIqW-1:0]           l1_yy_im_q;
 
+  // The middle integral of the m d product is one more kept copy, because
+  // an unkept one merges with the m m operand and, through it, the input
+  // registers of the two multipliers.
   (* keep *)
   always_ff @(posedge clk_i) begin
-    l1_mm_re_q <= {2{MidW'($signed(sel_h2_re)) + MidW'(sym_i.h1_i)}};
-    l1_mm_im_q <= {2{MidW'($signed(sel_h2_im)) + MidW'(sym_i.h1_q)}};
-    l1_yy_re_q <= sym_i.i;
-    l1_yy_im_q <= sym_i.q;
+    l1_mid_re_q <= MidW'($signed(sel_h2_re)) + MidW'(sym_i.h1_i);
+    l1_mid_im_q <= MidW'($signed(sel_h2_im)) + MidW'(sym_i.h1_q);
+    l1_mm_re_q  <= {2{MidW'($signed(sel_h2_re)) + MidW'(sym_i.h1_i)}};
+    l1_mm_im_q  <= {2{MidW'($signed(sel_h2_im)) + MidW'(sym_i.h1_q)}};
+    l1_yy_re_q  <= sym_i.i;
+    l1_yy_im_q  <= sym_i.q;
   end
 
   localparam int unsigned TermLat = 2;
