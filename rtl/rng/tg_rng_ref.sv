@@ -114,23 +114,27 @@ module tg_rng_ref
   assign load_chan = start ? '0 : next_chan;
   assign load_tone = start ? '0 : next_tone;
 
-  // The reference times are registered on entry, because the port arrives
-  // late in the cycle and feeds a wide subtractor.
-  logic [NumChan-1:0][RefFreqW-1:0] ref_time_q;
+  // The reference time of the next load is picked from the port a cycle
+  // ahead, for channel 0 when a new epoch time is entering and for the next
+  // channel otherwise, so the subtraction starts at a register. The pick
+  // sees the port in the same cycle that a register of every channel's time
+  // would.
+  logic [   ChanW-1:0] pick_chan;
+  logic [RefFreqW-1:0] ref_pick_q;
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_ref_time
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ref_time_q[c] <= '0;
-      end else begin
-        ref_time_q[c] <= cfg_i[c].tone.ref_time[RefFreqW-1:0];
-      end
+  assign pick_chan = (epoch_time_i != epoch_time_q) ? '0 : next_chan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_pick_q <= '0;
+    end else begin
+      ref_pick_q <= cfg_i[pick_chan].tone.ref_time[RefFreqW-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start || pair_end) begin
-      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - ref_time_q[load_chan];
+      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - ref_pick_q;
       freq_q      <= cfg_i[load_chan].tone.ref_freq[load_tone];
       pair_chan_q <= load_chan;
       pair_tone_q <= load_tone;
@@ -245,5 +249,6 @@ module tg_rng_ref
 
   `TG_ASSERT(a_tone_in_range, tone_q < ToneW'(NumTone))
   `TG_ASSERT_IMPL(a_no_restart_while_busy, start, !busy)
+  `TG_ASSERT_IMPL(a_pick_of_load, start || pair_end, load_chan == $past(pick_chan))
 
 endmodule
