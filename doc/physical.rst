@@ -172,8 +172,8 @@ tg_chan      228,408   2,865,834    -0.952   u_hb1 ... u_mul_hi.a_q[2]          
 tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                                u_pm.prod_q[29]
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
-tg_demod     285,651   3,147,241    -1.367   u_resid.u_cordic.y_q[0][129]                 u_resid.u_cordic.y_q[0][154]
-tg_rng       161,406   1,862,087    -0.582   u_polar.u_cordic.y_q[16]                     u_polar.u_cordic.x_q[35]
+tg_demod     285,449   3,150,887    -0.505   u_sync.u_loop.u_mul_mm_im.a_q[2]             u_sync.u_loop.u_mul_mm_im.prod_q[0][30]
+tg_rng       160,058   1,847,388    -0.885   u_polar.u_cordic.x_q[16]                     u_polar.u_cordic.up_x_q
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
@@ -436,67 +436,106 @@ a loaded machine, 3.7 of them in global placement.
 2.9 tg_demod and tg_rng
 -----------------------
 
-The channel selects of both units were rebuilt so that no select register
-drives more than about 64 loads. Each is held in copies, one per group of
-loads, loaded in the same cycle as the register it follows and kept apart by
-the keep attribute, and the wide per-channel reads of tg_demod take one-hot
-copies. Every product that shares an operand with another reads it from a
-register of its own, because synthesis merges the input registers of tg_mul
-instances that see the same operand. The CORDIC of tg_rng holds its shift
-one-hot, in a copy for each third of each operand. Section 3.6.6 and 3.7.10 of
-the specification list the copies. No latency changed.
+The channel selects of both units are held in copies, one per group of at
+most about 64 loads, loaded in the same cycle as the register they follow
+and kept apart by the keep attribute. Every read of per-channel state through
+a one-hot select is one AND-OR level, written once as ``pick_hot`` in the
+math package. Every product that shares an operand with another reads it
+from a register of its own, because synthesis merges the input registers of
+tg_mul instances that see the same operand. A copy must be a register of its
+own, because synthesis folds equal bits of one register into one (the first
+run of the direction copies below lost two of every three that way).
+Sections 3.6.6 and 3.7.10 of the specification list the copies. No latency
+changed.
+
+The following changes were made after the figures of the previous run
+(tg_demod -1.367 ns, tg_rng -0.582 ns). In tg_cordic the direction of each
+micro-rotation is held in three kept registers, one for each of the x, y and
+z adders, where one register drove 85 loads. The Q arm reads the sum it
+updates through a one-hot register over the 32 sums of all channels and
+positions, in the same cycle as the channel's eight sums, so the step
+subtracts registered operands instead of selecting among eight sums ahead of
+the subtraction. The arm-filter shift of the subcarrier loop is held one-hot,
+and the SNR unit gates the addend of its mean square a cycle ahead. In
+tg_demod_sync_loop the operand of the m d product is a kept register, apart
+from the two m m copies. In tg_rng the sign fill of the CORDIC shifter comes
+from a mask register of the top 16 bits, the uplink reference detects a new
+epoch time as it enters, and it picks the reference time of the next load
+from the port a cycle ahead, in place of the four registered reference times.
 
 The following table gives the figures of the two units against the area
 budgets of the architecture. Slacks are worst values at the slow corner, in
-ns, with ideal clocks.
+ns, with ideal clocks. The tg_rng synthesis figures were taken before the
+reference-time pick of the uplink reference, which was not synthesized.
 
 ============================== ============== ============== =====================================
 Figure                         tg_demod       tg_rng         Make target
 ============================== ============== ============== =====================================
-cells after synthesis          285,651        161,406        make synth UNIT=<unit>
-cell area after synthesis      3,147,241 um²  1,862,087 um²  make synth UNIT=<unit>
+cells after synthesis          285,449        160,058        make synth UNIT=<unit>
+cell area after synthesis      3,150,887 um²  1,847,388 um²  make synth UNIT=<unit>
 cell area budget               1,200,000 um²  800,000 um²
-sg13g2_buf_1 after synthesis   147,173        87,371         make synth UNIT=<unit>
-flip-flops after synthesis     16,831         11,309         make synth UNIT=<unit>
-setup slack before the change  -6.644         -1.502         make synth UNIT=<unit>
-setup slack after synthesis    -1.367         -0.582         make synth UNIT=<unit>
-failing endpoints, synthesis   154            14             make synth UNIT=<unit>
-setup slack after placement    not run        -0.453         make place UNIT=<unit>
-hold slack after placement     not run        -0.089         make place UNIT=<unit>
-cells after placement          not run        92,711         make place UNIT=<unit>
+sg13g2_buf_1 after synthesis   147,159        86,737         make synth UNIT=<unit>
+flip-flops after synthesis     17,041         11,261         make synth UNIT=<unit>
+setup slack, previous run      -1.367         -0.582         make synth UNIT=<unit>
+setup slack after synthesis    -0.505         -0.885         make synth UNIT=<unit>
+failing endpoints, synthesis   5              23             make synth UNIT=<unit>
 ============================== ============== ============== =====================================
 
-The placement figures of tg_rng come from ``make place UNIT=tg_rng`` on the
-RTL with the zero-filled CORDIC shifter described below, whose shifter has the
-same depth. Global placement took 33 minutes on one core and removed the
-buffers of synthesis. The worst setup path after placement (-0.453 ns at the
-slow corner, +4.540 ns at the fast corner) runs from epoch_time_q to
-elapsed_q of the uplink reference, and the reset recovery paths meet with
-2.3 ns. ``make place UNIT=tg_demod`` has not been run on this RTL.
+In tg_demod no path of the unit's own logic fails any more. The five failing
+endpoints are products of tg_mul: the m m product of the Gardner detector
+(-0.505 ns, from its operand register u_sync.u_loop.u_mul_mm_im.a_q[2], 39
+loads), the im sin product of the rotation (-0.249 ns), whose sine operand
+register is shared with the re sin product because both multipliers take the
+same output of tg_sincos, and the sine product of the subcarrier mixer
+(-0.063 ns). About half of the delay on those paths is sg13g2_buf_1 cells
+from the mapping. Before the direction copies were split into registers of
+their own, the run gave -1.203 ns and 86 failing endpoints, 60 of them in
+tg_cordic.
+
+In tg_rng the worst 12 endpoints lie in the CORDIC rotation, from an operand
+bit through the one-hot shifter and the 45-bit adder to the direction
+registers (-0.885 ns) and to y (-0.650 ns). The sign bit is no longer on
+these paths, which start at a middle bit of x, so the rotation is bound by
+the shifter and the ripple adder of the mapping in one cycle. The other
+failing endpoints are the elapsed time of the uplink reference (-0.501 ns,
+from the registered epoch start through the reference-time select, which
+the later pick removes), the correction products of tg_sincos (-0.359 ns),
+the Doppler aiding sum (-0.261 ns) and two tg_mul products.
+
+Neither unit meets the clock after synthesis, so ``make place`` was not run
+on this RTL. The placement of tg_rng on the RTL of the previous run gave
+-0.453 ns setup and -0.089 ns hold at the slow corner with 92,711 cells, the
+worst path from epoch_time_q to elapsed_q of the uplink reference.
 
 Both units miss their area budgets by a factor of about 2.5. Nearly half of
-every netlist is sg13g2_buf_1 cells inserted by the mapping (1.07 mm² in
-tg_demod and 0.63 mm² in tg_rng), and the flip-flops take another 0.82 mm²
-and 0.55 mm². The state itself, and not its selects, therefore sets the area,
-and the budgets need fewer state bits or a register file in place of the
-per-channel registers.
+every netlist is sg13g2_buf_1 cells inserted by the mapping, and the
+flip-flops take about 0.8 mm² in tg_demod and 0.55 mm² in tg_rng. The state
+itself, and not its selects, therefore sets the area. The following table
+gives the flip-flops of the larger blocks in these runs, counted by instance
+name in the netlist of ``make synth UNIT=<unit>``.
 
-In tg_rng the worst 11 endpoints lie in the CORDIC rotation, from an operand
-bit through the one-hot shifter and the adder (-0.58 ns), two in the Doppler
-aiding sum (-0.34 ns) and the rest in the correction products of tg_sincos
-(-0.20 ns). In an earlier run, whose shifter filled the vacated bits with
-zeros instead of the sign (a fault that the backend_meas_tones test caught on
-its first CORDIC result), no CORDIC path failed and the unit gave -0.146 ns.
-Most failing paths of tg_demod lie inside the common modules. The worst 86
-endpoints are in the micro-rotations of tg_cordic, whose direction bit (the
-sign of y) drives 85 loads in each stage. Most other failing paths of both units end in products of tg_mul or
-in the correction products of tg_sincos, between -1.24 ns and -0.01 ns, and
-move by up to 0.7 ns from one synthesis run to the next with the same stage
-depth. Half of the delay on those paths is the chain of sg13g2_buf_1 cells
-that the mapping places between the gates. Three paths of tg_demod's own
-logic still fail: the select of the updated sum in the Q arm (-0.93 ns,
-through an 8-way select and a subtraction), the arm-filter shift of the
-subcarrier loop (-0.16 ns) and the mean square of the SNR unit (-0.03 ns).
+===================================================== ==========
+Block                                                 Flip-flops
+===================================================== ==========
+tg_demod symbol synchronizer                          5,282
+tg_demod subcarrier loop                              3,035
+tg_demod Q arm                                        2,668
+tg_demod symbol SNR                                   2,487
+tg_demod residual-phase loop, 1,352 in its CORDIC     1,795
+tg_rng correlator lanes                               4,050
+tg_rng polar unit, 451 in its CORDIC                  2,558
+tg_rng held phases, amplitudes and results            2,089
+tg_rng Doppler aiding                                 1,032
+===================================================== ==========
+
+No per-channel state has yet been moved into a rotating bank or a register
+file, and no state bit has been removed other than the previous epoch time
+and the four registered reference times of the uplink reference. The
+largest candidates are the per-channel loop state of the symbol
+synchronizer, the subcarrier loop and the Q arm, which each update reads
+once. The pipelined CORDIC of the residual-phase loop holds 1,352 flip-flops
+for one detection per block of 64 samples of a channel. Neither budget can
+be met without those changes.
 
 3 Not Run
 =========

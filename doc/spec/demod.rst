@@ -567,14 +567,14 @@ block as flip-flops of the synthesized netlist (``make synth UNIT=tg_demod``).
 =============================================== ==========
 Block                                           Flip-flops
 =============================================== ==========
-symbol synchronizer (divider, dump and loop)    5,218
-subcarrier loop                                 3,030
-Q arm                                           2,605
-symbol SNR                                      2,443
-residual-phase loop                             1,765
+symbol synchronizer (divider, dump and loop)    5,282
+subcarrier loop                                 3,035
+Q arm                                           2,668
+symbol SNR                                      2,487
+residual-phase loop                             1,795
 soft symbols                                    395
-rotation, telemetry input and epoch delay       1,375
-total                                           16,831
+rotation, telemetry input and epoch delay       1,379
+total                                           17,041
 =============================================== ==========
 
 A register that selects a channel's state for
@@ -593,11 +593,20 @@ channel of ``sym_o``                4      one-hot, the previous halves or the
                                            or the reciprocal and rate or the arm
                                            amplitudes of the subcarrier loop
 channel of the lock stage           3      lock filters D and Q, loop integrator
-Q-arm position                      2      low or high half of the selected sum
-subcarrier arm-filter shift         2      in-phase or quadrature arm
+Q-arm channel and position          1      one-hot over the 32 sums, the sum to
+                                           update
+CORDIC direction, per stage         3      x, y or z adder of the next stage
+subcarrier arm-filter shift         2      one-hot, in-phase or quadrature arm
 multiplier operands                 1 each every product that shares an operand
                                            reads it from a register of its own
 =================================== ====== ==========================================
+
+Every read of per-channel state through a one-hot select is one AND-OR level
+over the entries, written once in the math package (``pick_hot``) for both
+units. The Q arm reads the sum to update in the same cycle as the channel's
+eight sums, so the step subtracts registered operands. The SNR unit forms the
+square of the mean by shift and add, and gates each addend a cycle ahead of
+its sum, so the adder alone feeds the mean square register.
 
 The word of the timing NCO increment is read one stage before the increment
 is formed. A new word clears the channel's run flag in the cycle in which it

@@ -272,18 +272,19 @@ uplink reference   one tone of one channel every 6 cycles, 126    1
 The lane figure counts the two mixer products and the three products of its
 sine and cosine generator, so the unit holds 14 multipliers. The following
 table gives the state of each block as flip-flops of the synthesized netlist
-(``make synth UNIT=tg_rng``).
+(``make synth UNIT=tg_rng``), taken before the uplink reference picked its
+reference time from the port, which replaces 192 of its flip-flops by 48.
 
 ================================= ===========
 Block                             Flip-flops
 ================================= ===========
 correlator lanes, both            4,050
-polar unit with its queue         2,543
+polar unit with its queue         2,558
 Doppler aiding                    1,032
-uplink reference                  636
+uplink reference                  573
 ambiguity chain                   481
 sample counts and held results    2,567
-total                             11,309
+total                             11,261
 ================================= ===========
 
 The following table lists the select registers that are held in copies.
@@ -294,7 +295,15 @@ Register                        Copies     Loads of each copy
 channel of the ambiguity chain  6          phase select of one tone, or the
                                            presence flags
 CORDIC shift, per operand       3          one third of the shifter, one-hot
+CORDIC sign fill, per operand   1          top 16 bits of the shifter
 =============================== ========== ===================================
 
 The CORDIC holds the shift of each rotation one-hot, so every shifter is one
-AND-OR level with a select of its own slice.
+AND-OR level with a select of its own slice. The bits that an arithmetic
+shift fills with the sign are taken from a mask register of the top 16 bits,
+which grows by one bit per rotation, so the sign bit of an operand drives
+one gate per filled bit. The uplink reference detects a new epoch time as it
+enters the unit, one cycle ahead of the sequencer, and in the same cycle
+picks the reference time of the next load from the port (channel 0 for a new
+epoch, else the next channel), so the subtraction of the elapsed time starts
+at a register.
