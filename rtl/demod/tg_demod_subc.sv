@@ -454,9 +454,12 @@ module tg_demod_subc
   function automatic logic signed [AmpW:0] shift_hot(logic signed [AmpW:0] value,
                                                      logic [AmpFracW:0] hot);
     logic signed [AmpW:0] result;
+    logic signed [AmpW:0] shifted;
     result = '0;
     for (int s = 0; s <= AmpFracW; s++) begin
-      result |= (value >>> s) & {(AmpW + 1) {hot[s]}};
+      // shifted alone, because an unsigned AND would make the shift logical
+      shifted = value >>> s;
+      result |= shifted & {(AmpW + 1) {hot[s]}};
     end
     return result;
   endfunction
