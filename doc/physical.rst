@@ -465,8 +465,11 @@ from the port a cycle ahead, in place of the four registered reference times.
 
 The following table gives the figures of the two units against the area
 budgets of the architecture. Slacks are worst values at the slow corner, in
-ns, with ideal clocks. The tg_rng synthesis figures were taken before the
-reference-time pick of the uplink reference, which was not synthesized.
+ns, with ideal clocks. The tg_rng figures were taken before the
+reference-time pick of the uplink reference, and the tg_demod figures on RTL
+whose one-hot arm-filter shift filled the vacated bits with zeros instead of
+the sign (a fault that demod_subc caught). Neither correction has been
+synthesized.
 
 ============================== ============== ============== =====================================
 Figure                         tg_demod       tg_rng         Make target
