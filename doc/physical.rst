@@ -173,7 +173,7 @@ tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                      
 tg_cloop     313,017   3,615,512    -106.53  chan_q[0]                                    u_symerr.line_q
 tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
 tg_demod     285,449   3,150,887    -0.505   u_sync.u_loop.u_mul_mm_im.a_q[2]             u_sync.u_loop.u_mul_mm_im.prod_q[0][30]
-tg_rng       160,058   1,847,388    -0.885   u_polar.u_cordic.x_q[16]                     u_polar.u_cordic.up_x_q
+tg_rng       161,692   1,855,150    -0.467   u_polar.u_cordic.x_q[16]                     u_polar.u_cordic.y_q[35]
 tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
 tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
 tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
@@ -465,23 +465,22 @@ from the port a cycle ahead, in place of the four registered reference times.
 
 The following table gives the figures of the two units against the area
 budgets of the architecture. Slacks are worst values at the slow corner, in
-ns, with ideal clocks. The tg_rng figures were taken before the
-reference-time pick of the uplink reference, and the tg_demod figures on RTL
-whose one-hot arm-filter shift filled the vacated bits with zeros instead of
-the sign (a fault that demod_subc caught). Neither correction has been
-synthesized.
+ns, with ideal clocks. The tg_demod figures were taken on RTL whose one-hot
+arm-filter shift filled the vacated bits with zeros instead of the sign (a
+fault that demod_subc caught), and the correction has not been synthesized.
+The tg_rng figures are those of the final RTL.
 
 ============================== ============== ============== =====================================
 Figure                         tg_demod       tg_rng         Make target
 ============================== ============== ============== =====================================
-cells after synthesis          285,449        160,058        make synth UNIT=<unit>
-cell area after synthesis      3,150,887 um²  1,847,388 um²  make synth UNIT=<unit>
+cells after synthesis          285,449        161,692        make synth UNIT=<unit>
+cell area after synthesis      3,150,887 um²  1,855,150 um²  make synth UNIT=<unit>
 cell area budget               1,200,000 um²  800,000 um²
-sg13g2_buf_1 after synthesis   147,159        86,737         make synth UNIT=<unit>
-flip-flops after synthesis     17,041         11,261         make synth UNIT=<unit>
+sg13g2_buf_1 after synthesis   147,159        87,591         make synth UNIT=<unit>
+flip-flops after synthesis     17,041         11,117         make synth UNIT=<unit>
 setup slack, previous run      -1.367         -0.582         make synth UNIT=<unit>
-setup slack after synthesis    -0.505         -0.885         make synth UNIT=<unit>
-failing endpoints, synthesis   5              23             make synth UNIT=<unit>
+setup slack after synthesis    -0.505         -0.467         make synth UNIT=<unit>
+failing endpoints, synthesis   5              12             make synth UNIT=<unit>
 ============================== ============== ============== =====================================
 
 In tg_demod no path of the unit's own logic fails any more. The five failing
@@ -495,15 +494,17 @@ from the mapping. Before the direction copies were split into registers of
 their own, the run gave -1.203 ns and 86 failing endpoints, 60 of them in
 tg_cordic.
 
-In tg_rng the worst 12 endpoints lie in the CORDIC rotation, from an operand
-bit through the one-hot shifter and the 45-bit adder to the direction
-registers (-0.885 ns) and to y (-0.650 ns). The sign bit is no longer on
-these paths, which start at a middle bit of x, so the rotation is bound by
-the shifter and the ripple adder of the mapping in one cycle. The other
-failing endpoints are the elapsed time of the uplink reference (-0.501 ns,
-from the registered epoch start through the reference-time select, which
-the later pick removes), the correction products of tg_sincos (-0.359 ns),
-the Doppler aiding sum (-0.261 ns) and two tg_mul products.
+In tg_rng seven of the 12 failing endpoints lie in the CORDIC rotation, from
+an operand bit through the one-hot shifter and the 45-bit adder to y
+(-0.467 ns) and to the direction registers (-0.424 ns). The sign bit is no
+longer on these paths, which start at a middle bit of x, so the rotation is
+bound by the shifter and the adder of the mapping in one cycle. The other
+five are the mixer products of the second correlator lane (-0.269 ns). The
+uplink reference and the Doppler aiding sum no longer fail. A run before the
+reference-time pick gave -0.885 ns with 23 failing endpoints, the worst in
+the same CORDIC paths and the elapsed time of the uplink reference at
+-0.501 ns, which shows how far the rotation paths move from one run to the
+next.
 
 Neither unit meets the clock after synthesis, so ``make place`` was not run
 on this RTL. The placement of tg_rng on the RTL of the previous run gave
@@ -529,6 +530,7 @@ tg_rng correlator lanes                               4,050
 tg_rng polar unit, 451 in its CORDIC                  2,558
 tg_rng held phases, amplitudes and results            2,089
 tg_rng Doppler aiding                                 1,032
+tg_rng uplink reference                               429
 ===================================================== ==========
 
 No per-channel state has yet been moved into a rotating bank or a register

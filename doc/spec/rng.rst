@@ -272,8 +272,7 @@ uplink reference   one tone of one channel every 6 cycles, 126    1
 The lane figure counts the two mixer products and the three products of its
 sine and cosine generator, so the unit holds 14 multipliers. The following
 table gives the state of each block as flip-flops of the synthesized netlist
-(``make synth UNIT=tg_rng``), taken before the uplink reference picked its
-reference time from the port, which replaces 192 of its flip-flops by 48.
+(``make synth UNIT=tg_rng``).
 
 ================================= ===========
 Block                             Flip-flops
@@ -281,10 +280,10 @@ Block                             Flip-flops
 correlator lanes, both            4,050
 polar unit with its queue         2,558
 Doppler aiding                    1,032
-uplink reference                  573
+uplink reference                  429
 ambiguity chain                   481
 sample counts and held results    2,567
-total                             11,261
+total                             11,117
 ================================= ===========
 
 The following table lists the select registers that are held in copies.
