@@ -52,8 +52,8 @@ module tg_rng_ref
   // Tone 0 of every channel comes first, because the polar unit finishes the
   // tones of a channel in index order.
   logic [TimeW-1:0] epoch_time_q;
-  logic [TimeW-1:0] epoch_prev_q;
   logic             start;
+  logic             start_q;
   logic             run_q;
   logic [ChanW-1:0] chan_q;
   logic [ToneW-1:0] tone_q;
@@ -63,7 +63,9 @@ module tg_rng_ref
   logic [ChanW-1:0] next_chan;
   logic [ToneW-1:0] next_tone;
 
-  assign start     = (epoch_time_q != epoch_prev_q);
+  // A new epoch time is detected on entry, so the wide compare is not in front
+  // of the operand select.
+  assign start     = start_q;
   assign pair_end  = run_q && (part_q == PartW'(NumPart - 1));
   assign last_pair = (chan_q == ChanW'(NumChan - 1)) && (tone_q == ToneW'(NumTone - 1));
   assign next_chan = chan_q + ChanW'(1);
@@ -72,14 +74,14 @@ module tg_rng_ref
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_time_q <= '0;
-      epoch_prev_q <= '0;
+      start_q      <= 1'b0;
       run_q        <= 1'b0;
       chan_q       <= '0;
       tone_q       <= '0;
       part_q       <= '0;
     end else begin
       epoch_time_q <= epoch_time_i;
-      epoch_prev_q <= epoch_time_q;
+      start_q      <= epoch_time_i != epoch_time_q;
       if (start) begin
         run_q  <= 1'b1;
         chan_q <= '0;
@@ -112,23 +114,27 @@ module tg_rng_ref
   assign load_chan = start ? '0 : next_chan;
   assign load_tone = start ? '0 : next_tone;
 
-  // The reference times are registered on entry, because the port arrives
-  // late in the cycle and feeds a wide subtractor.
-  logic [NumChan-1:0][RefFreqW-1:0] ref_time_q;
+  // The reference time of the next load is picked from the port a cycle
+  // ahead, for channel 0 when a new epoch time is entering and for the next
+  // channel otherwise, so the subtraction starts at a register. The pick
+  // sees the port in the same cycle that a register of every channel's time
+  // would.
+  logic [   ChanW-1:0] pick_chan;
+  logic [RefFreqW-1:0] ref_pick_q;
 
-  for (genvar c = 0; c < NumChan; c++) begin : g_ref_time
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ref_time_q[c] <= '0;
-      end else begin
-        ref_time_q[c] <= cfg_i[c].tone.ref_time[RefFreqW-1:0];
-      end
+  assign pick_chan = (epoch_time_i != epoch_time_q) ? '0 : next_chan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_pick_q <= '0;
+    end else begin
+      ref_pick_q <= cfg_i[pick_chan].tone.ref_time[RefFreqW-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start || pair_end) begin
-      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - ref_time_q[load_chan];
+      elapsed_q   <= epoch_time_q[RefFreqW-1:0] - ref_pick_q;
       freq_q      <= cfg_i[load_chan].tone.ref_freq[load_tone];
       pair_chan_q <= load_chan;
       pair_tone_q <= load_tone;
@@ -243,5 +249,6 @@ module tg_rng_ref
 
   `TG_ASSERT(a_tone_in_range, tone_q < ToneW'(NumTone))
   `TG_ASSERT_IMPL(a_no_restart_while_busy, start, !busy)
+  `TG_ASSERT_IMPL(a_pick_of_load, start || pair_end, load_chan == $past(pick_chan))
 
 endmodule
