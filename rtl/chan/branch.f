@@ -1,5 +1,6 @@
 rtl/chan/tg_chan_coef_pkg.sv
 rtl/chan/tg_chan_mul2.sv
+rtl/chan/tg_chan_dec2_mac.sv
 rtl/chan/tg_chan_dec2.sv
 rtl/chan/tg_chan_dec2_ram.sv
 rtl/chan/tg_chan_power.sv

@@ -11,7 +11,7 @@
 # =============================================================================
 
 # original
-read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=11 -G HalfBand=0 -G NumMul=2 -G InW=17 -G OutW=16 -G TagW=1 -G NumTerms=6
+read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2_mac.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=11 -G HalfBand=0 -G NumMul=2 -G InW=17 -G OutW=16 -G TagW=1 -G NumTerms=6
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -20,7 +20,7 @@ rename tg_chan_dec2 gold
 design -stash gold
 
 # planted fault
-read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=11 -G HalfBand=0 -G NumMul=2 -G InW=17 -G OutW=16 -G TagW=1 -G NumTerms=6
+read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2_mac.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=11 -G HalfBand=0 -G NumMul=2 -G InW=17 -G OutW=16 -G TagW=1 -G NumTerms=6
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -46,7 +46,7 @@ design -reset
 # =============================================================================
 
 # original
-read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=7 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=2 -G NumTerms=3
+read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2_mac.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=7 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=2 -G NumTerms=3
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -55,7 +55,7 @@ rename tg_chan_dec2 gold
 design -stash gold
 
 # planted fault
-read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=7 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=2 -G NumTerms=3
+read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2_mac.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=7 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=2 -G NumTerms=3
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -81,7 +81,7 @@ design -reset
 # =============================================================================
 
 # original
-read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=15 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=5
+read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2_mac.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=15 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=5
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -90,7 +90,7 @@ rename tg_chan_dec2 gold
 design -stash gold
 
 # planted fault
-read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=15 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=5
+read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2_mac.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=15 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=5
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -116,7 +116,7 @@ design -reset
 # =============================================================================
 
 # original
-read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=63 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=17
+read_slang -I gold/rtl/common gold/rtl/common/tg_pkg.sv gold/rtl/common/tg_mul.sv gold/rtl/chan/tg_chan_coef_pkg.sv gold/rtl/chan/tg_chan_mul2.sv gold/rtl/chan/tg_chan_dec2_mac.sv gold/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=63 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=17
 hierarchy -top tg_chan_dec2
 proc
 memory
@@ -125,7 +125,7 @@ rename tg_chan_dec2 gold
 design -stash gold
 
 # planted fault
-read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=63 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=17
+read_slang -I gate/rtl/common gate/rtl/common/tg_pkg.sv gate/rtl/common/tg_mul.sv gate/rtl/chan/tg_chan_coef_pkg.sv gate/rtl/chan/tg_chan_mul2.sv gate/rtl/chan/tg_chan_dec2_mac.sv gate/rtl/chan/tg_chan_dec2.sv --top tg_chan_dec2 -G NumTaps=63 -G HalfBand=1 -G NumMul=1 -G InW=16 -G OutW=16 -G TagW=1 -G NumTerms=17
 hierarchy -top tg_chan_dec2
 proc
 memory
