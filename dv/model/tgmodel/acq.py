@@ -1677,7 +1677,7 @@ def check_pm_case(directory):
     finally:
         process_look = earlier
     params = dsp.read_params(directory)
-    results = _rows(Path(directory) / "result_out.txt", 6)
+    results = _rows(Path(directory) / "result_out.txt", 7)
     for c, carrier, tones in PM_RECENTRE.get(params["case"], []):
         lines = [carrier] + [carrier + sign * f for f, _ in tones for sign in (1, -1)]
         mine = [r for r in results if int(r[1]) == c]
