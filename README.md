@@ -183,21 +183,26 @@ Each line gives an open item and its reason. Tests and planted faults
 that fail today are also named in `dv/known_failures.txt`, so that they are
 reported without failing `make test` or `make mutants`.
 
-- top_commit fails on the release RTL: one slip event is raised 0.28 ms
-  after the PM to BPSK commit in TRACK, although the phase stays within
-  0.0073 cycles of the truth. The same RTL with the tg_acq of the release
-  before passes, and the RTL with the earlier tg_sup, tg_cloop or tg_demod
-  and tg_rng fails the same way, so the new candidate rule exposes it by
-  changing the trajectory before the commit. The slip detector compares the
-  phase deviation with a quarter cycle in BPSK, and its response to the
-  handover has not been analysed.
-- backend_falselock fails on the release RTL: channel 1, forced onto the
-  +2f1 line at 1.4 rad and 60 dB-Hz, loses lock 38 ms after the force,
-  before its first sideband test ends, and is never flagged. The other three
-  forces are flagged with their codes in their first tests. The new tg_sup
-  passed all four on the RTL before the other changes of this release, and
-  the release RTL with the earlier tg_cloop fails the same way. Which change
-  causes it has not been found.
+- The slip detector is disarmed at every modulation commit and rearms only
+  when the phase deviation falls below the new modulation's rearm level.
+  Before this, top_commit raised a slip 0.28 ms after the PM to BPSK commit,
+  because a standing deviation of 0.27 to 0.42 cycles under the 10 kHz/s rate
+  in PM TRACK lay below the PM threshold and above the BPSK one. While such a
+  deviation stays above the rearm level no slip is counted, and in the
+  commits run that lasted from the PM to BPSK commit to the end of the run.
+- backend_falselock and backend_falselock_set fail. A lock forced onto a
+  line much weaker than the carrier (+2f1 and -2f1 at 1.4 rad and 60 dB-Hz,
+  and in `trials-falselock-set` -f1 at 0.8 rad and 45 dB-Hz) holds TRACK for
+  32 to 58 ms, until the lock metric, normalized by a power that still holds
+  the carrier's, falls below its release level. The channel then goes to
+  COAST, whose return test compares the line's amplitude with a reference
+  taken on the carrier, so it stays on the line, is never tested again and
+  is never flagged. backend_falselock passed when the channel's first test
+  ended before the lock fell, which with the earlier tg_acq's acquisition
+  times it did (flagged 30 ms after the force). The fix, a sideband test for
+  a channel that falls from TRACK to COAST with freq_lock set, is not
+  built. The other forces of both tests were flagged with their own codes
+  and back on the carrier 40 to 110 ms after the force.
 - In the line search a noise candidate in the inner guard band of sub-band
   ±1 is reported for recentring toward the nominal, which costs a dwell.
   The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
@@ -282,22 +287,28 @@ reported without failing `make test` or `make mutants`.
 - The position rules of the extended sideband test are built only in part.
   The RTL leaves a position out when another line position lies within
   160 Hz of it and when it falls out of band, and measures the floor at
-  fixed positions of ±750 and ±850 kHz. The specification's interference
-  rule over the whole spectrum, its widest-gap floor placement and its 5 %
-  separation rule are not built, so tone sets at 1.8 rad in a small-integer
-  frequency ratio are tested on positions that carry a second line. Under
-  the specified test such sets (100 kHz with 50, 33.3 or 20 kHz) and one
-  tone above 1 MHz keep no verdict, so those channels have no false-lock
-  protection. tg_sup_fit holds 617 lines of logic, a little above the guide
-  of about 600.
+  fixed positions of ±750 and ±850 kHz. The specification's coincidence
+  rule over the whole spectrum up to eighth order, its widest-gap floor
+  placement and its 5 % separation rule are not built. sup_sbt_harmonic
+  fails: a carrier lock of 100 and 50 kHz tones at 1.8 rad is flagged as
+  +2f1 in both of its tests, because the positions at ±150 and ±200 kHz also
+  carry third and fourth orders of the 50 kHz tone. On the back-end bench
+  (`trials-carrier-lock`, first run, stopped at 1.21 s) such a channel was
+  stepped off the carrier at each of its six stays, about every 150 ms, and
+  stepped back 37 ms later. The model of the test as built gives a verdict on
+  that carrier in 23 to 25 % of tests (`make falselock-model`).
 - The SBT_WINDOW field of LOOP_DWELL has no effect, because the extended
   sideband test integrates every position over a fixed 25 ms window.
-- The per-channel generation count of DR27 (stale queue requests, looks,
-  sideband tests and verdicts discarded after a commit) and the tg_acq PM
-  carrier test on the positions and floor of the sideband test are not
-  built. The tg_acq part of DR24 is built: the candidate is fitted first,
-  and the second-peak pass skips the lines of the tone set around the
-  implied carrier.
+- The setting generation (DR27) is built: tg_csr advances it, tg_acq
+  tags requests and looks and drops a look whose channel moved on, and
+  tg_sup drops stale results and verdicts and latches the false-lock step
+  at the fit. top_stale, backend_stale and backend_stale_fit_retune did not
+  reproduce the stale verdict on the RTL before the generation was built
+  (they passed there too), so they show that the new setting acquires but
+  not that a stale result would be caught. backend_stale_fit_tone was not
+  run without its commit, so it is not shown that its placement would flag
+  the line. The index14 case of the back-end bench changes a tone index
+  without advancing the generation, which the interface does not allow.
 - With two tones at 1.8 rad the PM search detects in 0.005 of looks at
   38 dB-Hz and 0.28 to 0.40 at 41 dB-Hz (`make acq-stats`), because the
   largest single line carries only 0.115 of the power. With one tone at
