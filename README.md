@@ -89,7 +89,10 @@ are listed under known issues with the target that measures them.
 | tg_chan channel stream against the model | within 3 LSB | 2 LSB | `make test` (chan_filter) |
 | tg_chan branch outputs against the model | bit-exact | bit-exact | `make test` (chan_filter, chan_branch) |
 | tg_chan phase at the stated group delay | within 0.88 mrad | 2.2e-5 rad or less | `make test` (chan_branch) |
-| tg_acq FFT, periodogram, decisions, claim erasure beside the candidate pass, band-edge recentres, two tones at 1.8 rad with pair lines to order 3 | equal to the model | equal in 13 of 13 cases | `make test` (acq_*) |
+| tg_acq FFT, periodogram, decisions, claim erasure beside the candidate pass, band-edge recentres, two tones at 1.8 rad with pair lines, pattern fit on kept positions with the floor subtracted | equal to the model | equal in 18 of 18 cases | `make test` (acq_*) |
+| tg_acq setting generation: changes while a request waits, while a look captures and while it is transformed | no result for the old setting, both channels detected after | 58 of 58 checks | `make test` (acq_gen) |
+| tg_acq PM carrier test with each line of one tone at 1.4 rad made the strongest in turn | the carrier detected | 90 of 90 checks | `make test` (acq_pm_first14) |
+| tg_acq PM carrier test, two tones at 1.8 rad with each line made the strongest, tones at 50 and 100 kHz, carriers at ±250 kHz with 100 and 200 kHz tones (DR24 to DR26) | the carrier detected | channel 3 of the two-tone case never detected; the 50 and 100 kHz case and the -250 kHz carrier detected on a line 561.6 and 561.7 bins from the carrier (miss) | `make test` (acq_pm_first18, acq_pm_harmonic, acq_pm_edge) |
 | tg_demod timing lock, BPSK at 1, 16 and 256 ksym/s, QPSK, UQPSK, symbol-clock offset 1e-4 | by the 512th symbol | at the 256th symbol in every case | `make test` (demod_*) |
 | tg_demod symbol errors after timing lock, 10 dB Es/N0 and above | within the theoretical rate at 1 dB less Es/N0 | 0 errors on every branch | `make test` (demod_*) |
 | tg_demod UQPSK Q boundary at ratios 1, 2 and 4, every start offset | Q data correct after alignment | 0 errors, reported offset equal to the plant's in 12 of 12 | `make test` (demod_uqpsk) |
@@ -105,9 +108,16 @@ are listed under known issues with the target that measures them.
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on +2f1 at 1.4 rad and +f1+f2 and -2f2 of two tones at 1.8 rad at 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 3 of 4 on the release RTL, each flagged with the forced line's code in its first test; the +2f1 force lost lock 38 ms after the force and was never flagged (miss); 4 of 4 on the new tg_sup alone, back on the carrier 58 to 114 ms after the force | `make test` (backend_falselock) |
+| Forced false lock in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on +2f1 at 1.4 rad and +f1+f2 and -2f2 of two tones at 1.8 rad at 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 4 of 4 on the merged RTL of this release; the +2f1 force is flagged only because its first test ends before the lock metric falls (see the known issues) | `make test` (backend_falselock) |
+| Forced false locks: +f1 at 1.4 rad and 45 dB-Hz, -2f1 at 1.4 rad and +f1-f2 of two tones at 60 dB-Hz in TRACK, -f1 at 1.0 rad and 45 dB-Hz in PULL_IN, seed 1 | each flagged and back on the carrier within 1 s | 3 of 4, each flagged once with the forced line's code and on the carrier 40, 40 and 110 ms after the force; -2f1 lost lock 41 ms after the force and was never flagged (miss) | `make test` (backend_falselock_set), on the RTL before the merge |
+| Carrier locks: 1.2 rad and a 200 kHz tone at 45 dB-Hz, two tones of 1.8 rad rms and 100 + 50 kHz at 1.0 rad at 60 dB-Hz, two sideband tests each | no false-lock verdict | none; TRACK on the carrier for 160 to 233 ms | `make test` (backend_carrier_lock), on the RTL before the merge |
+| Sideband test as built, model, every force and carrier lock of the sets | forces flagged and cleared, no carrier verdict | 64 forces flagged and cleared in every trial; no carrier verdict in 2,000 tests per case except 100 + 50 kHz at 1.8 rad (23.3 % at 45 and 24.5 % at 60 dB-Hz, miss) | `make falselock-model` |
+| Commits that retune a channel while its look waits, while it runs and while a forced sideband is tested, from the APB port | no stale verdict or event, the new setting acquires | locked 66 ms after each commit, 0.9, 3.0 and 1.6 Hz from the new carrier, 28 of 28 checks | `make test` (top_stale), on the RTL before the merge |
+| Retune and tone commits during sideband tests of forced locks, back-end bench, including a commit just before the step | no false-lock event after the commit, the retuned channels back on the carrier | 15 of 15 checks; with the commit before the step no event and the carrier regained 84 ms after the enable | `make test` (backend_stale, backend_stale_fit_retune, backend_stale_fit_tone), on the RTL before the merge |
 | tg_sup_fit against the specified extended fit (25 line and 4 floor positions, floor subtracted, one amplitude per hypothesis, margin 1/2) | every verdict, code and step as the fixed-point fit of the model, fit within 100,000 cycles | exact on every case, longest fit 71,494 cycles | `make test` (sup_fit_patterns, sup_fit_noise, sup_fit_scale, sup_fit_unused) |
-| tg_sup_sbt powers and flags, locks on first sidebands, ±2f_k lines and ±f_j±f_k, and carrier locks at four tone sets | powers within 0.1 dB of the model, every lock line flagged with its code, no verdict on a carrier lock | within 0.004 dB, every line flagged with its own code, no carrier verdict | `make test` (sup_sbt_falselock, sup_sbt_falselock_noise, sup_sbt_rotate, sup_sbt_discard, sup_sbt_lines, sup_sbt_carrier) |
+| tg_sup_sbt powers and flags, locks on first sidebands, ±2f_k lines and ±f_j±f_k, carrier locks at four tone sets, tones above 160 kHz | powers within 0.1 dB of the model, every lock line flagged with its code, no verdict on a carrier lock | within 0.004 dB, every line flagged with its own code, no carrier verdict | `make test` (sup_sbt_falselock, sup_sbt_falselock_noise, sup_sbt_rotate, sup_sbt_discard, sup_sbt_lines, sup_sbt_carrier, sup_sbt_high) |
+| tg_sup_sbt setting generation and step latch | no verdict from a test that a new generation falls in; a tone commit after the verdict leaves the step | none of 13 new generations inside a test judged valid; step unchanged in 4 of 4 | `make test` (sup_sbt_generation, sup_sbt_commit) |
+| tg_sup_sbt carrier locks of 100 and 50 kHz tones at 1.0 and 1.8 rad, 45 and 60 dB-Hz | no verdict | 1.8 rad at 60 dB-Hz flagged as +2f1 in 2 of 2 tests (miss) | `make test` (sup_sbt_harmonic) |
 | tg_cloop narrowing steps and FLL discriminators against the loop model | step times as specified, FLL output within 0.4 % + 4 LSB | every step on time, FLL within 0.23 % | `make test` (cloop_narrow, cloop_narrow_first, cloop_fll) |
 | Discriminator gain with the loop open, every loop, 35, 38 and 60 dB-Hz (symbol loops at 5, 8 and 30 dB Es/N0) | within 10 % of the specified value and across C/N0, 1-sigma error under 3 % | PLL 0.987, 1.006, 1.000; FLL_WIDE 1.073, 1.049, 1.000; FLL_NARROW 1.075, 1.039, 1.002; COSTAS BPSK, QPSK and UQPSK within 4.4 % of the model; symbol FLL_WIDE 0.983 to 1.012; symbol FLL_NARROW BPSK and UQPSK 0.979 to 1.006, QPSK 0.744 (miss), 0.938 and 0.984; 151 of 153 checks | `make cloop-gain` |
 | Extended sideband test in the reference model, use case 2 tone sets at 45, 55 and 60 dB-Hz, 25 ms per position, margin 1/2 | false locks cleared within two tests in 98 %, a carrier lock moved in well under 1 % of tests | every line cleared within two tests, no carrier lock moved in 25,000 tests per case; the present test in the same model clears two-tone locks within two tests in 50 % at 55 dB-Hz and moves a carrier lock in 19.7 % at 45 dB-Hz | `make sb-model SB_TRIALS=5000 SB_ARGS=--lines` |
@@ -141,7 +151,7 @@ are listed under known issues with the target that measures them.
 | Use case 5 with one of the pair 3 dB stronger | all four locked within 2 s | locked 142 ms after the start, live commits passed | `make top-uc5-imbalance` |
 | Tone-set and bandwidth commits in TRACK | no phase step | 0.0010 and 0.0034 cycles against 0.105 | `make top-commits` |
 | Modulation commits in COAST | COAST and HOLD kept, NCO phase continuous | kept, within 0.0006 cycles | `make top-commits` |
-| Modulation commits PM to BPSK and back in TRACK (DR5), short form | no phase step or lock loss, tone set applied | phase steps 0.0073, 0.0102 and 0.0082 cycles against 0.065, tone 1 present in 2 of 2 records, but one slip event 0.28 ms after the PM to BPSK commit (miss) | `make test` (top_commit) |
+| Modulation commits PM to BPSK and back in TRACK (DR5), short form | no phase step or lock loss, tone set applied | phase steps 0.0069, 0.0105 and 0.0076 cycles against 0.065, tone 1 present in 2 of 2 records, no slip, lock-loss or state event | `make test` (top_commit) |
 | Index raised from 1.0 to 1.4 rad while locked, short form | no false-lock flag, lock kept, tone phase within bound | no flag, lock kept, 0.0100 cycles against 0.044 | `make test` (top_index14) |
 | Sink stall of 5 ms at 93 % of the largest record rate | no record lost | none lost, FIFO at 1,816 rows | `make test` (top_stall) |
 | Sink stall of 15 ms | drops counted exactly | 1,140 dropped, sequence gaps 1,140 | `make test` (top_stall) |
@@ -159,6 +169,10 @@ are listed under known issues with the target that measures them.
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by tg_rng -0.582, tg_chan -0.95, tg_demod -1.367, tg_acq -9.77, tg_sup -45.8 and tg_cloop -106.5 ns (tg_acq, tg_sup and tg_cloop before their latest changes, doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
 | tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
 | tg_rng placement, before hold repair | no negative setup slack | -0.453 ns setup, -0.089 ns hold, 92,711 cells, on the RTL before its CORDIC sign-fill fix (miss) | `make place UNIT=tg_rng` |
+| tg_cloop outputs on rotating state banks against the RTL before | identical, cycle stamps included | identical over the PM quick case (120 ms) and the bpsk_fll, qpsk_fll and uqpsk_step cases (40 ms), seed 1 | `make trace-compare TRACE_REF=<rev>` (the symbol cases run by hand with the same two benches) |
+| tg_demod and tg_rng outputs after the timing changes against the RTL before | identical | identical over meas_tones, bpsk_line, qpsk_line and uqpsk_line (60 ms) and uqpsk_arm | `make trace-compare TRACE_REF=<rev>` |
+| tg_chan outputs with the third half-band line in SRAM against the RTL before | identical | identical in the branch, filter and nco cases; the reset case differs only in samples the specification leaves undefined after a reset; run before both filter engines shared one product and rounding module, after which the chan tests pass against the model | `make trace-compare TRACE_BENCH=chan TRACE_INPUT=<vectors>` |
+| tg_chan placement, ideal clocks, before hold repair | no negative setup slack | 117,412 cells, 1.76 mm², setup +0.463 ns slow and +3.623 ns fast, hold -0.362 ns slow and -0.319 ns fast; area budget 1.5 mm² missed | `make place UNIT=tg_chan FLOW_CORES=1` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.8 % of lines, 91.4 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
 | Planted faults, 39 rows | every fault killed or proven equivalent, at most two waived | 34 killed, 5 proven equivalent (M1, M9, M11, M20, M39), none waived | `make ci` (release run), `make mutants` |
 
