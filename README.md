@@ -204,16 +204,18 @@ reported without failing `make test` or `make mutants`.
   in PM TRACK lay below the PM threshold and above the BPSK one. While such a
   deviation stays above the rearm level no slip is counted, and in the
   commits run that lasted from the PM to BPSK commit to the end of the run.
-- backend_falselock and backend_falselock_set fail. A lock forced onto a
+- backend_falselock_set fails, and backend_falselock passes only by the order
+  of its tests. A lock forced onto a
   line much weaker than the carrier (+2f1 and -2f1 at 1.4 rad and 60 dB-Hz,
   and in `trials-falselock-set` -f1 at 0.8 rad and 45 dB-Hz) holds TRACK for
   32 to 58 ms, until the lock metric, normalized by a power that still holds
   the carrier's, falls below its release level. The channel then goes to
   COAST, whose return test compares the line's amplitude with a reference
   taken on the carrier, so it stays on the line, is never tested again and
-  is never flagged. backend_falselock passed when the channel's first test
-  ended before the lock fell, which with the earlier tg_acq's acquisition
-  times it did (flagged 30 ms after the force). The fix, a sideband test for
+  is never flagged. backend_falselock passes when the channel's first test
+  ends before the lock falls, as it does on the merged RTL of this release
+  and did with the tg_acq of the release before (flagged 30 ms after the
+  force), and failed on the RTL between. The fix, a sideband test for
   a channel that falls from TRACK to COAST with freq_lock set, is not
   built. The other forces of both tests were flagged with their own codes
   and back on the carrier 40 to 110 ms after the force.
@@ -323,12 +325,19 @@ reported without failing `make test` or `make mutants`.
   run without its commit, so it is not shown that its placement would flag
   the line. The index14 case of the back-end bench changes a tone index
   without advancing the generation, which the interface does not allow.
-- With two tones at 1.8 rad the PM search detects in 0.005 of looks at
+- With two tones at 1.8 rad the PM search detected in 0.005 of looks at
   38 dB-Hz and 0.28 to 0.40 at 41 dB-Hz (`make acq-stats`), because the
-  largest single line carries only 0.115 of the power. With one tone at
-  1.4 rad and the carrier at +120 kHz, 41 to 45 % of looks recentre on the
-  upper sideband, which lies beyond the recentre limit, and the next look
-  sees every line of the carrier.
+  largest single line carries only 0.115 of the power. These rates were
+  taken before the present pattern fit of tg_acq, and `make acq-stats` has
+  not been rerun on it. tg_acq gives no pattern verdict for two tones in a
+  ratio of 1, 2 or 3 (50 with 100 kHz, 100 with 200 kHz) and takes the
+  strongest line as the carrier, so such a channel is detected on a
+  sideband whenever a sideband is its strongest line (acq_pm_harmonic,
+  acq_pm_edge), and relations among three tones are not checked. With one
+  position out of band, two tones at 1.8 rad can leave two hypotheses within
+  an eighth of a bit of each other (acq_pm_first18). The PM cycle count
+  with five tones (about 13,100) is counted from the sequencer's steps, not
+  measured.
 - The ratio test takes the candidate's power as P[x] plus its larger
   neighbour, because at -10 kHz/s the carrier moves 1.26 bins during a
   four-frame look (63 % of use case 1 looks passed with P[x] alone, 100 %
@@ -338,8 +347,7 @@ reported without failing `make test` or `make mutants`.
   still running holds the next test off until they end. The proof `make
   formal` (sup_sbt) covers it by k-induction, and sup_sbt_discard makes
   channels leave TRACK during tests and fits, but whether that case reaches
-  every part of the drain has not been checked. The tg_sup synthesis
-  figures in doc/physical.rst were taken before the extended test.
+  every part of the drain has not been checked.
 - The back-end trial bench runs at 26 to 39 ms of signal per CPU minute and
   the top bench at about 14 to 26 ms. `make trials-uc1 N=100` has not been
   run. It was estimated at 140 to 160 minutes on eight cores before the new
@@ -404,17 +412,21 @@ reported without failing `make test` or `make mutants`.
   samples and agree within 0.001 ns. The level axis shows that the AGC
   reaches both ends of its range, and the sweep gives 8 independent delay
   figures, not 16.
-- tg_sup_fit (617 lines of logic) is a little above the guide of about 600.
-  tg_cloop was split into tg_cloop (465) and tg_cloop_filt (268), and
-  tg_acq into tg_acq (543) and tg_acq_setup (184). The tg_cloop split was
-  compared cycle for cycle with the old module over 7,167,842 cycles on a
-  bench outside the repository. `make trace-compare` has not been run.
-- Some helper functions are still written more than once: the restart gear
-  of tg_cloop_sym and tg_cloop_symind, and width-specific saturation
-  functions in tg_sup_fit and other units. tg_demod and tg_rng use the
-  common tg_math_pkg, and tg_cloop its own package. tg_sup_fit_div and
-  tg_rng_div are two serial dividers of the same form with different
-  widths, which one common module could serve.
+- Modules above about 600 lines of logic were split: tg_sup_fit (538 lines
+  with tg_sup_fit_pkg), tg_sup_chan (557, with tg_sup_chan_cfg and
+  tg_sup_chan_slip), tg_acq (483), tg_acq_fit (501) and tg_acq_search (568,
+  with tg_acq_engine, tg_acq_window and tg_acq_carrier). The two filter
+  engines of tg_chan share tg_chan_dec2_mac for their products, sums and
+  rounding, after which the chan tests pass against the model and the
+  saturation proof of M39 holds; that last change was not trace-compared.
+- Some code is still written more than once: tg_sup_fit_div and tg_rng_div
+  are two serial dividers of the same form with different widths;
+  tg_acq_setup holds its setup in registers that mirror the fields of the
+  acq_setup_t record one by one instead of one record register; and the
+  reference model's pattern fit for the PM carrier tests
+  (process_look_fit) repeats parts of process_look. The restart gear and
+  saturation helpers of tg_cloop now sit in tg_cloop_pkg, and the one-hot
+  channel reads of tg_demod and tg_rng use pick_hot of tg_math_pkg.
 - Timing after synthesis (doc/physical.rst 2.2) is missed by six of ten
   units: tg_rng (-0.582 ns, the CORDIC rotation, the Doppler-aiding sum and
   tg_sincos products), tg_chan (-0.952 ns), tg_demod (-1.367 ns, mostly the
