@@ -73,7 +73,9 @@ def stat(reports):
         sys.exit(f"hier_join: {path} has no cell count or area")
     buffers = sum(float(value) for value in
                   re.findall(r"^\s+\d+\s+(\S+)\s+sg13g2_buf_\d+$", text, re.MULTILINE))
-    return int(cells[-1]), float(area.group(1)), buffers
+    macros = sum(float(value) for value in
+                 re.findall(r"^\s+\d+\s+(\S+)\s+RM_IHPSG13\S*$", text, re.MULTILINE))
+    return int(cells[-1]), float(area.group(1)), buffers, macros
 
 
 def summary(args):
@@ -92,16 +94,18 @@ def summary(args):
     if missing:
         sys.exit(f"hier_join: timing summary lacks {' '.join(missing)}")
 
-    print(f"{'unit':<10} {'cells':>9} {'area um2':>12} {'buffers um2':>12}")
-    for unit, cells, area, buffers in rows:
-        print(f"{unit:<10} {cells:>9,} {area:>12,.0f} {float(buffers):>12,.0f}")
+    print(f"{'unit':<10} {'cells':>9} {'area um2':>12} {'buffers um2':>12} {'macros um2':>12}")
+    for unit, cells, area, buffers, macros in rows:
+        print(f"{unit:<10} {cells:>9,} {area:>12,.0f} {buffers:>12,.0f} {macros:>12,.0f}")
     cells = sum(row[1] for row in rows)
     area = sum(row[2] for row in rows)
     buffers = sum(row[3] for row in rows)
-    print(f"{args.top:<10} {cells:>9,} {area:>12,.0f} {buffers:>12,.0f}")
+    macros = sum(row[4] for row in rows)
+    print(f"{args.top:<10} {cells:>9,} {area:>12,.0f} {buffers:>12,.0f} {macros:>12,.0f}")
     with open(os.path.join(args.summary, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(f"synth_cells {cells}\nsynth_area_um2 {area:.0f}\n")
         handle.write(f"synth_buffer_area_um2 {buffers:.0f}\n")
+        handle.write(f"synth_macro_area_um2 {macros:.0f}\n")
         for key in wanted:
             handle.write(f"{key} {timing[key]}\n")
             print(f"{key:<24} {timing[key]}")

@@ -32,8 +32,11 @@ def synth_figures(reports):
     # removes and replaces by its own
     buffers = sum(float(value) for value in
                   re.findall(r"^\s+\d+\s+(\S+)\s+sg13g2_buf_\d+$", text, re.MULTILINE))
+    # SRAM macros, which the area budgets leave out
+    macros = sum(float(value) for value in
+                 re.findall(r"^\s+\d+\s+(\S+)\s+RM_IHPSG13\S*$", text, re.MULTILINE))
     return {"synth_cells": cells[-1], "synth_area_um2": f"{float(area.group(1)):.0f}",
-            "synth_buffer_area_um2": f"{buffers:.0f}"}
+            "synth_buffer_area_um2": f"{buffers:.0f}", "synth_macro_area_um2": f"{macros:.0f}"}
 
 
 def layout_figures(logs, reports):
