@@ -160,89 +160,58 @@ of the early passes came from pin access on Metal2 rather than congestion.
 2.2 Synthesis of Every Unit
 ---------------------------
 
-The following table gives the synthesis figures of every unit, each from
-``make synth UNIT=<unit>`` (``summary.txt`` and ``synth_timing.rpt``) on the
-RTL of this release unless the last column says otherwise. Slack is the worst
-setup slack at the slow corner in ns, with ideal clocks and data pins only.
+The following table gives the synthesis figures of every unit on the RTL of
+commit f991254 (2.6), each from the unit run of ``make -j2
+synth-hier`` (2.6), which runs ``make synth UNIT=<unit>`` and writes its
+``summary.txt`` and ``synth_timing.rpt``. Area is the cell area with the
+SRAM macros left out, as the area budgets of the architecture count it, and
+buffers are the sg13g2_buf cells that the mapping places for fan-out. Slack
+is the worst setup slack at the slow corner in ns, with ideal clocks and data
+pins only. The macro areas come from the rounded figures of the flow's
+statistics.
 
-============ ========= ============ ======== ============================================ ============================================
-Unit         Cells     Area (um²)   Slack    Worst path start                             Worst path end
-============ ========= ============ ======== ============================================ ============================================
-tg_front     14,456    193,717      +2.097   see 2.1                                      see 2.1
-tg_chan      201,892   2,476,195    -0.091   u_power.u_mul_qu.u_mul_lo.b_q[7]             u_power.u_mul_qu.u_mul_lo.prod_q[0][26]
-tg_acq       181,880   3,494,348    -9.767   u_pm.pos_q[0]                                u_pm.prod_q[29]
-tg_cloop     315,199   3,577,530    -4.872   u_sym.chan_q[32]                             u_sym.lag_re_q[83]
-tg_sup       199,530   2,129,543    -45.80   u_sbt.next_q[0]                              u_sbt.tone_q[11]
-tg_demod     285,449   3,150,887    -0.505   u_sync.u_loop.u_mul_mm_im.a_q[2]             u_sync.u_loop.u_mul_mm_im.prod_q[0][30]
-tg_rng       161,692   1,855,150    -0.467   u_polar.u_cordic.x_q[16]                     u_polar.u_cordic.y_q[35]
-tg_meas      45,809    672,648      +0.758   time_o[3]                                    time_o[62]
-tg_csr       88,390    1,480,023    +2.744   input port paddr_i[5]                        g_chan[3].u_chan.shadow_q[1151]
-tg_out       91,471    1,911,551    +0.599   input port soft_i[10]                        u_arb.overflow_o[19]
-============ ========= ============ ======== ============================================ ============================================
+========= ========= ============ ============ ============ ======== =================================== =====================================
+Unit      Cells     Area (um²)   Budget (um²) Buffers      Slack    Worst path start                    Worst path end
+========= ========= ============ ============ ============ ======== =================================== =====================================
+tg_front  14,456    193,717      250,000      16,047       +2.097   cfg_i[41]                           u_agc.err_q[15]
+tg_chan   201,892   2,375,195    1,500,000    765,089      -0.091   u_power.u_mul_qu.u_mul_lo.b_q[7]    u_power.u_mul_qu.u_mul_lo.prod_q
+tg_acq    207,569   2,249,837    1,500,000    805,113      -4.530   power_shift_q[0]                    look_freq_q[39]
+tg_cloop  315,280   3,577,549    1,000,000    1,232,000    -5.031   u_sym.chan_q[30]                    u_sym.u_ind.ferr_q[53]
+tg_sup    186,626   2,060,703    800,000      725,174      -4.813   u_sbt.u_pair.first_o[0]             u_sbt.u_fit.kept_q[37]
+tg_demod  287,795   3,168,585    1,200,000    1,081,237    -0.801   u_subc.u_mul_update_freq.b_q[8]     u_subc.u_mul_update_freq.prod_q
+tg_rng    161,692   1,855,150    800,000      636,909      -0.467   u_polar.u_cordic.x_q[16]            u_polar.u_cordic.y_q[35]
+tg_meas   45,809    672,648      500,000      124,566      +0.758   time_o[3]                           time_o[62]
+tg_csr    92,867    1,552,958    1,000,000    620,800      +2.641   paddr_i[5]                          prdata_o[1]
+tg_out    90,495    1,397,873    800,000      414,070      -28.654  u_sym.rd_ptr_q[0]                   u_event.queue_q[1][431]
+========= ========= ============ ============ ============ ======== =================================== =====================================
 
-The tg_demod and tg_rng rows are those of section 2.9 and the tg_chan row
-that of section 2.3, on the RTL of this release. The other figures were
-taken before each correction product of tg_sincos was given its own slope
-register. tg_acq and tg_sup hold
-constant tables (2,048 x 17 and 1,024 x 16) and tg_acq a 256 x 58 register
-array that the flow's memory check counts as memories, so they were
-synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and 16,384 bits.
+Only tg_front meets its area budget, and tg_front, tg_meas and tg_csr meet
+the clock after synthesis. tg_out misses it by 28.7 ns on a path from the
+read pointer of its soft-symbol staging to its event queue. Its row in the
+earlier table (+0.599 ns) was taken on the RTL of an earlier release, and
+which change made the path, and what lies on it, has not been analysed. tg_acq and
+tg_sup hold constant tables (2,048 x 17 and 2,048 x 16) and tg_acq a
+256 x 58 register array that the flow's memory check counts as memories, so
+they are synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and
+32,768 bits. tg_acq holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²),
+tg_out one RM_IHPSG13_1P_2048x64_c2_bm_bist (0.49 mm²) and tg_chan two
+RM_IHPSG13_1P_64x64_c2_bm_bist (0.10 mm²).
 
-The trend fit of tg_acq was restructured after the previous run, whose worst
-path (-25.41 ns) ran from the fit's channel register through the M-window
-select to the estimate. The fit now reads its window through a registered
-one-hot select and a balanced OR, holds the reference entry in a register, and
-registers every operand before its adder or multiplier. Three 18 x 18
-multipliers serve both the window products and the squares of the sums, and
-each step of the divider makes one subtraction whose borrow gives the
-quotient bit. acq_detect, acq_fft, acq_sweep, acq_claimlines, acq_edge,
-acq_partner and backend_quick pass on the new fit, which takes a few cycles
-more per look, still within the bound of the specification. The other acq
-unit tests have not been run on it. In that run the worst path of tg_acq
-(181,510 cells and -14.245 ns) started at the unit's own channel register
-(304 loads) and ended at the channel spacings, which subtract the nominal
-offset selected by that register.
+Global placement removes the mapping's buffers and inserts its own, so the
+cell count and area after placement are well below those after synthesis
+(tg_chan 117,412 cells and 1.76 mm² after placement against 201,892 and
+2.38 mm²). The budgets are set on the synthesis figure, and every unit but tg_front
+misses its budget under that measure even with the buffers left out. tg_chan
+comes closest, at 1.61 mm² without them.
 
-The channel register of tg_acq has since been duplicated into eleven
-registers, one for the look control and results and one for each group of
-channel selects, each kept apart by a keep attribute. In the netlist the
-copies drive between about 24 and 47 loads each. The worst path now starts
-at the pattern test's position register (u_pm.pos_q, 173 loads) and ends at
-its product register. That figure was taken on the RTL that also moved the
-returned-word registers and the ratio test of tg_acq_search into
-tg_acq_returns, which changes no cycle.
-
-The sideband test, pattern fit and detection extrapolation of tg_sup were
-restructured after the previous run, which gave 208,086 cells and
--46.62 ns from u_sbt.chan_q[0] to u_sbt.phase_q[127]. The sideband test
-now compares the held tone set with every channel's set and then selects the
-result by channel, where it first selected the whole tone set of its channel,
-so its channel register no longer drives a select of that width. Its phase,
-correlator and power registers are written through per-position enables, and
-the products of the block powers, the fit and the extrapolation are formed
-from partial products of at most 18 by 18 bits and summed with one adder per
-stage. The outputs and their timing at the ports are unchanged. The worst
-path now starts at the register that names the next channel to test
-(u_sbt.next_q, 2,178 loads), which selects the whole tone set of that
-channel into the held copy, so the slack hardly moved. Capturing the tone
-set through per-channel enables from a one-hot copy of that register is the
-next step. The drain of a discarded sideband test, added after this run,
-has not been synthesized. Nor has the freq_lock hold through phase lock in
-tg_cloop_symind, one more term in each channel's flag, which came after the
-tg_cloop run of the table.
-
-Most failing paths start at a register that selects a channel or an operand
-for a time-shared datapath and drives one to four hundred loads. Synthesis
-times such a net unbuffered, as a single sg13g2_buf_4, so the figures above
-are pessimistic for those paths, and the flow merges registers that were
-duplicated in the RTL to split the load. About half of every netlist is
-sg13g2_buf_1 cells from the mapping. The worst path of tg_cloop starts at its
-channel register, which still drives 2,283 loads after the restructure of
-2.2.1, and tg_sup shows the same pattern with 2,178 loads. Keeping such
-state in a register file read at one address, and copies of the select
-register per group of loads that the flow keeps apart, is the fix. With the ABC area script tg_csr gave
-100,048 cells and +1.365 ns against 88,390 cells and +2.744 ns, so the speed
-script stays.
+The worst paths of the units rebuilt in this release are described in their
+own sections: tg_cloop in 2.2.1, tg_chan in 2.3 and tg_demod and tg_rng in
+2.9. In tg_acq the worst path runs from the power-law shift register, 244
+loads, into the look frequency. In tg_sup it runs from the first-sideband
+flags of the shared tone pair, 38 loads, through the fit's position
+decoders to its kept-position register, and the channel register of the
+sideband test (2,178 loads before) is no longer on a failing path, because
+the tone set is captured through one-hot copies of it.
 
 2.2.1 tg_cloop Restructure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -483,39 +452,37 @@ the unit instances, which the join removes, because the units were
 synthesized with those defaults. The target fails if a netlist, a module or a
 timing figure is missing.
 
-The following table gives the figures of ``make -j2 synth-hier`` on the RTL
-of commit 9709b03, before this release's unit changes. It took about 75
-minutes with two jobs on a loaded machine, of which the longest unit
-(tg_cloop) took 13 minutes of mapping and the joined timing about one minute.
-Buffers are the sg13g2_buf cells that the mapping places for fan-out, which
-global placement removes and replaces by its own.
+The target was run twice with two jobs on a loaded machine: on the RTL of
+commit 9709b03, before this release's unit changes, in about 75 minutes, and
+on the RTL of this release (commit f991254) in about 65 minutes. The longest
+unit (tg_cloop) took 13 minutes of mapping and the joined timing about one
+minute. Commit f991254 differs from the release only in tg_chan, whose two
+filter engines later came to share one module for their products, sums and
+rounding, with the same logic. The following table gives the full-size
+figures of both runs. The
+unit figures of the second run are those of 2.2.
 
-=========== ========== ============== ============== =====================
-Unit        Cells      Area (um²)     Buffers (um²)  Make target
-=========== ========== ============== ============== =====================
-tg_front    14,456     193,717        16,047         make synth-hier
-tg_chan     228,408    2,865,834      891,940        make synth-hier
-tg_acq      195,186    3,635,643      751,203        make synth-hier
-tg_cloop    312,188    3,608,742      1,226,080      make synth-hier
-tg_sup      206,504    2,304,194      810,980        make synth-hier
-tg_demod    285,973    3,150,664      1,071,923      make synth-hier
-tg_rng      161,457    1,864,833      636,730        make synth-hier
-tg_meas     45,809     672,648        124,566        make synth-hier
-tg_csr      92,867     1,552,958      620,800        make synth-hier
-tg_out      90,495     1,889,873      414,070        make synth-hier
-glue        41         385            0              make synth-hier
-tg_top      1,633,384  21,739,490     6,564,338      make synth-hier
-=========== ========== ============== ============== =====================
+============================== ============== ============== =================
+Figure                         9709b03        f991254        Make target
+============================== ============== ============== =================
+cells                          1,633,384      1,604,522      make synth-hier
+cell area with macros (um²)    21,739,490     21,247,599     make synth-hier
+SRAM macros (um²)              2,042,000      2,143,000      make synth-hier
+buffers of the mapping (um²)   6,564,338      6,421,005      make synth-hier
+setup slack, slow (ns)         -107.868       -28.654        make synth-hier
+setup slack, fast (ns)         -39.229        -6.144         make synth-hier
+hold slack, slow (ns)          -0.563         -0.768         make synth-hier
+hold slack, fast (ns)          -0.370         -0.370         make synth-hier
+============================== ============== ============== =================
 
-The worst setup slack of the joined netlist is -107.868 ns at the slow corner
-and -39.229 ns at the fast corner, both on tg_cloop's channel register as in
-the unit run, and the worst hold slack before hold repair is -0.563 ns (slow)
-and -0.370 ns (fast). The paths between units have not been
-listed apart from the others. The full-size area is 2.3 times the 9.4 mm²
-of the architecture's budget, and 6.56 mm² of it are the mapping's buffers.
-tg_csr grew from 88,390 to 92,867 cells with the setting generation, whose
-change detector compares the shadow and active nominal frequency and tone
-fields of every channel.
+The worst setup path of the first run lies in tg_cloop and that of the
+second in tg_out, each the unit's own worst path, and the worst hold slack
+is taken before hold repair. The paths between units have not been listed
+apart from the others. Without its macros the full-size design takes
+19.1 mm² of cells, twice the 9.4 mm² of the architecture's budget, and
+6.42 mm² of that are the mapping's buffers. tg_csr grew from 88,390 to
+92,867 cells with the setting generation, whose change detector compares
+the shadow and active nominal frequency and tone fields of every channel.
 
 2.7 Gate-Level Check
 --------------------
