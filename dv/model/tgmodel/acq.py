@@ -1482,7 +1482,7 @@ def fit_positions(tones):
     return positions
 
 
-def kept_positions(tones, x):
+def fit_kept_positions(tones, x):
     """Positions kept for candidate x, and whether a needed first-order
     position lies outside the band of this look."""
     existing = fit_positions(tones)
@@ -1519,7 +1519,7 @@ def fit_hypotheses(count):
 def pattern_fit(p, x, tones, floor):
     """Carrier x_c of candidate x by the fit of 3.3.8 on a claim-erased
     periodogram, with floor = (sum of P) >> 12."""
-    kept, missing_first = kept_positions(tones, x)
+    kept, missing_first = fit_kept_positions(tones, x)
     if missing_first or len(kept) < 3:
         return x
 
