@@ -65,6 +65,8 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 | `make top-uc1`, `top-delay`, `top-uc5`, `top-uc5-imbalance`, `top-commits`, `top-corners`, `top-range`, `top-bpsk` | single top-level runs from the ADC port, outside `make test` |
 | `make cloop-gain`, `make cloop-freq-lock-set`, `make sb-model`, `make acq-stats`, `make sc-template-looks`, `make chan-levels` | tg_cloop discriminator gains of every loop with the loop open, the freq_lock set test under noise (model), the sideband test study (model), per-look detection of the PM search and of the template search (model), signal levels from the ADC to the branches |
 | `make synth UNIT=<unit>`, `make place UNIT=<unit>`, `make pnr UNIT=<unit>` | OpenROAD flow for one unit, to synthesis, to detailed placement with timing at both corners, or to the routed layout |
+| `make synth-hier` | every unit synthesized alone, tg_top with the units as black boxes, the netlists joined and timed at both corners |
+| `make trials-falselock-set`, `make trials-carrier-lock`, `make falselock-model` | forced locks on every line of the sets and carrier locks at the same tone sets on the back-end bench, and the model of the sideband test as built |
 | `make gls UNIT=tg_front` | synthesized netlist of tg_front in Icarus Verilog, started from X |
 | `make trace-compare TRACE_REF=<rev> TRACE_BENCH=<bench>` | rebuilds a bench from an earlier revision's RTL and requires every output file to be identical |
 
@@ -109,11 +111,11 @@ are listed under known issues with the target that measures them.
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
 | Forced false lock in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on +2f1 at 1.4 rad and +f1+f2 and -2f2 of two tones at 1.8 rad at 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 4 of 4 on the merged RTL of this release; the +2f1 force is flagged only because its first test ends before the lock metric falls (see the known issues) | `make test` (backend_falselock) |
-| Forced false locks: +f1 at 1.4 rad and 45 dB-Hz, -2f1 at 1.4 rad and +f1-f2 of two tones at 60 dB-Hz in TRACK, -f1 at 1.0 rad and 45 dB-Hz in PULL_IN, seed 1 | each flagged and back on the carrier within 1 s | 3 of 4, each flagged once with the forced line's code and on the carrier 40, 40 and 110 ms after the force; -2f1 lost lock 41 ms after the force and was never flagged (miss) | `make test` (backend_falselock_set), on the RTL before the merge |
-| Carrier locks: 1.2 rad and a 200 kHz tone at 45 dB-Hz, two tones of 1.8 rad rms and 100 + 50 kHz at 1.0 rad at 60 dB-Hz, two sideband tests each | no false-lock verdict | none; TRACK on the carrier for 160 to 233 ms | `make test` (backend_carrier_lock), on the RTL before the merge |
+| Forced false locks: +f1 at 1.4 rad and 45 dB-Hz, -2f1 at 1.4 rad and +f1-f2 of two tones at 60 dB-Hz in TRACK, -f1 at 1.0 rad and 45 dB-Hz in PULL_IN, seed 1 | each flagged and back on the carrier within 1 s | 3 of 4, each flagged once with the forced line's code and on the carrier 40, 40 and 110 ms after the force; -2f1 lost lock 41 ms after the force and was never flagged (miss) | `make test` (backend_falselock_set), release run |
+| Carrier locks: 1.2 rad and a 200 kHz tone at 45 dB-Hz, two tones of 1.8 rad rms and 100 + 50 kHz at 1.0 rad at 60 dB-Hz, two sideband tests each | no false-lock verdict | none; TRACK on the carrier for 160 to 233 ms | `make test` (backend_carrier_lock), release run |
 | Sideband test as built, model, every force and carrier lock of the sets | forces flagged and cleared, no carrier verdict | 64 forces flagged and cleared in every trial; no carrier verdict in 2,000 tests per case except 100 + 50 kHz at 1.8 rad (23.3 % at 45 and 24.5 % at 60 dB-Hz, miss) | `make falselock-model` |
-| Commits that retune a channel while its look waits, while it runs and while a forced sideband is tested, from the APB port | no stale verdict or event, the new setting acquires | locked 66 ms after each commit, 0.9, 3.0 and 1.6 Hz from the new carrier, 28 of 28 checks | `make test` (top_stale), on the RTL before the merge |
-| Retune and tone commits during sideband tests of forced locks, back-end bench, including a commit just before the step | no false-lock event after the commit, the retuned channels back on the carrier | 15 of 15 checks; with the commit before the step no event and the carrier regained 84 ms after the enable | `make test` (backend_stale, backend_stale_fit_retune, backend_stale_fit_tone), on the RTL before the merge |
+| Commits that retune a channel while its look waits, while it runs and while a forced sideband is tested, from the APB port | no stale verdict or event, the new setting acquires | locked 66 ms after each commit, 0.9, 3.0 and 1.6 Hz from the new carrier, 28 of 28 checks | `make test` (top_stale), release run |
+| Retune and tone commits during sideband tests of forced locks, back-end bench, including a commit just before the step | no false-lock event after the commit, the retuned channels back on the carrier | 15 of 15 checks; with the commit before the step no event and the carrier regained 84 ms after the enable | `make test` (backend_stale, backend_stale_fit_retune, backend_stale_fit_tone), release run |
 | tg_sup_fit against the specified extended fit (25 line and 4 floor positions, floor subtracted, one amplitude per hypothesis, margin 1/2) | every verdict, code and step as the fixed-point fit of the model, fit within 100,000 cycles | exact on every case, longest fit 71,494 cycles | `make test` (sup_fit_patterns, sup_fit_noise, sup_fit_scale, sup_fit_unused) |
 | tg_sup_sbt powers and flags, locks on first sidebands, ±2f_k lines and ±f_j±f_k, carrier locks at four tone sets, tones above 160 kHz | powers within 0.1 dB of the model, every lock line flagged with its code, no verdict on a carrier lock | within 0.004 dB, every line flagged with its own code, no carrier verdict | `make test` (sup_sbt_falselock, sup_sbt_falselock_noise, sup_sbt_rotate, sup_sbt_discard, sup_sbt_lines, sup_sbt_carrier, sup_sbt_high) |
 | tg_sup_sbt setting generation and step latch | no verdict from a test that a new generation falls in; a tone commit after the verdict leaves the step | none of 13 new generations inside a test judged valid; step unchanged in 4 of 4 | `make test` (sup_sbt_generation, sup_sbt_commit) |
@@ -166,30 +168,28 @@ are listed under known issues with the target that measures them.
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front placement, ideal clocks, before hold repair | no negative setup slack at 10.714 ns | 14,551 cells, setup +1.424 ns slow and +4.492 ns fast, hold -0.081 ns slow and -0.322 ns fast | `make place UNIT=tg_front` |
 | tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
-| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.74 ns), tg_out (+0.60 ns) and tg_meas (+0.76 ns), missed by tg_rng -0.582, tg_chan -0.95, tg_demod -1.367, tg_acq -9.77, tg_sup -45.8 and tg_cloop -106.5 ns (tg_acq, tg_sup and tg_cloop before their latest changes, doc/physical.rst 2.2) | `make synth UNIT=<unit>` |
-| tg_chan synthesis after the filter rebuild | under 100,000 cells, no negative slack | 228,408 cells, -0.952 ns (miss) | `make synth UNIT=tg_chan` |
+| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.64 ns) and tg_meas (+0.76 ns), missed by tg_chan -0.091, tg_rng -0.467, tg_demod -0.801, tg_acq -4.53, tg_sup -4.81, tg_cloop -5.03 and tg_out -28.65 ns (doc/physical.rst 2.2) | `make synth-hier` (unit runs, commit f991254) |
+| Cell area of every unit after synthesis, SRAM macros left out | the budgets of the architecture, 9.4 mm² in all | met by tg_front (0.19 mm²); tg_chan 2.38, tg_acq 2.25, tg_cloop 3.58, tg_sup 2.06, tg_demod 3.17, tg_rng 1.86, tg_meas 0.67, tg_csr 1.55, tg_out 1.40 mm² (miss) | `make synth-hier` (commit f991254) |
+| Full-size synthesis from the units' netlists | finishes, timed at both corners | 1,604,522 cells, 21.25 mm² with 2.14 mm² of SRAM macros, setup -28.654 ns slow (tg_out) and -6.144 ns fast, about 65 minutes on two jobs | `make synth-hier` (commit f991254) |
 | tg_rng placement, before hold repair | no negative setup slack | -0.453 ns setup, -0.089 ns hold, 92,711 cells, on the RTL before its CORDIC sign-fill fix (miss) | `make place UNIT=tg_rng` |
 | tg_cloop outputs on rotating state banks against the RTL before | identical, cycle stamps included | identical over the PM quick case (120 ms) and the bpsk_fll, qpsk_fll and uqpsk_step cases (40 ms), seed 1 | `make trace-compare TRACE_REF=<rev>` (the symbol cases run by hand with the same two benches) |
 | tg_demod and tg_rng outputs after the timing changes against the RTL before | identical | identical over meas_tones, bpsk_line, qpsk_line and uqpsk_line (60 ms) and uqpsk_arm | `make trace-compare TRACE_REF=<rev>` |
 | tg_chan outputs with the third half-band line in SRAM against the RTL before | identical | identical in the branch, filter and nco cases; the reset case differs only in samples the specification leaves undefined after a reset; run before both filter engines shared one product and rounding module, after which the chan tests pass against the model | `make trace-compare TRACE_BENCH=chan TRACE_INPUT=<vectors>` |
 | tg_chan placement, ideal clocks, before hold repair | no negative setup slack | 117,412 cells, 1.76 mm², setup +0.463 ns slow and +3.623 ns fast, hold -0.362 ns slow and -0.319 ns fast; area budget 1.5 mm² missed | `make place UNIT=tg_chan FLOW_CORES=1` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.8 % of lines, 91.4 % of branches, 7 of 7 cover points (the four tests on the bench without coverage left out) | `make coverage` |
-| Planted faults, 39 rows | every fault killed or proven equivalent, at most two waived | 34 killed, 5 proven equivalent (M1, M9, M11, M20, M39), none waived | `make ci` (release run), `make mutants` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.9 % of lines, 92.0 % of branches, 7 of 7 cover points (the six tests on the bench without coverage left out) | `make coverage` (release run) |
+| Planted faults, 45 rows | every fault killed or proven equivalent, at most two waived | 39 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 1 waived (M37); the kills of M6 and M32 in the release run came from a fault of the model and were rerun after its fix (see the known issues) | `make ci` (release run), `make mutants` |
 
-Each line of work of this release was measured on its own RTL before the
-merge, and the release run of `make test` is the only run on the merged RTL.
-top_uc1, `trials-uc1 N=8`, `top-uc5-imbalance` and `acq-stats` ran with the
-new candidate rule of tg_acq but without the extended sideband test and the
-new FLL limit of tg_cloop. The sideband figures ran on the new tg_sup with
-the old candidate rule. The gain figures ran on the new tg_cloop alone. The
-BER, commit and near-90° step runs and the `top-usecases` set ran on the RTL
-from before every RTL change of this release, and the template trial on the
-new template search alone. The DDS, tone-deviation, ambiguity, fade, rms,
-slip and group-delay sweep figures come from the RTL of earlier releases
-(tg_rng before it was time-shared for the tone and ambiguity runs), and the
-new tg_rng was then compared bit for bit with the old one, apart from its
-latency, on a bench outside the repository. No other trial target or single
-run outside `make test` has been rerun.
+The rows marked "release run" and every `make test` figure come from the
+release run of `.ci/run` on commit 095af33, except the acquisition unit
+tests, whose checks were repeated on that run's outputs with the model
+fixed afterwards (see the known issues). The synthesis figures come from
+`make synth-hier` on commit f991254, which differs from the release only in
+the filter engines of tg_chan, which came to share one module with the same
+logic. The trace comparisons, `cloop-gain`, the placement of tg_chan and the
+trial targets ran on their own lines of work before the merge, and the
+BER, commit, step, fade, DDS, tone-deviation, ambiguity, rms, slip,
+group-delay and use-case set figures on the RTL of earlier releases. No
+other trial target or single run outside `make test` has been rerun.
 
 ## Known issues
 
@@ -427,24 +427,28 @@ reported without failing `make test` or `make mutants`.
   (process_look_fit) repeats parts of process_look. The restart gear and
   saturation helpers of tg_cloop now sit in tg_cloop_pkg, and the one-hot
   channel reads of tg_demod and tg_rng use pick_hot of tg_math_pkg.
-- Timing after synthesis (doc/physical.rst 2.2) is missed by six of ten
-  units: tg_rng (-0.582 ns, the CORDIC rotation, the Doppler-aiding sum and
-  tg_sincos products), tg_chan (-0.952 ns), tg_demod (-1.367 ns, mostly the
-  direction-bit fan-out of the common tg_cordic, 85 loads per stage, and
-  tg_mul and tg_sincos products), tg_acq (-9.77 ns), tg_sup (-45.8 ns) and
-  tg_cloop (-106.5 ns). tg_rng and tg_demod are after their third attempt,
-  the others after their second, and tg_acq, tg_sup and tg_cloop have not
-  been synthesized since this release's changes. tg_rng misses after
-  placement too (-0.453 ns setup in the uplink reference, on the RTL before
-  its CORDIC sign-fill fix), and tg_demod has not been placed. In tg_cloop
-  and tg_sup the slack is lost on a channel register of over 2,000 loads
-  that synthesis times unbuffered. Cell area misses its budget in tg_demod
-  (3.15 mm² against 1.2 mm²) and tg_rng (1.86 mm² against 0.8 mm²), about
-  half of each in buffers from the flow's mapping. tg_chan is still far
-  above the 100,000 cells that four time-shared channels need. `make synth
-  UNIT=tg_top` was still mapping the flat netlist after more than three
-  hours and was stopped, so the full-size design and tg_core have no
-  synthesis figures (doc/physical.rst 2.6).
+- Timing after synthesis (doc/physical.rst 2.2, `make synth-hier`) is
+  missed by seven of ten units: tg_chan (-0.091 ns, an x⁴ half product),
+  tg_rng (-0.467 ns, the CORDIC rotation through its one-hot shifter and a
+  45-bit adder), tg_demod (-0.801 ns, tg_mul products, two of which share
+  the operand registers of one tg_sincos output), tg_acq (-4.53 ns, the
+  power-law shift into the look frequency), tg_sup (-4.81 ns, the shared
+  tone pair through the fit's decoders), tg_cloop (-5.03 ns, the symbol
+  path's channel register through select, gear, shift and add, and a
+  32 x 14 restore product above the 18 x 18 rule) and tg_out (-28.65 ns,
+  from the soft-symbol staging's read pointer to the event queue, found by
+  the full-size run and not analysed). tg_chan, tg_cloop, tg_sup, tg_acq,
+  tg_demod and tg_rng are after their second attempt at this release's
+  budgets, tg_out after none. Only tg_front and tg_chan (+0.463 ns) have
+  been placed on their present RTL; the others were not placed, because
+  their synthesis fails. Cell area without the SRAM macros misses its
+  budget in every unit but tg_front, 19.1 mm² in all against 9.4 mm², of
+  which 6.42 mm² are the mapping's buffers, which placement removes and
+  replaces by its own (tg_chan 1.76 mm² after placement). tg_cloop keeps
+  30 multipliers where one update's datapath needs far fewer, and tg_demod
+  and tg_rng keep their per-channel state in flip-flops, because the
+  shared-multiplier datapath and the state banks of those units are not
+  built.
 - Layout is complete for tg_front only. The tg_csr layout is a miss
   after three runs: its third run passed global routing with +0.006 ns
   setup and +0.199 ns hold slack and was stopped 59 minutes into the first
@@ -454,33 +458,34 @@ reported without failing `make test` or `make mutants`.
   synthesis with +0.01 ns setup slack and 5,664 hold buffers, and its third
   run was still in detailed routing with 26,789 violations after the first
   optimization pass, so tg_meas stands as a layout miss after three runs.
-  Only tg_front and tg_rng have been taken through `make place`. KLayout
-  DRC and LVS sign-off and gate-level simulation of the routed netlists
-  have not been run.
-- The planted-fault table holds 39 rows. M1, M9, M11, M20 and M39 are
-  proven equivalent by Yosys scripts under formal/mutants that `make
-  mutants` runs (M1 by a miter started from reset and proved by k-induction
-  with sby, with the multiplier products of the two copies as cut points),
-  and the other 34 are killed by their tests, so no row is waived. The rows
-  on lines that moved in this release (M19, M22 to M25, M35, M37, M38,
-  M41 to M44) carry their faults to the lines that now do those jobs, and
-  M46 and M47 are new rows in the template search. The rows whose lines
-  left the design in earlier releases came back as M39 to M45
-  (doc/verification.rst 9.3). A mutant row runs its test without coverage
-  and with unique X.
-- The release run of `.ci/run` on a clean clone of commit ab9c077 took
-  63 minutes on 8 cores (3,767 s, of which the pool took 3,355 s and the
-  bench builds 368 s), with up to five other simulations running beside it
-  for most of the run, so the figure misses the goal of 60 minutes under
-  that load and the aim of 30. The benches are now built before the pool,
-  so the long tests started at the pool's first minute. Lint and elab were
-  clean, `make test` 86 passed and 2 failed (top_commit and
-  backend_falselock, both listed), coverage 97.8 % of lines and 91.4 % of
-  branches with 7 of 7 cover points, `make formal` 3 of 3, and the planted
-  faults 34 killed and 5 proven. After that run only documents,
-  `dv/known_failures.txt` and the test runner changed. The runner's verdict
-  on a finished simulation became one function shared with `make
-  top-usecases`, and its pass, failed post check and bench failure were
-  rerun on the register bench. top_commit and backend_falselock passed
-  in the release before, so both are regressions of the merged RTL and
-  not new tests.
+  No unit but tg_front meets its budgets, so no new layout was started; the
+  full-size synthesis ran in its place. KLayout DRC and LVS sign-off and
+  gate-level simulation of the routed netlists have not been run.
+- The planted-fault table holds 45 rows (deliberate test faults, each
+  applied to a copy). M1, M9, M11, M20 and M39 are proven equivalent by
+  Yosys scripts under formal/mutants that `make mutants` runs, 39 are killed
+  by their tests, and M37 survives and is waived: its dwell count is now read
+  from the head of the rotating loop-state bank, which holds the served
+  channel's value over the cycles the fault can reach, so the fault changes
+  no output. The rows on lines that moved in this release carry their faults
+  to the lines that now do those jobs, and M48 to M50 and M60 to M62 are new
+  rows on the RAM line of tg_chan, the generation abort of the sideband test
+  and the slip detector. In the release run M6 (acq_pm) and M32 (acq_probe)
+  were counted as killed by a post check that failed on the model fault
+  described below, so their kills were rerun after the fix.
+- The release run of `.ci/run` on a clean clone of commit 095af33 took
+  64 minutes on 8 cores (the pool 3,299 s, the bench builds 295 s), with a
+  two-job synthesis beside it, against the goal of 60 minutes and the aim of
+  30. Lint and elab were clean, `make formal` passed 3 of 3, coverage was
+  97.9 % of lines and 92.0 % of branches with 7 of 7 cover points, and
+  `make test` gave 90 passed and 13 failed. Five of the failures are listed
+  (backend_falselock_set, acq_pm_first18, acq_pm_harmonic, acq_pm_edge and
+  sup_sbt_harmonic). The other eight, acq_detect, acq_pm, acq_claimlines,
+  acq_pmpair, acq_probe, acq_far, acq_line14 and acq_line18, failed in
+  their post checks because two lines of work had each added a function
+  named kept_positions to the acquisition model, and the later one replaced
+  the model's own. The PM carrier tests' function was renamed, and the
+  checks of all 23 acquisition tests were rerun on the outputs of the release
+  run with the fixed model: every one passes except the three listed PM
+  carrier tests, with the same failures as before. After that run only the
+  model, the documents and the README changed.
