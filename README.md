@@ -177,7 +177,7 @@ are listed under known issues with the target that measures them.
 | tg_chan outputs with the third half-band line in SRAM against the RTL before | identical | identical in the branch, filter and nco cases; the reset case differs only in samples the specification leaves undefined after a reset; run before both filter engines shared one product and rounding module, after which the chan tests pass against the model | `make trace-compare TRACE_BENCH=chan TRACE_INPUT=<vectors>` |
 | tg_chan placement, ideal clocks, before hold repair | no negative setup slack | 117,412 cells, 1.76 mm², setup +0.463 ns slow and +3.623 ns fast, hold -0.362 ns slow and -0.319 ns fast; area budget 1.5 mm² missed | `make place UNIT=tg_chan FLOW_CORES=1` |
 | Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.9 % of lines, 92.0 % of branches, 7 of 7 cover points (the six tests on the bench without coverage left out) | `make coverage` (release run) |
-| Planted faults, 45 rows | every fault killed or proven equivalent, at most two waived | 39 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 1 waived (M37); the kills of M6 and M32 in the release run came from a fault of the model and were rerun after its fix (see the known issues) | `make ci` (release run), `make mutants` |
+| Planted faults, 45 rows | every fault killed or proven equivalent, at most two waived | 38 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37, and M32, which survives once the model fault of the release run is fixed; see the known issues) | `make ci` (release run), `make mutants` |
 
 The rows marked "release run" and every `make test` figure come from the
 release run of `.ci/run` on commit 095af33, except the acquisition unit
@@ -472,7 +472,11 @@ reported without failing `make test` or `make mutants`.
   rows on the RAM line of tg_chan, the generation abort of the sideband test
   and the slip detector. In the release run M6 (acq_pm) and M32 (acq_probe)
   were counted as killed by a post check that failed on the model fault
-  described below, so their kills were rerun after the fix.
+  described below. Rerun after the fix (`make mutants MUTANTS="M6 M32"`), M6
+  is killed and M32 survives: its fault, moved to the probe's slot-end
+  compare when the probe was rewritten, leaves acq_probe passing, and why
+  has not been analysed. M32 is therefore waived as the second of the two
+  allowed, so the count stands at 38 killed, 5 proven and 2 waived.
 - The release run of `.ci/run` on a clean clone of commit 095af33 took
   64 minutes on 8 cores (the pool 3,299 s, the bench builds 295 s), with a
   two-job synthesis beside it, against the goal of 60 minutes and the aim of
