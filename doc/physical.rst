@@ -466,7 +466,7 @@ unit figures of the second run are those of 2.2.
 Figure                         9709b03        f991254        Make target
 ============================== ============== ============== =================
 cells                          1,633,384      1,604,522      make synth-hier
-cell area with macros (um²)    21,739,490     21,247,599     make synth-hier
+cell area with macros (um²)    21,739,490     21,247,600     make synth-hier
 SRAM macros (um²)              2,042,000      2,143,000      make synth-hier
 buffers of the mapping (um²)   6,564,338      6,421,005      make synth-hier
 setup slack, slow (ns)         -107.868       -28.654        make synth-hier

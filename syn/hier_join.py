@@ -8,6 +8,8 @@ import os
 import re
 import sys
 
+from summary import read_pairs, synth_figures
+
 MODULE = re.compile(r"^\s*module\s+\\?(\S+?)\s*[(;#]", re.MULTILINE)
 
 
@@ -63,31 +65,20 @@ def join(args):
 
 
 def stat(reports):
+    """Cells, area, buffer area and macro area of one synthesis run."""
     path = os.path.join(reports, "synth_stat.txt")
     if not os.path.exists(path):
         sys.exit(f"hier_join: missing {path}")
-    text = open(path, encoding="utf-8").read()
-    cells = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", text, re.MULTILINE)
-    area = re.search(r"Chip area for (?:top )?module '\\\S+': ([0-9.]+)", text)
-    if not cells or not area:
-        sys.exit(f"hier_join: {path} has no cell count or area")
-    buffers = sum(float(value) for value in
-                  re.findall(r"^\s+\d+\s+(\S+)\s+sg13g2_buf_\d+$", text, re.MULTILINE))
-    macros = sum(float(value) for value in
-                 re.findall(r"^\s+\d+\s+(\S+)\s+RM_IHPSG13\S*$", text, re.MULTILINE))
-    return int(cells[-1]), float(area.group(1)), buffers, macros
+    figures = synth_figures(reports)
+    return (int(figures["synth_cells"]), float(figures["synth_area_um2"]),
+            float(figures["synth_buffer_area_um2"]), float(figures["synth_macro_area_um2"]))
 
 
 def summary(args):
     rows = [(unit, *stat(path)) for unit, path in
             (item.split("=", 1) for item in args.unit)]
     rows.append(("glue", *stat(args.glue_reports)))
-    timing = {}
-    path = os.path.join(args.summary, "synth_summary.txt")
-    for line in open(path, encoding="utf-8"):
-        fields = line.split()
-        if len(fields) == 2:
-            timing[fields[0]] = fields[1]
+    timing = read_pairs(os.path.join(args.summary, "synth_summary.txt"))
     wanted = [f"synth_{corner}_{check}_ws" for corner in ("slow", "fast")
               for check in ("setup", "hold")]
     missing = [key for key in wanted if key not in timing]
