@@ -11,6 +11,8 @@ JOBS       ?= $(shell nproc)
 VL_JOBS    ?= 2
 VL_COVERAGE?= --coverage-line --coverage-user
 BUILD      := build
+# wall time of make ci, taken when the top make reads this file
+CI_START   := $(shell date +%s)
 
 export PYTHONPATH := $(CURDIR)/dv/model
 export TMPDIR     ?= /tmp
@@ -165,6 +167,7 @@ ci: lint elab
 	 cat $(BUILD)/pool/formal.log; \
 	 test "$$(cat $(BUILD)/pool/formal.status 2>/dev/null)" = 0 || { echo "formal: failed or not run"; status=1; }; \
 	 $(PYTHON) dv/scripts/run_mutants.py dv/mutants.tsv --collect $(BUILD)/pool/mutants || status=1; \
+	 echo "ci: $$(( $$(date +%s) - $(CI_START) )) s"; \
 	 exit $$status
 
 $(BUILD)/pool/mutants/%: FORCE

@@ -72,7 +72,8 @@ the review findings in `doc/design_review.rst`, the testbench and model in
 
 `make ci` runs lint and elab, builds every bench, then runs every test, every
 planted-fault row and the proofs in one pool of jobs started longest first, then the test summary,
-coverage, the proof status and the planted-fault counts. The tools used are Verilator 5.052 with verilator_coverage, lcov,
+coverage, the proof status and the planted-fault counts, and ends by
+printing its own wall time (`ci: N s`). The tools used are Verilator 5.052 with verilator_coverage, lcov,
 slang, Verible, Yosys with read_slang, SymbiYosys, Python 3.11 with NumPy and
 SciPy. `.ci/run` installs lcov and the Python packages. The cases behind every target
 are described in `doc/verification.rst`.
