@@ -19,6 +19,8 @@ export TMPDIR     ?= /tmp
 
 BENCHES    :=
 TESTS      :=
+# long forms of tests whose short forms are in TESTS, run by make test-long
+LONG_TESTS :=
 include $(sort $(wildcard dv/*/tests*.mk dv/unit/*/tests*.mk))
 
 RTL_SRCS   := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
@@ -49,7 +51,7 @@ VL_TRIAL_FLAGS := $(VL_BASE_FLAGS) --x-assign fast --x-initial fast
 FAST_BENCH     ?=
 bench_flags     = $(if $(FAST_BENCH),$(VL_TRIAL_FLAGS),$(if $($(1)_NOCOV),$(VL_NOCOV_FLAGS),$(VL_BENCH_FLAGS)))
 
-.PHONY: all ci lint elab test run-test coverage formal mutants clean
+.PHONY: all ci lint elab test test-long run-test coverage formal mutants clean
 all: ci
 
 # ============================================================================
@@ -132,6 +134,15 @@ test: benches
 	@goals="$(ORDERED_TESTS)"; test -n "$$goals" || { echo "test: no tests scheduled"; exit 1; }; \
 	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true
 	@$(PYTHON) dv/scripts/summary.py $(TESTS)
+
+# The long forms share the test rule, so make run-test runs one of them alone.
+test-long:
+	@test -n "$(strip $(LONG_TESTS))" || { echo "test-long: no long tests registered"; exit 1; }
+	@$(MAKE) --no-print-directory benches TESTS="$(LONG_TESTS)"
+	@rm -rf $(addprefix $(BUILD)/tests/,$(LONG_TESTS))
+	@goals="$$($(SCHEDULE) --tests $(LONG_TESTS))"; \
+	 $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true
+	@$(PYTHON) dv/scripts/summary.py $(LONG_TESTS)
 
 run-test:
 	@rm -rf $(BUILD)/tests/$(T)
