@@ -460,9 +460,14 @@ frame) from PM streams computed by the model, with the NCO on the chosen
 line. A carrier amplitude of 1000 with noise at 60 dB-Hz puts the stream near
 the -22 dBFS rms of tg_chan's output, and a channel that is not eligible
 carries noise alone. Eligibility follows the schedule and, in
-sup_sbt_discard, the bench's own reactions to fit starts. A probe bound to
-tg_sup_fit records the powers and the tone set at every fit start, and the
-bench runs 150,000 cycles past the end of the stream.
+sup_sbt_discard, the bench's own reactions to fit starts and to read-outs of
+the accumulator bank. A probe bound to tg_sup_fit records the powers and the
+tone set at every fit start, a second probe bound to tg_sup_sbt counts the
+read-outs, and the bench runs 150,000 cycles past the end of the stream.
+Three cover points in tg_sup_sbt record a discard in each part of the drain
+(c_discard_tone_step while tone phases step, c_discard_power_write while the
+read-out writes powers, c_discard_fit while a fit is started or running), and
+sup_sbt_discard hits each of them.
 
 The model finds the channel of each fit by its tone set and correlates the
 same samples at every position over the fixed window of 145,833 samples
@@ -519,8 +524,10 @@ sup_sbt_rotate            four channels eligible at 60 dB-Hz, locked on +f_A at
 sup_sbt_discard           as sup_sbt_rotate with channel 3 at 1.7 rad, channels 2 and
                           3 leaving TRACK at random for 2,000 to 60,000 samples, and
                           the channel of half the fits leaving TRACK within 600
-                          cycles of the fit start for 1,000 to 5,000 samples, ten
-                          tests
+                          cycles of the fit start for 1,000 to 5,000 samples, the
+                          channel of a quarter of the read-outs leaving TRACK
+                          within 40 cycles of the read-out start for 1,000
+                          samples, ten tests
 sup_sbt_lines             the pair at 1.8, 1.83, 1.86 and 1.89 rad on four channels at
                           60 dB-Hz, locked on +2f_A, -2f_B, -f_A +f_B and +f_A -f_B,
                           flagged with codes 56, 59, 18 and 17

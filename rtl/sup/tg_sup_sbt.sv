@@ -723,6 +723,11 @@ module tg_sup_sbt
   `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
   `TG_ASSERT_INIT(a_slots_fit_frame, NumSlot < RingLen)
 
+  // discards in each part of the drain
+  `TG_COVER(c_discard_tone_step, abort && step_tone != '0)
+  `TG_COVER(c_discard_power_write, abort && pv_q != '0)
+  `TG_COVER(c_discard_fit, abort && (fit_start_q || fit_busy_q))
+
 `ifndef SYNTHESIS
   // nothing of an earlier test is in flight from a start to its first sample
   logic fresh_q;

@@ -630,6 +630,7 @@ def write_sbt_case(name, out, seed):
         "".join(f"{frame} {field} {value}\n" for frame, field, value in sorted(changes)))
     settings = {"samples": count, "sbt_window": 0, "tail_cycles": 150_000,
                 "react_drop": 500 if name == "discard" else 0,
+                "react_read": 250 if name == "discard" else 0,
                 "react_commit": int(name == "commit")}
     for c, spec in enumerate(channels):
         settings[f"c{c}_eligible"] = int(spec["eligible"])

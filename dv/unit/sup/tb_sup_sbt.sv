@@ -14,6 +14,8 @@ package tb_sup_sbt_pkg;
   int start_fd = 0;
   int fit_starts = 0;
   sbt_tone_t fit_tone;
+  int read_starts = 0;
+  int read_chan = 0;
 endpackage
 
 // Records the powers that reach the pattern fit. It is bound to the fit's
@@ -55,6 +57,37 @@ bind tg_sup_fit tb_sup_sbt_probe #(
     .start_i(start_i),
     .tone_i (tone_i),
     .pow_i  (pow_i)
+);
+
+// Counts read-outs of the accumulator bank, so that the bench can discard a
+// test while its powers are written, a window of about forty cycles that a
+// schedule drawn in frames would almost never hit.
+module tb_sup_sbt_read_probe
+  import tg_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             read_i,
+    input logic [ChanW-1:0] chan_i
+);
+
+  logic read_last;
+
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && read_i === 1'b1 && read_last !== 1'b1) begin
+      tb_sup_sbt_pkg::read_chan = int'(chan_i);
+      tb_sup_sbt_pkg::read_starts++;
+    end
+    read_last <= read_i;
+  end
+
+endmodule
+
+bind tg_sup_sbt tb_sup_sbt_read_probe u_read_probe (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .read_i(read_busy_q),
+    .chan_i(chan_q)
 );
 
 module tb_sup_sbt;
@@ -210,6 +243,22 @@ module tb_sup_sbt;
     drop_value.push_back(1);
   endtask
 
+  // With react_read per mille, the channel of a read-out just started leaves
+  // TRACK within 40 cycles, while its powers are written, for 1000 frames.
+  int reads_seen;
+
+  task automatic react_to_read();
+    if (tb_sup_sbt_pkg::read_starts == reads_seen) return;
+    reads_seen = tb_sup_sbt_pkg::read_starts;
+    if (rng.below(1000) >= get("react_read", 0)) return;
+    drop_at.push_back(cycle + rng.below(40));
+    drop_chan.push_back(tb_sup_sbt_pkg::read_chan);
+    drop_value.push_back(0);
+    drop_at.push_back(drop_at[$] + 16 * 1000);
+    drop_chan.push_back(tb_sup_sbt_pkg::read_chan);
+    drop_value.push_back(1);
+  endtask
+
   task automatic apply_drops();
     for (int i = 0; i < drop_at.size(); i++) begin
       if (drop_at[i] <= cycle) begin
@@ -330,6 +379,7 @@ module tb_sup_sbt;
       end
       react_to_flag();
       react_to_fit();
+      react_to_read();
       apply_drops();
       drive_stream(cycle);
       @(negedge clk);
