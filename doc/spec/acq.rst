@@ -369,12 +369,18 @@ candidate as the carrier, x_c = x. Such a candidate lies within F_max of the
 band edge, beyond the limit L of 3.3.9, so the look recentres on it and the
 next look sees the position. A needed second-order or pair position is only
 left out of this look and causes no recentre. The test also gives no verdict,
-with x_c = x, when fewer than three positions are kept, and when two usable
-tones lie in a ratio of 1, 2 or 3 (abs(F_a - k·F_b) <= 2 for k = 1, 2 or 3).
-In such a set every line has a second line of the set within 2 bins (n and
-n + d with d = e_a - k·e_b), so no position holds a single line of known power.
-Relations of three or more tones (F_c near F_a + F_b) are not checked, and
-rule 2 removes only the positions they bring together.
+with x_c = x, when fewer than three positions are kept.
+
+Tones in a ratio of 1, 2 or 3 (abs(F_a - k·F_b) <= 2 for k = 1, 2 or 3) do
+not remove the verdict by themselves. They bring some positions together, and
+rule 2 leaves exactly those positions out of the measurement and of every
+hypothesis. With F_a = 2·F_b the positions +-F_a meet +-2F_b and
++-(F_a - F_b) meet +-F_b, so these eight positions are left out and the fit
+is made on 0, +-2F_a and +-(F_a + F_b). A line of higher order that falls on
+a kept position (3F_b on F_a + F_b in this set) is not part of any pattern,
+so its power is read as part of the position's line. With both tones of such
+a set at 1.8 rad these lines are strong, the leading hypotheses score within
+a few steps of lg of each other, and the verdict follows the noise.
 
 The floor is the mean periodogram value over all 4096 bins,
 G_f = (Σ P[k]) >> 12, summed during the candidate pass after the claim
@@ -418,28 +424,34 @@ itself when the carrier hypothesis wins.
 
 In BPSK, QPSK and UQPSK, and in PM with no usable tone, x_c = x.
 
-The tone sets below show which sets keep a verdict for a candidate whose
-needed first-order positions lie in the band. Tone offsets are in bins of
-3.3.2.
+The tone sets below show which positions are kept for a candidate at the
+centre of the look. A candidate away from the centre keeps fewer (rule 3).
+Tone offsets are in bins of 3.3.2, and the sets of two tones have equal
+indices.
 
 .. list-table::
    :header-rows: 1
 
    * - Tone set
-     - Verdict and kept positions
+     - Kept positions and verdict
    * - one tone, 3 <= F <= 1791 (0.53 to 318.9 kHz)
-     - verdict on 0 and +-F, and on +-2F for F <= 895 (159.3 kHz)
-   * - two or more tones, none in a ratio of 1, 2 or 3 to another
-     - verdict whenever three positions remain after rules 1 to 3
-   * - two tones in a ratio of 1, 2 or 3 (such as 50 and 100 kHz, 100 and
-       200 kHz, or 33.3 and 100 kHz)
-     - no verdict, x_c = x
+     - 0 and +-F, and +-2F for F <= 895 (159.3 kHz), verdict
+   * - 100 and 30 kHz (562 and 169)
+     - all 13 positions, verdict
+   * - 100 and 33.3 kHz (562 and 187), a ratio of 3
+     - 0, +-F_a, +-F_b, +-2F_a and +-(F_a + F_b), verdict
+   * - 100 and 50 kHz (562 and 281), a ratio of 2
+     - 0, +-2F_a and +-(F_a + F_b), verdict
+   * - 200 and 100 kHz (1123 and 562), a ratio of 2
+     - 0 and +-(F_a + F_b) = +-1685, verdict only for a candidate within
+       106 bins of the centre
+   * - 300 and 150 kHz (1685 and 843), a ratio of 2
+     - 0 only, no verdict, x_c = x
+   * - two tones of equal frequency, a ratio of 1
+     - none, no verdict, x_c = x
 
-A channel whose tones lie in a ratio of 1, 2 or 3 is therefore detected on
-the strongest line of its pattern, which is its carrier only when the
-carrier is that line (for example both tones below about 1.2 rad). The
-supervisor's sideband test has no verdict for such a set either
-(3.5.6.1), so a lock on another line is not corrected.
+A channel with no verdict is detected on the strongest line of its pattern,
+which is its carrier only when the carrier is that line.
 
 The ratio test of 3.3.10 is taken at the candidate, the strongest line of the
 fitted pattern within the searched bins whichever line it is. With two tones
@@ -789,8 +801,7 @@ The unit is built from the modules below.
    * - ``tg_acq_fraction``
      - sub-bin offset of the candidate and its larger neighbour
    * - ``tg_acq_keep``
-     - pattern positions kept for the tone set, the pair of largest index and
-       the ratio check
+     - pattern positions kept for the tone set and the pair of largest index
    * - ``tg_acq_pm``
      - PM pattern fit
    * - ``tg_acq_carrier``

@@ -43,8 +43,8 @@ module tg_acq_carrier
   // Carrier and limit
   // ===========================================================================
 
-  // Without a needed first-order line, or with tones in a ratio of 1, 2 or 3,
-  // the test cannot place the carrier, so the candidate is kept.
+  // Without a needed first-order line the test cannot place the carrier, so
+  // the candidate is kept.
   assign carrier_o = outside_i ? candidate_i : PosW'(candidate_i - pm_offset_i);
 
   // Past the limit the carrier lies in the guard band, or one of its own

@@ -21,8 +21,7 @@ module tg_acq_keep
     output logic        [$clog2(NumTone)-1:0]           pair_low_o,
     output logic        [$clog2(NumTone)-1:0]           pair_high_o,
     output logic signed [         NumPos-1:0][PosW-1:0] offset_o,
-    output logic        [         NumPos-1:0]           keep_o,
-    output logic                                        related_o
+    output logic        [         NumPos-1:0]           keep_o
 );
 
   `include "tg_assert.svh"
@@ -53,7 +52,6 @@ module tg_acq_keep
   logic signed [  NumPos-1:0][PosW-1:0] offset_q;
   logic        [  NumPos-1:0]           exist_q;
   logic        [  NumPos-1:0]           keep_q;
-  logic                                 related_q;
   logic        [ PosIdxW-1:0]           first_q;
   logic        [ PosIdxW-1:0]           second_q;
 
@@ -115,30 +113,6 @@ module tg_acq_keep
   end
 
   // ===========================================================================
-  // Tones in a ratio of 1, 2 or 3
-  // ===========================================================================
-
-  // Every line of such a set has a second line within the resolution, so no
-  // position holds a single line and the fit has no verdict.
-  logic related;
-
-  always_comb begin
-    related = 1'b0;
-    for (int i = 0; i < NumTone; i++) begin
-      for (int j = 0; j < NumTone; j++) begin
-        for (int k = 1; k <= 3; k++) begin
-          logic signed [PosW+1:0] gap;
-          gap = (PosW + 2)'(tone_i[i]) - (PosW + 2)'(k) * (PosW + 2)'(tone_i[j]);
-          if ((i != j) && tone_valid_i[i] && tone_valid_i[j]
-              && (gap <= (PosW + 2)'(Resolution)) && (gap >= -(PosW + 2)'(Resolution))) begin
-            related = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Coincidence walk, one ordered pair of positions per cycle
   // ===========================================================================
 
@@ -163,7 +137,6 @@ module tg_acq_keep
       offset_q        <= '0;
       exist_q         <= '0;
       keep_q          <= '0;
-      related_q       <= 1'b0;
       index_q         <= '0;
       rank_tone_q     <= '0;
       rank_second_q   <= 1'b0;
@@ -222,9 +195,8 @@ module tg_acq_keep
         end
 
         KeepOffsets: begin
-          offset_q  <= offset;
-          exist_q   <= exist;
-          related_q <= related;
+          offset_q <= offset;
+          exist_q  <= exist;
           for (int p = 0; p < NumPos; p++) begin
             keep_q[p] <= exist[p] && (abs_pos(offset[p]) < PosW'(UsableBins));
           end
@@ -267,7 +239,6 @@ module tg_acq_keep
   assign pair_high_o  = pair_high_q;
   assign offset_o     = offset_q;
   assign keep_o       = keep_q;
-  assign related_o    = related_q;
 
   // ===========================================================================
   // Assertions

@@ -207,7 +207,6 @@ module tg_acq_search
   logic                               keep_done;
   logic signed [NumPos-1:0][PosW-1:0] keep_offset;
   logic        [NumPos-1:0]           keep;
-  logic                               related;
 
   tg_acq_keep #(
       .PosW  (PosW),
@@ -224,8 +223,7 @@ module tg_acq_search
       .pair_low_o  (pm_pair_low_o),
       .pair_high_o (pm_pair_high_o),
       .offset_o    (keep_offset),
-      .keep_o      (keep),
-      .related_o   (related)
+      .keep_o      (keep)
   );
 
   // ===========================================================================
@@ -646,7 +644,7 @@ module tg_acq_search
       .rst_ni          (rst_ni),
       .tone_valid_i    (setup_i.tone_valid),
       .tone_i          (setup_i.tone),
-      .outside_i       (outside_q || related),
+      .outside_i       (outside_q),
       .candidate_i     (candidate_q),
       .pm_offset_i     (pm_offset_i),
       .carrier_o       (pm_carrier),
