@@ -330,13 +330,20 @@ reported without failing `make test` or `make mutants`.
   38 dB-Hz and 0.28 to 0.40 at 41 dB-Hz (`make acq-stats`), because the
   largest single line carries only 0.115 of the power. These rates were
   taken before the present pattern fit of tg_acq, and `make acq-stats` has
-  not been rerun on it. tg_acq gives no pattern verdict for two tones in a
-  ratio of 1, 2 or 3 (50 with 100 kHz, 100 with 200 kHz) and takes the
-  strongest line as the carrier, so such a channel is detected on a
-  sideband whenever a sideband is its strongest line (acq_pm_harmonic,
-  acq_pm_edge), and relations among three tones are not checked. With one
-  position out of band, two tones at 1.8 rad can leave two hypotheses within
-  an eighth of a bit of each other (acq_pm_first18). The PM cycle count
+  not been rerun on it. tg_acq keeps the pattern verdict for tones in a
+  ratio of 1, 2 or 3 and leaves out of the fit the positions where two lines
+  of the set meet. With 50 and 100 kHz tones both at 1.8 rad, higher orders
+  fall on the kept positions and the leading hypotheses score within 4/64
+  bit, so channel 0 of acq_pm_harmonic is detected 561.6 bins from its
+  carrier. With 100 and 200 kHz tones a candidate on a 100 kHz line keeps
+  two positions and has no verdict, so channel 3 of acq_pm_edge is detected
+  on that line (561.7 bins off). In acq_pm_first18 channel 3 is never
+  detected, because -2F_1 is out of band and the +2F_1 line lies half a bin
+  off the grid, leaving two hypotheses within 1/64 bit. In all three tests
+  every per-look result equals the reference model's, so the open point is
+  the rule of the specification (measuring each position as the larger
+  two-bin sum, and recentring when fewer than three positions are kept,
+  were tried in the model only). The PM cycle count
   with five tones (about 13,100) is counted from the sequencer's steps, not
   measured.
 - The ratio test takes the candidate's power as P[x] plus its larger
