@@ -316,6 +316,14 @@ acq_pm_edge, whose upper 100 kHz line is the first peak, keeps two positions
 and takes that line as the carrier. Both of these contradict the expected detection on the carrier
 and are open with the tg_acq specification.
 
+The three tests were run again with ``make run-test`` after tg_acq dropped
+its check for tones in a ratio of 1, 2 or 3 and kept the verdict with the
+coincident positions left out of the fit. Every per-look result equals the
+model's, and each test still misses one check: channel 0 of acq_pm_harmonic
+is detected 561.6 bins from its carrier, channel 3 of acq_pm_first18 is never
+detected and channel 3 of acq_pm_edge is detected 561.7 bins from its
+carrier.
+
 2.4 tg_demod
 ------------
 
