@@ -6,8 +6,12 @@
 // Channel settings
 // ===========================================================================
 
-// A channel's first test is finished at most one test and its own after the
-// TRACK entry, and its later ones at most four tests and fits apart.
+// A channel alone is tested from its TRACK entry on, one test after the other,
+// so its tests end at most one window, read-out and fit apart. Among four
+// tracking channels the first ends at most one test and its own after the
+// entry, and the later ones at most four tests and fits apart.
+localparam real FlAloneTestS = 0.0262;
+localparam real FlHoldMarginS = 0.002;  // past the last test, so the log holds it whole
 localparam real FlFirstTestS = 0.053;
 localparam real FlTestPeriodS = 0.105;
 
@@ -43,6 +47,9 @@ endfunction
 // Returns 1 when the case is known here and sets it up.
 function automatic bit configure_falselock(string name, tb_random rng, inout real run_ms);
   real hold_s;
+  int  tests;
+  int  chans;
+  chans = tb_int_arg("chans", NumChan);
   case (name)
     // forced lines, ended 50 ms after every forced channel holds the carrier
     // after its flag
@@ -53,6 +60,7 @@ function automatic bit configure_falselock(string name, tb_random rng, inout rea
       for (int c = 0; c < NumChan; c++) begin
         fl_channel(rng, c, tb_real_arg("fl_track_after_ms", 30.0) * 1.0e-3);
       end
+      pm_note($sformatf("fl_chans %0d", chans));
     end
 
     // carrier locks, ended once every channel has held TRACK long enough for
@@ -60,9 +68,12 @@ function automatic bit configure_falselock(string name, tb_random rng, inout rea
     "fl_carrier": begin
       run_ms      = 1800.0;
       case_k_log2 = 1;
-      hold_s      = FlFirstTestS + real'(tb_int_arg("fl_tests", 10) - 1) * FlTestPeriodS;
+      tests       = tb_int_arg("fl_tests", 10);
+      if (chans == 1) hold_s = real'(tests) * FlAloneTestS + FlHoldMarginS;
+      else hold_s = FlFirstTestS + real'(tests - 1) * FlTestPeriodS;
       if (bad_stop_hold_s == 0.0) bad_stop_hold_s = hold_s;
       for (int c = 0; c < NumChan; c++) fl_channel(rng, c, 0.0);
+      pm_note($sformatf("fl_chans %0d", chans));
       pm_note($sformatf("fl_hold %.17g", bad_stop_hold_s));
     end
 

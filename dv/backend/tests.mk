@@ -114,12 +114,12 @@ trials-slip: $(BUILD)/trial/backend/stamp
 	$(BAD_RUN) --case slip --n $(or $(N),8) --out $(BUILD)/trials/slip --target trials-slip \
 	  --plusargs "$(TRIALS_ARGS)"
 
-# make test: forced false locks in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on
-# +2f1 at 1.4 rad, +f1+f2 and -2f2 at 60 dB-Hz, and a slip each way
+# make test: a forced false lock on -f1 of one tone at 1.4 rad and 45 dB-Hz in
+# TRACK, alone on channel 0, and a slip each way
 TESTS += backend_falselock backend_slip
 backend_falselock_BENCH   := backend_long
-backend_falselock_ARGS    := +seed=1 +case=falselock_short
-backend_falselock_POST    := $(PYTHON) -m tgmodel.loops check --case falselock_short --dir $$TEST_DIR
+backend_falselock_ARGS     = $(call FL_FORM_ARGS,backend_falselock)
+backend_falselock_POST     = $(call FL_FORM_CHECK,backend_falselock)
 backend_falselock_TIMEOUT := 3600
 
 backend_slip_BENCH   := backend

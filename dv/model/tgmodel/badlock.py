@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from functools import lru_cache
@@ -13,6 +14,7 @@ import numpy as np
 from tgmodel import sbfit, sbtest, usecases
 from tgmodel.dsp import FS, R_CH, Checker
 from tgmodel.loops import NUM_CHAN, SUP_TRACK, load_bench, load_track, lock_time, run_one, window
+from tgmodel.plant import load_plant
 
 CASES = ("uc2", "falselock", "fade", "slip")
 
@@ -81,8 +83,6 @@ def trials(opts):
 # =============================================================================
 
 TEST_S = sbfit.TEST_LEN / R_CH
-FIRST_TEST_S = 0.053     # a test under way and the channel's own, after the TRACK entry
-TEST_PERIOD_S = 0.105    # four tests and fits, the longest wait between a channel's tests
 TESTS_IN_LIMIT = 2       # tests that fit in 1 s with the step and pull-in (tg_sup 3.5.6.3)
 CLEAR_LIMIT_S = 1.0
 POWER_SCALE = 2.0 ** 44  # position power word of a line of unit power
@@ -204,12 +204,12 @@ def forces_run():
     return run, weak
 
 
-# make test: a first sideband at 1.4 rad, a 2f line and a cross-product in
+# backend_falselock_set_long: a first sideband, a 2f line and a cross-product in
 # TRACK, and a first sideband in PULL_IN
-FORCE_SHORT = [force(one_tone(1.4), (1,), 45.0, SUP_TRACK),
-               force(one_tone(1.4), (-2,), 60.0, SUP_TRACK),
-               force(PAIR, (1, -1), 60.0, SUP_TRACK),
-               force(one_tone(1.0), (-1,), 45.0, SUP_PULL_IN)]
+SET_LONG = [force(one_tone(1.4), (1,), 45.0, SUP_TRACK),
+            force(one_tone(1.4), (-2,), 60.0, SUP_TRACK),
+            force(PAIR, (1, -1), 60.0, SUP_TRACK),
+            force(one_tone(1.0), (-1,), 45.0, SUP_PULL_IN)]
 
 CARRIER_SETS = [one_tone(0.8), one_tone(1.0), one_tone(1.2), one_tone(1.4), PAIR,
                 ((100e3, 1.0), (50e3, 1.0)), ((100e3, 1.8), (50e3, 1.8)),
@@ -217,7 +217,7 @@ CARRIER_SETS = [one_tone(0.8), one_tone(1.0), one_tone(1.2), one_tone(1.4), PAIR
 
 
 def carrier_list():
-    """Every carrier-lock set at 45 and 60 dB-Hz. The first run holds the sets
+    """Every carrier-lock set at 45 and 60 dB-Hz. The first runs hold the sets
     with tones in a ratio of 2 and the two tones at 45 dB-Hz, whose carrier is
     at 26.3 dB-Hz."""
     entries = [force(tones, (0,) * len(tones), cn0, 0)
@@ -226,17 +226,62 @@ def carrier_list():
     return [entries[k] for k in first] + [e for k, e in enumerate(entries) if k not in first]
 
 
-CARRIER_SHORT = [force(one_tone(1.2), (0,), 45.0, 0), force(PAIR, (0, 0), 60.0, 0),
-                 force(((100e3, 1.0), (50e3, 1.0)), (0, 0), 60.0, 0),
-                 force(one_tone(1.0, 200e3), (0,), 45.0, 0)]
-CARRIER_TESTS_SHORT = 2
+CARRIER_LONG = [force(one_tone(1.2), (0,), 45.0, 0), force(PAIR, (0, 0), 60.0, 0),
+                force(((100e3, 1.0), (50e3, 1.0)), (0, 0), 60.0, 0),
+                force(one_tone(1.0, 200e3), (0,), 45.0, 0)]
+FORM_TESTS = 2
 CARRIER_TESTS_LONG = 10
 
-# Run lengths of the make test forms. A force that needs two tests is back on
-# the carrier 510 ms after it (tg_sup 3.5.6.3), and the TRACK entries fall
-# near 200 ms, so a force still undecided at 750 ms fails there.
-FORCE_SHORT_MS = 750.0
-CARRIER_SHORT_MS = 800.0
+# =============================================================================
+# make test forms and their long forms, one force or lock per run
+# =============================================================================
+
+# A channel alone is tested from its TRACK entry on, one test after the
+# other, so each test ends at most one window, read-out and fit after the
+# last (tg_sup 3.5.6.3).
+ALONE_TEST_S = 0.0262
+
+# With K = 0 and the channel alone, TRACK is entered 65 to 75 ms after reset.
+# A force in TRACK is made as the channel enters TRACK, so that its first test,
+# which starts there, sees the forced line alone. A force in PULL_IN is made
+# 4 ms after the PULL_IN entry. Either is flagged by a test that ends at most
+# two tests after the force, and 150 ms is allowed for the step and the
+# pull-in (tg_sup 3.5.6.3), so a force still undecided at 320 ms fails there.
+# Every run of a form uses seed 1, so an entry gives the same run in every
+# form that holds it.
+FORM_FORCE_MS = 320.0
+FORM_CARRIER_MS = 250.0
+FORM_STOP_MS = 10.0      # TRACK on the carrier after the flag, then the end
+FORM_HOLD_S = 0.01       # phase lock to the end that counts as a carrier lock
+LOCK_BLOCK_S = 0.01
+LOG_STEP_S = 64 / R_CH   # one tracking-log sample
+
+
+def form(kind, entries, one_flag=False):
+    return {"kind": kind, "entries": entries, "one_flag": one_flag}
+
+
+def late(entry, after_ms):
+    """A force in TRACK made after_ms after the TRACK entry, within the first
+    test."""
+    return dict(entry, after_ms=after_ms)
+
+
+FALSELOCK_LONG = [force(one_tone(1.4), (-1,), 45.0, SUP_TRACK),
+                  force(one_tone(1.4), (2,), 60.0, SUP_TRACK),
+                  force(PAIR, (1, 1), 60.0, SUP_TRACK),
+                  force(PAIR, (0, -2), 60.0, SUP_TRACK)]
+SET_SHORT = force(one_tone(1.0), (-1,), 60.0, SUP_PULL_IN)
+CARRIER_FORM = force(((100e3, 1.0), (50e3, 1.0)), (0, 0), 60.0, 0)
+
+FORMS = {
+    "backend_falselock": form("force", [FALSELOCK_LONG[1]], one_flag=True),
+    "backend_falselock_long": form("force", FALSELOCK_LONG, one_flag=True),
+    "backend_falselock_set": form("force", [SET_SHORT]),
+    "backend_falselock_set_long": form("force", SET_LONG + [SET_SHORT, late(SET_LONG[1], 10.0)]),
+    "backend_carrier_lock": form("carrier", [CARRIER_FORM]),
+    "backend_carrier_lock_long": form("carrier", CARRIER_LONG),
+}
 
 
 def tone_text(tones):
@@ -250,7 +295,7 @@ def line_text(line):
     return sbtest.combo_name(line) if any(line) else "carrier"
 
 
-def plusargs(entries, track_after_ms=None):
+def plusargs(entries):
     words = []
     for c, e in enumerate(entries):
         words += [f"+fl_tones{c}={len(e['tones'])}", f"+fl_index{c}={e['tones'][0][1]:g}",
@@ -258,13 +303,12 @@ def plusargs(entries, track_after_ms=None):
                   f"+fl_state{c}={e['state']}", f"+fl_na{c}={e['line'][0]}"]
         if len(e["tones"]) > 1:
             words += [f"+fl_fb{c}={e['tones'][1][0]:g}", f"+fl_nb{c}={e['line'][1]}"]
-    if track_after_ms is not None:
-        words.append(f"+fl_track_after_ms={track_after_ms:g}")
     return words
 
 
-def runs_of(entries):
-    return [entries[k:k + NUM_CHAN] for k in range(0, len(entries), NUM_CHAN)]
+def run_args(entry, case_words):
+    """Bench plusargs of one entry run alone on channel 0."""
+    return plusargs([entry]) + ["+chans=1"] + case_words
 
 
 # =============================================================================
@@ -272,10 +316,12 @@ def runs_of(entries):
 # =============================================================================
 
 def planned_match(directory, entries, checker):
-    """The run's channels carry the planned tone sets and states."""
+    """The run's channels carry the planned tone sets and states, and no other
+    channel is enabled."""
     notes = usecases.load_case(directory)
     seen = {int(e[0]): (int(e[1]), float(e[2]), int(e[3])) for e in notes.get("fl_chan", [])}
-    good = True
+    enabled = [int(e[0]) for e in notes.get("fl_chans", [])]
+    good = checker.equal("enabled channels", enabled, [len(entries)])
     for c, e in enumerate(entries):
         plan = (len(e["tones"]), e["tones"][0][1], e["state"])
         got = seen.get(c)
@@ -285,9 +331,34 @@ def planned_match(directory, entries, checker):
     return good
 
 
-def evaluate_forces(directory, entries, checker, target, trials=400):
+def carrier_return(directory, chan, start, hold_s):
+    """First time after start from which the plant's carrier phase stays locked
+    to the end of the run for at least hold_s, and the line of the last TRACK
+    period, as the falselock case takes them."""
+    params = load_plant(directory, f"ch{chan}")
+    lines = usecases.line_offsets(params)
+    track = load_track(directory, chan)
+    after = window(track, start)
+    # blocks placed to end with the run, so that the last one is whole
+    end = float(track["n"][-1]) / FS
+    aligned = start + (end - start) % LOCK_BLOCK_S - 2 * LOG_STEP_S
+    found = lock_time(window(track, aligned), block_s=LOCK_BLOCK_S, hold_s=hold_s)
+    periods = usecases.track_periods(after)
+    last = None
+    if periods:
+        tail = window(after, max(periods[-1][0], periods[-1][1] - 10e-3), periods[-1][1])
+        if len(tail["n"]):
+            last = usecases.classify(float(np.median(tail["loop_hz"] - tail["true_hz"])), lines)
+    return found, last
+
+
+def evaluate_forces(directory, entries, checker, target, trials=400, hold_s=0.04,
+                    one_flag=False):
     """Every force flagged and back on the carrier within 1 s, with the
-    model's expectation printed beside it. Returns one row per force."""
+    model's expectation printed beside it. The carrier lock must hold for
+    hold_s to the end of the run. With one_flag, a force whose first flag
+    names the forced line must raise no further flag. Returns one row per
+    force."""
     planned_match(directory, entries, checker)
     outcomes = {o["chan"]: o for o in usecases.falselock_outcomes(directory)}
     starts = {int(e[0]): float(e[1]) for e in usecases.load_case(directory).get("force", [])}
@@ -297,32 +368,46 @@ def evaluate_forces(directory, entries, checker, target, trials=400):
         model = model_expectation(e["tones"], e["line"], e["cn0"], trials)
         label = (f"{KIND_NAMES[kind_of(e['line'])]} {line_text(e['line'])}, "
                  f"{tone_text(e['tones'])}, {e['cn0']:g} dB-Hz, {STATE_NAMES[e['state']]}")
+        if e.get("after_ms"):
+            label += f" {e['after_ms']:g} ms after its entry"
         name = f"seed {int(info['seed'])} chan {c}, {label}"
         print(f"{target}: {name}: model flags the first test in {100 * model['flagged']:.1f} %, "
               f"most often with code {model['code']}, carrier after {TESTS_IN_LIMIT} tests in "
               f"{100 * model['cleared']:.1f} %")
         o = outcomes.get(c)
-        if not checker.true(f"{name}: forced", o is not None,
+        if not checker.true(f"{name}: forced", o is not None and c in starts,
                             "" if o is not None else "the channel never reached its state"):
             rows.append({"label": label, "seed": int(info["seed"]), "chan": c, "flagged": False,
                          "clear_s": None, "ok": False})
             continue
-        print(f"{target}: {name}: {o['text']}")
+        start = starts[c]
+        found, last = carrier_return(directory, c, start, hold_s)
+        cleared = (o["flagged"] and found is not None and found - start <= CLEAR_LIMIT_S
+                   and last == 0)
+        end_s = load_bench(directory)["run_cycles"] / FS
+        decided = cleared or end_s - start >= CLEAR_LIMIT_S
+        where = "carrier" if last == 0 else f"line {last}"
+        detail = (f"phase lock held to the end from {(found - start) * 1e3:.0f} ms after the "
+                  f"force, last TRACK period on the {where}" if found is not None
+                  else f"no phase lock held for {hold_s * 1e3:g} ms to the end")
+        print(f"{target}: {name}: path: {o['text']}")
+        print(f"{target}: {name}: {detail}")
         good = checker.true(f"{name}: NCO on the forced line after the force", o["on_line"],
                             f"{o['seen']:.0f} Hz against {o['offset']:.0f} Hz")
         good &= checker.equal(f"{name}: code of the forced line", o["code"],
                               force_code(e["line"]))
         good &= checker.true(f"{name}: false lock flagged", o["flagged"], o["text"])
-        good &= checker.true(f"{name}: decided within the run", o["decided"], o["text"])
-        good &= checker.true(f"{name}: carrier lock held within 1 s of the force", o["cleared"],
-                             o["text"])
+        good &= checker.true(f"{name}: decided within the run", decided, detail)
+        good &= checker.true(f"{name}: carrier lock held within 1 s of the force", cleared,
+                             detail)
         good &= checker.equal(f"{name}: false-lock flags before the force", o["early_flags"], 0)
         good &= checker.equal(f"{name}: false-lock flags with the NCO on the carrier",
                               o["carrier_flags"], 0)
+        if one_flag and o["first_code"] == o["code"]:
+            good &= checker.equal(f"{name}: false-lock flags after the force", o["flags"], 1)
         if o["counters"] is not None:
             good &= checker.above(f"{name}: false-lock counter", o["counters"][1], 1)
-        found = lock_time(window(load_track(directory, c), starts[c])) if c in starts else None
-        clear_s = found - starts[c] if o["cleared"] and found is not None else None
+        clear_s = found - start if cleared else None
         rows.append({"label": label, "seed": int(info["seed"]), "chan": c,
                      "flagged": o["flagged"], "clear_s": clear_s, "ok": good})
     return rows
@@ -355,13 +440,13 @@ def carrier_hold(track, lines):
 
 
 def tests_in(hold_s):
-    """Finished sideband tests that a stay of hold_s in TRACK is sure to hold."""
-    return 0 if hold_s < FIRST_TEST_S else 1 + int((hold_s - FIRST_TEST_S) // TEST_PERIOD_S)
+    """Finished sideband tests that a stay of hold_s in TRACK is sure to hold,
+    with the channel alone."""
+    return int(hold_s // ALONE_TEST_S)
 
 
 def evaluate_carriers(directory, entries, tests, checker, target, trials=2000):
     """No false-lock verdict on a carrier lock over the stated number of tests."""
-    from tgmodel.plant import load_plant
     planned_match(directory, entries, checker)
     events = usecases.load_events(directory)
     info = load_bench(directory)
@@ -405,56 +490,88 @@ def print_rows(target, rows, carrier):
               f"{'pass' if r['ok'] else 'FAIL'}")
 
 
-def evaluate_force_short(directory, checker):
-    rows = evaluate_forces(directory, FORCE_SHORT, checker, "backend_falselock_set")
-    print_rows("backend_falselock_set", rows, False)
-    return [r["label"] for r in rows if not r["ok"]]
+# =============================================================================
+# make test forms, first run by the test and the others from its check
+# =============================================================================
+
+def form_args(name, index):
+    """Bench plusargs of one run of a form."""
+    f = FORMS[name]
+    entry = f["entries"][index]
+    if f["kind"] == "carrier":
+        case = ["+case=fl_carrier", f"+fl_tests={FORM_TESTS}",
+                f"+run_ms={FORM_CARRIER_MS:g}"]
+    else:
+        case = ["+case=fl_force", f"+fl_track_after_ms={entry.get('after_ms', 0.0):g}",
+                f"+run_ms={FORM_FORCE_MS:g}", f"+stop_ms={FORM_STOP_MS:g}"]
+    return ["+seed=1", "+k_log2=0"] + run_args(entry, case)
 
 
-def evaluate_carrier_short(directory, checker):
-    rows = evaluate_carriers(directory, CARRIER_SHORT, CARRIER_TESTS_SHORT, checker,
-                             "backend_carrier_lock")
-    print_rows("backend_carrier_lock", rows, True)
-    return [r["label"] for r in rows if not r["ok"]]
+def evaluate_form(name, directory, index, checker):
+    f = FORMS[name]
+    entries = f["entries"][index:index + 1]
+    if f["kind"] == "carrier":
+        return evaluate_carriers(directory, entries, FORM_TESTS, checker, name)
+    return evaluate_forces(directory, entries, checker, name, hold_s=FORM_HOLD_S,
+                           one_flag=f["one_flag"])
 
 
-EVALUATORS = {"fl_force_short": evaluate_force_short, "fl_carrier_short": evaluate_carrier_short}
+def form_check(opts):
+    """Judges the test's own run of the first entry, then runs every further
+    entry of the form alone, one after the other, and judges it."""
+    f = FORMS[opts.form]
+    checker = Checker(opts.form)
+    rows = evaluate_form(opts.form, Path(opts.dir), 0, checker)
+    for index in range(1, len(f["entries"])):
+        directory = Path(opts.dir) / f"run{index + 1}"
+        directory.mkdir(parents=True, exist_ok=True)
+        cmd = [opts.bench, "+verilator+rand+reset+2", f"+test_dir={directory.resolve()}"] + \
+            form_args(opts.form, index)
+        with open(directory / "log", "w") as log:
+            code = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode
+        text = (directory / "log").read_text(errors="replace")
+        ok = code == 0 and "TEST PASSED" in text and "%Error" not in text
+        if not checker.true(f"simulation {directory.name}", ok, f"exit code {code}"):
+            rows.append({"label": "simulation failed", "seed": 1, "chan": 0,
+                         "flagged": False, "clear_s": None, "tests": 0, "ok": False})
+            continue
+        rows += evaluate_form(opts.form, directory, index, checker)
+    print_rows(opts.form, rows, f["kind"] == "carrier")
+    passed = sum(r["ok"] for r in rows)
+    checker.equal(f"{opts.form}: runs that pass", passed, len(f["entries"]))
+    return checker.finish()
 
 
 # =============================================================================
-# Whole sets, independent runs over the jobs
+# Whole sets, one force or lock per run, runs over the jobs
 # =============================================================================
 
 def set_trials(opts):
     carrier = opts.set == "carrier"
     if carrier:
         entries, weak = carrier_list(), []
-        extra = [f"+fl_tests={opts.tests}"]
-        case = "fl_carrier"
+        case = ["+case=fl_carrier", f"+fl_tests={opts.tests}"]
     else:
         entries, weak = forces_run()
-        extra = []
-        case = "fl_force"
-    runs = runs_of(entries)
-    if opts.runs:
-        runs = runs[:opts.runs]
+        case = ["+case=fl_force"]
+    runs = entries[:opts.runs] if opts.runs else entries
     user = opts.plusargs.split() if opts.plusargs else []
-    jobs = [(opts.first_seed + k, run) for k, run in enumerate(runs)]
+    jobs = [(opts.first_seed + k, entry) for k, entry in enumerate(runs)]
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         results = list(pool.map(
-            lambda job: run_one(opts.bench, case, job[0], opts.out,
-                                plusargs(job[1]) + extra + user), jobs))
+            lambda job: run_one(opts.bench, case[0][len("+case="):], job[0], opts.out,
+                                run_args(job[1], case[1:]) + user), jobs))
     checker = Checker(opts.target)
     rows = []
-    for (seed, run), (directory, ok) in zip(jobs, results):
+    for (seed, entry), (directory, ok) in zip(jobs, results):
         if not checker.true(f"simulation {directory.name}", ok):
-            rows += [{"label": "simulation failed", "seed": seed, "chan": c, "flagged": False,
-                      "clear_s": None, "tests": 0, "ok": False} for c in range(len(run))]
+            rows.append({"label": "simulation failed", "seed": seed, "chan": 0, "flagged": False,
+                         "clear_s": None, "tests": 0, "ok": False})
             continue
         if carrier:
-            rows += evaluate_carriers(directory, run, opts.tests, checker, opts.target)
+            rows += evaluate_carriers(directory, [entry], opts.tests, checker, opts.target)
         else:
-            rows += evaluate_forces(directory, run, checker, opts.target)
+            rows += evaluate_forces(directory, [entry], checker, opts.target)
     print_rows(opts.target, rows, carrier)
     for f in weak:
         print(f"{opts.target}: not run: {KIND_NAMES[kind_of(f['line'])]} "
@@ -463,7 +580,7 @@ def set_trials(opts):
               f"{line_cn0(f['tones'], f['line'], f['cn0']):.1f} dB-Hz, below the "
               f"{sbtest.LOCK_CN0_DB:g} dB-Hz a loop holds")
     passed = sum(r["ok"] for r in rows)
-    left = len(runs_of(entries)) - len(runs)
+    left = len(entries) - len(runs)
     if carrier:
         print(f"{opts.target}: no verdict over {opts.tests} tests on {passed} of {len(rows)} "
               f"carrier locks (target all){f', {left} runs not started' if left else ''}")
@@ -477,12 +594,67 @@ def set_trials(opts):
 
 
 def print_plusargs(opts):
-    if opts.set == "force_short":
-        words = plusargs(FORCE_SHORT, track_after_ms=10.0) + [f"+run_ms={FORCE_SHORT_MS:g}"]
-    else:
-        words = plusargs(CARRIER_SHORT) + [f"+fl_tests={CARRIER_TESTS_SHORT}",
-                                           f"+run_ms={CARRIER_SHORT_MS:g}"]
-    print(" ".join(words))
+    print(" ".join(form_args(opts.form, 0)))
+    return 0
+
+
+# =============================================================================
+# Lock metric after a force in TRACK (tg_cloop 3.4.3 and 3.4.8, tg_sup 3.5.5)
+# =============================================================================
+
+LOCK_UPDATE_S = 32 * 1024 / FS
+LOCK_SHIFT = 6           # lock filter of the 100 Hz loop
+POWER_SHIFT = 8          # xn in PLL
+RELEASE = 0.375          # 3/4 of the reset threshold of 0.5
+LOCK_COUNT = 16
+COAST_PASS = 9 / 16      # power against the reference that ends COAST
+
+
+def metric_fall(ratio, metric=0.95, updates=4000):
+    """Lock filter lm and normalizer Pn after the NCO moves from the carrier
+    onto a line of ratio times its power, noise left out. lm follows with
+    shift 6 and Pn with shift 8, so lm / Pn dips below its final value
+    before it settles. Returns the time to the COAST entry (lock_count
+    updates below the release level), s, or None, the lowest metric, and the
+    coast reference, the last Pn with the lock high, as a share of the
+    carrier's power."""
+    lm, pn, low, reference, lowest = metric, 1.0, 0, 1.0, metric
+    for k in range(1, updates + 1):
+        lm += (ratio * metric - lm) / 2 ** LOCK_SHIFT
+        pn += (ratio - pn) / 2 ** POWER_SHIFT
+        lowest = min(lowest, lm / pn)
+        if lm / pn < RELEASE:
+            low += 1
+        else:
+            low, reference = 0, pn
+        if low == LOCK_COUNT:
+            return k * LOCK_UPDATE_S, lowest, reference
+    return None, lowest, reference
+
+
+def print_coast(opts):
+    """Time from a force in TRACK to the COAST entry for every line of the
+    force set, against the end of the first test that sees the line alone."""
+    seen = set()
+    for f in force_list():
+        key = (f["tones"], f["line"])
+        if f["state"] != SUP_TRACK or key in seen:
+            continue
+        seen.add(key)
+        zero = (0,) * len(f["tones"])
+        ratio = (sbtest.amplitude(f["tones"], f["line"]) /
+                 sbtest.amplitude(f["tones"], zero)) ** 2
+        coast_s, lowest, reference = metric_fall(ratio, opts.metric)
+        held = "holds TRACK" if coast_s is None else \
+            f"COAST {coast_s * 1e3:5.1f} ms after the force"
+        stays = "" if coast_s is None else \
+            (", stays in COAST" if ratio < COAST_PASS * reference else ", returns to PULL_IN")
+        print(f"{line_text(f['line']):9s} {tone_text(f['tones']):32s} line "
+              f"{10 * np.log10(ratio):6.1f} dB from the carrier, metric down to {lowest:5.3f}: "
+              f"{held}{stays}")
+    print(f"The first test that sees a forced line alone ends at most "
+          f"{2 * ALONE_TEST_S * 1e3:.1f} ms after the force with the channel alone, and "
+          f"{5 * ALONE_TEST_S * 1e3:.0f} ms among four tracking channels.")
     return 0
 
 
@@ -521,21 +693,31 @@ def main(argv=None):
     sets.add_argument("--out", required=True)
     sets.add_argument("--jobs", type=int, default=2)
     sets.add_argument("--first-seed", type=int, default=1000)
-    sets.add_argument("--runs", type=int, default=0, help="first runs only, 0 for all")
+    sets.add_argument("--runs", type=int, default=0, help="first entries only, 0 for all")
     sets.add_argument("--tests", type=int, default=CARRIER_TESTS_LONG)
     sets.add_argument("--plusargs", default="")
     sets.add_argument("--target", default="trials")
-    args = sub.add_parser("plusargs", help="bench plusargs of a make test set")
-    args.add_argument("--set", required=True, choices=("force_short", "carrier_short"))
+    args = sub.add_parser("plusargs", help="bench plusargs of the first run of a test form")
+    args.add_argument("--form", required=True, choices=sorted(FORMS))
+    check = sub.add_parser("check", help="judge a test form's run and run its further entries")
+    check.add_argument("--form", required=True, choices=sorted(FORMS))
+    check.add_argument("--dir", required=True)
+    check.add_argument("--bench", required=True)
     model = sub.add_parser("model", help="model expectation of every case of the sets")
     model.add_argument("--trials", type=int, default=400)
+    coast = sub.add_parser("coast", help="lock metric after a force in TRACK, every line")
+    coast.add_argument("--metric", type=float, default=0.95, help="lock metric before the force")
     opts = parser.parse_args(argv)
     if opts.command == "sets":
         return set_trials(opts)
     if opts.command == "plusargs":
         return print_plusargs(opts)
+    if opts.command == "check":
+        return form_check(opts)
     if opts.command == "model":
         return print_model(opts)
+    if opts.command == "coast":
+        return print_coast(opts)
     return trials(opts)
 
 

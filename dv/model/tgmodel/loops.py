@@ -375,10 +375,9 @@ def enabled_channels(plusargs):
 
 
 def evaluators():
-    """Cases of this module, of the PM use-case module and of the forced and
-    carrier-lock sets."""
-    from tgmodel import badlock, usecases
-    return {**EVALUATORS, **usecases.EVALUATORS, **badlock.EVALUATORS}
+    """Cases of this module and of the PM use-case module."""
+    from tgmodel import usecases
+    return {**EVALUATORS, **usecases.EVALUATORS}
 
 
 def trials(opts):
