@@ -1174,41 +1174,64 @@ been run again since.
 4.9 Stale Work After Commits
 ----------------------------
 
-top_stale (``make run-test T=top_stale``, seed 61) commits through APB on
-channel 0 a disable, a new nominal and tone set and an enable, about 11 us
-apart, at three points: while the channel's first request waits behind the
-looks of channels 1 to 3, which search empty bands at 64, 67 and 76 MHz, 3 ms
-into the first look of the channel alone, and 3 ms after its lock was forced
-onto the upper sideband of its 100 kHz tone, while the sideband test of that
-lock runs. The spacecraft carries tones of 1.0 rad at 100 kHz and 0.4 rad at
-20 kHz at 55 dB-Hz and +37 kHz, and the loop is configured for 300 Hz. The
-settings place the carrier at -150 kHz (setting A, tone 0 only), +87 kHz
-(setting B, both tones) and +137 kHz (setting C, tone 0 only) from the
-nominal. The queued commit goes from A to B, the running one from A to C and
-the sideband one from C, forced, to B.
+top_stale (``make run-test T=top_stale``, seed 61) runs channel 0 alone on a
+spacecraft at 55 dB-Hz and +37 kHz with tones of 1.0 rad at 100 kHz and
+0.4 rad at 20 kHz, and a loop configured for 300 Hz. It starts under setting
+D, whose nominal of 70.0 MHz places the carrier at +37 kHz. The bench reads
+LOOKS every 2000 cycles. Once the third look has ended it writes setting B
+(carrier at +87 kHz, tone 0) to the shadow set and commits it without a
+disable 548,288 cycles after it saw the count change. The fourth look has
+then captured its frame and is being transformed, and its result would be the
+detection of the carrier under setting D. The run ends 1 ms after a look of
+setting B can have ended. A disable then gives the stream the second record
+that the sequence check needs, because an abandoned look raises no event.
 
 The check (``tgmodel.stale top``) takes the rule of section 5.1 of the
-interface document. From the apply of each disable until one look of the new
-setting can have ended (4096 samples of 128 cycles after the enable), the
-channel must give no detection, false-lock event or entry to PULL_IN, TRACK
-or COAST. It must give no false-lock event after the disable, and it must
-lock under the new setting within 250 ms, with the loop frequency of every
-record in TRACK with phase lock from five loop time constants after the lock
-within 0.3 B_L + 2 Hz of the plant's carrier. The queued and running points
-are placed by time alone, because the queue and the look are not visible at
-the pins.
+interface document. From the commit until 4096 samples of 128 cycles after it
+was applied, the channel must give no detection, false-lock event or entry to
+PULL_IN, TRACK or COAST. The commit must be applied more than one look's
+capture after the third look ended, and the bench checks that LOOKS still
+reads 3 once it is applied. The run ends before the first epoch after reset,
+which the reset step places at 100 ms, so the bench counts no measurement
+record in it and says so in its log.
 
-``make run-test T=top_stale`` ran once on this release's RTL, 327 ms of
-signal in 1,199 s of CPU time (16.4 ms per CPU minute). The bench passed,
-and the post check failed one check of its own, because it took the records
-after the force as records of the running point. After that was corrected
-the post check was run again on the files of the same run, and all 28
-checks passed. The channel locked 66 ms after each of the queued, running and
-sideband commits, with the loop frequency within 0.9, 3.0 and 1.6 Hz of the
-carrier, and no event of the old setting was seen. The make-test form
-has not been run again since the correction. These placements do not show
-the stale verdict described for the tg_sup sideband test, which needs the
-disable to fall between the end of a fit and its step.
+top_stale_long (``make run-test T=top_stale_long``, seed 61) is the earlier
+form. It commits through APB on channel 0 a disable, a new nominal and tone
+set and an enable, about 11 us apart, at three points: while the channel's
+first request waits behind the looks of channels 1 to 3, which search empty
+bands at 64, 67 and 76 MHz, 3 ms into the first look of the channel alone,
+and 3 ms after its lock was forced onto the upper sideband of its 100 kHz
+tone, while the sideband test of that lock runs. The settings place the
+carrier at -150 kHz (setting A, tone 0 only), +87 kHz (setting B, both tones)
+and +137 kHz (setting C, tone 0 only) from the nominal. The queued commit goes
+from A to B, the running one from A to C and the sideband one from C, forced,
+to B. From the apply of each disable until one look of the new setting can
+have ended, the channel must give no detection, false-lock event or lock
+state. It must give no false-lock event after the disable, and it must lock
+under the new setting within 250 ms, with the loop frequency of every record
+in TRACK with phase lock from five loop time constants after the lock within
+0.3 B_L + 2 Hz of the plant's carrier. The queued and running points are
+placed by time alone. Because each commit clears ENABLE, the look or test it
+meets is also dropped by the disable, so these points do not depend on the
+generation.
+
+``make run-test T=top_stale`` passed on this release's RTL, 32.0 ms of
+signal in 195 s of CPU time (9.9 ms per CPU minute at a load average near
+17), with all 13 checks met. The commit was applied 549,024 cycles after the
+third look was seen to end, LOOKS still read 3, and no event followed before
+the end. A first form that waited for PULL_IN under setting B also passed,
+51.9 ms in 306 s of CPU time, with the detection 25.7 ms after the commit.
+On the deliberate-bug copy of 5.8.1 the same test failed its check, because
+the detection of the old look was taken (EvDetect and the entry to PULL_IN
+42,141 cycles after the commit was applied).
+
+``make run-test T=top_stale_long`` ran once on the release RTL before the
+generation checks above existed, 327 ms of signal in 1,199 s of CPU time
+(16.4 ms per CPU minute). The bench passed, and after a correction of its
+own post check all 28 checks passed on the files of that run. The channel
+locked 66 ms after each of the queued, running and sideband commits, with
+the loop frequency within 0.9, 3.0 and 1.6 Hz of the carrier. The long form
+has not been run since.
 
 5 Back-end bench
 ================
@@ -1779,64 +1802,184 @@ position, so a given phase set gives the same verdict at every test. The
 model's share of 23 to 25 % is the share over random phases. The two tones A and
 B at 45 dB-Hz held TRACK for 12 ms and then went to COAST. The other 14 runs of
 the force set and 3 runs of the carrier set have not been run.
-=======
-5.8 Commits over a Sideband Test
---------------------------------
+5.8 Commits over Looks and Sideband Tests
+-----------------------------------------
 
-backend_stale (``make run-test T=backend_stale``, seed 3) forces each of
-four channels in TRACK onto a first sideband of one 100 kHz tone of 1.4 rad
-at 60 dB-Hz, 10 ms after it enters TRACK, as in 5.7.1. The bench then
-commits on chan_cfg_t while the sideband test of the forced line runs, and
-advances ``gen`` by one for every change of enable, nominal or tone fields,
-as the commit path does. Channels 0 and 1 are disabled 6 and 14 ms after the
-force, and 1100 cycles later enabled again with the nominal moved by 40 kHz.
-Channels 2 and 3 take tone 0 at 104 kHz 8 and 18 ms after the force, without
-a disable. The run ends once each retuned channel has held TRACK with phase
-lock within 1.5 kHz of the carrier for 30 ms and each tone commit has been
-watched for 80 ms, or at 400 ms.
+The back-end bench commits on chan_cfg_t directly and advances ``gen`` by one
+for every change of enable, nominal or tone fields, as the commit path does.
+Each short form runs channel 0 alone and places one commit where a stale look
+or verdict would reach the new setting. The following table lists them.
 
-The check (``tgmodel.stale backend``) requires for a retuned channel no
-detection, false-lock event or lock state before one look of the new setting
-can have ended, no false-lock event after the disable, and the hold on the
-carrier. After a tone commit the NCO must stay within 1.5 kHz of the carrier
-or of the forced line in every tracking sample, so a verdict of the old tone
-set is either discarded or steps by the 100 kHz it was made for. A step in
-units of the new tone would leave the NCO 4 kHz from the carrier. The commit
-times are fixed after the force and not placed against the end of a fit,
-which is not visible at the ports of tg_core.
+========================= ================ ==== ================================================
+Test                      Case             Seed Commit
+========================= ================ ==== ================================================
+backend_stale_look        stale_look       4    nominal +40 kHz and carrier +120 kHz, no
+                                                disable, 548,288 cycles after the third look
+                                                ended, while the fourth look is transformed
+backend_stale             stale_window     3    disable 12 ms after the TRACK entry, while the
+                                                first test integrates, enable with the nominal
+                                                +40 kHz 1100 cycles later
+backend_stale_nominal     stale_nominal    3    nominal +40 kHz without a disable, 12 ms after
+                                                the TRACK entry
+backend_stale_fit_retune  stale_fit_retune 5    disable 2,333,452 cycles after the TRACK entry,
+                                                inside the fit, enable with the nominal +40 kHz
+                                                1100 cycles later
+backend_stale_fit_tone    stale_fit_tone   6    tone 0 from 100 to 104 kHz 2,334,552 cycles
+                                                after the TRACK entry, inside the fit
+========================= ================ ==== ================================================
 
-backend_stale_fit_retune (seed 5) and backend_stale_fit_tone (seed 6) place
-the commit against the step of a test. Channel 0 runs alone and is forced
-onto the upper sideband of its tone 4 ms after it enters PULL_IN, so it
-enters TRACK on that line, and its first test starts at once because no
-other channel is tested. The test integrates for 2,333,328 cycles (25 ms).
-A first run of backend_stale_fit_retune with the disable 25.3 ms after the
-TRACK entry passed, but its false-lock step came 2,334,952 cycles after the
-entry, 0.28 ms before the disable, so that run did not cover the finding.
-The commits are now placed from that step. The tone commit comes 400 cycles
-before it, between the end of the window and the step. The disable comes
-1500 cycles before it and the enable 1100 cycles after the disable, so a
-verdict that is not discarded would reach the new setting in SEARCH. Both
-cases are checked as the channels of backend_stale. The placement holds
-only while the fit takes as long as it did in that run.
+In the look case the channel carries no tone at 60 dB-Hz. The bench moves the
+plant's carrier by 120 kHz with the commit, so the detection of the old look
+would steer the channel at least 80 kHz from the new carrier. In the other
+cases the channel carries one 100 kHz tone of 1.4 rad at 60 dB-Hz and is
+forced onto its upper sideband 4 ms after it enters PULL_IN (5.7.1), so it
+enters TRACK on that line. Its first test then starts at once, because no
+other channel is tested, and integrates for 25 ms. The lock count is 4, which
+shortens the pull-in. In a run with a lock count of 16 the false-lock step of
+that test came 2,334,952 cycles after the TRACK entry, so the tone commit
+comes 400 cycles before the step and the fit-placed disable 1500 cycles
+before it. These placements hold only while the fit takes as long as it did
+in that run, and the run without the commit (below) shows where the step
+falls.
 
-``make run-test T=backend_stale_fit_tone`` passed, 175 ms of signal in 474 s
-of CPU time. The tone commit came 2,334,553 cycles after the TRACK entry, no
-false-lock event and no step followed, and the NCO stayed within 9.9 Hz of
-the forced line for the 80 ms watched. A run of the same seed without the
-commit, which would show that the test flags that line, has not been made.
-``make run-test T=backend_stale_fit_retune`` then passed with the disable
-1,499 cycles before the cycle of the earlier run's step and the enable 1,101
-cycles after it. No false-lock event followed, where the run without the
-early disable had one, and the channel held the carrier under the new
-setting from 84 ms after the enable.
+The check (``tgmodel.stale backend``) applies the rule of section 5.1 of the
+interface document. A look of a new setting ends no sooner than 4096 samples
+of 128 cycles after its commit. A test running at a commit gives its verdict
+no later than 25 ms after its start plus 100,000 cycles of fit, and a test of
+the new setting no sooner than 25 ms after the commit. The criteria are:
 
-``make run-test T=backend_stale`` passed, 260 ms of signal in 740 s of CPU
-time (21.1 ms per CPU minute), with all 14 checks met. The retuned channels
-0 and 1 were on the carrier in TRACK 65 and 71 ms after their enables, and
-the NCO of the channels given the tone commit stayed within 10.3 and 8.5 Hz
-of the carrier or the forced line, with no false-lock event after the
-commit. These placements are not tied to the end of a fit.
+* look commit: no detection, false-lock event or entry to PULL_IN, TRACK or
+  COAST until a look of the new setting can have ended, with the commit more
+  than one capture after the third look ended and no look ended since.
+* disable and enable: no detection, false-lock event or lock state until a
+  look of the new setting can have ended, and no false-lock event after the
+  disable.
+* nominal or tone commit: no false-lock event, and the NCO within 1.5 kHz of
+  the line it held at the commit, until a test of the new setting can end.
+  After a tone commit the NCO must stay within 1.5 kHz of the carrier or of
+  the forced line, because a step in units of the new tone would leave it
+  4 kHz from the carrier.
+
+Every short form ends once its stale look or verdict would have been seen,
+and the check requires that the run reached that cycle. The hold on the
+carrier under the new setting after a retune is checked only by the long
+forms. With ``+stale_commit=0`` the bench leaves the commit out, and the
+check then requires the detection or false-lock event that the commit must
+suppress, which shows that the placement would give a stale result.
+
+The long forms are run by ``make test-long``. backend_stale_long (case stale,
+seed 3) forces each of four channels in TRACK onto a first sideband 10 ms
+after it enters TRACK. Channels 0 and 1 are disabled 6 and 14 ms after the
+force and enabled 1100 cycles later with the nominal moved by 40 kHz, and
+channels 2 and 3 take tone 0 at 104 kHz 8 and 18 ms after the force. It ends
+once each retuned channel has held TRACK with phase lock within 1.5 kHz of
+the carrier for 30 ms and each tone commit has been watched for 80 ms, or at
+400 ms. backend_stale_fit_retune_long and backend_stale_fit_tone_long are the
+fit cases with that hold (``+stale_hold_ms=30``) and that watch
+(``+stale_watch_ms=80``).
+
+5.8.1 Deliberate-Bug Copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case was run on a copy of the RTL, made outside the repository and never
+committed, in which the generation compares of tg_acq and tg_sup are removed.
+These copies are deliberate test bugs. The following table lists the changes
+of the copy, which are applied together.
+
+====================== ==== =============================================================
+File                   Line Change
+====================== ==== =============================================================
+rtl/acq/tg_acq.sv      66   request generation compare removed from the waiting condition
+rtl/acq/tg_acq.sv      137  generation compare removed from the abandon condition
+rtl/acq/tg_acq.sv      355  new generation removed from the M-window clear
+rtl/acq/tg_acq.sv      529  generation compare removed from the result
+rtl/acq/tg_acq.sv      575  assertion ResultOfSetting_A removed
+rtl/sup/tg_sup.sv      99   generation compare removed from the result valid of a channel
+rtl/sup/tg_sup_chan.sv 148  generation compare removed from result_current
+rtl/sup/tg_sup_chan.sv 150  generation compare removed from ext_current
+rtl/sup/tg_sup_chan.sv 155  ``!renewed`` removed from the verdict
+rtl/sup/tg_sup_chan.sv 385  ``!renewed`` removed from the end of an extrapolation
+rtl/sup/tg_sup_chan.sv 633  ``renewed`` removed from the request drop
+rtl/sup/tg_sup_chan.sv 640  ``renewed`` removed from the request generation update
+rtl/sup/tg_sup_chan.sv 673  ``!renewed`` removed from sbt_eligible_o
+rtl/sup/tg_sup_chan.sv 710  assertion a_request_gen removed
+rtl/sup/tg_sup_sbt.sv  88   gen_moved tied to 0
+====================== ==== =============================================================
+
+The renewal itself, which loads the new nominal in SEARCH, is kept, and a
+disable still returns the channel to IDLE.
+
+The following table gives the outcome of each case on the copy and on the
+RTL of this release.
+
+========================= ===================== ====================================================
+Test                      Copy                  RTL
+========================= ===================== ====================================================
+backend_stale_look        fails, EvDetect and   passes
+                          PULL_IN 43,836 cycles
+                          after the commit
+backend_stale             passes                passes
+backend_stale_nominal     fails, EvFalseLock    passes
+                          and a 100 kHz step
+                          1,214,952 cycles
+                          after the commit
+backend_stale_fit_retune  not run               passes
+backend_stale_fit_tone    fails, EvFalseLock    passes
+                          and a 100 kHz step
+                          400 cycles after the
+                          commit
+top_stale                 fails, EvDetect and   passes
+                          PULL_IN 42,141 cycles
+                          after the commit was
+                          applied
+========================= ===================== ====================================================
+
+backend_stale passes on the copy because the disable takes the channel out of
+TRACK, which discards the test whatever its generation (Tregaron-TTC Receiver
+Core Specification, section 3.5.6.2), and the enable returns it to SEARCH, so
+no verdict or look of the old setting is left. A disable and enable while a
+test integrates therefore cannot show a missing generation, and
+backend_stale_nominal places a commit without a disable at the same point of
+the same seed for that purpose.
+
+5.8.2 Results
+~~~~~~~~~~~~~
+
+The following table gives the short forms on this release's RTL, each run
+once with ``make run-test`` at a load average of 14 to 19 on 8 cores. The
+sideband cases run on the backend_long bench, which is built without
+coverage, and the look case on the backend bench.
+
+========================= ======= ======== ======== =============================================
+Test                      Signal  CPU      Checks   Observed
+========================= ======= ======== ======== =============================================
+backend_stale_look        35 ms   162 s    8 of 8   no event before the end, the first look of the
+                                                    new setting ended 625,215 cycles after the
+                                                    commit
+backend_stale             90 ms   241 s    7 of 7   no detection, false-lock event or lock state
+                                                    after the disable
+backend_stale_nominal     90 ms   237 s    8 of 8   NCO within 8.9 Hz of the forced line for the
+                                                    25 ms after the commit
+backend_stale_fit_retune  95 ms   239 s    7 of 7   no detection, false-lock event or lock state
+                                                    after the disable
+backend_stale_fit_tone    100 ms  212 s    10 of 10 NCO within 9.9 Hz of the forced line, no
+                                                    false-lock event
+top_stale                 32.0 ms 195 s    13 of 13 no event between the commit and the end
+========================= ======= ======== ======== =============================================
+
+The look case was also run without its commit (``+stale_commit=0``, same
+seed). Its check passed: the fourth look ended with EvDetect 43,836 cycles
+after the cycle of the commit. The fit cases have not been run without their
+commits in this form.
+
+The long forms have not been run in this form. Their earlier runs, with the
+commits placed as described above but with a lock count of 16 and without
+the quiet-span criteria, passed as follows. backend_stale ran 260 ms of
+signal in 740 s of CPU time with all 14 checks met, and the retuned channels
+0 and 1 were on the carrier in TRACK 65 and 71 ms after their enables.
+backend_stale_fit_tone ran 175 ms in 474 s, and the NCO stayed within 9.9 Hz
+of the forced line for the 80 ms watched. backend_stale_fit_retune held the
+carrier under the new setting from 84 ms after the enable.
 
 6 Register and Output Tests
 ===========================

@@ -393,6 +393,7 @@ module tb_backend;
     end
     nco_phase = nco_model[c].phase_at(signal_index);
     bad_apply(c);
+    stale_apply(c);
     plant[c].bb_sample(nco_phase, re, im);
 
     if (cs_count[c] % LogEvery == 0) begin

@@ -707,6 +707,12 @@ module tb_top;
           meas_records++;
         end
       end
+      // The reset step places the first epoch after reset at 100 ms, so a
+      // shorter run has no record to count.
+      if (meas_records == 0 && run_cycles < longint'(0.1 * Fs)) begin
+        tb_info($sformatf("channel %0d: run ends before the first epoch, no record counted", c));
+        continue;
+      end
       board.expect_value($sformatf("channel %0d measurement records", c), $floor(
                          real'(last_epoch - first_epoch) * 65536.0 / real'(EpochStep) + 0.5) + 1.0,
                          0.0);

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tb_top_stale.svh : retune commits over queued and running work
+// tb_top_stale.svh : setting commits over queued and running work
 // -----------------------------------------------------------------------------
 
 // ===========================================================================
@@ -19,6 +19,17 @@ localparam real StaleSidebandMs = 3.0;  // after the force, inside the running t
 
 // empty bands searched by channels 1 to 3, so that channel 0 waits in the queue
 localparam real StaleEmptyIf[NumChan] = '{0.0, 64.0e6, 67.0e6, 76.0e6};
+
+// The look commit moves the nominal from setting D to setting B without a
+// disable, after the third look of a lone channel has ended and once the
+// fourth look has captured its frame. That look's result would be the
+// detection, which comes about 68,000 cycles after its capture.
+localparam real StaleNearIf = 70.0e6;  // setting D, carrier at +37 kHz
+localparam logic [15:0] StaleStaLooks = 16'h0024;
+localparam int StaleLookAfter = 3;
+localparam longint StaleLookCycles = 4096 * 128;  // one look of one frame
+localparam longint StaleLookInTransformCycles = StaleLookCycles + 24_000;
+localparam int unsigned StaleLookPollCycles = 2_000;
 
 // ===========================================================================
 // Helpers
@@ -102,8 +113,65 @@ task automatic setup_stale(tb_random rng, output real run_ms);
   num_plants = 1;
 endtask
 
+// Channel 0 alone under setting D. While its fourth look is transformed, a
+// commit moves it to setting B, and the run ends 1 ms after a look of the new
+// setting can have ended.
+task automatic run_stale_look(output longint start_cycle, output longint locked_at);
+  logic   [31:0] looks;
+  longint        third_at;
+  longint        applied_at;
+
+  stale_program(0, StaleNearIf, 5'b00001, 1'b1);
+  master.write(RegCommit, 32'h1);
+  start_cycle = cycle;
+  stale_wait_applied(4'b0001);
+  mark("look_start");
+
+  // end of the third look
+  looks = '0;
+  while (looks[15:0] < 16'(StaleLookAfter)) begin
+    repeat (StaleLookPollCycles) @(negedge clk);
+    master.read(set_addr(StatusBase, 0, StaleStaLooks), looks);
+  end
+  third_at = cycle;
+  mark("look_third");
+  tb_check(looks[15:0] == 16'(StaleLookAfter), $sformatf(
+           "stale: %0d looks at the first poll after the third", looks[15:0]));
+
+  // setting B in the shadow set, committed while the fourth look is transformed
+  stale_program(0, StaleSecondIf, 5'b00001, 1'b1);
+  if (cycle - third_at < StaleLookInTransformCycles) begin
+    repeat (StaleLookInTransformCycles - (cycle - third_at)) @(negedge clk);
+  end
+  master.write(RegCommit, 32'h1);
+  $fdisplay(commit_fd, "%0d %0d %s", 0, cycle, "look retune");
+  mark("look_commit");
+  stale_wait_applied(4'b0001);
+  applied_at = cycle;
+  mark("look_applied");
+  master.read(set_addr(StatusBase, 0, StaleStaLooks), looks);
+  tb_check(looks[15:0] == 16'(StaleLookAfter), $sformatf(
+           "stale: the fourth look ended before the commit was applied, %0d looks", looks[15:0]));
+
+  repeat (StaleLookCycles + PollCycles - (cycle - applied_at)) @(negedge clk);
+  mark("look_end");
+
+  // The disable gives the stream its second record, which the sequence check
+  // needs, because an abandoned look raises no event.
+  master.write(set_addr(ShadowBase, 0, SetMode), stale_mode(1'b0, 5'b00001));
+  master.write(RegCommit, 32'h1);
+  stale_wait_applied(4'b0001);
+  wait_ms(0.2);
+  locked_at = -1;
+endtask
+
 task automatic run_stale(output longint start_cycle, output longint locked_at);
   real offset;
+
+  if (tb_int_arg("stale_look", 0) != 0) begin
+    run_stale_look(start_cycle, locked_at);
+    return;
+  end
 
   // queued: channels 1 to 3 hold the engine when channel 0 asks
   for (int c = 1; c < NumChan; c++) stale_program(c, StaleEmptyIf[c], 5'b00000, 1'b1);
