@@ -34,6 +34,7 @@ int               sc_soft_fd;
 int               sc_status_fd;
 int               sc_case_fd;
 sc_switch_t       sc_switches          [      $];
+longint           sc_switch_tick       [NumChan];
 real              sc_stop_hold_s = 0.0;
 longint           sc_cap_cycles = -1;
 longint           sc_hold_from = 0;
@@ -289,14 +290,12 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 endfunction
 
 // ===========================================================================
-// Soft symbols, status and modulation switches
+// Soft symbols and status
 // ===========================================================================
 
 // One double per soft symbol: ((cycle * 8 + chan * 2 + q) * 256 + value + 128).
 // The packing keeps the file at 8 bytes per symbol for the BER runs.
 always @(posedge clk) begin
-  sc_switch_t entry;
-  int         c;
   if (rst_n && sc_active) begin
     if (soft_sym.valid) begin
       write_double(sc_soft_fd,
@@ -318,14 +317,6 @@ always @(posedge clk) begin
       end
     end
 
-    while (sc_switches.size() > 0 && longint'(sc_switches[0].cycle) <= now) begin
-      entry                = sc_switches.pop_front();
-      c                    = int'(entry.chan);
-      cfg[c].modulation    = entry.modulation;
-      signal[c].modulation = entry.modulation;
-      tb_info($sformatf("chan %0d: modulation %0d from cycle %0d", c, entry.modulation, now));
-    end
-
     if (now == run_cycles - 1) begin
       $fclose(sc_soft_fd);
       $fclose(sc_status_fd);
@@ -333,6 +324,61 @@ always @(posedge clk) begin
     end
   end
 end
+
+// ===========================================================================
+// Modulation commits
+// ===========================================================================
+
+// A commit requested in cycle A is applied at the end of the first cycle
+// t >= A+1 that presents the channel's loop tick, or at the end of A+1 on a
+// disabled channel, and the units see the new set from t+1. The bench writes
+// cfg at the falling edge in t+1, so the design's flops take it at the edge
+// that ends t+1, as they would take the active set.
+always @(negedge clk) begin
+  int         c;
+  int         position;
+  sc_switch_t entry;
+  if (!rst_n) begin
+    for (int k = 0; k < NumChan; k++) sc_switch_tick[k] = -1;
+  end else if (sc_switches.size() > 0) begin
+    for (int k = 0; k < sc_switches.size(); k++) begin
+      c = int'(sc_switches[k].chan);
+      if (sc_switch_tick[c] < 0 && longint'(sc_switches[k].cycle) + 1 <= now &&
+          ((loop_smp.valid && int'(loop_smp.chan) == c) || !cfg[c].enable)) begin
+        sc_switch_tick[c] = now;
+      end
+    end
+
+    // the apply clears the channel's tick, so its later requests wait for their own
+    position = 0;
+    while (position < sc_switches.size()) begin
+      c = int'(sc_switches[position].chan);
+      if (sc_switch_tick[c] >= 0 && now == sc_switch_tick[c] + 1) begin
+        entry = sc_switches[position];
+        sc_switches.delete(position);
+        sc_apply_switch(c, entry.modulation);
+      end else begin
+        position++;
+      end
+    end
+  end
+end
+
+// A change of modulation is a new setting, so it advances the generation.
+function automatic void sc_apply_switch(int c, mod_e modulation);
+  tb_info($sformatf(
+          "chan %0d: modulation %0d to %0d from cycle %0d, tick %0d",
+          c,
+          cfg[c].modulation,
+          modulation,
+          now,
+          sc_switch_tick[c]
+          ));
+  if (cfg[c].modulation != modulation) cfg[c].gen = cfg[c].gen + 1'b1;
+  cfg[c].modulation    = modulation;
+  signal[c].modulation = modulation;
+  sc_switch_tick[c]    = -1;
+endfunction
 
 // ===========================================================================
 // Channel stream of the BER case

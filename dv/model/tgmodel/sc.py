@@ -26,6 +26,9 @@ CHAN_DELAY = 52
 SUP_SEARCH, SUP_PULL_IN, SUP_TRACK, SUP_COAST = 1, 2, 3, 4
 LOOP_FLL_WIDE, LOOP_COSTAS = 1, 4
 EV_SLIP, EV_LOCK_LOSS, EV_COMMIT = 2, 5, 9
+SRC_SUP = 0
+TICK_CYCLES = 1024          # loop ticks of one channel
+COMMIT_EVENT_CYCLES = 16    # switch to event_o, 12 for the event queue and a margin
 STATUS_FIELDS = ["state", "mode", "lock_metric", "locks", "amplitude"]
 MOD_NAMES = {MOD_BPSK: "BPSK", MOD_QPSK: "QPSK", MOD_UQPSK: "UQPSK"}
 POWER = {MOD_BPSK: 2, MOD_QPSK: 4, MOD_UQPSK: 2}
@@ -702,23 +705,44 @@ def evaluate_hold(directory, checker, hold_s=10.0):
     return figures
 
 
+def commit_switches(directory, case, checker):
+    """Modulation switches the bench applied, each checked against the commit
+    rule of the interface: applied in the cycle after the first loop tick of
+    the channel at or after the cycle that follows the request, with the
+    channel's ticks 1024 cycles apart. Returns (chan, old, new, cycle) rows."""
+    found = re.findall(
+        r"chan (\d+): modulation (\d+) to (\d+) from cycle (\d+), tick (-?\d+)",
+        Path(directory, "log").read_text())
+    applied = sorted(tuple(int(field) for field in row) for row in found)
+    requests = sorted((c, int(round(when * FS)), m) for c, when, m in case["switch"])
+    checker.equal("modulation switches applied", len(applied), len(requests))
+    rows = []
+    pairs = [pair for c in range(NUM_CHAN)
+             for pair in zip([row for row in applied if row[0] == c],
+                             [row for row in requests if row[0] == c])]
+    for (c, old, new, cycle, tick), (_, request, mod) in pairs:
+        name = f"chan {c} switch to {MOD_NAMES.get(mod, mod)} requested at cycle {request}"
+        checker.equal(f"{name}: modulation applied", new, mod)
+        checker.within(f"{name}: tick less the request, cycles", tick - request,
+                       (1 + TICK_CYCLES) / 2, (TICK_CYCLES - 1) / 2)
+        checker.equal(f"{name}: first cycle of the new set less its tick", cycle - tick, 1)
+        rows.append((c, old, new, cycle, tick))
+    for c in range(NUM_CHAN):
+        ticks = [tick for chan, _, _, _, tick in rows if chan == c]
+        checker.true(f"chan {c}: switch ticks on one tick phase",
+                     len({tick % TICK_CYCLES for tick in ticks}) <= 1,
+                     f"ticks {ticks}")
+    return rows
+
+
 def evaluate_commit(directory, checker):
-    """BPSK to QPSK and back in track: no lock loss, slip or phase step."""
+    """BPSK to QPSK and back in track: one commit event per switch of each
+    channel, no lock loss, slip or phase step."""
     info = load_bench(directory)
     case = load_case(directory)
     run_s = run_seconds(directory)
     events = load_events(directory)
-
-    # the bench's own record of each switch against the case file
-    applied = sorted((int(c), int(m), int(n)) for c, m, n in re.findall(
-        r"chan (\d+): modulation (\d+) from cycle (\d+)", Path(directory, "log").read_text()))
-    scheduled = sorted((c, m, int(round(when * FS))) for c, when, m in case["switch"])
-    late_switches = [f"chan {a[0]} at {a[2]} for {b[2]}" for a, b in zip(applied, scheduled)
-                     if a[:2] != b[:2] or abs(a[2] - b[2]) > 1]
-    checker.true("modulation switches applied at their scheduled cycles",
-                 len(applied) == len(scheduled) and not late_switches,
-                 f"{len(applied)} of {len(scheduled)} applied, off schedule: "
-                 f"{', '.join(late_switches) or 'none'}")
+    switches = commit_switches(directory, case, checker)
 
     for c in range(NUM_CHAN):
         label = f"seed {int(info['seed'])} chan {c}"
@@ -732,12 +756,26 @@ def evaluate_commit(directory, checker):
 
         # events from 50 ms before the first commit, so that a lock loss
         # followed by a return to TRACK is counted
-        mine = events[events[:, 2] == c]
+        mine = events[(events[:, 2] == c) & (events[:, 1] == SRC_SUP)]
         late = mine[mine[:, 0] >= (first - 0.05) * FS]
         checker.equal(f"{label}: lock-loss and slip events from 50 ms before the first commit",
                       int(np.sum(np.isin(late[:, 3], (EV_LOCK_LOSS, EV_SLIP)))), 0)
-        checker.equal(f"{label}: commit events", int(np.sum(late[:, 3] == EV_COMMIT)),
-                      len(times))
+
+        # each switch raises its own commit event with the old and new modulation
+        commits = mine[mine[:, 3] == EV_COMMIT]
+        mine_switches = [row for row in switches if row[0] == c]
+        for _, old, new, cycle, _ in mine_switches:
+            near = commits[(commits[:, 0] >= cycle)
+                           & (commits[:, 0] <= cycle + COMMIT_EVENT_CYCLES)]
+            seen = ", ".join(f"cycle {e[0]} arg {e[4]:#x}" for e in near) or "none"
+            print(f"    {label}: {MOD_NAMES.get(old, old)} to {MOD_NAMES.get(new, new)} from "
+                  f"cycle {cycle}, expected commit event arg {(old << 2) | new:#x}, seen {seen}")
+            found = checker.equal(f"{label}: commit event within {COMMIT_EVENT_CYCLES} cycles "
+                                  f"of the switch at cycle {cycle}", len(near), 1)
+            if found:
+                checker.equal(f"{label}: commit event argument at cycle {near[0][0]}",
+                              int(near[0][4]), (old << 2) | new)
+        checker.equal(f"{label}: commit events in the run", len(commits), len(mine_switches))
         if entry is None:
             continue
 
