@@ -1364,13 +1364,24 @@ the search after the load within Rs/4, and the soft symbols aligned to the
 plant's I and Q data with an error rate no worse than theory at 1 dB less
 Es/N0 plus four standard deviations.
 
-The line and template runs end early. The bench ends a run at the next
-25 ms report once every enabled channel has held TRACK in COSTAS for the hold
-time (70 ms in the line cases, which covers 20 ms of settling and 40 ms of
-symbols, and 0.8 s in the template cases), or once the lock limit has passed
-with a channel outside TRACK, and writes the end to ``sc_stop.txt``. The line
-cases in make test must also enter TRACK within 400 ms. Their longest run is
-470 ms.
+The line and template runs end early. The bench ends a run once every
+enabled channel has held TRACK in COSTAS for the hold time, or once the lock
+limit has passed with a channel outside TRACK, and writes the end to
+``sc_stop.txt``. The line cases poll for the end every 5 ms and the other
+cases at the 25 ms reports. The hold is 70 ms in the line cases (20 ms of
+settling and 40 ms of symbols), 40 ms in their make test forms (20 ms of each)
+and 0.8 s in the template cases. The line cases must also enter TRACK within
+400 ms, so their longest run is 470 ms. A disabled channel (``+chans``) is
+not checked, and the record check then covers the enabled channels only.
+
+The make test forms of the line cases run channel 0 alone. Its looks are then
+not shared with three other searching channels, so its search ends after the
+four looks of sub-band 0 (about 25 ms) instead of about 100 ms, and the runs
+end near 100 ms instead of 300 to 470 ms. Each sets a Doppler offset inside
+sub-band 0 of its power law and a rate of 10 kHz/s towards the nominal. The
+long forms keep four channels drawn across +-250 kHz, which also step through
+the other sub-bands, and run with ``make test-long`` or ``make run-test
+T=<name>_long``.
 
 Every back-end run also checks the soft-symbol sources on ``soft_o``. PM
 without a subcarrier and a disabled channel give no value, BPSK and the
@@ -1378,39 +1389,46 @@ subcarrier give no Q value, and no Q value comes before the channel's first I
 value. A mode change is allowed 256 cycles for the values in flight. The
 following table lists the tests and targets.
 
-===================== =====================================================================
-Name                  Stimulus and checks
-===================== =====================================================================
-backend_bpsk_line     make test: BPSK at 256 ksym/s, 60 dB-Hz, line search, four channels
-                      from +-250 kHz at 10 kHz/s, TRACK within 400 ms and held 70 ms
-backend_qpsk_line     make test: as backend_bpsk_line in QPSK at 70 dB-Hz
-backend_uqpsk_line    make test: as backend_bpsk_line in UQPSK, Q 10 dB below I, Q rate
-                      ratio 2
-backend_uqpsk_arm     make test: UQPSK, Q 10 dB below I at Q rate ratios 1, 2, 4 and 8,
-                      256 ksym/s, 60 dB-Hz, 20 ms, so no channel leaves SEARCH and the Q
-                      offset stays 0. From 2 ms on, the Q count is the I count over 2^n
-                      within 2, every Q value comes 1 to 16 cycles after an I value of its
-                      channel, and 2^n I values lie between consecutive Q values
-trials-sc-line45      the line cases at 45 dB-Hz, 1 s
-trials-sc-template    BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
-                      3 s
-trials-sc-ratio       UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
-trials-sc-ber         BPSK at 256 ksym/s for 0.8 s, channels 0 and 1 at 6.79 dB Eb/N0 and
-                      channels 2 and 3 at 7.29 dB, as described below
-trials-sc-fll         wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
-                      gain within 15 % of the value at 60 dB-Hz
-trials-sc-step        UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
-                      degrees at 450 ms, none ends at 90 degrees. A run ends once every
-                      channel has held TRACK in COSTAS for 125 ms after the later of
-                      its step and its last return, at most at 800 ms, and each end
-                      phase is judged over the last 100 ms
-trials-sc-step90      as trials-sc-step at 85.1 to 94.9 degrees in steps of 1.4 degrees,
-                      four angles per seed, two seeds
-trials-sc-hold        QPSK at 35 dB-Hz and 1 ksym/s held in TRACK for 13.5 s, lock metric
-                      locked and in a 30 dB fade
-trials-sc-commit      BPSK to QPSK and back in TRACK, no lock-loss or slip event, one commit
-                      event per switch and a phase excursion under 1/16 cycle
-===================== =====================================================================
+======================= =====================================================================
+Name                    Stimulus and checks
+======================= =====================================================================
+backend_bpsk_line       make test: BPSK at 256 ksym/s, 60 dB-Hz, line search, channel 0 alone
+                        from -60 kHz at +10 kHz/s, TRACK within 400 ms and held 40 ms
+backend_qpsk_line       make test: as backend_bpsk_line in QPSK at 70 dB-Hz, from +40 kHz
+                        at -10 kHz/s
+backend_uqpsk_line      make test: as backend_bpsk_line in UQPSK, Q 10 dB below I, Q rate
+                        ratio 2, from +100 kHz at -10 kHz/s
+backend_bpsk_line_long  long form of backend_bpsk_line: four channels from +-250 kHz at
+                        10 kHz/s, TRACK within 400 ms and held 70 ms
+backend_qpsk_line_long  as backend_bpsk_line_long in QPSK at 70 dB-Hz
+backend_uqpsk_line_long as backend_bpsk_line_long in UQPSK, Q 10 dB below I, Q rate ratio 2
+backend_uqpsk_arm       make test: UQPSK, Q 10 dB below I at Q rate ratios 1, 2, 4 and 8,
+                        256 ksym/s, 60 dB-Hz, 20 ms, so no channel leaves SEARCH and the Q
+                        offset stays 0. From 2 ms on, the Q count is the I count over 2^n
+                        within 2, every Q value comes 1 to 16 cycles after an I value of its
+                        channel, and 2^n I values lie between consecutive Q values
+trials-sc-line45        the line cases at 45 dB-Hz, 1 s
+trials-sc-template      BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
+                        3 s
+trials-sc-ratio         UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
+trials-sc-ber           BPSK at 256 ksym/s for 0.8 s, channels 0 and 1 at 6.79 dB Eb/N0 and
+                        channels 2 and 3 at 7.29 dB, as described below
+trials-sc-fll           wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
+                        gain within 15 % of the value at 60 dB-Hz
+trials-sc-step          UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
+                        degrees at 450 ms, none ends at 90 degrees. A run ends once every
+                        channel has held TRACK in COSTAS for 125 ms after the later of
+                        its step and its last return, at most at 800 ms, and each end
+                        phase is judged over the last 100 ms
+trials-sc-step90        as trials-sc-step at 85.1 to 94.9 degrees in steps of 1.4 degrees,
+                        four angles per seed, two seeds
+trials-sc-hold          QPSK at 35 dB-Hz and 1 ksym/s held in TRACK for 13.5 s, lock metric
+                        locked and in a 30 dB fade
+trials-sc-commit        BPSK to QPSK and back in TRACK, each switch applied in the cycle after
+                        the channel's first loop tick after the request, no lock-loss or slip
+                        event, one commit event per switch with its old and new modulation
+                        within 16 cycles of the switch, and a phase excursion under 1/16 cycle
+======================= =====================================================================
 
 The BER case sets the Eb/N0 of each channel through its C/N0 in the plant,
 Eb/N0 = C/N0 - 10 log10(Rs), and the theory is Q(sqrt(2 Eb/N0)) at that value,
@@ -1611,12 +1629,14 @@ falselock_short make test (backend_falselock): as falselock with K = 1, every ch
                 force. The run ends 50 ms after every forced channel holds TRACK with
                 phase lock on the carrier after its flag, or at 450 ms, and a channel
                 undecided at 450 ms fails
-slip            make test (backend_slip): 1 kHz loop at 60 dB-Hz, one 1.0 rad tone,
-                Doppler offset uniform in +-60 kHz at 10 kHz/s moving inwards, K = 1.
-                20 ms after the first TRACK entry the baseband phase advances by exactly
-                one cycle over a triangular frequency pulse of 2 ms up and 2 ms down
-                (250 Hz peak), positive on channels 0 and 1 and negative on 2 and 3. Ended
-                60 ms after the pulse once TRACK holds
+slip            backend_slip_long: 1 kHz loop at 60 dB-Hz, one 1.0 rad tone, Doppler
+                offset uniform in +-60 kHz at 10 kHz/s moving inwards, K = 1. 20 ms
+                after the first TRACK entry the baseband phase advances by exactly one
+                cycle over a triangular frequency pulse of 2 ms up and 2 ms down (250 Hz
+                peak), positive on channels 0 and 2 and negative on 1 and 3. Ended 60 ms
+                after the pulse once TRACK holds. Every enabled channel must receive its
+                pulse. In make test (backend_slip) channel 0 runs alone, with its pulse
+                5 ms after its first TRACK entry
 fade            10 Hz, 100 Hz, 300 Hz and 1 kHz loops at 45, 45, 45 and 48 dB-Hz, Doppler
                 offset uniform in +-100 kHz at 10 kHz/s moving inwards, K = 2. A 60 dB
                 fade of 50 ms starts 60 ms after the channel's configured bandwidth is
@@ -1647,7 +1667,9 @@ and ``FIRST_SEED`` sets the first seed (1000 by default).
 Target               Runs
 ==================== ===========================================================================
 backend_falselock    make test: one falselock_short run, seed 1
-backend_slip         make test: one slip run, seed 1
+backend_slip         make test: one slip run, seed 1, channel 0 alone (``+chans=1``), pulse 5 ms
+                     after the TRACK entry, on the bench without coverage
+backend_slip_long    one slip run, seed 1, four channels, on the bench with coverage
 trials-uc2 N=200     uc2 runs; prints the false-lock count per tone set against 1 % of 200
 trials-falselock     falselock runs (N = 100 by default); prints the share flagged and cleared
                      within 1 s against 98 %

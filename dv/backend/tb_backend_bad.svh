@@ -225,7 +225,7 @@ function automatic bit configure_bad(string name, tb_random rng, inout real run_
     end
 
     // one cycle of phase while locked in the 1 kHz loop at 60 dB-Hz, positive on
-    // channels 0 and 1, negative on 2 and 3
+    // channels 0 and 2, negative on 1 and 3, so +chans=2 keeps both directions
     "slip": begin
       run_ms      = 300.0;
       case_k_log2 = 0;
@@ -235,8 +235,8 @@ function automatic bit configure_bad(string name, tb_random rng, inout real run_
         signal[c].cn0_db = 60.0;
         cfg[c].loop.bw   = Bw1000;
         pm_doppler(rng, c, 60.0e3, 10.0e3);
-        bad_slip_after_s[c] = 0.02;
-        bad_slip_sign[c]    = c < 2 ? 1 : -1;
+        bad_slip_after_s[c] = tb_real_arg("slip_after_ms", 20.0) * 1.0e-3;
+        bad_slip_sign[c]    = c % 2 == 0 ? 1 : -1;
       end
     end
 
@@ -454,7 +454,10 @@ always @(negedge clk) begin
         bad_force_flagged[c] = now;
       end
 
-      // slip a set time after the first TRACK entry
+      // slip a set time after the first TRACK entry, on every enabled channel
+      if (now == 0 && bad_slip_after_s[c] >= 0.0) begin
+        pm_note($sformatf("slip_chan %0d %0d", c, cfg[c].enable));
+      end
       if (bad_slip_after_s[c] >= 0.0 && !bad_slip_due[c]) begin
         if (bad_slip_enter[c] < 0 && chan_status[c].state == SupTrack) begin
           bad_slip_enter[c] = now;

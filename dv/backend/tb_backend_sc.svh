@@ -33,15 +33,16 @@ bit               sc_active = 1'b0;
 int               sc_soft_fd;
 int               sc_status_fd;
 int               sc_case_fd;
-sc_switch_t       sc_switches          [      $];
-longint           sc_switch_tick       [NumChan];
+sc_switch_t       sc_switches                  [      $];
+longint           sc_switch_tick               [NumChan];
 real              sc_stop_hold_s = 0.0;
+longint           sc_stop_every = ReportCycles;
 longint           sc_cap_cycles = -1;
 longint           sc_hold_from = 0;
-longint           sc_good_from         [NumChan];
-logic       [3:0] sc_soft_mode         [NumChan];
-longint           sc_mode_changed      [NumChan];
-longint           sc_soft_count        [NumChan] [2];
+longint           sc_good_from                 [NumChan];
+logic       [3:0] sc_soft_mode                 [NumChan];
+longint           sc_mode_changed              [NumChan];
+longint           sc_soft_count                [NumChan] [2];
 bit               sc_stream_on = 1'b0;
 int               sc_stream_fd;
 
@@ -132,7 +133,8 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     // sit at 60 and 70 dB-Hz. +cn0_db sets a weaker case.
     "bpsk_line", "uqpsk_line": begin
       run_ms         = 1.0e3 * (ScLockWithin + ScLineHold);
-      sc_stop_hold_s = ScLineHold;
+      sc_stop_hold_s = tb_real_arg("hold_ms", 1.0e3 * ScLineHold) * 1.0e-3;
+      sc_stop_every  = StopCycles;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, name == "bpsk_line" ? ModBpsk : ModUqpsk, ScHighRate, 60.0);
@@ -141,7 +143,8 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     "qpsk_line": begin
       run_ms         = 1.0e3 * (ScLockWithin + ScLineHold);
-      sc_stop_hold_s = ScLineHold;
+      sc_stop_hold_s = tb_real_arg("hold_ms", 1.0e3 * ScLineHold) * 1.0e-3;
+      sc_stop_every  = StopCycles;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModQpsk, ScHighRate, 70.0);
@@ -296,7 +299,15 @@ endfunction
 // One double per soft symbol: ((cycle * 8 + chan * 2 + q) * 256 + value + 128).
 // The packing keeps the file at 8 bytes per symbol for the BER runs.
 always @(posedge clk) begin
+  int fd;
   if (rst_n && sc_active) begin
+    // enabled channels, known once the whole configuration has been made
+    if (now == 0) begin
+      fd = $fopen({dir, "/sc_case.txt"}, "a");
+      for (int k = 0; k < NumChan; k++) $fdisplay(fd, "enable %0d %0d", k, cfg[k].enable);
+      $fclose(fd);
+    end
+
     if (soft_sym.valid) begin
       write_double(sc_soft_fd,
                    (real'(now) * 8.0 + real'(soft_sym.chan) * 2.0 +
@@ -404,8 +415,8 @@ end
 // Early end of a run
 // ===========================================================================
 
-// The run ends at the next report wake-up of the main loop, which falls when
-// now reaches ReportCycles - 1 modulo ReportCycles, once every enabled
+// The run ends at the next wake-up of the main loop, which falls when now
+// reaches sc_stop_every - 1 modulo sc_stop_every, once every enabled
 // channel has held TRACK in COSTAS (PLL with phase lock in PM) for the hold
 // time, or once the lock limit has passed with a channel outside it. In the
 // phase-step case the hold is counted from the step at the earliest, so a
@@ -432,7 +443,7 @@ always @(posedge clk) begin
       end
     end
 
-    if (now % ReportCycles == ReportCycles - 3 && now + 2 < run_cycles &&
+    if (now % sc_stop_every == sc_stop_every - 3 && now + 2 < run_cycles &&
         ((all_good && now - latest >= longint'(sc_stop_hold_s * Fs)) ||
          (!all_good && now >= sc_cap_cycles - longint'(sc_stop_hold_s * Fs)))) begin
       run_cycles = now + 2;

@@ -122,7 +122,16 @@ backend_falselock_ARGS    := +seed=1 +case=falselock_short
 backend_falselock_POST    := $(PYTHON) -m tgmodel.loops check --case falselock_short --dir $$TEST_DIR
 backend_falselock_TIMEOUT := 3600
 
-backend_slip_BENCH   := backend
-backend_slip_ARGS    := +seed=1 +case=slip
+# The make test slip runs channel 0 alone, a positive slip 5 ms after its first
+# TRACK entry, without coverage. The long form keeps all four channels, both
+# directions and the wait of 20 ms.
+backend_slip_BENCH   := backend_long
+backend_slip_ARGS    := +seed=1 +case=slip +chans=1 +slip_after_ms=5
 backend_slip_POST    := $(PYTHON) -m tgmodel.loops check --case slip --dir $$TEST_DIR
 backend_slip_TIMEOUT := 3600
+
+LONG_TESTS += backend_slip_long
+backend_slip_long_BENCH   := backend
+backend_slip_long_ARGS    := +seed=1 +case=slip
+backend_slip_long_POST    := $(PYTHON) -m tgmodel.loops check --case slip --dir $$TEST_DIR
+backend_slip_long_TIMEOUT := 3600

@@ -2,33 +2,55 @@
 # tests_sc.mk : suppressed-carrier back-end tests and targets
 # -----------------------------------------------------------------------------
 
-# model check, then the record check of the bench, both always run
+# model check, then the record check of the enabled channels, both always run
 sc_post = $(PYTHON) -m tgmodel.sc check --dir $$TEST_DIR --case $(1); status=$$?; \
-          $(PYTHON) -m tgmodel.records backend --dir $$TEST_DIR && exit $$status
+          $(PYTHON) -m tgmodel.sc records --dir $$TEST_DIR && exit $$status
 
 # ============================================================================
-# Line search at 256 ksym/s, one frame per look, in make test
+# Line search at 256 ksym/s, one frame per look
 # ============================================================================
 
-# Each run ends once all four channels have held TRACK for 70 ms, or at 400 ms
-# with a channel outside it, so the longest run is 470 ms.
+# make test: channel 0 alone, so its looks are not shared, from an offset in
+# sub-band 0 at 10 kHz/s towards the nominal, ended once it has held TRACK for
+# 40 ms (20 ms of settling and 20 ms of symbols), or at 400 ms outside it
+SC_LINE_SHORT := +k_log2=0 +chans=1 +hold_ms=40
 
 TESTS += backend_bpsk_line backend_qpsk_line backend_uqpsk_line
 
 backend_bpsk_line_BENCH    := backend_long
-backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
+backend_bpsk_line_ARGS     := +seed=1 +case=bpsk_line $(SC_LINE_SHORT) +offset_hz=-60000 +rate_hz=10000
 backend_bpsk_line_POST     := $(call sc_post,bpsk_line)
 backend_bpsk_line_TIMEOUT  := 3600
 
 backend_qpsk_line_BENCH    := backend_long
-backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
+backend_qpsk_line_ARGS     := +seed=1 +case=qpsk_line $(SC_LINE_SHORT) +offset_hz=40000 +rate_hz=-10000
 backend_qpsk_line_POST     := $(call sc_post,qpsk_line)
 backend_qpsk_line_TIMEOUT  := 3600
 
 backend_uqpsk_line_BENCH   := backend_long
-backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
+backend_uqpsk_line_ARGS    := +seed=1 +case=uqpsk_line $(SC_LINE_SHORT) +offset_hz=100000 +rate_hz=-10000
 backend_uqpsk_line_POST    := $(call sc_post,uqpsk_line)
 backend_uqpsk_line_TIMEOUT := 3600
+
+# Long forms: four channels from +-250 kHz at 10 kHz/s, ended once all four
+# have held TRACK for 70 ms, or at 400 ms with a channel outside it, so the
+# longest run is 470 ms.
+LONG_TESTS += backend_bpsk_line_long backend_qpsk_line_long backend_uqpsk_line_long
+
+backend_bpsk_line_long_BENCH    := backend_long
+backend_bpsk_line_long_ARGS     := +seed=1 +case=bpsk_line +k_log2=0
+backend_bpsk_line_long_POST     := $(call sc_post,bpsk_line)
+backend_bpsk_line_long_TIMEOUT  := 3600
+
+backend_qpsk_line_long_BENCH    := backend_long
+backend_qpsk_line_long_ARGS     := +seed=1 +case=qpsk_line +k_log2=0
+backend_qpsk_line_long_POST     := $(call sc_post,qpsk_line)
+backend_qpsk_line_long_TIMEOUT  := 3600
+
+backend_uqpsk_line_long_BENCH   := backend_long
+backend_uqpsk_line_long_ARGS    := +seed=1 +case=uqpsk_line +k_log2=0
+backend_uqpsk_line_long_POST    := $(call sc_post,uqpsk_line)
+backend_uqpsk_line_long_TIMEOUT := 3600
 
 # UQPSK Q arm at Q rate ratios 1, 2, 4 and 8 before any lock, 20 ms
 TESTS += backend_uqpsk_arm

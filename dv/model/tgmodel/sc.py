@@ -103,7 +103,7 @@ def binomial_interval(errors, count, level=0.95):
 
 
 def load_case(directory):
-    info = {"chan": {}, "switch": []}
+    info = {"chan": {}, "switch": [], "enable": {}}
     for line in Path(directory, "sc_case.txt").read_text().splitlines():
         fields = line.split()
         if fields[0] == "chan":
@@ -112,11 +112,21 @@ def load_case(directory):
                 "inject_rad": float(fields[8]), "inject_hz": float(fields[9])}
         elif fields[0] == "switch":
             info["switch"].append((int(fields[1]), float(fields[2]), int(fields[3])))
+        elif fields[0] == "enable":
+            info["enable"][int(fields[1])] = int(fields[2])
         elif fields[0] == "case":
             info["case"] = fields[1]
         else:
             info[fields[0]] = float(fields[1])
     return info
+
+
+def enabled_channels(case):
+    """Channels the bench enabled. A run without the enable lines enabled all
+    four."""
+    if not case["enable"]:
+        return list(range(NUM_CHAN))
+    return [c for c in range(NUM_CHAN) if case["enable"].get(c, 0)]
 
 
 def run_seconds(directory):
@@ -360,7 +370,12 @@ def evaluate_lock(directory, checker, with_soft=True):
     lock_within = case.get("lock_within")
     residuals = []
     misses = []
+    channels = enabled_channels(case)
+    checker.above("enabled channels", len(channels), 1)
     for c in range(NUM_CHAN):
+        if c not in channels:
+            print(f"    chan {c}: disabled in this run, not checked")
+            continue
         params = load_plant(directory, f"ch{c}")
         label = (f"seed {int(info['seed'])} chan {c} {MOD_NAMES[params['modulation']]} "
                  f"{params['sym_rate'] / 1e3:g} ksym/s {params['cn0_db']:g} dB-Hz "
@@ -1543,12 +1558,31 @@ def trials(opts):
     return checker.finish()
 
 
+def check_records(directory, checker):
+    """Measurement records of the back-end bench for the enabled channels,
+    with the record checks of tgmodel.records, since a disabled channel
+    produces no record."""
+    channels = enabled_channels(load_case(directory))
+    print(f"backend records: channels {channels}")
+    checker.above("backend records: enabled channels", len(channels), 1)
+    records, leftover = rec.read_word_file(Path(directory, "records.txt"))
+    checker.equal("backend: words after the last record", leftover, 0)
+    rec.check_format(records, False, checker, "backend")
+    epochs = rec.read_epochs(Path(directory, "epochs.txt"))
+    rec.check_epochs(records, epochs, channels, FS / 100.0, checker, "backend", False)
+    for chan in channels:
+        rec.check_fields(records, directory, f"ch{chan}", chan, 0, checker,
+                         f"backend chan {chan}", False, 0.01)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="tgmodel.sc")
     sub = parser.add_subparsers(dest="command", required=True)
     check = sub.add_parser("check", help="evaluate one suppressed-carrier back-end run")
     check.add_argument("--dir", required=True)
     check.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    records = sub.add_parser("records", help="measurement records of the enabled channels")
+    records.add_argument("--dir", required=True)
     top = sub.add_parser("top", help="evaluate one top-level telemetry run")
     top.add_argument("--dir", required=True)
     run = sub.add_parser("trials", help="run and evaluate seeded suppressed-carrier runs")
@@ -1594,6 +1628,10 @@ def main(argv=None):
     if opts.command == "freq-lock-noise":
         return freq_lock_noise(opts)
 
+    if opts.command == "records":
+        checker = Checker("backend records")
+        check_records(opts.dir, checker)
+        return checker.finish()
     if opts.command == "top":
         checker = Checker("top telemetry")
         evaluate_top(opts.dir, checker)

@@ -828,7 +828,11 @@ def evaluate_slip(directory, checker):
     info = load_bench(directory)
     counters = {int(e[0]): [int(v) for v in e[1:]] for e in notes.get("counters", [])}
     misses = []
-    checker.above("slip pulses applied", len(notes.get("slip", [])), 1)
+    applied = sorted(int(entry[0]) for entry in notes.get("slip", []))
+    enabled = [int(entry[0]) for entry in notes.get("slip_chan", []) if int(entry[1])]
+    checker.above("slip pulses applied", len(applied), 1)
+    if "slip_chan" in notes:
+        checker.equal("channels with a slip pulse, against the enabled channels", applied, enabled)
     for entry in notes.get("slip", []):
         c, start, half = int(entry[0]), float(entry[1]), float(entry[2])
         sign, cycle, before = int(entry[3]), int(entry[4]), int(entry[5])
