@@ -1457,6 +1457,25 @@ deviation of 0.016 dB and a bias of -0.008 dB (six streams of 2^20 samples).
 5.5.1 Results
 ~~~~~~~~~~~~~
 
+The make test forms of the line cases were run one at a time with ``make
+run-test`` at a load average of 10 to 15 on 8 cores, and all three passed.
+The following table gives the results.
+
+================== ====== ======== ======= ============== ==============
+Test               Signal CPU time TRACK   I symbols      Q symbols
+================== ====== ======== ======= ============== ==============
+backend_bpsk_line  95 ms  3.8 min  53.0 ms 5,628, 24 err  none
+backend_qpsk_line  95 ms  3.8 min  51.3 ms 6,078, 0 err   6,078, 0 err
+backend_uqpsk_line 105 ms 3.7 min  63.2 ms 5,582, 41 err  2,791, 391 err
+================== ====== ======== ======= ============== ==============
+
+Channel 0 was detected in sub-band 0 at 25.4 ms in each run, with a search
+residual of 1.0, 6.7 and 4.7 Hz, and the TRACK column gives its entry in
+COSTAS. Every error rate lies below its limit. In BPSK the rate was
+4.3e-3 against a theory of 2.6e-3 and a limit of 1.06e-2, and the UQPSK Q
+rate was 0.140 against 0.117 and 0.171. The long forms were not run in this
+round.
+
 ``make trials-sc-ber SC_BER_RUNS=2 SC_JOBS=1`` was run. Its first seed ran to
 the end (0.8 s of signal in 68 minutes of wall-clock time and 25 CPU minutes),
 and the second was stopped at its start for lack of time, so the simulation
@@ -1676,6 +1695,17 @@ trials-falselock     falselock runs (N = 100 by default); prints the share flagg
 trials-fade N=100    fade runs; prints the count regained from memory against 95 of 100
 trials-slip N=8      slip runs
 ==================== ===========================================================================
+
+backend_slip passes (``make run-test T=backend_slip``, 135 ms of signal in
+5.8 CPU minutes at a load average of about 14 on 8 cores). Channel 0 was
+detected at 25.4 ms and entered TRACK at 65.3 ms, and its pulse gave one
+positive slip event and a counter increase of one, as the model predicts. The
+run stays above the 4 CPU minutes aimed at for a make test run, because the
+PM pull-in of the 1 kHz loop takes 40 ms after the detection and the carrier
+lock check needs 60 ms after the pulse. ``make mutants MUTANTS="M60 M61"``
+killed both rows on backend_slip. M60 gave the slip event with direction bit
+0, and M61 gave no slip event and no counter increase. backend_slip_long was
+not run in this round.
 
 backend_falselock passes (``make run-test T=backend_falselock``). Each force
 was flagged in its first test with the code of the forced line, and each
