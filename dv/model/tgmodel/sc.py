@@ -26,6 +26,9 @@ CHAN_DELAY = 52
 SUP_SEARCH, SUP_PULL_IN, SUP_TRACK, SUP_COAST = 1, 2, 3, 4
 LOOP_FLL_WIDE, LOOP_COSTAS = 1, 4
 EV_SLIP, EV_LOCK_LOSS, EV_COMMIT = 2, 5, 9
+SRC_SUP = 0
+TICK_CYCLES = 1024          # loop ticks of one channel
+COMMIT_EVENT_CYCLES = 16    # switch to event_o, 12 for the event queue and a margin
 STATUS_FIELDS = ["state", "mode", "lock_metric", "locks", "amplitude"]
 MOD_NAMES = {MOD_BPSK: "BPSK", MOD_QPSK: "QPSK", MOD_UQPSK: "UQPSK"}
 POWER = {MOD_BPSK: 2, MOD_QPSK: 4, MOD_UQPSK: 2}
@@ -100,7 +103,7 @@ def binomial_interval(errors, count, level=0.95):
 
 
 def load_case(directory):
-    info = {"chan": {}, "switch": []}
+    info = {"chan": {}, "switch": [], "enable": {}}
     for line in Path(directory, "sc_case.txt").read_text().splitlines():
         fields = line.split()
         if fields[0] == "chan":
@@ -109,11 +112,21 @@ def load_case(directory):
                 "inject_rad": float(fields[8]), "inject_hz": float(fields[9])}
         elif fields[0] == "switch":
             info["switch"].append((int(fields[1]), float(fields[2]), int(fields[3])))
+        elif fields[0] == "enable":
+            info["enable"][int(fields[1])] = int(fields[2])
         elif fields[0] == "case":
             info["case"] = fields[1]
         else:
             info[fields[0]] = float(fields[1])
     return info
+
+
+def enabled_channels(case):
+    """Channels the bench enabled. A run without the enable lines enabled all
+    four."""
+    if not case["enable"]:
+        return list(range(NUM_CHAN))
+    return [c for c in range(NUM_CHAN) if case["enable"].get(c, 0)]
 
 
 def run_seconds(directory):
@@ -357,7 +370,12 @@ def evaluate_lock(directory, checker, with_soft=True):
     lock_within = case.get("lock_within")
     residuals = []
     misses = []
+    channels = enabled_channels(case)
+    checker.above("enabled channels", len(channels), 1)
     for c in range(NUM_CHAN):
+        if c not in channels:
+            print(f"    chan {c}: disabled in this run, not checked")
+            continue
         params = load_plant(directory, f"ch{c}")
         label = (f"seed {int(info['seed'])} chan {c} {MOD_NAMES[params['modulation']]} "
                  f"{params['sym_rate'] / 1e3:g} ksym/s {params['cn0_db']:g} dB-Hz "
@@ -702,23 +720,44 @@ def evaluate_hold(directory, checker, hold_s=10.0):
     return figures
 
 
+def commit_switches(directory, case, checker):
+    """Modulation switches the bench applied, each checked against the commit
+    rule of the interface: applied in the cycle after the first loop tick of
+    the channel at or after the cycle that follows the request, with the
+    channel's ticks 1024 cycles apart. Returns (chan, old, new, cycle) rows."""
+    found = re.findall(
+        r"chan (\d+): modulation (\d+) to (\d+) from cycle (\d+), tick (-?\d+)",
+        Path(directory, "log").read_text())
+    applied = sorted(tuple(int(field) for field in row) for row in found)
+    requests = sorted((c, int(round(when * FS)), m) for c, when, m in case["switch"])
+    checker.equal("modulation switches applied", len(applied), len(requests))
+    rows = []
+    pairs = [pair for c in range(NUM_CHAN)
+             for pair in zip([row for row in applied if row[0] == c],
+                             [row for row in requests if row[0] == c])]
+    for (c, old, new, cycle, tick), (_, request, mod) in pairs:
+        name = f"chan {c} switch to {MOD_NAMES.get(mod, mod)} requested at cycle {request}"
+        checker.equal(f"{name}: modulation applied", new, mod)
+        checker.within(f"{name}: tick less the request, cycles", tick - request,
+                       (1 + TICK_CYCLES) / 2, (TICK_CYCLES - 1) / 2)
+        checker.equal(f"{name}: first cycle of the new set less its tick", cycle - tick, 1)
+        rows.append((c, old, new, cycle, tick))
+    for c in range(NUM_CHAN):
+        ticks = [tick for chan, _, _, _, tick in rows if chan == c]
+        checker.true(f"chan {c}: switch ticks on one tick phase",
+                     len({tick % TICK_CYCLES for tick in ticks}) <= 1,
+                     f"ticks {ticks}")
+    return rows
+
+
 def evaluate_commit(directory, checker):
-    """BPSK to QPSK and back in track: no lock loss, slip or phase step."""
+    """BPSK to QPSK and back in track: one commit event per switch of each
+    channel, no lock loss, slip or phase step."""
     info = load_bench(directory)
     case = load_case(directory)
     run_s = run_seconds(directory)
     events = load_events(directory)
-
-    # the bench's own record of each switch against the case file
-    applied = sorted((int(c), int(m), int(n)) for c, m, n in re.findall(
-        r"chan (\d+): modulation (\d+) from cycle (\d+)", Path(directory, "log").read_text()))
-    scheduled = sorted((c, m, int(round(when * FS))) for c, when, m in case["switch"])
-    late_switches = [f"chan {a[0]} at {a[2]} for {b[2]}" for a, b in zip(applied, scheduled)
-                     if a[:2] != b[:2] or abs(a[2] - b[2]) > 1]
-    checker.true("modulation switches applied at their scheduled cycles",
-                 len(applied) == len(scheduled) and not late_switches,
-                 f"{len(applied)} of {len(scheduled)} applied, off schedule: "
-                 f"{', '.join(late_switches) or 'none'}")
+    switches = commit_switches(directory, case, checker)
 
     for c in range(NUM_CHAN):
         label = f"seed {int(info['seed'])} chan {c}"
@@ -732,12 +771,26 @@ def evaluate_commit(directory, checker):
 
         # events from 50 ms before the first commit, so that a lock loss
         # followed by a return to TRACK is counted
-        mine = events[events[:, 2] == c]
+        mine = events[(events[:, 2] == c) & (events[:, 1] == SRC_SUP)]
         late = mine[mine[:, 0] >= (first - 0.05) * FS]
         checker.equal(f"{label}: lock-loss and slip events from 50 ms before the first commit",
                       int(np.sum(np.isin(late[:, 3], (EV_LOCK_LOSS, EV_SLIP)))), 0)
-        checker.equal(f"{label}: commit events", int(np.sum(late[:, 3] == EV_COMMIT)),
-                      len(times))
+
+        # each switch raises its own commit event with the old and new modulation
+        commits = mine[mine[:, 3] == EV_COMMIT]
+        mine_switches = [row for row in switches if row[0] == c]
+        for _, old, new, cycle, _ in mine_switches:
+            near = commits[(commits[:, 0] >= cycle)
+                           & (commits[:, 0] <= cycle + COMMIT_EVENT_CYCLES)]
+            seen = ", ".join(f"cycle {e[0]} arg {e[4]:#x}" for e in near) or "none"
+            print(f"    {label}: {MOD_NAMES.get(old, old)} to {MOD_NAMES.get(new, new)} from "
+                  f"cycle {cycle}, expected commit event arg {(old << 2) | new:#x}, seen {seen}")
+            found = checker.equal(f"{label}: commit event within {COMMIT_EVENT_CYCLES} cycles "
+                                  f"of the switch at cycle {cycle}", len(near), 1)
+            if found:
+                checker.equal(f"{label}: commit event argument at cycle {near[0][0]}",
+                              int(near[0][4]), (old << 2) | new)
+        checker.equal(f"{label}: commit events in the run", len(commits), len(mine_switches))
         if entry is None:
             continue
 
@@ -1505,12 +1558,31 @@ def trials(opts):
     return checker.finish()
 
 
+def check_records(directory, checker):
+    """Measurement records of the back-end bench for the enabled channels,
+    with the record checks of tgmodel.records, since a disabled channel
+    produces no record."""
+    channels = enabled_channels(load_case(directory))
+    print(f"backend records: channels {channels}")
+    checker.above("backend records: enabled channels", len(channels), 1)
+    records, leftover = rec.read_word_file(Path(directory, "records.txt"))
+    checker.equal("backend: words after the last record", leftover, 0)
+    rec.check_format(records, False, checker, "backend")
+    epochs = rec.read_epochs(Path(directory, "epochs.txt"))
+    rec.check_epochs(records, epochs, channels, FS / 100.0, checker, "backend", False)
+    for chan in channels:
+        rec.check_fields(records, directory, f"ch{chan}", chan, 0, checker,
+                         f"backend chan {chan}", False, 0.01)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="tgmodel.sc")
     sub = parser.add_subparsers(dest="command", required=True)
     check = sub.add_parser("check", help="evaluate one suppressed-carrier back-end run")
     check.add_argument("--dir", required=True)
     check.add_argument("--case", required=True, choices=sorted(EVALUATORS))
+    records = sub.add_parser("records", help="measurement records of the enabled channels")
+    records.add_argument("--dir", required=True)
     top = sub.add_parser("top", help="evaluate one top-level telemetry run")
     top.add_argument("--dir", required=True)
     run = sub.add_parser("trials", help="run and evaluate seeded suppressed-carrier runs")
@@ -1556,6 +1628,10 @@ def main(argv=None):
     if opts.command == "freq-lock-noise":
         return freq_lock_noise(opts)
 
+    if opts.command == "records":
+        checker = Checker("backend records")
+        check_records(opts.dir, checker)
+        return checker.finish()
     if opts.command == "top":
         checker = Checker("top telemetry")
         evaluate_top(opts.dir, checker)
