@@ -1267,10 +1267,9 @@ section. It gives the stated noise bandwidths of all six codes to within
 =========== ================================================================================
 Case        Conditions and criterion
 =========== ================================================================================
-quick       make test: 50 dB-Hz, 1.0 rad tone, Doppler offset uniform in +-200 kHz at
-            10 kHz/s moving inwards, 100 Hz loop, 200 ms. Lock time at most 160 ms, which
-            the run length needs for a 40 ms hold and which is not a figure of the
-            requirements
+quick       50 dB-Hz, 1.0 rad tone, Doppler offset uniform in +-200 kHz at 10 kHz/s
+            moving inwards, 100 Hz loop, 200 ms. Lock time at most 160 ms, which the run
+            length needs for a 40 ms hold and which is not a figure of the requirements
 uc1         38 dB-Hz total, 1.0 rad tone at 100 kHz, Doppler offset uniform in
             +-250 kHz, 10 kHz/s with the sign that keeps the carrier within +-250 kHz for
             the run, 100 Hz loop, 450 ms. Lock time at most 400 ms. The trials enable one
@@ -1313,7 +1312,11 @@ runs), run four at a time.
 ==================== ===========================================================================
 Target               Runs
 ==================== ===========================================================================
-backend_quick        make test: one quick run of four channels, seed 1
+backend_quick        make test: channel 0 of the quick case alone (``+chans=1``), seed 1,
+                     ended once it has held TRACK with phase lock for 40 ms
+                     (``+stop_ms=40``), with the lock and record checks of the long form
+                     on that channel
+backend_quick_long   make test-long: one quick run of four channels, seed 1, 200 ms
 backend-uc1          one uc1 run of four channels, seed 1
 trials-uc1 N=100     100 uc1 runs of one channel (``+chans=1``), each ended 100 ms after
                      TRACK with phase lock is held; prints the lock count against 95 of 100
@@ -1346,6 +1349,19 @@ trace-compare        one case (``+seed=1 +case=meas_tones +run_ms=60`` by defaul
 
 The targets of use case 2, fades and slips are listed in 5.7. ``make
 trace-compare`` has not been run.
+
+The four channels of the quick case share the FFT of tg_acq, so the last of
+them detects after about 100 ms and the run needs its 200 ms. backend_quick
+enables channel 0 alone, which the FFT serves without a queue, and ends once
+the decision is reached. It keeps the lock time against 160 ms with the 40 ms
+hold, and the record checks of 4.2 on channel 0, and drops the shared look
+queue of four searching channels and the records of channels 1 to 3, which
+backend_quick_long keeps. Channel 0 detects at 25 ms and enters TRACK at
+75 ms, and the second record settled 5 / B_L after phase lock comes at
+110 ms, so the run still needs about 115 ms. It runs on ``backend_long``, the
+bench without coverage, and ``make coverage`` leaves it out. At a load average
+of about 15 on 8 cores, ``make run-test T=backend_quick`` passed with 115 ms of
+signal in 4.7 CPU minutes, and the same run on the coverage bench took 8.9.
 
 ``make trials-uc1 N=8`` was run with the strongest-maximum candidate rule of
 tg_acq. Seven of its eight trials finished, and each of them locked within
@@ -1499,9 +1515,27 @@ first active step. Every channel also has steps that are inactive because one
 of their two enables is clear, one of them naming tone 6 or 7. The initial
 tone phases keep every step consistent and the range phases away from their
 wrap. Channel 1 lacks its 20 kHz tone. Channel 2 has its 4 kHz tone 0.03
-cycles off, so the second step is 0.15 cycles out, and tone 4 disabled. The
-run ends once all channels have held TRACK with phase lock for 40 ms, and at
-260 ms at the latest.
+cycles off, so the second step is 0.15 cycles out, and tone 4 disabled. In
+backend_meas_tones_long (make test-long) the run ends once all channels have
+held TRACK with phase lock for 40 ms, and at 220 ms at the latest.
+
+The four channels need about 150 ms to reach TRACK through the shared FFT,
+so backend_meas_tones in make test uses the ``meas_tones_nominal`` case
+instead. It places every carrier on its nominal frequency, and at cycle
+50,000, once every searching channel holds its nominal NCO word, the bench
+moves each carrier's phase once onto the NCO phase. The quadrature output
+then carries the tones as it would under phase lock, and the run lasts 31 ms
+(seven epochs). The check takes the records whose whole epoch sum lies where
+the bench's carrier phase error is below 0.001 cycles, at least three per
+channel, whatever the supervisor state, and applies to them the tone,
+presence and chain checks of the long form. The short form drops the
+acquisition and pull-in, the tone NCO aiding at a carrier offset, the
+residual-phase loop of TRACK and the loop frequency and Doppler count of 4.2,
+which the long form keeps. At a load average of 14 to 21 on 8 cores, ``make
+run-test T=backend_meas_tones`` passed twice with 31 ms of signal in 2.4 and
+2.8 CPU minutes on the coverage bench, with five held records on every channel. The long
+case, run with the arguments of backend_meas_tones_long before it took that
+name, passed with 200 ms in 17.2 CPU minutes.
 
 The events case runs four PM channels with the PPS enabled but never valid,
 200 epochs per second and 27 ms. The PPS rises at cycles 100,000, 300,000 and
@@ -1510,28 +1544,31 @@ early. The phase snapshot of the third epoch is withheld from the core, so
 every channel's record of that epoch waits for the time-out. The following
 table lists the checks.
 
-=================== ============================================================================
-Test                Checks
-=================== ============================================================================
-backend_meas_tones  record format, one record per channel and epoch, loop frequency and Doppler
-                    count in TRACK (4.2), and in the records settled 5 / B_L after phase lock
-                    the phase of every tone in the plant within 6 sigma + 0.01 cycles of the
-                    truth at E - 52, its amplitude within 10 % of 2 A J1(m) times the J0 of
-                    the other tones, the amplitude of an absent tone below its threshold and
-                    the present bits. The chain of the specification, run in integers on the
-                    tone phases and present bits of each record, must give exactly its
-                    ambiguity flag and range. Run on the truth phases it must be ambiguous on
-                    channels 1 and 2 only, and each resolved range must lie within
-                    6 sigma + 0.01 cycles of the last step of the truth, modulo the product
-                    of the ratios
-backend_meas_events epoch times exactly on the free-running schedule from T0 = 0, FREE_RUN on
-                    every record, PPS offset 2^32 - 1 before the first edge, NO_PHASE and
-                    phase 0 on the withheld epoch with every record started 16,384 cycles or
-                    more after it, records of each epoch in ascending channel order, the
-                    other phases equal to the NCO model, two EvPpsEarly events of channel 0
-                    with arguments 1 and 2 within 19 cycles of their rises, and at the end
-                    pps_early 2, pps_missing 0, pps_valid 0 and the sample count
-=================== ============================================================================
+======================= ============================================================================
+Test                    Checks
+======================= ============================================================================
+backend_meas_tones      as backend_meas_tones_long without the loop frequency and Doppler count,
+                        on the records whose epoch sum was taken with the carrier held on the NCO
+                        phase
+backend_meas_tones_long record format, one record per channel and epoch, loop frequency and Doppler
+                        count in TRACK (4.2), and in the records settled 5 / B_L after phase lock
+                        the phase of every tone in the plant within 6 sigma + 0.01 cycles of the
+                        truth at E - 52, its amplitude within 10 % of 2 A J1(m) times the J0 of
+                        the other tones, the amplitude of an absent tone below its threshold and
+                        the present bits. The chain of the specification, run in integers on the
+                        tone phases and present bits of each record, must give exactly its
+                        ambiguity flag and range. Run on the truth phases it must be ambiguous on
+                        channels 1 and 2 only, and each resolved range must lie within
+                        6 sigma + 0.01 cycles of the last step of the truth, modulo the product
+                        of the ratios
+backend_meas_events     epoch times exactly on the free-running schedule from T0 = 0, FREE_RUN on
+                        every record, PPS offset 2^32 - 1 before the first edge, NO_PHASE and
+                        phase 0 on the withheld epoch with every record started 16,384 cycles or
+                        more after it, records of each epoch in ascending channel order, the
+                        other phases equal to the NCO model, two EvPpsEarly events of channel 0
+                        with arguments 1 and 2 within 19 cycles of their rises, and at the end
+                        pps_early 2, pps_missing 0, pps_valid 0 and the sample count
+======================= ============================================================================
 
 A restart of the schedule by a valid edge, the missing decision and the
 restored event need two edges a PPS period apart, which is 1 s of simulation

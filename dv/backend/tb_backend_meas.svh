@@ -10,10 +10,13 @@ localparam real MeasEpochRate = 200.0;  // epochs per second
 localparam real MeasToneHold = 0.04;  // loop settling and four epochs, s
 localparam int unsigned MeasHeldEpoch = 2;  // epoch whose phase snapshot is withheld
 localparam int unsigned MeasPpsEdges = 3;
+localparam real MeasNominalRun = 31.0;  // seven epochs, ms
+localparam longint MeasAlignAt = 50_000;  // after every nominal word, cycles
 
 int          meas_case_fd;
 bit          meas_events_case = 1'b0;
-longint      meas_pps_rise           [MeasPpsEdges];
+bit          meas_nominal_case = 1'b0;
+longint      meas_pps_rise            [MeasPpsEdges];
 int unsigned meas_epochs_seen;
 longint      meas_release_at = -1;
 
@@ -58,10 +61,16 @@ function automatic bit configure_meas(string name, tb_random rng, inout real run
     // its 20 kHz tone, channel 2 has its 4 kHz tone 0.03 cycles off, so 0.15
     // cycles out at the second step, and tone 4 disabled. The carriers lie 5
     // to 20 kHz from their nominals.
-    "meas_tones": begin
-      run_ms               = 220.0;
+    //
+    // meas_tones_nominal puts every carrier on its nominal frequency and,
+    // once the searching channels hold their nominal NCO words, on the NCO
+    // phase, so the tones are measured from the second epoch on without an
+    // acquisition.
+    "meas_tones", "meas_tones_nominal": begin
+      meas_nominal_case    = name == "meas_tones_nominal";
+      run_ms               = meas_nominal_case ? MeasNominalRun : 220.0;
       case_k_log2          = 0;
-      sc_stop_hold_s       = MeasToneHold;
+      sc_stop_hold_s       = meas_nominal_case ? 0.0 : MeasToneHold;
       meas_cfg.epoch_step  = 48'(longint'($floor(65536.0 * Fs / MeasEpochRate + 0.5)));
       meas_cfg.epoch_count = 7'd100;
       meas_case_fd         = $fopen({dir, "/meas_case.txt"}, "w");
@@ -69,6 +78,7 @@ function automatic bit configure_meas(string name, tb_random rng, inout real run
       for (int c = 0; c < NumChan; c++) begin
         signal[c].offset = (rng.uniform() < 0.5 ? -1.0 : 1.0) * (5.0e3 + 15.0e3 * rng.uniform());
         signal[c].rate   = 0.0;
+        if (meas_nominal_case) signal[c].offset = 0.0;
         signal[c].phase0 = rng.uniform();
         signal[c].cn0_db = 70.0;
         cfg[c].loop.bw   = Bw300;
@@ -144,6 +154,23 @@ function automatic bit configure_meas(string name, tb_random rng, inout real run
     default: return 1'b0;
   endcase
 endfunction
+
+// ===========================================================================
+// Carrier held on the NCO
+// ===========================================================================
+
+// The carrier phase is moved once onto the phase of the NCO, which then holds
+// the nominal word of the search, so the quadrature output carries the tones
+// as it would under phase lock.
+always @(posedge clk) begin
+  real error;
+  if (rst_n && meas_nominal_case && now == MeasAlignAt) begin
+    for (int c = 0; c < NumChan; c++) begin
+      error = wrap_cycles(plant[c].bb_carrier_phase() - nco_model[c].phase_at(plant[c].n));
+      plant[c].carrier_phase += error;
+    end
+  end
+end
 
 // ===========================================================================
 // PPS pulses and the withheld phase snapshot

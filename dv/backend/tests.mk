@@ -17,13 +17,21 @@ backend_long_SRCS  := $(backend_SRCS)
 backend_long_VFLAGS:= $(backend_VFLAGS)
 backend_long_NOCOV := 1
 
-# four channels at 50 dB-Hz from up to 200 kHz, 200 ms
+# channel 0 of the quick case without coverage, ended once it has held TRACK with phase lock for 40 ms
 TESTS += backend_quick
-backend_quick_BENCH   := backend
-backend_quick_ARGS    := +seed=1 +case=quick
-backend_quick_POST    := $(PYTHON) -m tgmodel.records backend --dir $$TEST_DIR && \
-                         $(PYTHON) -m tgmodel.loops check --case quick --dir $$TEST_DIR
-backend_quick_TIMEOUT := 3600
+backend_quick_BENCH   := backend_long
+backend_quick_ARGS    := +seed=1 +case=quick +chans=1 +stop_ms=40
+backend_quick_POST    := $(PYTHON) -m tgmodel.records backend --chans 1 --dir $$TEST_DIR && \
+                         $(PYTHON) -m tgmodel.loops check --case quick --chans 1 --dir $$TEST_DIR
+backend_quick_TIMEOUT := 2400
+
+# four channels at 50 dB-Hz from up to 200 kHz, 200 ms
+LONG_TESTS += backend_quick_long
+backend_quick_long_BENCH   := backend
+backend_quick_long_ARGS    := +seed=1 +case=quick
+backend_quick_long_POST    := $(PYTHON) -m tgmodel.records backend --dir $$TEST_DIR && \
+                              $(PYTHON) -m tgmodel.loops check --case quick --dir $$TEST_DIR
+backend_quick_long_TIMEOUT := 3600
 
 # ============================================================================
 # Trials, outside make test

@@ -451,6 +451,8 @@ def main(argv=None):
     check = sub.add_parser("check", help="evaluate one back-end run")
     check.add_argument("--dir", required=True)
     check.add_argument("--case", required=True, choices=sorted(evaluators()))
+    check.add_argument("--chans", type=int, default=NUM_CHAN, choices=range(1, NUM_CHAN + 1),
+                       help="enabled channels, the first ones")
     run = sub.add_parser("trials", help="run and evaluate seeded back-end trials")
     run.add_argument("--case", required=True, choices=sorted(evaluators()))
     run.add_argument("--n", type=int, default=100)
@@ -465,7 +467,12 @@ def main(argv=None):
 
     if opts.command == "check":
         checker = Checker(f"backend {opts.case}")
-        evaluators()[opts.case](opts.dir, checker)
+        if opts.case in ("uc1", "quick"):
+            evaluators()[opts.case](opts.dir, checker, opts.chans)
+        elif opts.chans != NUM_CHAN:
+            parser.error(f"--chans is not taken by case {opts.case}")
+        else:
+            evaluators()[opts.case](opts.dir, checker)
         return checker.finish()
     if opts.command == "trials":
         return trials(opts)

@@ -248,13 +248,14 @@ def check_fields(records, directory, stem, chan, offset, checker, label, with_se
 # =============================================================================
 
 
-def backend(directory, checker):
+def backend(directory, checker, channels=4):
+    """Records of the first channels, the only ones enabled."""
     records, leftover = read_word_file(Path(directory, "records.txt"))
     checker.equal("backend: words after the last record", leftover, 0)
     check_format(records, False, checker, "backend")
     epochs = read_epochs(Path(directory, "epochs.txt"))
-    check_epochs(records, epochs, range(4), FS / 100.0, checker, "backend", False)
-    for chan in range(4):
+    check_epochs(records, epochs, range(channels), FS / 100.0, checker, "backend", False)
+    for chan in range(channels):
         check_fields(records, directory, f"ch{chan}", chan, 0, checker, f"backend chan {chan}",
                      False, 0.01)
 
@@ -545,6 +546,8 @@ def main(argv=None):
     sub = parser.add_subparsers(dest="command", required=True)
     run = sub.add_parser("backend", help="check the back-end bench's measurement records")
     run.add_argument("--dir", required=True)
+    run.add_argument("--chans", type=int, default=4, choices=range(1, 5),
+                     help="enabled channels, the first ones")
     run = sub.add_parser("top", help="check the top-level bench's record stream")
     run.add_argument("--dir", required=True)
     run.add_argument("--lock-within", type=float, default=None, help="seconds")
@@ -567,7 +570,7 @@ def main(argv=None):
     elif opts.command == "four":
         four_channels(opts.dir, checker, opts.lock_within)
     else:
-        backend(opts.dir, checker)
+        backend(opts.dir, checker, opts.chans)
     return checker.finish()
 
 

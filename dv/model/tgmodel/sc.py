@@ -802,6 +802,8 @@ PPS_EVENT_SLACK = 16       # detection to the event on event_o, cycles
 EV_PPS_EARLY = 7
 EV_SRC_MEAS = 2
 MEAS_AMPLITUDE_TOLERANCE = 0.1
+MEAS_HELD_ERROR = 1e-3     # carrier phase error of a held sum, cycles
+MEAS_HELD_RECORDS = 3      # least held records per channel
 
 
 def load_meas_case(directory):
@@ -915,9 +917,43 @@ def chain_span(case, c, active):
     return span
 
 
-def evaluate_meas_tones(directory, checker):
+def held_records(directory, c, meas, checker, label):
+    """Records whose whole epoch sum was taken with the carrier on the NCO
+    phase, by the bench's own carrier phase error, whatever the channel's state."""
+    track = load_track(directory, c)
+    held = []
+    for before, fields in zip(meas[:-1], meas[1:]):
+        first = before["epoch_time"] - CHAN_DELAY
+        last = fields["epoch_time"] - CHAN_DELAY
+        rows = (track["n"] >= first) & (track["n"] <= last)
+        if np.any(rows) and np.max(np.abs(tones.wrap(track["error"][rows]))) < MEAS_HELD_ERROR:
+            held.append(fields)
+    if not checker.above(f"{label}: records whose epoch sum was taken on the carrier phase",
+                         len(held), MEAS_HELD_RECORDS):
+        return []
+    return held
+
+
+def settled_records(records, directory, c, meas, checker, label, epoch_s):
+    """Records in TRACK with phase lock, five loop time constants after the first."""
+    rec.check_fields(records, directory, f"ch{c}", c, 0, checker, label, False, epoch_s)
+    locked = [f for f in meas if f["state"] == SUP_TRACK and f["phase_lock"]]
+    if not locked:
+        checker.true(f"{label}: records in TRACK with phase lock", False)
+        return []
+    bandwidth = BANDWIDTHS[locked[-1]["bw"]]
+    settle = locked[0]["epoch_time"] + 5.0 / bandwidth * FS
+    locked = [f for f in locked if f["epoch_time"] >= settle]
+    if not checker.above(f"{label}: settled records in TRACK", len(locked), 2):
+        return []
+    return locked
+
+
+def evaluate_meas_tones(directory, checker, held=False):
     """Five tones on every channel: phase, amplitude and presence of each tone
-    against the plant, and the ambiguity chain against the chain model."""
+    against the plant, and the ambiguity chain against the chain model. The
+    records are those settled in TRACK, or with held set those taken while the
+    bench holds the carrier on the NCO phase."""
     records, leftover = read_records(directory)
     checker.equal("words after the last record", leftover, 0)
     rec.check_format(records, False, checker, "meas_tones")
@@ -931,17 +967,12 @@ def evaluate_meas_tones(directory, checker):
         params = load_plant(directory, f"ch{c}")
         truth = load_truth(directory, f"ch{c}")
         label = f"meas_tones chan {c}"
-        rec.check_fields(records, directory, f"ch{c}", c, 0, checker, label, False, epoch_s)
         meas = channel_meas(records, c)
-        locked = [f for f in meas if f["state"] == SUP_TRACK and f["phase_lock"]]
+        if held:
+            locked = held_records(directory, c, meas, checker, label)
+        else:
+            locked = settled_records(records, directory, c, meas, checker, label, epoch_s)
         if not locked:
-            checker.true(f"{label}: records in TRACK with phase lock", False)
-            misses.append(label)
-            continue
-        bandwidth = BANDWIDTHS[locked[-1]["bw"]]
-        settle = locked[0]["epoch_time"] + 5.0 / bandwidth * FS
-        locked = [f for f in locked if f["epoch_time"] >= settle]
-        if not checker.above(f"{label}: settled records in TRACK", len(locked), 2):
             misses.append(label)
             continue
         index = np.array([f["epoch_time"] for f in locked], dtype=np.int64) - CHAN_DELAY
@@ -1461,6 +1492,8 @@ EVALUATORS = {
     "bpsk_fll": evaluate_fll, "qpsk_fll": evaluate_fll, "uqpsk_step": evaluate_step,
     "qpsk_hold": evaluate_hold, "sc_commit": evaluate_commit, "uqpsk_arm": evaluate_arm,
     "meas_tones": evaluate_meas_tones,
+    "meas_tones_nominal": lambda directory, checker: evaluate_meas_tones(directory, checker,
+                                                                         held=True),
     "meas_events": evaluate_meas_events,
 }
 
