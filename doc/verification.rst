@@ -1356,9 +1356,10 @@ enables channel 0 alone, which the FFT serves without a queue, and ends once
 the decision is reached. It keeps the lock time against 160 ms with the 40 ms
 hold, and the record checks of 4.2 on channel 0, and drops the shared look
 queue of four searching channels and the records of channels 1 to 3, which
-backend_quick_long keeps. Channel 0 detects at 25 ms and enters TRACK at
-75 ms, and the second record settled 5 / B_L after phase lock comes at
-110 ms, so the run still needs about 115 ms. It runs on ``backend_long``, the
+backend_quick_long keeps. The back-end record check needs two settled
+records on every enabled channel, so the Doppler count of 4.2 is always
+taken. Channel 0 detects at 25 ms and enters TRACK at 75 ms, and its second
+settled record comes at 110 ms, so the run still needs about 115 ms. It runs on ``backend_long``, the
 bench without coverage, and ``make coverage`` leaves it out. At a load average
 of about 15 on 8 cores, ``make run-test T=backend_quick`` passed with 115 ms of
 signal in 4.7 CPU minutes, and the same run on the coverage bench took 8.9.

@@ -187,9 +187,10 @@ def phase_cycles(value):
 
 
 def check_fields(records, directory, stem, chan, offset, checker, label, with_sequence,
-                 epoch_s):
+                 epoch_s, least=1):
     """Loop frequency, Doppler count and tone phase of one channel's records in
-    TRACK against the plant's truth. offset maps an ADC index to the plant's."""
+    TRACK against the plant's truth. offset maps an ADC index to the plant's,
+    and least is the number of settled records needed, 2 for a Doppler count."""
     params = load_plant(directory, stem)
     truth = load_truth(directory, stem)
     meas = [decode_meas(full_words(r, with_sequence)) for r in records
@@ -205,7 +206,8 @@ def check_fields(records, directory, stem, chan, offset, checker, label, with_se
     # the loop settles for five time constants after it first locks
     settle = locked[0]["epoch_time"] + 5.0 / bandwidth * FS
     locked = [f for f in locked if f["epoch_time"] >= settle]
-    checker.true(f"{label}: settled records in TRACK", len(locked) > 0, f"{len(locked)}")
+    checker.true(f"{label}: settled records in TRACK", len(locked) >= least,
+                 f"{len(locked)}, at least {least}")
     if not locked:
         return
     carrier = carrier_cn0(params["cn0_db"], params)
@@ -257,7 +259,7 @@ def backend(directory, checker, channels=4):
     check_epochs(records, epochs, range(channels), FS / 100.0, checker, "backend", False)
     for chan in range(channels):
         check_fields(records, directory, f"ch{chan}", chan, 0, checker, f"backend chan {chan}",
-                     False, 0.01)
+                     False, 0.01, least=2)
 
 
 def read_values(path):
