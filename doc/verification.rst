@@ -890,9 +890,11 @@ top-uc5       make       four PM carriers at 50 dB-Hz, channels 0 and 1 3 kHz ap
                          tone-set and PM-option commits with no state, slip, false-lock or
                          lock-loss event
 top_commit    make test  channel 0 at 50 dB-Hz, -60 kHz and 10 kHz/s with a second tone,
-                         100 Hz loop; once locked, commits from PM to BPSK and back and a
-                         tone-set commit 10 ms apart, then held for three epochs after the
-                         tone-set commit (4.4)
+                         100 Hz loop; 10 ms after the lock a commit from PM to BPSK and
+                         10 ms later one back to PM, held 10 ms, at least two pairs; the
+                         long form top_commit_long (make test-long) adds a tone-set commit
+                         10 ms later, held for three epochs after it, at least three pairs
+                         (4.4)
 top-commits   make       as top_commit from the 300 Hz loop, first narrowed to 10 Hz, then
               target     the two mode commits and the tone-set commit 30 ms apart, widened
                          to 300 Hz, then a 40 dB fade of 100 ms with a commit to BPSK and
@@ -972,8 +974,14 @@ The commit cases run at 50 dB-Hz with epochs every 10 ms, a narrowing dwell of
 1823 ticks (20 ms) and the fixed sideband test of 25 ms. The loop holds
 each bandwidth for at least four time constants before the next narrowing
 step, so the narrowing from 300 Hz to 10 Hz takes at least 312 ms and the bench
-waits up to 400 ms for it. The first epoch at the programmed step follows the
-first one at the reset step of 100 ms, so the first commit waits until 120 ms. The BPSK
+waits up to 400 ms for it. Before the channel starts, the bench writes an
+EPOCH_STEP of 0, which stops the epoch schedule, and then the step of 100 epochs
+per second with EPOCH_COUNT 100, so that the epochs start from that write
+instead of after the first one at the reset step of 100 ms. The commit case
+does this at least 2^16 cycles after reset, so the first epoch of the new
+schedule lies more than the least epoch spacing of the specification (2^15
+cycles) after the epoch that follows reset. The first commit waits 10 ms after
+the lock, so that a locked record precedes it. The BPSK
 configuration has a symbol rate of 20 ksym/s, so every symbol holds whole cycles
 of both tones and the Costas error sees the residual carrier alone. The bench
 reads STATE two ticks after each commit and expects TRACK with the loop mode of

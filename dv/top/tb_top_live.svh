@@ -30,6 +30,8 @@ localparam longint StallLongCycles = 1_400_000;  // 15 ms
 localparam real RangeDelaySamples = 10_000.37;  // two-way delay of the range case
 localparam real RangeToneHz = 100.0125e3;
 localparam real FadeDepthDb = 40.0;
+localparam int unsigned MinEpochCycles = 32_768;
+localparam int unsigned EpochsPerSecond = 100;
 localparam real EpochMs = real'(EpochStep) / 65536.0 / Fs * 1.0e3;
 
 real    range_phase0  [MaxTone];
@@ -120,6 +122,21 @@ task automatic commit_live(int chan, logic [31:0] mode, string what);
   repeat (1100) @(negedge clk);
 endtask
 
+// A step below the minimum stops the epoch schedule, and the next valid step
+// starts it again from that write, so the first record of the 100 ms reset
+// step is not waited for. The restart keeps the least epoch spacing of the
+// specification after the first epoch, which falls just after reset.
+// EPOCH_COUNT is set to the 100 epochs per second of the step.
+task automatic restart_epochs();
+  while (cycle < longint'(MinEpochCycles) * 2) @(negedge clk);
+  master.write(RegMeasCtrl, {17'd0, 7'(EpochsPerSecond), 8'd0});
+  master.write(RegStepLo, 32'd0);
+  master.write(RegStepHi, 32'd0);
+  master.write(RegStepLo, EpochStep[31:0]);
+  master.write(RegStepHi, {16'd0, EpochStep[47:32]});
+  mark("epochs_restarted");
+endtask
+
 task automatic start_one(int chan, longint limit_ms, output longint start_cycle,
                          output longint locked_at);
   start_all(NumChan'(1 << chan), start_cycle);
@@ -189,21 +206,22 @@ endtask
 
 task automatic run_commits(output longint start_cycle, output longint locked_at);
   bit     quick;
+  bit     tone_set;
   real    hold_ms;
   longint seen_at;
   real    fade_start;
-  quick   = tb_int_arg("quick", 0) != 0;
-  hold_ms = quick ? 10.0 : 30.0;
+  quick    = tb_int_arg("quick", 0) != 0;
+  tone_set = tb_int_arg("tone_set", 1) != 0;
+  hold_ms  = quick ? 10.0 : 30.0;
   configure_channel(0, quick ? Bw100 : Bw300, 5'b00001, 1'b0);
   master.write(set_addr(ShadowBase, 0, SetLoopDwell), {16'(SidebandWindow), 16'(NarrowDwellTicks)});
   master.write(set_addr(ShadowBase, 0, SetSymRate), symbol_rate_word(CostasSymbolRate));
+  restart_epochs();
   start_one(0, 400, start_cycle, locked_at);
   if (locked_at < 0) return;
-  wait_ms(hold_ms);
 
-  // The first epoch falls at the reset step of 100 ms, so the first commit
-  // waits for two records at the programmed step.
-  while (cycle < longint'(0.12 * Fs)) @(negedge clk);
+  // at least one locked record before the first commit
+  wait_ms(hold_ms);
 
   // Narrowing in steps, each held for the dwell but never for less than four
   // time constants of the loop it leaves, so 300 Hz to 10 Hz takes 312 ms.
@@ -226,14 +244,16 @@ task automatic run_commits(output longint start_cycle, output longint locked_at)
               "modulation BPSK to PM in TRACK");
   expect_state(0, SupTrack, LoopPll, 1'b0, "after BPSK to PM in TRACK");
   wait_ms(hold_ms);
+  expect_state(0, SupTrack, LoopPll, 1'b1, "back in PM");
+  if (quick && !tone_set) return;
 
   // tone set
   commit_live(0, live_mode_word(ModPm, quick ? Bw100 : Bw10, 5'b00011), "tone set: tone 1 enabled");
   wait_ms(hold_ms);
   expect_state(0, SupTrack, LoopPll, 1'b1, "after the tone-set commit");
 
-  // The tone check reads the epochs that open after the commit, so the short
-  // form runs on until two of them have closed.
+  // The tone check reads the epochs that open after the commit, so the quick
+  // form runs on until three of them have closed.
   if (quick) begin
     wait_ms(3.0 * EpochMs - hold_ms);
     return;

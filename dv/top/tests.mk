@@ -90,12 +90,19 @@ top-uc5-imbalance: $(BUILD)/trial/top/stamp
 
 TOPCASES := $(PYTHON) -m tgmodel.topcases
 
-# mode commits PM to BPSK and back and a tone-set commit in TRACK
+# mode commits PM to BPSK and back in TRACK, one epoch apart; the long form
+# adds a tone-set commit and three epochs after it
 TESTS += top_commit
 top_commit_BENCH   := top
-top_commit_ARGS    := +seed=32 +case=commits +quick=1
-top_commit_POST    := $(TOPCASES) commits --dir $$TEST_DIR
-top_commit_TIMEOUT := 3600
+top_commit_ARGS    := +seed=32 +case=commits +quick=1 +tone_set=0
+top_commit_POST    := $(TOPCASES) commits --dir $$TEST_DIR --least-pairs 2
+top_commit_TIMEOUT := 1800
+
+LONG_TESTS += top_commit_long
+top_commit_long_BENCH   := top
+top_commit_long_ARGS    := +seed=32 +case=commits +quick=1
+top_commit_long_POST    := $(TOPCASES) commits --dir $$TEST_DIR
+top_commit_long_TIMEOUT := 3600
 
 # sink stalls of 5 ms and 15 ms at about 95 % of the largest record rate
 TESTS += top_stall

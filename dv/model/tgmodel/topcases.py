@@ -123,7 +123,7 @@ def counted_cycles(first, last):
     return phase_cycles(counted - (1 << 48) if counted >= (1 << 47) else counted)
 
 
-def check_phase_steps(run, checker, chan, stem, exclude):
+def check_phase_steps(run, checker, chan, stem, exclude, least_pairs=3):
     """Doppler count of consecutive locked epochs against the truth, and
     against the loop frequency in the records. exclude lists ADC index
     ranges (fades) where the carrier is not tracked."""
@@ -132,7 +132,7 @@ def check_phase_steps(run, checker, chan, stem, exclude):
     pairs = [(a, b) for a, b in adjacent_pairs(run.channel(chan), run.step)
              if locked(a) and locked(b)
              and not any(lo <= b["epoch_time"] and a["epoch_time"] <= hi for lo, hi in exclude)]
-    checker.above(f"{run.label}: consecutive locked epochs", len(pairs), 3)
+    checker.above(f"{run.label}: consecutive locked epochs", len(pairs), least_pairs)
     worst_truth = 0.0
     worst_ratio = 0.0
     worst_freq = 0.0
@@ -232,7 +232,7 @@ def tone_phase_errors(run, chan, stem, tone, meas):
 # =============================================================================
 
 
-def commits_case(directory, checker):
+def commits_case(directory, checker, opts):
     run = Run(directory, checker, "commits")
     commits = read_commits(directory)
     lock = run.at("locked")
@@ -275,7 +275,7 @@ def commits_case(directory, checker):
     meas = run.channel(0)
     checker.true("commits: last record in TRACK with phase lock", bool(meas) and locked(meas[-1]))
     exclude = [(fade, regained if regained is not None else float("inf"))] if fade else []
-    check_phase_steps(run, checker, 0, "top", exclude)
+    check_phase_steps(run, checker, 0, "top", exclude, opts.least_pairs)
     check_commit_spans(run, checker, 0, commits, "top")
     if fade is not None:
         checker.above("commits: consecutive records in COAST", len(check_hold_pairs(run, checker, 0)),
@@ -316,7 +316,7 @@ def stamp_of(record):
     return None
 
 
-def stall_case(directory, checker):
+def stall_case(directory, checker, opts):
     run = Run(directory, checker, "stall")
     for name in ("stall_short_start", "stall_short_end", "stall_long_start", "stall_long_end"):
         checker.true(f"stall: bench mark {name}", run.at(name) is not None)
@@ -355,7 +355,7 @@ def stall_case(directory, checker):
 # =============================================================================
 
 
-def corners_case(directory, checker):
+def corners_case(directory, checker, opts):
     run = Run(directory, checker, "corners")
     dac = check_agc_word(run, checker)
     lock = run.at("locked")
@@ -435,7 +435,7 @@ def corners_case(directory, checker):
 # =============================================================================
 
 
-def range_case(directory, checker):
+def range_case(directory, checker, opts):
     run = Run(directory, checker, "range")
     lock = run.at("locked")
     checker.true("range: channel locked", lock is not None)
@@ -445,9 +445,11 @@ def range_case(directory, checker):
     delay = run.marks["range_delay_x100"][1] / 100.0
     ref_freq = round(params["tone"][0]["freq"] / FS * 2.0 ** 48)
     expected = ref_freq / 2.0 ** 48 * (delay + CHAN_DELAY)
-    bandwidth = BANDWIDTHS[2]
-    chosen = [f for f in run.channel(0) if locked(f) and f["epoch_time"] > lock + 5.0 / bandwidth * FS]
-    checker.above("range: settled records in TRACK", len(chosen), 4)
+    meas = run.channel(0)
+    tracked = [f for f in meas if locked(f)]
+    bandwidth = BANDWIDTHS[tracked[-1]["bw"] if tracked else 0]
+    chosen = [f for f in meas if locked(f) and f["epoch_time"] > lock + 5.0 / bandwidth * FS]
+    checker.above("range: settled records in TRACK", len(chosen), opts.least_records)
     if not chosen:
         return
     flagged = [f for f in chosen if f["flags"] & FLAG_AMBIGUOUS or (f["tone_present"] & 7) != 7]
@@ -476,9 +478,13 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="tgmodel.topcases")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--dir", required=True)
+    parser.add_argument("--least-pairs", type=int, default=3,
+                        help="commits: least pairs of consecutive locked epochs")
+    parser.add_argument("--least-records", type=int, default=4,
+                        help="range: least settled records in TRACK")
     opts = parser.parse_args(argv)
     checker = Checker(f"top {opts.case}")
-    CASES[opts.case](opts.dir, checker)
+    CASES[opts.case](opts.dir, checker, opts)
     return checker.finish()
 
 
