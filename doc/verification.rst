@@ -858,19 +858,30 @@ Name          Kind       Stimulus and checks
 ============= ========== ==================================================================
 top_smoke     make test  ID and VERSION, PSLVERR on an unused offset, a misaligned address
                          and a write to a read-only register, a PSTRB write of one byte;
-                         epochs at 100 per second; channel 0 in PM with a 1.0 rad tone at
-                         100 kHz, 60 dB-Hz, 37 kHz of Doppler at 2 kHz/s; 120 ms through
-                         the stalling sink
-top_reset     make test  as top_smoke at -52 kHz and -3 kHz/s, with a 3-cycle reset at 50 ms
+                         epochs at 100 per second, the step written before the first epoch;
+                         channel 0 in PM with a 1.0 rad tone at 100 kHz, 60 dB-Hz, 37 kHz
+                         of Doppler at 2 kHz/s; 30 ms through the stalling sink, which ends
+                         before a lock is possible; the first detection's carrier bin
+                         within 2 bins of the true carrier at the middle of its look
+top_smoke     make       as top_smoke from the reset epoch step, 120 ms, the records in
+_long         test-long  TRACK checked against the plant
+top_reset     make test  as top_smoke at -52 kHz and -3 kHz/s, with a 3-cycle reset at 13 ms
                          while records flow; an APB read in the first cycle after it, reset
                          values of OUT_CTRL, OUT_SEQUENCE and the active MODE, then the
-                         channel configured again; the records before the reset are checked
-                         on their own, with their sequence from 0
-top_uc1       make test  one use case 1 trial from the ADC port (seed 7): 38 dB-Hz, Doppler
-                         within +-246 kHz moving inwards at 10 kHz/s, 1.0 rad tone, four
-                         frames per look, ended 50 ms after the lock or at the 400 ms limit,
-                         lock sustained from within 400 ms
-top-uc1       make       the same trial on the trial bench
+                         epoch step and the channel configured again; the records before
+                         the reset are checked on their own, with their sequence from 0;
+                         36 ms
+top_reset     make       as top_reset from the reset epoch step, reset at 50 ms, 170 ms,
+_long         test-long  the records in TRACK after the reset checked against the plant
+top_uc1       make test  the first look of a use case 1 carrier from the ADC port (seed 9):
+                         38 dB-Hz, -238 kHz moving inwards at 10 kHz/s, beyond the recentre
+                         limit of 218.8 kHz, 1.0 rad tone, four frames per look; 30 ms, the
+                         first recentre's carrier bin within 2 bins of the true carrier
+top_uc1       make       one use case 1 trial from the ADC port (seed 7): Doppler within
+_long         test-long  +-246 kHz moving inwards at 10 kHz/s, otherwise as top_uc1, ended
+                         50 ms after the lock or at the 400 ms limit, lock sustained from
+                         within 400 ms
+top-uc1       make       the top_uc1_long trial on the trial bench
               target
 top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 60 dB-Hz, a 1 MHz tone
                          enabled by a commit once locked; mean delay from the ADC input to
@@ -883,7 +894,8 @@ top_subc      make test  channel 0 in PM with a 1.0 rad BPSK sine subcarrier at 
                          subcarrier mode after the common PM commit, 150 ms; the soft-symbol
                          records of 4.3
 top-bpsk      make       channel 0 in BPSK at 64 ksym/s, 60 dB-Hz, -52 kHz at -3 kHz/s, line
-              target     search, 250 ms; the soft-symbol records of 4.3
+              target     search, ended once the acceptance is decided (4.8) or at 250 ms;
+                         the soft-symbol records of 4.3
 top-uc5       make       four PM carriers at 50 dB-Hz, channels 0 and 1 3 kHz apart, the
               target     second run (top-uc5-imbalance) with channel 1 3 dB stronger; each
                          channel locked on its own carrier within 2 s, then bandwidth,
@@ -912,6 +924,12 @@ top_range     make test  at 66 dB-Hz, three tones at 100.0125 kHz (1.0 rad), 1/5
                          the lowest tone in two steps of 5, 120 ms held after lock (4.6);
                          top-range holds 300 ms
 ============= ========== ==================================================================
+
+The short forms write EPOCH_STEP in the first cycles after each reset
+(``+early_epochs=1``). The scheduler places its first epoch 32 cycles after
+reset and the next one a step later, so the records then start 10 ms after
+reset rather than after the reset step of 100 ms. The long forms keep the
+reset step.
 
 Every top-level run enables the overflow interrupt alone. Two concurrent
 assertions watch the sequence word of each record at the port: it never steps
@@ -947,7 +965,17 @@ tone phase of a present tone in TRACK   IF tone phase at E - 52 within 6 sigma +
 DDS word in TRACK                       the DDS model's frequency (400 MHz reference) against
                                         the true IF within 0.3 B_L + 2 Hz
 record count                            one record per epoch between the first and the last
+first look (``--first-look``)           x_c of the first EvDetect or EvRecentre within 2 bins
+                                        (178.03 Hz each) of the true baseband carrier at the
+                                        middle of its look, taken 50,000 cycles and half a look
+                                        before the event
 ======================================= ========================================================
+
+The short forms end before a lock is possible, because detection takes at
+least four looks and the pull-in stages at least 39 ms (3.5 of the
+specification), so ``--no-track`` leaves out the checks in TRACK and the model
+says so in its output. Every other check of the table applies to them. The
+records in TRACK are checked by the long forms.
 
 4.3 Soft-Symbol Records
 -----------------------
@@ -1098,11 +1126,22 @@ uc3_delay  3    case delay (seed 12), the four carriers of ``make            ``t
                                                                              the four points
 uc3_range  3    as top_range (seed 34, 66 dB-Hz, 120 ms held after lock)     ``tgmodel.topcases
                                                                              range``
-uc4        4    as ``make top-bpsk`` (seed 5), 250 ms                        ``tgmodel.sc top``
+uc4        4    as ``make top-bpsk`` (seed 5), ended once the acceptance is  ``tgmodel.sc top``
+                decided, at most 250 ms
 uc5        5    as ``make top-uc5`` (seed 21), ended once every channel      ``tgmodel.records
                 holds lock and the bandwidth, tone-set and PM-option         four``, lock within
                 commits have run                                             2 s
 ========== ==== ============================================================ ======================
+
+The model check of uc4 (``tgmodel.sc top``) compares the second half of the
+soft-symbol records with the plant's data, so the acceptance is decided once
+that half lies after a settled lock and is long enough. The bench polls STATE
+every millisecond. It takes the lock as settled 20 ms after the first poll
+that sees TRACK with phase lock, the settling time that the model's
+suppressed-carrier checks allow after TRACK, and it counts the soft-symbol records received by then. It ends the run once as
+many records again, and at least 4096 symbols, have arrived after that point.
+A poll without the lock starts the wait again, and an undecided run still
+ends at 250 ms. ``+decide_symbols=0`` restores the fixed length.
 
 4.8.1 Forced False Lock
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1128,8 +1167,10 @@ checks, in addition to the header and sequence checks of 4.2.
 Check                                   Bound
 ======================================= ========================================================
 last locked record before the force     on the carrier
-false-lock event of the channel after   present within 1 s, code other than the carrier's; the
-the force                               code is printed beside the forced line's
+forced line                             the hypothesis code of the plant's carrier step at the
+                                        force equals the code the bench wrote
+false-lock event of the channel after   present within 1 s, with the code of the forced line
+the force
 locked records between the force and    on the carrier or on the forced line
 the event
 records from the return to the end      every one in TRACK with phase lock on the carrier, the

@@ -16,6 +16,7 @@ from tgmodel.records import (CHAN_DELAY, EV_FALSE_LOCK, REC_EVENT, REC_MEAS, SUP
 from tgmodel.usecases import classify, line_offsets
 
 CLEAR_LIMIT_S = 1.0
+STEP_SPAN = 1024    # ADC samples either side of the force
 
 
 def read_marks(directory):
@@ -56,6 +57,14 @@ def check(directory, checker):
     checker.true("falselock: forced line is a first sideband of the plant", code in (1, 2),
                  f"code {code}")
 
+    # The NCO holds the old carrier across the force, so the step of the true
+    # carrier names the line it sits on from then on.
+    step = float(tones.baseband_frequency(truth, params, force - STEP_SPAN)
+                 - tones.baseband_frequency(truth, params, force + STEP_SPAN))
+    forced = classify(step, lines)
+    print(f"    carrier step at the force {step:.0f} Hz, line {forced}")
+    checker.equal("falselock: line of the plant's carrier step at the force", forced, code)
+
     meas = [decode_meas(r["words"]) for r in records
             if header(r["words"][0])["rtype"] == REC_MEAS and header(r["words"][0])["chan"] == 0]
     locked = [f for f in meas if f["state"] == SUP_TRACK and f["phase_lock"]]
@@ -78,11 +87,10 @@ def check(directory, checker):
     checker.true("falselock: false-lock event after the force", len(flags) > 0, f"{len(flags)}")
     if not flags:
         return
-    # The code is printed, not compared, as on the back-end bench, because the
-    # fit may name another hypothesis of the same line.
+    # One tone gives every hypothesis its own line, so the fit must name the
+    # forced one.
     flagged, argument = flags[0]
-    checker.true("falselock: first false-lock event names a line other than the carrier",
-                 argument != 0, f"code {argument}, forced line {code}")
+    checker.equal("falselock: code of the first false-lock event", argument, forced)
     checker.below("falselock: force to false-lock event, s", (flagged - force) / FS,
                   CLEAR_LIMIT_S)
 

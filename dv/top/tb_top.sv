@@ -145,6 +145,7 @@ module tb_top;
   int unsigned             clean_run = 16;
   bit                      clipping_expected = 1'b0;
   bit                      drops_expected = 1'b0;
+  bit                      early_epochs;
 
   // The ADC word for edge n is driven half a cycle before it, and the plant
   // is sampled at the VGA gain of the DAC word in force. Every spacecraft of
@@ -314,6 +315,14 @@ module tb_top;
     end
   endtask
 
+  // The scheduler places its first epoch 32 cycles after reset and the
+  // second one a step later, so a step written in those cycles moves the
+  // first records from the reset step of 100 ms to 10 ms.
+  task automatic write_epoch_step();
+    master.write(RegStepLo, EpochStep[31:0]);
+    master.write(RegStepHi, {16'd0, EpochStep[47:32]});
+  endtask
+
   task automatic configure_global();
     // -18 dBFS puts full scale 7.9 sigma above Gaussian noise, where the
     // reset target of -12 dBFS clips a noise-dominated input about 6000 times
@@ -340,6 +349,7 @@ module tb_top;
     rst_n = 1'b1;
     sink.in_reset = 1'b0;
     master.read_check(RegId, 32'h5447_5454);
+    if (early_epochs) write_epoch_step();
     master.read_check(RegOutCtrl, 32'h0000_0007);
     master.read_check(RegSequence, 32'h0000_0000);
     master.read_check(set_addr(ActiveBase, 0, SetMode), 32'h0000_0200);
@@ -444,22 +454,24 @@ module tb_top;
     tb_random               rng;
     logic     [NumChan-1:0] enabled;
     longint                 overrange_before;
+    longint                 next_report;
 
-    dir        = tb_test_dir();
-    seed       = tb_seed(1);
-    case_name  = tb_case("smoke");
-    rng        = new(seed);
-    adc_data   = '0;
-    adc_or     = 1'b0;
-    cycle      = 0;
-    dac_fd     = $fopen({dir, "/dac.txt"}, "w");
-    dds_fd     = $fopen({dir, "/dds.txt"}, "w");
-    commit_fd  = $fopen({dir, "/commits.txt"}, "w");
-    marks_fd   = $fopen({dir, "/marks.txt"}, "w");
-    dds        = new(DdsRef);
-    board      = new();
-    num_plants = 1;
-    locked_at  = -1;
+    dir          = tb_test_dir();
+    seed         = tb_seed(1);
+    case_name    = tb_case("smoke");
+    early_epochs = tb_int_arg("early_epochs", 0) != 0;
+    rng          = new(seed);
+    adc_data     = '0;
+    adc_or       = 1'b0;
+    cycle        = 0;
+    dac_fd       = $fopen({dir, "/dac.txt"}, "w");
+    dds_fd       = $fopen({dir, "/dds.txt"}, "w");
+    commit_fd    = $fopen({dir, "/commits.txt"}, "w");
+    marks_fd     = $fopen({dir, "/marks.txt"}, "w");
+    dds          = new(DdsRef);
+    board        = new();
+    num_plants   = 1;
+    locked_at    = -1;
 
     case (case_name)
       "smoke": begin
@@ -535,6 +547,8 @@ module tb_top;
     fork
       sink.run();
     join_none
+    master.read_check(RegId, 32'h5447_5454);
+    if (early_epochs) write_epoch_step();
     check_registers();
     read_count(count_lo, count_cycle, count_index);
     configure_global();
@@ -635,14 +649,20 @@ module tb_top;
     tb_info("configured");
 
     if (case_name == "reset") begin
-      #(ClockPeriod * (longint'(50.0e-3 * Fs)));
+      #(ClockPeriod * (longint'(tb_real_arg("reset_ms", 50.0) * 1.0e-3 * Fs)));
       reset_in_traffic(count_lo, count_cycle, count_index);
     end
 
+    // A forked check can end the run early by lowering run_cycles, so the
+    // wait wakes every millisecond.
+    next_report = cycle + ReportCycles;
     while (cycle < run_cycles) begin
-      #(ClockPeriod * (run_cycles - cycle < ReportCycles ? run_cycles - cycle : ReportCycles));
-      tb_info($sformatf(
-              "%0d ms: %0d records, DAC %0d", cycle / 93333, sink.parser.done.size(), agc_dac));
+      #(ClockPeriod * (run_cycles - cycle < PollCycles ? run_cycles - cycle : PollCycles));
+      if (cycle >= next_report || cycle >= run_cycles) begin
+        tb_info($sformatf(
+                "%0d ms: %0d records, DAC %0d", cycle / 93333, sink.parser.done.size(), agc_dac));
+        next_report += ReportCycles;
+      end
     end
 
     // drain and read the counters the stream is checked against

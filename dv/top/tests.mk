@@ -10,29 +10,52 @@ top_SRCS   := dv/common/tb_pkg.sv dv/common/tb_apb_if.sv dv/common/tb_axis_if.sv
               dv/plant/tb_pps.sv dv/top/tb_top.sv
 top_VFLAGS := -MAKEFLAGS OPT_FAST=-O2 +incdir+dv/top
 
-# APB, one PM channel through the VGA and ADC models, stalling sink, 120 ms
+# APB, one PM channel through the VGA and ADC models, stalling sink, epoch
+# step written before the first epoch, 30 ms up to the first detection
 TESTS += top_smoke
 top_smoke_BENCH   := top
-top_smoke_ARGS    := +seed=2 +case=smoke
-top_smoke_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR
+top_smoke_ARGS    := +seed=2 +case=smoke +early_epochs=1 +run_ms=30
+top_smoke_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR --no-track --first-look 1
 top_smoke_TIMEOUT := 900
 
-# reset in mid-traffic, access in the first cycle after it, 170 ms
+# the same for 120 ms from the reset epoch step, records in TRACK
+LONG_TESTS += top_smoke_long
+top_smoke_long_BENCH   := top
+top_smoke_long_ARGS    := +seed=2 +case=smoke
+top_smoke_long_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR
+top_smoke_long_TIMEOUT := 900
+
+# reset at 13 ms in mid-traffic, access in the first cycle after it, 36 ms
 TESTS += top_reset
 top_reset_BENCH   := top
-top_reset_ARGS    := +seed=3 +case=reset
-top_reset_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR
+top_reset_ARGS    := +seed=3 +case=reset +early_epochs=1 +reset_ms=13 +run_ms=36
+top_reset_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR --no-track
 top_reset_TIMEOUT := 900
 
-# one use case 1 trial from the ADC port, ended 50 ms after the lock or at the
-# 400 ms limit
+# reset at 50 ms, 170 ms, records in TRACK after the reset
+LONG_TESTS += top_reset_long
+top_reset_long_BENCH   := top
+top_reset_long_ARGS    := +seed=3 +case=reset
+top_reset_long_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR
+top_reset_long_TIMEOUT := 900
+
+# first look of a use case 1 trial from the ADC port (seed 9, -238 kHz, beyond
+# the recentre limit), 30 ms
 TESTS += top_uc1
 top_uc1_BENCH   := top
-top_uc1_ARGS    := +seed=7 +case=uc1
-top_uc1_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR --lock-within 0.4
-top_uc1_TIMEOUT := 3600
+top_uc1_ARGS    := +seed=9 +case=uc1 +early_epochs=1 +run_ms=30
+top_uc1_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR --no-track --first-look 4
+top_uc1_TIMEOUT := 900
 
-# the same trial on the trial bench, outside make test
+# one whole use case 1 trial (seed 7), ended 50 ms after the lock or at the
+# 400 ms limit
+LONG_TESTS += top_uc1_long
+top_uc1_long_BENCH   := top
+top_uc1_long_ARGS    := +seed=7 +case=uc1
+top_uc1_long_POST    := $(PYTHON) -m tgmodel.records top --dir $$TEST_DIR --lock-within 0.4
+top_uc1_long_TIMEOUT := 3600
+
+# the trial of top_uc1_long on the trial bench, outside make test
 .PHONY: top-uc1
 top-uc1: $(BUILD)/trial/top/stamp
 	@rm -rf $(BUILD)/tests/top_uc1 && mkdir -p $(BUILD)/tests/top_uc1

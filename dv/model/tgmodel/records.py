@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from tgmodel.dsp import FS, R_BB, Checker
+from tgmodel.dsp import FS, R_ACQ, R_BB, Checker
 from tgmodel.loops import BANDWIDTHS, rms_phase_theory, carrier_cn0
 from tgmodel.plant import load_plant, load_truth
 from tgmodel import tones
@@ -24,6 +24,12 @@ FLAG_FREE_RUN, FLAG_AMBIGUOUS, FLAG_NO_TONE, FLAG_NO_PHASE, FLAG_SNR = (1 << k f
 SUP_TRACK = 3
 CHAN_DELAY = 52          # ADC index of a channel sample less the signal's index
 EV_STATE, EV_FALSE_LOCK, EV_SLIP, EV_LOCK_LOSS = 0, 1, 2, 5
+EV_RECENTRE, EV_DETECT = 4, 10
+SRC_ACQ = 1
+ACQ_BIN_HZ = R_ACQ / 4096
+ACQ_FRAME = 4096 * 128   # ADC samples per acquisition frame
+ACQ_RESULT = 100_000     # latest result after the end of a look, cycles
+LOOK_BINS = 2.0          # first look's carrier bin against the true carrier
 DELAY_BOUND_NS = 2.0     # group delay constant within +-2 ns
 
 # =============================================================================
@@ -324,7 +330,45 @@ def bench_passed(directory, checker, label):
                  "no log" if not text else "")
 
 
-def top(directory, checker, lock_within=None):
+def signed16(value):
+    return value - (1 << 16) if value & 0x8000 else value
+
+
+def check_first_look(records, directory, stem, chan, offset, frames, checker):
+    """The first EvDetect or EvRecentre of a channel names the carrier's bin
+    (x_c, 3.3.9 and 3.3.12 of the acquisition section) at the middle of the
+    look that raised it."""
+    label = f"top chan {chan}"
+    found = None
+    for r in records:
+        head = header(r["words"][0])
+        if (head["rtype"] == REC_EVENT and head["chan"] == chan and head["info"] >> 8 == SRC_ACQ
+                and head["info"] & 0xF in (EV_DETECT, EV_RECENTRE)):
+            found = r
+            break
+    if not checker.true(f"{label}: detection or recentre event of the first looks",
+                        found is not None):
+        return
+    params = load_plant(directory, stem)
+    truth = load_truth(directory, stem)
+    words = found["words"]
+    code = header(words[0])["info"] & 0xF
+    stamp = words[2] | (words[3] << 32)
+    seen = signed16(words[4] & 0xFFFF)
+
+    # the result leaves up to ACQ_RESULT cycles after the look, so the middle
+    # is taken half that time earlier and the carrier's drift over it is
+    # within the bound at 10 kHz/s
+    middle = stamp + offset - CHAN_DELAY - ACQ_RESULT // 2 - frames * ACQ_FRAME // 2
+    expected = float(tones.baseband_frequency(truth, params, middle)) / ACQ_BIN_HZ
+    name = "detection" if code == EV_DETECT else "recentre"
+    print(f"    {label}: first {name} {(stamp + offset) / FS * 1e3:.1f} ms into the run, "
+          f"x_c {seen} bins, carrier at {expected:.1f} bins")
+    checker.below(f"{label}: first {name}, x_c against the true carrier, bins",
+                  abs(seen - expected), LOOK_BINS)
+
+
+def top(directory, checker, lock_within=None, track=True, first_look=None):
     records, leftover = read_word_file(Path(directory, "axis.txt"))
     counters = read_values(Path(directory, "top_counters.txt"))
     outside = read_values(Path(directory, "top_outside.txt"))
@@ -374,9 +418,17 @@ def top(directory, checker, lock_within=None):
         wrong += int(fields["agc_word"] not in allowed)
     checker.equal("top: records whose AGC word differs from the DAC port", wrong, 0)
 
-    for chan in range(channels):
-        check_fields(records, directory, stem_of(chan), chan, offset, checker,
-                     f"top chan {chan}", True, step / FS)
+    if track:
+        for chan in range(channels):
+            check_fields(records, directory, stem_of(chan), chan, offset, checker,
+                         f"top chan {chan}", True, step / FS)
+    else:
+        print("    top: the run ends before a lock is possible, so the records in TRACK are "
+              "not checked")
+    if first_look is not None:
+        for chan in range(channels):
+            check_first_look(records, directory, stem_of(chan), chan, offset, first_look,
+                             checker)
 
     check_dds(directory, [f for f in meas if f["chan"] == 0], offset, checker)
 
@@ -548,6 +600,10 @@ def main(argv=None):
     run = sub.add_parser("top", help="check the top-level bench's record stream")
     run.add_argument("--dir", required=True)
     run.add_argument("--lock-within", type=float, default=None, help="seconds")
+    run.add_argument("--no-track", action="store_true",
+                     help="the run ends before a lock, so records in TRACK are not required")
+    run.add_argument("--first-look", type=int, default=None, metavar="FRAMES",
+                     help="check the first detection or recentre of looks of FRAMES frames")
     run = sub.add_parser("delay", help="group delay of one top-level run")
     run.add_argument("--dir", required=True)
     run = sub.add_parser("delay-summary", help="group delay over the runs of a sweep")
@@ -559,7 +615,7 @@ def main(argv=None):
     opts = parser.parse_args(argv)
     checker = Checker("records")
     if opts.command == "top":
-        top(opts.dir, checker, opts.lock_within)
+        top(opts.dir, checker, opts.lock_within, not opts.no_track, opts.first_look)
     elif opts.command == "delay":
         group_delay(opts.dir, checker)
     elif opts.command == "delay-summary":
