@@ -931,6 +931,25 @@ reset and the next one a step later, so the records then start 10 ms after
 reset rather than after the reset step of 100 ms. The long forms keep the
 reset step.
 
+The following table lists the run time of each ``make test`` form, measured
+one at a time with ``make run-test`` on commit 175f023 at a load average of 13
+to 23 on 8 cores, on the coverage bench.
+
+=========== ====== ======== ======== =================================================
+Test        Signal CPU      Wall     Note
+=========== ====== ======== ======== =================================================
+top_smoke   30 ms  2.9 min  4.3 min  detection at 25.4 ms, x_c -208 bins against -208.1
+top_uc1     30 ms  2.7 min  3.4 min  recentre at 23.2 ms, x_c 1335 bins against 1334.8
+top_reset   36 ms  3.4 min  4.5 min  two records before the reset, three after it
+top_stall   41 ms  4.3 min  4.8 min  1140 records dropped in the 15 ms stall
+top_subc    150 ms 14.2 min 18.4 min TRACK at 65.3 ms, 608 soft symbols, 0 errors
+=========== ====== ======== ======== =================================================
+
+top_subc has no short form. Its soft-symbol records start with the telemetry
+commit, and the check takes the second half of them, so that half must begin
+after the lock at 65 ms. top_stall holds its fixed sequence of 41 ms, which
+already fits the run time of a ``make test`` form.
+
 Every top-level run enables the overflow interrupt alone. Two concurrent
 assertions watch the sequence word of each record at the port: it never steps
 back, and it skips numbers only while irq_o is high. The skipped numbers are

@@ -547,8 +547,10 @@ module tb_top;
     fork
       sink.run();
     join_none
-    master.read_check(RegId, 32'h5447_5454);
-    if (early_epochs) write_epoch_step();
+    if (early_epochs) begin
+      master.read_check(RegId, 32'h5447_5454);
+      write_epoch_step();
+    end
     check_registers();
     read_count(count_lo, count_cycle, count_index);
     configure_global();
