@@ -43,6 +43,7 @@ Quantity                 Format       Notes
 Frequency integrator     s48, Q40.8   NCO LSB; ``status_o.freq``
 Rate integrator          s48, Q32.16  frequency units per tick; ``status_o.rate`` is bits 47:16
 Discriminator output     s18, Q4.13   radians, saturated to +-16 rad
+Symbol FLL_NARROW error  s18, Q6.11   radians, saturated to +-64 rad (3.4.11)
 Block means M8, M32      s18          mean of 8 and of 32 loop-branch samples (arithmetic shift)
 Lag products X8, X32     s37          M(k) conj(M(k-1)), complex
 NCO word                 s40          ``nco_o.freq`` = bits 47:8 of (frequency + K1 e), floor
@@ -149,7 +150,8 @@ the floor and the loops still converge.
 
 Every gain is an unsigned 17-bit mantissa m (2^16 <= m < 2^17) with a right shift rs, and the term
 added for a discriminator output e (Q4.13) is ((e * m) << 16) >>> rs, so one gain K = m 2^(29 - rs)
-units per radian. The integrators are updated as follows in each mode.
+units per radian. The FLL_NARROW error of the symbol path is held in Q6.11, and its terms are
+((e * m) << 18) >>> rs, so the gains are the same. The integrators are updated as follows in each mode.
 
 ============= ============================================================================================
 Mode          Update on a tick without a command
@@ -449,9 +451,10 @@ freq_lock confirms the frequency error, and COSTAS removes the residual. The nar
 gain to remove an error left by a coast slowly. Below the crossover the template search leaves up to a
 quarter of the symbol rate, and both FLLs run at their full gain.
 
-The following table gives the ranges of the symbol FLLs. The outputs saturate at +-16 rad, which is
-reached at abs(df) = 29.0 kHz in FLL_WIDE and 7.25 kHz in FLL_NARROW. Beyond that the output keeps its
-sign up to the sign limit.
+The following table gives the ranges of the symbol FLLs. The FLL_WIDE output saturates at +-16 rad,
+which is reached at abs(df) = 29.0 kHz. Beyond that the output keeps its sign up to the sign limit.
+The FLL_NARROW output saturates at +-64 rad, above its noise-free maximum of 32 T Rs / P (45 rad at
+256 ksym/s in BPSK).
 
 ============ ======================== ==========================
 Mode         Linear within 10 %       Correct sign
@@ -650,14 +653,13 @@ The gains are specified down to an Es/N0 of 5 dB. Below it the means
 of the UQPSK and FLL terms stay unbiased, while the decision-directed slopes of BPSK and QPSK depend on
 an ever steeper part of the slope table, so their gains follow the estimate of 1/rho less closely.
 
-The error of an update is the mean of the terms since the previous update, saturated at +-16 rad
-(3.4.10.3). Below the line-search crossover its noise grows with the square root of the symbol rate,
-and in QPSK at 5 dB the FLL_NARROW error reaches the limit. At 48 ksym/s, with 2.4 terms per update,
-the error of one update has a noise of about 12 rad against a mean of 2.4 rad, and the limit lowers the
-FLL_NARROW gain to 0.75 (model 0.750, ``make cloop-gain``). At 1 ksym/s, where 35 dB-Hz gives this
-Es/N0, an update holds at most one term and the limit is not reached. The model gives 0.97 at
-8 ksym/s, 0.88 at 16 ksym/s and 0.78 at 32 ksym/s, so below the crossover the QPSK FLL_NARROW gain at
-5 dB misses its tolerance of +-15 % above about 20 ksym/s.
+The error of an update is the mean of the terms since the previous update (3.4.10.3). Below the
+line-search crossover its noise grows with the square root of the symbol rate. In QPSK at 5 dB and
+48 ksym/s, with 2.4 terms per update, the FLL_NARROW error of one update has a noise of about 12 rad
+against a mean of 2.4 rad. A limit of +-16 rad on that error lowered the gain to 0.744, so the
+FLL_NARROW error is limited at +-64 rad instead (3.4.11). At 1 ksym/s, where 35 dB-Hz gives this
+Es/N0, an update holds at most one term, which stays below 64 (32 T Rs / P) = 5.6 rad, so no limit is
+reached. The measured gains are given in 3.4.13.
 
 3.4.11 Limits and Assertions
 ----------------------------
@@ -670,6 +672,13 @@ quarter of their value and saturate at +-64, because at an Es/N0 of 5 dB in QPSK
 cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol filters average saturated inputs (X within
 +-256, Re(z) within +-128 for the lock filter, abs(y)^2 within 64, in units of S^P) and cannot
 overflow.
+
+The error of an update is the mean of its terms, saturated at +-16 rad in COSTAS and FLL_WIDE and at
++-64 rad in FLL_NARROW. The limit acts on the mean and not on each term, because the mean has the
+smaller noise. At 48 ksym/s in QPSK at 5 dB one FLL_NARROW term has a noise of about 18 rad, so a
+limit of 16 rad on each term would lower the gain more than the same limit on the mean. The
+FLL_NARROW error is carried at a quarter of its value (Q6.11), so the wider limit costs no width in
+the gain multipliers.
 
 Each integrator update is checked against a reference sum two bits wider, clamped at the limit
 above. The assertions cover the frequency integrator after the rate and after the K2 term, the NCO

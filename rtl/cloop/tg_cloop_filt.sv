@@ -70,6 +70,7 @@ module tg_cloop_filt
 
   logic                               pll_q;
   logic                               update_q;
+  logic                               quarter_q;
   logic signed [ErrW-1:0]             ga_q;
   logic signed [     2:0][   MantW:0] gb_q;
   logic signed [     2:0][GprodW-1:0] gp;
@@ -77,9 +78,10 @@ module tg_cloop_filt
 
   always_ff @(posedge clk_i) begin
     if (step_i && cyc_i == CycGain) begin
-      pll_q    <= is_pll(cmd_i.mode);
-      update_q <= 1'b0;
-      ga_q     <= '0;
+      pll_q     <= is_pll(cmd_i.mode);
+      update_q  <= 1'b0;
+      quarter_q <= cmd_i.mode == LoopFllNarrow && sc_i;
+      ga_q      <= '0;
       unique case (cmd_i.mode)
         LoopPll: begin
           update_q <= 1'b1;
@@ -119,8 +121,13 @@ module tg_cloop_filt
 
   logic signed [2:0][GprodW-1:0] gp_q;
   logic        [2:0][ShiftW-1:0] gshift;
+  logic        [4:0]             lift;
 
   assign gshift = {gain_i.k3.shift, gain_i.k2.shift, gain_i.k1.shift};
+
+  // The symbol error of the narrow FLL arrives at a quarter, so its products
+  // are lifted by two more bits.
+  assign lift   = quarter_q ? 5'd18 : 5'd16;
 
   always_ff @(posedge clk_i) begin
     if (step_i && cyc_i == CycTerm) begin
@@ -128,7 +135,7 @@ module tg_cloop_filt
     end
     if (step_i && cyc_i == CycShift) begin
       for (int k = 0; k < 3; k++) begin
-        term_q[k] <= update_q ? sat_int(((WideW + 16)'($signed(gp_q[k])) <<< 16) >>> gshift[k]) :
+        term_q[k] <= update_q ? sat_int(((WideW + 16)'($signed(gp_q[k])) <<< lift) >>> gshift[k]) :
             '0;
       end
     end

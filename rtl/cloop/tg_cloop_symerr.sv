@@ -281,11 +281,14 @@ module tg_cloop_symerr
 
   logic signed [ErrW-1:0] err_new;
 
-  // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL, whose terms
-  // arrive at a quarter. After a line search both FLLs are scaled down by the
-  // rate, because their noise would swamp the residual of the search. The z
-  // FLL keeps the square root of that scale, so that it can still remove a
-  // coasted error slowly.
+  // 16 T Rs for the half-symbol FLL, 32 T Rs / P for the z FLL. The z FLL
+  // terms arrive and its error leaves at a quarter (+-64 rad), because a
+  // 16 rad limit on the mean would clip its noise at tens of ksym/s and lower
+  // its gain. The loop filter scales it back up.
+  //
+  // After a line search both FLLs are scaled down by the rate, because their
+  // noise would swamp the residual of the search. The z FLL keeps the square
+  // root of that scale, so that it can still remove a coasted error slowly.
   always_comb begin
     if (take_count_q == '0) begin
       err_new = change_q ? '0 : hold_pick_q;
@@ -294,7 +297,7 @@ module tg_cloop_symerr
         LoopFllWide: err_new = sat_err(64'(mul_p) >>> (5'd10 + 5'(line_shift_q)));
         LoopFllNarrow:
         err_new =
-            sat_err(64'(mul_p) >>> (((mod_q == ModQpsk) ? 5'd9 : 5'd8) + 5'(line_shift_q >> 1)));
+            sat_err(64'(mul_p) >>> (((mod_q == ModQpsk) ? 5'd11 : 5'd10) + 5'(line_shift_q >> 1)));
         default: err_new = mean_q;
       endcase
     end

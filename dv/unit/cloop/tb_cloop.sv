@@ -63,6 +63,7 @@ module tb_cloop;
   longint   chan_value   [NumChan]                                               [$];
 
   real      carrier_hz   [NumChan];
+  real      carrier_rate [NumChan];  // Hz/s
   real      phase_error  [NumChan];  // carrier against NCO, cycles
   real      word_hz      [NumChan]                                               [3];
   bit       open_loop    [NumChan];
@@ -119,6 +120,7 @@ module tb_cloop;
       "bw":      cfg[c].loop.bw = loop_bw_e'(value[2:0]);
       "dwell":   cfg[c].loop.narrow_dwell = value[15:0];
       "carrier": carrier_hz[c] = real'(value) * 1.0e-6;
+      "drift":   carrier_rate[c] = real'(value) * 1.0e-6;
       "phase":   phase_error[c] = real'(value) * 1.0e-6;
       "open":    open_loop[c] = value != 0;
       "cn0":     noise_sigma[c] = sigma_of(value);
@@ -158,6 +160,9 @@ module tb_cloop;
       void'(chan_name[c].pop_front());
       void'(chan_value[c].pop_front());
     end
+
+    // carrier ramp, the rate taken over the whole tick
+    carrier_hz[c] += carrier_rate[c] * TickPeriod;
 
     nco_hz = open_loop[c] ? 0.0 : LateShare * word_hz[c][2] + (1.0 - LateShare) * word_hz[c][1];
     offset_hz[c] = carrier_hz[c] - nco_hz;
@@ -379,6 +384,7 @@ module tb_cloop;
       cfg[c].acq.line_min_rate = '1;
       cmd[c].mode              = LoopHold;
       carrier_hz[c]            = 0.0;
+      carrier_rate[c]          = 0.0;
       phase_error[c]           = 0.0;
       word_hz[c]               = '{0.0, 0.0, 0.0};
       open_loop[c]             = 1'b0;
