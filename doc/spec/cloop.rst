@@ -801,7 +801,8 @@ of carrier C/N0 with 0.5 rad (PLL), +-1200 Hz (FLL_WIDE) and 300 Hz (FLL_NARROW)
 at the Es/N0 that these C/N0 give at 1 ksym/s (5, 8 and 30 dB), with the symbols sent at 32 ksym/s
 (COSTAS, FLL_WIDE) and 48 ksym/s (FLL_NARROW) so that enough terms are averaged. COSTAS holds 0.5 rad
 (0.25 rad in QPSK), FLL_WIDE an offset of +-0.2 Rs and FLL_NARROW P df Ts = +-0.1. Each half-symbol
-integral is sent at the phase of its centre. Every figure has a 1-sigma error below 2 %.
+integral is sent at the phase of its centre. Every figure has a 1-sigma error below 2 %, except the
+QPSK FLL_NARROW figure at 35 dB-Hz (2.1 %).
 
 The following table gives the measured gains. A COSTAS figure is given against the model at its
 Es/N0, because the decision-directed mean away from zero error depends on Es/N0 by the slope of
@@ -820,10 +821,14 @@ FLL_WIDE BPSK           0.983       0.987       0.995       noise-free
 FLL_WIDE QPSK           1.012       1.002       0.998       noise-free
 FLL_WIDE UQPSK          0.983       0.986       0.996       noise-free
 FLL_NARROW BPSK         0.981       0.999       0.991       noise-free
-FLL_NARROW QPSK         0.744       0.938       0.984       noise-free
+FLL_NARROW QPSK         0.965       0.955       0.984       noise-free
 FLL_NARROW UQPSK        0.979       1.000       1.006       noise-free
 ======================= =========== =========== =========== ==============================
 
-Every gain but one lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW
-gain at 5 dB (0.744, model 0.748) is lowered by the error limit as described in 3.4.10.7 and misses
-both. The symbol loops have not been measured at 1 ksym/s itself.
+Every gain lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW row was
+measured on commit 2e771d2 (``make cloop-gain CLOOP_GAIN_ARGS="--kinds qpsknarrow"``), after the
+FLL_NARROW error limit was widened to +-64 rad (3.4.11). With the limit at +-16 rad the same row read
+0.744, 0.938 and 0.984. The other rows come from the RTL before that change and have not been measured
+again. The reference model still limits the FLL_NARROW error at +-16 rad and gives 0.748 at 35 dB-Hz,
+so the check of this figure against the model fails in ``make cloop-gain``. The symbol loops have not
+been measured at 1 ksym/s itself.
