@@ -46,3 +46,12 @@ cloop-gain: $(BUILD)/trial/cloop/stamp
 .PHONY: cloop-freq-lock-set
 cloop-freq-lock-set:
 	$(PYTHON) -m tgmodel.cloop freq-lock-set
+
+# ============================================================================
+# Phase deviation under a constant Doppler rate, smoother and leak replayed
+# ============================================================================
+
+.PHONY: cloop-ramp
+cloop-ramp: $(BUILD)/trial/cloop/stamp
+	$(PYTHON) dv/unit/cloop/ramp.py --bench $(BUILD)/trial/cloop/Vtb --out $(BUILD)/trials/cloop_ramp \
+	  --target cloop-ramp
