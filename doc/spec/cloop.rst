@@ -275,6 +275,19 @@ psi += (word - fs) 2^-11 on every tick, then psi -= psi 2^-leak. A cycle slip mo
 about one loop time constant, and the leak returns it to zero in 2^leak ticks. psi is reported in
 ``status_o.phase_dev`` (Q4.12).
 
+A loop that tracks a constant rate leaves no standing deviation, because the smoother follows a
+frequency ramp without lag. With the loop and the smoother settled at +10 or -10 kHz/s in the 100 Hz
+loop, abs(psi) must stay below 0.01 cycle, a sixth of the smallest rearm level of the slip detector
+(0.0625 cycle in QPSK, tg_sup 3.5.7). ``make cloop-ramp`` measured at most 0.00024 cycle, one LSB of
+``phase_dev``, from 400 ms after a load with the carrier's rate (commit 55476dc).
+
+A load whose rate differs from the carrier's leaves the difference to the smoother, and psi follows
+the lag of fs behind the frequency integrator until the smoother has taken up the rate. The deviation
+grows with the rate error and decays over a few hundred milliseconds in the 100 Hz loop. In the same
+run a load rate error of 1 kHz/s at 10 kHz/s gave a peak of 0.48 cycle 87 ms after the load and
+0.43 cycle at 120 ms, and abs(psi) stayed above 0.125 cycle until 235 ms. psi equalled a float replay
+of the smoother and the leak from the recorded integrator and NCO word within one LSB.
+
 3.4.8 Lock Detectors
 --------------------
 
