@@ -43,6 +43,7 @@ Quantity                 Format       Notes
 Frequency integrator     s48, Q40.8   NCO LSB; ``status_o.freq``
 Rate integrator          s48, Q32.16  frequency units per tick; ``status_o.rate`` is bits 47:16
 Discriminator output     s18, Q4.13   radians, saturated to +-16 rad
+Symbol FLL_NARROW error  s18, Q6.11   radians, saturated to +-64 rad (3.4.11)
 Block means M8, M32      s18          mean of 8 and of 32 loop-branch samples (arithmetic shift)
 Lag products X8, X32     s37          M(k) conj(M(k-1)), complex
 NCO word                 s40          ``nco_o.freq`` = bits 47:8 of (frequency + K1 e), floor
@@ -149,7 +150,8 @@ the floor and the loops still converge.
 
 Every gain is an unsigned 17-bit mantissa m (2^16 <= m < 2^17) with a right shift rs, and the term
 added for a discriminator output e (Q4.13) is ((e * m) << 16) >>> rs, so one gain K = m 2^(29 - rs)
-units per radian. The integrators are updated as follows in each mode.
+units per radian. The FLL_NARROW error of the symbol path is held in Q6.11, and its terms are
+((e * m) << 18) >>> rs, so the gains are the same. The integrators are updated as follows in each mode.
 
 ============= ============================================================================================
 Mode          Update on a tick without a command
@@ -272,6 +274,19 @@ The phase deviation psi is the NCO phase accumulated against the smoothed predic
 psi += (word - fs) 2^-11 on every tick, then psi -= psi 2^-leak. A cycle slip moves psi by one cycle in
 about one loop time constant, and the leak returns it to zero in 2^leak ticks. psi is reported in
 ``status_o.phase_dev`` (Q4.12).
+
+A loop that tracks a constant rate leaves no standing deviation, because the smoother follows a
+frequency ramp without lag. With the loop and the smoother settled at +10 or -10 kHz/s in the 100 Hz
+loop, abs(psi) must stay below 0.01 cycle, a sixth of the smallest rearm level of the slip detector
+(0.0625 cycle in QPSK, tg_sup 3.5.7). ``make cloop-ramp`` measured at most 0.00024 cycle, one LSB of
+``phase_dev``, from 400 ms after a load with the carrier's rate (commit 55476dc).
+
+A load whose rate differs from the carrier's leaves the difference to the smoother, and psi follows
+the lag of fs behind the frequency integrator until the smoother has taken up the rate. The deviation
+grows with the rate error and decays over a few hundred milliseconds in the 100 Hz loop. In the same
+run a load rate error of 1 kHz/s at 10 kHz/s gave a peak of 0.48 cycle 87 ms after the load and
+0.43 cycle at 120 ms, and abs(psi) stayed above 0.125 cycle until 235 ms. psi equalled a float replay
+of the smoother and the leak from the recorded integrator and NCO word within one LSB.
 
 3.4.8 Lock Detectors
 --------------------
@@ -449,9 +464,10 @@ freq_lock confirms the frequency error, and COSTAS removes the residual. The nar
 gain to remove an error left by a coast slowly. Below the crossover the template search leaves up to a
 quarter of the symbol rate, and both FLLs run at their full gain.
 
-The following table gives the ranges of the symbol FLLs. The outputs saturate at +-16 rad, which is
-reached at abs(df) = 29.0 kHz in FLL_WIDE and 7.25 kHz in FLL_NARROW. Beyond that the output keeps its
-sign up to the sign limit.
+The following table gives the ranges of the symbol FLLs. The FLL_WIDE output saturates at +-16 rad,
+which is reached at abs(df) = 29.0 kHz. Beyond that the output keeps its sign up to the sign limit.
+The FLL_NARROW output saturates at +-64 rad, above its noise-free maximum of 32 T Rs / P (45 rad at
+256 ksym/s in BPSK).
 
 ============ ======================== ==========================
 Mode         Linear within 10 %       Correct sign
@@ -650,14 +666,13 @@ The gains are specified down to an Es/N0 of 5 dB. Below it the means
 of the UQPSK and FLL terms stay unbiased, while the decision-directed slopes of BPSK and QPSK depend on
 an ever steeper part of the slope table, so their gains follow the estimate of 1/rho less closely.
 
-The error of an update is the mean of the terms since the previous update, saturated at +-16 rad
-(3.4.10.3). Below the line-search crossover its noise grows with the square root of the symbol rate,
-and in QPSK at 5 dB the FLL_NARROW error reaches the limit. At 48 ksym/s, with 2.4 terms per update,
-the error of one update has a noise of about 12 rad against a mean of 2.4 rad, and the limit lowers the
-FLL_NARROW gain to 0.75 (model 0.750, ``make cloop-gain``). At 1 ksym/s, where 35 dB-Hz gives this
-Es/N0, an update holds at most one term and the limit is not reached. The model gives 0.97 at
-8 ksym/s, 0.88 at 16 ksym/s and 0.78 at 32 ksym/s, so below the crossover the QPSK FLL_NARROW gain at
-5 dB misses its tolerance of +-15 % above about 20 ksym/s.
+The error of an update is the mean of the terms since the previous update (3.4.10.3). Below the
+line-search crossover its noise grows with the square root of the symbol rate. In QPSK at 5 dB and
+48 ksym/s, with 2.4 terms per update, the FLL_NARROW error of one update has a noise of about 12 rad
+against a mean of 2.4 rad. A limit of +-16 rad on that error lowered the gain to 0.744, so the
+FLL_NARROW error is limited at +-64 rad instead (3.4.11). At 1 ksym/s, where 35 dB-Hz gives this
+Es/N0, an update holds at most one term, which stays below 64 (32 T Rs / P) = 5.6 rad, so no limit is
+reached. The measured gains are given in 3.4.13.
 
 3.4.11 Limits and Assertions
 ----------------------------
@@ -670,6 +685,13 @@ quarter of their value and saturate at +-64, because at an Es/N0 of 5 dB in QPSK
 cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol filters average saturated inputs (X within
 +-256, Re(z) within +-128 for the lock filter, abs(y)^2 within 64, in units of S^P) and cannot
 overflow.
+
+The error of an update is the mean of its terms, saturated at +-16 rad in COSTAS and FLL_WIDE and at
++-64 rad in FLL_NARROW. The limit acts on the mean and not on each term, because the mean has the
+smaller noise. At 48 ksym/s in QPSK at 5 dB one FLL_NARROW term has a noise of about 18 rad, so a
+limit of 16 rad on each term would lower the gain more than the same limit on the mean. The
+FLL_NARROW error is carried at a quarter of its value (Q6.11), so the wider limit costs no width in
+the gain multipliers.
 
 Each integrator update is checked against a reference sum two bits wider, clamped at the limit
 above. The assertions cover the frequency integrator after the rate and after the K2 term, the NCO
@@ -792,7 +814,8 @@ of carrier C/N0 with 0.5 rad (PLL), +-1200 Hz (FLL_WIDE) and 300 Hz (FLL_NARROW)
 at the Es/N0 that these C/N0 give at 1 ksym/s (5, 8 and 30 dB), with the symbols sent at 32 ksym/s
 (COSTAS, FLL_WIDE) and 48 ksym/s (FLL_NARROW) so that enough terms are averaged. COSTAS holds 0.5 rad
 (0.25 rad in QPSK), FLL_WIDE an offset of +-0.2 Rs and FLL_NARROW P df Ts = +-0.1. Each half-symbol
-integral is sent at the phase of its centre. Every figure has a 1-sigma error below 2 %.
+integral is sent at the phase of its centre. Every figure has a 1-sigma error below 2 %, except the
+QPSK FLL_NARROW figure at 35 dB-Hz (2.1 %).
 
 The following table gives the measured gains. A COSTAS figure is given against the model at its
 Es/N0, because the decision-directed mean away from zero error depends on Es/N0 by the slope of
@@ -811,10 +834,14 @@ FLL_WIDE BPSK           0.983       0.987       0.995       noise-free
 FLL_WIDE QPSK           1.012       1.002       0.998       noise-free
 FLL_WIDE UQPSK          0.983       0.986       0.996       noise-free
 FLL_NARROW BPSK         0.981       0.999       0.991       noise-free
-FLL_NARROW QPSK         0.744       0.938       0.984       noise-free
+FLL_NARROW QPSK         0.965       0.955       0.984       noise-free
 FLL_NARROW UQPSK        0.979       1.000       1.006       noise-free
 ======================= =========== =========== =========== ==============================
 
-Every gain but one lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW
-gain at 5 dB (0.744, model 0.748) is lowered by the error limit as described in 3.4.10.7 and misses
-both. The symbol loops have not been measured at 1 ksym/s itself.
+Every gain lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW row was
+measured on commit 2e771d2 (``make cloop-gain CLOOP_GAIN_ARGS="--kinds qpsknarrow"``), after the
+FLL_NARROW error limit was widened to +-64 rad (3.4.11). With the limit at +-16 rad the same row read
+0.744, 0.938 and 0.984. The other rows come from the RTL before that change and have not been measured
+again. The reference model still limits the FLL_NARROW error at +-16 rad and gives 0.748 at 35 dB-Hz,
+so the check of this figure against the model fails in ``make cloop-gain``. The symbol loops have not
+been measured at 1 ksym/s itself.
