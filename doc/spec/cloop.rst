@@ -686,8 +686,8 @@ cut the noise peaks of z^2 enough to lower the gain by about 8 %. The symbol fil
 +-256, Re(z) within +-128 for the lock filter, abs(y)^2 within 64, in units of S^P) and cannot
 overflow.
 
-The error of an update is the mean of its terms, saturated at +-16 rad in COSTAS and FLL_WIDE and at
-+-64 rad in FLL_NARROW. The limit acts on the mean and not on each term, because the mean has the
+The error of an update of the symbol path is the mean of its terms, saturated at +-16 rad in COSTAS
+and FLL_WIDE and at +-64 rad in FLL_NARROW. The limit acts on the mean and not on each term, because the mean has the
 smaller noise. At 48 ksym/s in QPSK at 5 dB one FLL_NARROW term has a noise of about 18 rad, so a
 limit of 16 rad on each term would lower the gain more than the same limit on the mean. The
 FLL_NARROW error is carried at a quarter of its value (Q6.11), so the wider limit costs no width in
@@ -833,15 +833,15 @@ COSTAS UQPSK            1.021       1.009       1.018       model at the Es/N0
 FLL_WIDE BPSK           0.983       0.987       0.995       noise-free
 FLL_WIDE QPSK           1.012       1.002       0.998       noise-free
 FLL_WIDE UQPSK          0.983       0.986       0.996       noise-free
-FLL_NARROW BPSK         0.981       0.999       0.991       noise-free
+FLL_NARROW BPSK         0.983       0.999       0.991       noise-free
 FLL_NARROW QPSK         0.965       0.955       0.984       noise-free
-FLL_NARROW UQPSK        0.979       1.000       1.006       noise-free
+FLL_NARROW UQPSK        0.995       1.002       1.006       noise-free
 ======================= =========== =========== =========== ==============================
 
-Every gain lies within 10 % of its reference and of its 60 dB-Hz value. The QPSK FLL_NARROW row was
-measured on commit 2e771d2 (``make cloop-gain CLOOP_GAIN_ARGS="--kinds qpsknarrow"``), after the
-FLL_NARROW error limit was widened to +-64 rad (3.4.11). With the limit at +-16 rad the same row read
-0.744, 0.938 and 0.984. The other rows come from the RTL before that change and have not been measured
-again. The reference model still limits the FLL_NARROW error at +-16 rad and gives 0.748 at 35 dB-Hz,
+Every gain lies within 10 % of its reference and of its 60 dB-Hz value. The three FLL_NARROW symbol
+rows were measured on commit 2e771d2 (``make cloop-gain CLOOP_GAIN_ARGS="--kinds qpsknarrow"`` and
+``"--kinds symnarrow"``), after the FLL_NARROW error limit was widened to +-64 rad (3.4.11). With the
+limit at +-16 rad the QPSK row read 0.744, 0.938 and 0.984. The other rows come from the RTL before
+that change, which does not touch their paths, and have not been measured again. The reference model still limits the FLL_NARROW error at +-16 rad and gives 0.748 at 35 dB-Hz,
 so the check of this figure against the model fails in ``make cloop-gain``. The symbol loops have not
 been measured at 1 ksym/s itself.
