@@ -606,16 +606,18 @@ UPDATE_TICKS = {COSTAS: 1, FLL_WIDE: 8, FLL_NARROW: 32}
 def update_errors(mode, modulation, rate, terms):
     """Error of every loop update from the terms of one channel: the mean of
     the terms since the previous update in loop-branch units, saturated at
-    16 rad, and held over updates without a term. Returns the errors and the
-    number of updates each stands for."""
+    16 rad (64 rad in FLL_NARROW, whose error is carried at a quarter), and
+    held over updates without a term. Returns the errors and the number of
+    updates each stands for."""
     symbols_per_term = 7 if mode == FLL_NARROW else 1
     when = np.arange(len(terms)) * symbols_per_term / rate
     update = np.floor(when / (UPDATE_TICKS[mode] * TICK)).astype(np.int64)
     sums = np.bincount(update, weights=terms)
     counts = np.bincount(update)
     used = np.flatnonzero(counts)
+    limit = 4 * E_LIMIT if mode == FLL_NARROW else E_LIMIT
     errors = np.clip(sym_factor(mode, rate, modulation) * sums[used] / counts[used],
-                     -E_LIMIT, E_LIMIT)
+                     -limit, limit)
     held = np.diff(np.append(used, len(counts)))
     return errors, held
 
