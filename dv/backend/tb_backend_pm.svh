@@ -18,6 +18,9 @@ int pm_case_fd;
 int pm_dds_fd;
 longint pm_ready_cycle[NumChan];
 bit pm_committed[NumChan];
+bit pm_bw_request[NumChan];
+bit pm_index_request[NumChan];
+bit pm_commit_tick[NumChan];
 bit pm_index_done[NumChan];
 
 // ===========================================================================
@@ -250,19 +253,53 @@ always @(negedge clk) begin
         end else if (pm_ready_cycle[c] < 0) begin
           pm_ready_cycle[c] = now;
         end else if (now - pm_ready_cycle[c] >= longint'(pm_commit_hold_s * Fs)) begin
-          cfg[c].loop.bw  = pm_commit_bw;
-          pm_committed[c] = 1'b1;
-          pm_note($sformatf("commit %0d %0d %0d", c, now + 1, pm_commit_bw));
+          pm_bw_request[c] = 1'b1;
+          pm_committed[c]  = 1'b1;
         end
       end
 
       // programmed tone index change at a set time
       if (pm_index_time_s[c] >= 0.0 && !pm_index_done[c] &&
           now >= longint'(pm_index_time_s[c] * Fs)) begin
-        cfg[c].tone.index[0] = 16'(longint'($floor(pm_index_rad[c] * 8192.0 + 0.5)));
-        pm_index_done[c]     = 1'b1;
-        pm_note($sformatf("index_commit %0d %0d", c, now + 1));
+        pm_index_request[c] = 1'b1;
+        pm_index_done[c]    = 1'b1;
       end
+    end
+  end
+end
+
+// ===========================================================================
+// Bandwidth and tone-index commits
+// ===========================================================================
+
+// A request waits for the channel's loop tick and is applied in the next
+// cycle, as a commit through the registers is. A new tone index is a new
+// setting, so it advances the channel's generation, while a bandwidth
+// commit does not.
+always @(negedge clk) begin
+  if (!rst_n) begin
+    for (int c = 0; c < NumChan; c++) begin
+      pm_bw_request[c]    = 1'b0;
+      pm_index_request[c] = 1'b0;
+      pm_commit_tick[c]   = 1'b0;
+    end
+  end else begin
+    for (int c = 0; c < NumChan; c++) begin
+      if (pm_commit_tick[c]) begin
+        if (pm_bw_request[c]) begin
+          cfg[c].loop.bw   = pm_commit_bw;
+          pm_bw_request[c] = 1'b0;
+          pm_note($sformatf("commit %0d %0d %0d", c, now + 1, pm_commit_bw));
+        end
+        if (pm_index_request[c]) begin
+          cfg[c].tone.index[0] = 16'(longint'($floor(pm_index_rad[c] * 8192.0 + 0.5)));
+          cfg[c].gen           = cfg[c].gen + 1'b1;
+          pm_index_request[c]  = 1'b0;
+          pm_note($sformatf("index_commit %0d %0d", c, now + 1));
+        end
+      end
+      pm_commit_tick[c] = (pm_bw_request[c] || pm_index_request[c]) &&
+                          loop_smp.valid && int'(loop_smp.chan) == c;
     end
   end
 end
