@@ -1796,7 +1796,16 @@ backend_carrier_lock  130 ms   5.8 min  pass, TRACK on the carrier from 72 ms, h
                                         tests) with no false-lock event
 ===================== ======== ======== ============================================================
 
-The long forms have not been run.
+backend_falselock fails when the sideband test gives no verdict. With the
+planted fault of row M42 (the issue condition of the fit's shared
+multiplier inverted) applied to a copy and backend_falselock named as its
+test in a copy of the table, the force was never flagged, the false-lock
+counter stayed at zero, and the channel left TRACK for COAST 30 ms after the
+force and stayed on the line until the run ended at 320 ms (12.9 CPU
+minutes). The design's flag, 25 ms after the force, therefore comes 5 ms
+before the lock metric would take the channel out of TRACK (5.7.4.3).
+
+The long forms had not been run when these figures were taken.
 
 The former forms ran four forces or locks in one run. backend_carrier_lock
 then passed (410 ms of signal, 11.6 CPU minutes), every channel holding
@@ -1808,7 +1817,11 @@ with the forced line's code, and phase-locked on the carrier 40, 40 and
 TRACK on the line for 41 ms, then lost lock and stayed in COAST on the line
 to the end of the run without a flag (5.7.4.3). The sixth run of
 backend_falselock_set_long repeats that force alone, 10 ms after the TRACK
-entry, where the first test sees the carrier for 10 of its 25 ms.
+entry, where the first test sees the carrier for 10 of its 25 ms. That run,
+made by hand with the plusargs of the entry and stopped at 168 ms, entered
+TRACK at 74.8 ms, gave no verdict in its first test, and left TRACK for
+COAST 39.5 ms after the force, before its second test ended. The NCO stayed
+on the line to the end of the record without a flag.
 
 Of the trials targets only the first run of each was started, both with
 four channels per run. ``make trials-falselock-set RUNS=1 TRIALS_JOBS=1``
@@ -1859,13 +1872,15 @@ Line                            From the   COAST, metric  COAST, metric
 +-2f_A, one tone at 1.4 rad     -8.7 dB    47.0 ms        43.2 ms
 =============================== ========== ============== ==============
 
-The runs agree with the model. -2f_A at 1.4 rad and 60 dB-Hz went to COAST
-41 ms after its force in the former four-channel make test run, +2f_A 38 ms
-after it in an earlier one, and -f_A at 0.8 rad and 45 dB-Hz 58 ms after it
-in the first run of ``make trials-falselock-set`` (5.7.4.2). The first test
-that sees a forced line alone ends at most 52.4 ms after the force with the
-channel alone and about 131 ms after it among four tracking channels, so
-such a force is flagged only when its test happens to end first.
+The runs follow the model. -2f_A at 1.4 rad and 60 dB-Hz went to COAST
+41 ms after its force among four channels and 39.5 ms after it alone, and
++2f_A 38 ms after it in an earlier four-channel run, up to 5 ms before the
+model with a metric of 0.9, whose noise the model leaves out. -f_A at
+0.8 rad and 45 dB-Hz went to COAST 58 ms after its force in the first run
+of ``make trials-falselock-set`` (5.7.4.2). The first test that sees a
+forced line alone ends at most 52.4 ms after the force with the channel
+alone, and about 131 ms after it among four tracking channels, so such a
+force is flagged only when its test happens to end first.
 
 5.8 Commits over a Sideband Test
 --------------------------------
