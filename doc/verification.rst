@@ -1805,7 +1805,14 @@ force and stayed on the line until the run ended at 320 ms (12.9 CPU
 minutes). The design's flag, 25 ms after the force, therefore comes 5 ms
 before the lock metric would take the channel out of TRACK (5.7.4.3).
 
-The long forms had not been run when these figures were taken.
+backend_falselock_long passes (``make run-test T=backend_falselock_long``,
+1305 s CPU for its four runs of 130 to 150 ms). Each force was flagged by
+its first test 25 ms after the force with the forced line's code (2, 56, 16
+and 59) and raised no further flag, and phase lock on the carrier held from
+41, 35, 25 and 45 ms after the force. backend_falselock_set_long has not
+been run as a whole. Its sixth run is described below, and its fifth is the
+run of backend_falselock_set. backend_carrier_lock_long has not been run to
+its end.
 
 The former forms ran four forces or locks in one run. backend_carrier_lock
 then passed (410 ms of signal, 11.6 CPU minutes), every channel holding
