@@ -1811,8 +1811,12 @@ its first test 25 ms after the force with the forced line's code (2, 56, 16
 and 59) and raised no further flag, and phase lock on the carrier held from
 41, 35, 25 and 45 ms after the force. backend_falselock_set_long has not
 been run as a whole. Its sixth run is described below, and its fifth is the
-run of backend_falselock_set. backend_carrier_lock_long has not been run to
-its end.
+run of backend_falselock_set. backend_carrier_lock_long was stopped in its
+third run. Its first two runs, judged by its check function by hand, held
+TRACK on the carrier for 55 ms (two tests) with no false-lock event, 1.2 rad
+at 45 dB-Hz and tones A and B at 60 dB-Hz, in 307.6 and 265.9 s CPU. Its
+third is the run of backend_carrier_lock, and its fourth, one 200 kHz tone
+at 45 dB-Hz, has not been run.
 
 The former forms ran four forces or locks in one run. backend_carrier_lock
 then passed (410 ms of signal, 11.6 CPU minutes), every channel holding
