@@ -1849,6 +1849,7 @@ lock check needs 60 ms after the pulse. ``make mutants MUTANTS="M60 M61"``
 killed both rows on backend_slip. M60 gave the slip event with direction bit
 0, and M61 gave no slip event and no counter increase. backend_slip_long was
 not run in this round.
+
 ``make trials-falselock N=4`` ran one run (seed 1000), in which all four
 forces were flagged and cleared, back on the carrier 48 to 289 ms after the
 force. The set of 100 trials has not been run, and its four channels share
@@ -1992,7 +1993,27 @@ backend_carrier_lock  130 ms   5.8 min  pass, TRACK on the carrier from 72 ms, h
                                         tests) with no false-lock event
 ===================== ======== ======== ============================================================
 
-The long forms have not been run.
+backend_falselock fails when the sideband test gives no verdict. With the
+planted fault of row M42 (the issue condition of the fit's shared
+multiplier inverted) applied to a copy and backend_falselock named as its
+test in a copy of the table, the force was never flagged, the false-lock
+counter stayed at zero, and the channel left TRACK for COAST 30 ms after the
+force and stayed on the line until the run ended at 320 ms (12.9 CPU
+minutes). The design's flag, 25 ms after the force, therefore comes 5 ms
+before the lock metric would take the channel out of TRACK (5.7.4.3).
+
+backend_falselock_long passes (``make run-test T=backend_falselock_long``,
+1305 s CPU for its four runs of 130 to 150 ms). Each force was flagged by
+its first test 25 ms after the force with the forced line's code (2, 56, 16
+and 59) and raised no further flag, and phase lock on the carrier held from
+41, 35, 25 and 45 ms after the force. backend_falselock_set_long has not
+been run as a whole. Its sixth run is described below, and its fifth is the
+run of backend_falselock_set. backend_carrier_lock_long was stopped in its
+third run. Its first two runs, judged by its check function by hand, held
+TRACK on the carrier for 55 ms (two tests) with no false-lock event, 1.2 rad
+at 45 dB-Hz and tones A and B at 60 dB-Hz, in 307.6 and 265.9 s CPU. Its
+third is the run of backend_carrier_lock, and its fourth, one 200 kHz tone
+at 45 dB-Hz, has not been run.
 
 The former forms ran four forces or locks in one run. backend_carrier_lock
 then passed (410 ms of signal, 11.6 CPU minutes), every channel holding
@@ -2004,7 +2025,11 @@ with the forced line's code, and phase-locked on the carrier 40, 40 and
 TRACK on the line for 41 ms, then lost lock and stayed in COAST on the line
 to the end of the run without a flag (5.7.4.3). The sixth run of
 backend_falselock_set_long repeats that force alone, 10 ms after the TRACK
-entry, where the first test sees the carrier for 10 of its 25 ms.
+entry, where the first test sees the carrier for 10 of its 25 ms. That run,
+made by hand with the plusargs of the entry and stopped at 168 ms, entered
+TRACK at 74.8 ms, gave no verdict in its first test, and left TRACK for
+COAST 39.5 ms after the force, before its second test ended. The NCO stayed
+on the line to the end of the record without a flag.
 
 Of the trials targets only the first run of each was started, both with
 four channels per run. ``make trials-falselock-set RUNS=1 TRIALS_JOBS=1``
@@ -2045,7 +2070,29 @@ entry for the lines of the force set that leave TRACK, with a lock metric
 of 0.95 and of 0.9 before the force. The lower value allows for the noise of
 the metric, which the model leaves out.
 
-=============================== ========== ============== =======
+=============================== ========== ============== ==============
+Line                            From the   COAST, metric  COAST, metric
+                                carrier    0.95           0.9
+=============================== ========== ============== ==============
++-f_A, one tone at 0.8 rad      -7.2 dB    none           57.6 ms
++-2f_A, one tone at 0.8 rad     -21.0 dB   33.4 ms        31.9 ms
++-2f_A, one tone at 1.0 rad     -16.5 dB   34.4 ms        32.7 ms
++-2f_A, one tone at 1.4 rad     -8.7 dB    47.0 ms        43.2 ms
+=============================== ========== ============== ==============
+
+The runs follow the model. -2f_A at 1.4 rad and 60 dB-Hz went to COAST
+41 ms after its force among four channels and 39.5 ms after it alone, and
++2f_A 38 ms after it in an earlier four-channel run, up to 5 ms before the
+model with a metric of 0.9, whose noise the model leaves out. -f_A at
+0.8 rad and 45 dB-Hz went to COAST 58 ms after its force in the first run
+of ``make trials-falselock-set`` (5.7.4.2). The first test that sees a
+forced line alone ends at most 52.4 ms after the force with the channel
+alone, and about 131 ms after it among four tracking channels, so such a
+force is flagged only when its test happens to end first.
+
+5.8 Commits over Looks and Sideband Tests
+-----------------------------------------
+
 The back-end bench commits on chan_cfg_t directly and advances ``gen`` by one
 for every change of enable, nominal or tone fields, as the commit path does.
 Each short form runs channel 0 alone and places one commit where a stale look
@@ -2164,7 +2211,7 @@ backend_stale_nominal     fails, EvFalseLock    passes
                           and a 100 kHz step
                           1,214,952 cycles
                           after the commit
-backend_stale_fit_retune  not run               passes
+backend_stale_fit_retune  passes                passes
 backend_stale_fit_tone    fails, EvFalseLock    passes
                           and a 100 kHz step
                           400 cycles after the
@@ -2175,43 +2222,57 @@ top_stale                 fails, EvDetect and   passes
                           applied
 ========================= ===================== ====================================================
 
-backend_stale passes on the copy because the disable takes the channel out of
-TRACK, which discards the test whatever its generation (Tregaron-TTC Receiver
-Core Specification, section 3.5.6.2), and the enable returns it to SEARCH, so
-no verdict or look of the old setting is left. A disable and enable while a
-test integrates therefore cannot show a missing generation, and
-backend_stale_nominal places a commit without a disable at the same point of
-the same seed for that purpose.
+backend_stale and backend_stale_fit_retune pass on the copy because the
+disable takes the channel out of TRACK, which discards the test whatever its
+generation (Tregaron-TTC Receiver Core Specification, section 3.5.6.2), and
+the enable returns it to SEARCH, so no verdict or look of the old setting is
+left. A disable and enable while a test integrates or is fitted therefore
+cannot show a missing generation. backend_stale_nominal places a commit
+without a disable at the point of backend_stale, with the same seed, for that
+purpose. In both runs on the copy the channel was back in SEARCH 1,280 and
+1,268 cycles after the disable and gave no false-lock event.
 
 5.8.2 Results
 ~~~~~~~~~~~~~
 
-The following table gives the short forms on this release's RTL, each run
-once with ``make run-test`` at a load average of 14 to 19 on 8 cores. The
+The following table gives the last run of each short form on this release's
+RTL with ``make run-test`` (benches and tests of commit f226cd4), at a load
+average of 14 to 19 on 8 cores. The
 sideband cases run on the backend_long bench, which is built without
-coverage, and the look case on the backend bench.
+coverage, and the look case on the backend bench. All but
+backend_stale_fit_retune were run at least twice with the same outcome, and
+the CPU time of a test differed by up to 17 % between its runs.
 
 ========================= ======= ======== ======== =============================================
 Test                      Signal  CPU      Checks   Observed
 ========================= ======= ======== ======== =============================================
-backend_stale_look        35 ms   162 s    8 of 8   no event before the end, the first look of the
+backend_stale_look        35 ms   151 s    8 of 8   no event before the end, the first look of the
                                                     new setting ended 625,215 cycles after the
                                                     commit
-backend_stale             90 ms   241 s    7 of 7   no detection, false-lock event or lock state
+backend_stale             90 ms   220 s    7 of 7   no detection, false-lock event or lock state
                                                     after the disable
-backend_stale_nominal     90 ms   237 s    8 of 8   NCO within 8.9 Hz of the forced line for the
+backend_stale_nominal     90 ms   202 s    8 of 8   NCO within 8.9 Hz of the forced line for the
                                                     25 ms after the commit
 backend_stale_fit_retune  95 ms   239 s    7 of 7   no detection, false-lock event or lock state
                                                     after the disable
-backend_stale_fit_tone    100 ms  212 s    10 of 10 NCO within 9.9 Hz of the forced line, no
+backend_stale_fit_tone    100 ms  247 s    10 of 10 NCO within 9.9 Hz of the forced line, no
                                                     false-lock event
-top_stale                 32.0 ms 195 s    13 of 13 no event between the commit and the end
+top_stale                 32.0 ms 198 s    13 of 13 no event between the commit and the end
 ========================= ======= ======== ======== =============================================
 
-The look case was also run without its commit (``+stale_commit=0``, same
-seed). Its check passed: the fourth look ended with EvDetect 43,836 cycles
-after the cycle of the commit. The fit cases have not been run without their
-commits in this form.
+The following table gives the runs without the commit (``+stale_commit=0``,
+same seed), whose check requires the event that the commit must suppress.
+
+========================= ==============================================================
+Case                      Event without the commit
+========================= ==============================================================
+stale_look                EvDetect of the fourth look 43,836 cycles after the cycle of
+                          the commit, passed
+stale_fit_tone            EvFalseLock 2,334,953 cycles after the TRACK entry, 400 cycles
+                          after the cycle of the commit, passed
+stale_fit_retune          EvFalseLock 2,334,953 cycles after the TRACK entry, 1500 cycles
+                          after the cycle of the disable, passed
+========================= ==============================================================
 
 The long forms have not been run in this form. Their earlier runs, with the
 commits placed as described above but with a lock count of 16 and without
