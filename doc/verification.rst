@@ -1215,9 +1215,9 @@ placed by time alone. Because each commit clears ENABLE, the look or test it
 meets is also dropped by the disable, so these points do not depend on the
 generation.
 
-``make run-test T=top_stale`` passed on this release's RTL, 32.0 ms of
-signal in 195 s of CPU time (9.9 ms per CPU minute at a load average near
-17), with all 13 checks met. The commit was applied 549,024 cycles after the
+``make run-test T=top_stale`` passed twice on this release's RTL (commit
+f226cd4), 32.0 ms of signal in 195 and 198 s of CPU time (9.7 to 9.9 ms per
+CPU minute at a load average near 17), with all 13 checks met. The commit was applied 549,024 cycles after the
 third look was seen to end, LOOKS still read 3, and no event followed before
 the end. A first form that waited for PULL_IN under setting B also passed,
 51.9 ms in 306 s of CPU time, with the detection 25.7 ms after the commit.
@@ -1923,7 +1923,7 @@ backend_stale_nominal     fails, EvFalseLock    passes
                           and a 100 kHz step
                           1,214,952 cycles
                           after the commit
-backend_stale_fit_retune  not run               passes
+backend_stale_fit_retune  passes                passes
 backend_stale_fit_tone    fails, EvFalseLock    passes
                           and a 100 kHz step
                           400 cycles after the
@@ -1934,43 +1934,57 @@ top_stale                 fails, EvDetect and   passes
                           applied
 ========================= ===================== ====================================================
 
-backend_stale passes on the copy because the disable takes the channel out of
-TRACK, which discards the test whatever its generation (Tregaron-TTC Receiver
-Core Specification, section 3.5.6.2), and the enable returns it to SEARCH, so
-no verdict or look of the old setting is left. A disable and enable while a
-test integrates therefore cannot show a missing generation, and
-backend_stale_nominal places a commit without a disable at the same point of
-the same seed for that purpose.
+backend_stale and backend_stale_fit_retune pass on the copy because the
+disable takes the channel out of TRACK, which discards the test whatever its
+generation (Tregaron-TTC Receiver Core Specification, section 3.5.6.2), and
+the enable returns it to SEARCH, so no verdict or look of the old setting is
+left. A disable and enable while a test integrates or is fitted therefore
+cannot show a missing generation. backend_stale_nominal places a commit
+without a disable at the point of backend_stale, with the same seed, for that
+purpose. In both runs on the copy the channel was back in SEARCH 1,280 and
+1,268 cycles after the disable and gave no false-lock event.
 
 5.8.2 Results
 ~~~~~~~~~~~~~
 
-The following table gives the short forms on this release's RTL, each run
-once with ``make run-test`` at a load average of 14 to 19 on 8 cores. The
+The following table gives the last run of each short form on this release's
+RTL with ``make run-test`` (benches and tests of commit f226cd4), at a load
+average of 14 to 19 on 8 cores. The
 sideband cases run on the backend_long bench, which is built without
-coverage, and the look case on the backend bench.
+coverage, and the look case on the backend bench. All but
+backend_stale_fit_retune were run at least twice with the same outcome, and
+the CPU time of a test differed by up to 17 % between its runs.
 
 ========================= ======= ======== ======== =============================================
 Test                      Signal  CPU      Checks   Observed
 ========================= ======= ======== ======== =============================================
-backend_stale_look        35 ms   162 s    8 of 8   no event before the end, the first look of the
+backend_stale_look        35 ms   151 s    8 of 8   no event before the end, the first look of the
                                                     new setting ended 625,215 cycles after the
                                                     commit
-backend_stale             90 ms   241 s    7 of 7   no detection, false-lock event or lock state
+backend_stale             90 ms   220 s    7 of 7   no detection, false-lock event or lock state
                                                     after the disable
-backend_stale_nominal     90 ms   237 s    8 of 8   NCO within 8.9 Hz of the forced line for the
+backend_stale_nominal     90 ms   202 s    8 of 8   NCO within 8.9 Hz of the forced line for the
                                                     25 ms after the commit
 backend_stale_fit_retune  95 ms   239 s    7 of 7   no detection, false-lock event or lock state
                                                     after the disable
-backend_stale_fit_tone    100 ms  212 s    10 of 10 NCO within 9.9 Hz of the forced line, no
+backend_stale_fit_tone    100 ms  247 s    10 of 10 NCO within 9.9 Hz of the forced line, no
                                                     false-lock event
-top_stale                 32.0 ms 195 s    13 of 13 no event between the commit and the end
+top_stale                 32.0 ms 198 s    13 of 13 no event between the commit and the end
 ========================= ======= ======== ======== =============================================
 
-The look case was also run without its commit (``+stale_commit=0``, same
-seed). Its check passed: the fourth look ended with EvDetect 43,836 cycles
-after the cycle of the commit. The fit cases have not been run without their
-commits in this form.
+The following table gives the runs without the commit (``+stale_commit=0``,
+same seed), whose check requires the event that the commit must suppress.
+
+========================= ==============================================================
+Case                      Event without the commit
+========================= ==============================================================
+stale_look                EvDetect of the fourth look 43,836 cycles after the cycle of
+                          the commit, passed
+stale_fit_tone            EvFalseLock 2,334,953 cycles after the TRACK entry, 400 cycles
+                          after the cycle of the commit, passed
+stale_fit_retune          EvFalseLock 2,334,953 cycles after the TRACK entry, 1500 cycles
+                          after the cycle of the disable, passed
+========================= ==============================================================
 
 The long forms have not been run in this form. Their earlier runs, with the
 commits placed as described above but with a lock count of 16 and without
