@@ -1298,9 +1298,9 @@ placed by time alone. Because each commit clears ENABLE, the look or test it
 meets is also dropped by the disable, so these points do not depend on the
 generation.
 
-``make run-test T=top_stale`` passed on this release's RTL, 32.0 ms of
-signal in 195 s of CPU time (9.9 ms per CPU minute at a load average near
-17), with all 13 checks met. The commit was applied 549,024 cycles after the
+``make run-test T=top_stale`` passed twice on this release's RTL (commit
+f226cd4), 32.0 ms of signal in 195 and 198 s of CPU time (9.7 to 9.9 ms per
+CPU minute at a load average near 17), with all 13 checks met. The commit was applied 549,024 cycles after the
 third look was seen to end, LOOKS still read 3, and no event followed before
 the end. A first form that waited for PULL_IN under setting B also passed,
 51.9 ms in 306 s of CPU time, with the detection 25.7 ms after the commit.
