@@ -1499,15 +1499,24 @@ points were 0. Counted as half an error each, as a random decision would give
 on average, they leave losses of 0.32 and 0.45 dB. The check was not changed
 after the run, so the 7.29 dB point stands as a miss of the 0.5 dB target.
 
-``make trials-sc-commit`` (seed 1, 750 ms, 56 minutes of wall-clock time) kept
-all four channels in TRACK in COSTAS with freq_lock and phase_lock set from
-400 ms to the end, with no lock-loss or slip event. The largest 1 ms phase
-excursions after the first switch were 0.0060, 0.0094, 0.0067 and 0.0051 cycles
-on channels 0 to 3. Channels 1 to 3 raised their commit event 3 cycles after
-each switch, but channel 0 raised none for either switch, so 21 of 22 checks
-passed. Channel 0 switches at cycles 42,000,000 and 56,000,000, and the
-earlier run of this target, which switched it at the same cycles, showed the
-same gap.
+The commit case applies each modulation switch as the commit path does. The
+bench requests it at 450 + 10c ms and 150 ms later on channel c, and changes
+the channel's set, with its generation advanced, in the cycle after the
+channel's first loop tick from the cycle after the request. Earlier runs
+changed the set in the request cycle itself, which the interface does not
+allow, and channel 0 then raised no commit event at either switch (cycles
+42,000,000 and 56,000,000, both on an epoch), while channels 1 to 3 raised
+theirs.
+
+``make trials-sc-commit`` (seed 1, 750 ms of signal in 29.0 CPU minutes and
+31.7 minutes of wall-clock time) passed all 66 checks with the bench and model
+of this round. Every switch was applied 25 to 964 cycles after its request,
+one cycle after a tick of its channel, and every channel raised exactly one
+commit event per switch, 2 cycles after the switch, with argument 0x6 (BPSK
+to QPSK) and 0x9 (QPSK to BPSK). The channels entered TRACK in COSTAS at 184,
+209, 178 and 221 ms and held it to the end with no lock-loss or slip event,
+and the largest 1 ms phase excursions after the first switch were 0.0060,
+0.0094, 0.0067 and 0.0053 cycles on channels 0 to 3.
 
 ``make trials-sc-step90 SC_STEP90_RUNS=1`` (seed 1, steps of 85.1, 86.5, 87.9
 and 89.3 degrees, 45 minutes of wall-clock time) passed all 29 checks. Every

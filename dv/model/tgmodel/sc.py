@@ -724,7 +724,7 @@ def commit_switches(directory, case, checker):
     """Modulation switches the bench applied, each checked against the commit
     rule of the interface: applied in the cycle after the first loop tick of
     the channel at or after the cycle that follows the request, with the
-    channel's ticks 1024 cycles apart. Returns (chan, old, new, cycle) rows."""
+    channel's ticks 1024 cycles apart. Returns (chan, old, new, cycle, tick) rows."""
     found = re.findall(
         r"chan (\d+): modulation (\d+) to (\d+) from cycle (\d+), tick (-?\d+)",
         Path(directory, "log").read_text())
