@@ -1360,9 +1360,11 @@ backend_quick_long keeps. The back-end record check needs two settled
 records on every enabled channel, so the Doppler count of 4.2 is always
 taken. Channel 0 detects at 25 ms and enters TRACK at 75 ms, and its second
 settled record comes at 110 ms, so the run still needs about 115 ms. It runs on ``backend_long``, the
-bench without coverage, and ``make coverage`` leaves it out. At a load average
-of about 15 on 8 cores, ``make run-test T=backend_quick`` passed with 115 ms of
-signal in 4.7 CPU minutes, and the same run on the coverage bench took 8.9.
+bench without coverage, and ``make coverage`` leaves it out. ``make run-test
+T=backend_quick`` passed twice with 115 ms of signal, in 4.7 CPU minutes at a
+load average of about 15 on 8 cores and in 4.4 at about 9. The same run on the
+coverage bench took 8.9 CPU minutes.
+``make run-test T=backend_quick_long`` passed with 200 ms in 15.5 CPU minutes.
 
 ``make trials-uc1 N=8`` was run with the strongest-maximum candidate rule of
 tg_acq. Seven of its eight trials finished, and each of them locked within
