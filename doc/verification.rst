@@ -1536,9 +1536,12 @@ acquisition and pull-in, the tone NCO aiding at a carrier offset, the
 residual-phase loop of TRACK and the loop frequency and Doppler count of 4.2,
 which the long form keeps. At a load average of 14 to 21 on 8 cores, ``make
 run-test T=backend_meas_tones`` passed twice with 31 ms of signal in 2.4 and
-2.8 CPU minutes on the coverage bench, with five held records on every channel. The long
-case, run with the arguments of backend_meas_tones_long before it took that
-name, passed with 200 ms in 17.2 CPU minutes.
+2.8 CPU minutes on the coverage bench, with five held records on every channel.
+``make run-test T=backend_meas_tones_long`` passed with 200 ms in 15.2 CPU
+minutes at a load average of about 8, and the same case had taken 17.2 at
+about 20. The six planted faults of tg_rng (M34 to M36 and M43 to M45) are
+each killed by the short form in ``make mutants``, M35 and M36 by assertions
+of the design and the other four by the tone and chain checks.
 
 The events case runs four PM channels with the PPS enabled but never valid,
 200 epochs per second and 27 ms. The PPS rises at cycles 100,000, 300,000 and

@@ -17,7 +17,7 @@ backend_long_SRCS  := $(backend_SRCS)
 backend_long_VFLAGS:= $(backend_VFLAGS)
 backend_long_NOCOV := 1
 
-# channel 0 of the quick case without coverage, ended once it has held TRACK with phase lock for 40 ms
+# channel 0 of the quick case without coverage, ended 40 ms after TRACK with phase lock
 TESTS += backend_quick
 backend_quick_BENCH   := backend_long
 backend_quick_ARGS    := +seed=1 +case=quick +chans=1 +stop_ms=40
