@@ -1466,9 +1466,11 @@ backend_quick_long keeps. The back-end record check needs two settled
 records on every enabled channel, so the Doppler count of 4.2 is always
 taken. Channel 0 detects at 25 ms and enters TRACK at 75 ms, and its second
 settled record comes at 110 ms, so the run still needs about 115 ms. It runs on ``backend_long``, the
-bench without coverage, and ``make coverage`` leaves it out. At a load average
-of about 15 on 8 cores, ``make run-test T=backend_quick`` passed with 115 ms of
-signal in 4.7 CPU minutes, and the same run on the coverage bench took 8.9.
+bench without coverage, and ``make coverage`` leaves it out. ``make run-test
+T=backend_quick`` passed twice with 115 ms of signal, in 4.7 CPU minutes at a
+load average of about 15 on 8 cores and in 4.4 at about 9. The same run on the
+coverage bench took 8.9 CPU minutes.
+``make run-test T=backend_quick_long`` passed with 200 ms in 15.5 CPU minutes.
 
 ``make trials-uc1 N=8`` was run with the strongest-maximum candidate rule of
 tg_acq. Seven of its eight trials finished, and each of them locked within
@@ -1686,9 +1688,12 @@ acquisition and pull-in, the tone NCO aiding at a carrier offset, the
 residual-phase loop of TRACK and the loop frequency and Doppler count of 4.2,
 which the long form keeps. At a load average of 14 to 21 on 8 cores, ``make
 run-test T=backend_meas_tones`` passed twice with 31 ms of signal in 2.4 and
-2.8 CPU minutes on the coverage bench, with five held records on every channel. The long
-case, run with the arguments of backend_meas_tones_long before it took that
-name, passed with 200 ms in 17.2 CPU minutes.
+2.8 CPU minutes on the coverage bench, with five held records on every channel.
+``make run-test T=backend_meas_tones_long`` passed with 200 ms in 15.2 CPU
+minutes at a load average of about 8, and the same case had taken 17.2 at
+about 20. The six planted faults of tg_rng (M34 to M36 and M43 to M45) are
+each killed by the short form in ``make mutants``, M35 and M36 by assertions
+of the design and the other four by the tone and chain checks.
 
 The events case runs four PM channels with the PPS enabled but never valid,
 200 epochs per second and 27 ms. The PPS rises at cycles 100,000, 300,000 and
