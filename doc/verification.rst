@@ -1199,37 +1199,34 @@ records from the return to the end      every one in TRACK with phase lock on th
 4.8.2 Results
 ~~~~~~~~~~~~~
 
-``make top-usecases UC_JOBS=3`` was run once, at a load average of about 15
-on 8 cores shared with other work. The following table lists each run as the
-target printed it, with the signal time and CPU time from the bench's speed
-line.
+``make top-usecases UC_JOBS=2`` was run on commit 175f023 at a load average
+of 13 to 23 on 8 cores shared with other work. Every use case passed. The
+following table lists each run as the target printed it, with the signal time
+and CPU time from the bench's speed line.
 
 ========== ======= ====== ======= ======== ====================================================
 Run        Outcome Signal CPU min Wall min Detail
 ========== ======= ====== ======= ======== ====================================================
-uc1        FAIL    400 ms 15.5    25.0     channel 0 still in SEARCH at the 400 ms limit, so
-                                           the model check found no record in TRACK
-uc2        PASS    229 ms 9.3     14.4     locked 66 ms after the start, the upper sideband
-                                           forced at 130 ms, flagged 19.6 ms and back on the
-                                           carrier from the record 50 ms after the force
-uc3_delay  PASS    272 ms 12.0    19.5     four points, delay errors -0.835 to +0.337 ns
-uc3_range  PASS    186 ms 8.3     12.4     seven settled records, none ambiguous
-uc4        PASS    250 ms 10.2    14.5     8000 soft symbols against the plant's data,
-                                           0 errors
-uc5        PASS    365 ms 16.2    26.0     all four channels locked 155 ms after the start
+uc1        PASS    183 ms 8.8     10.3     locked 133.0 ms after the start, ended 50 ms later
+uc2        PASS    254 ms 12.3    13.5     locked 75 ms after the start, the upper sideband
+                                           (code 1) forced at 130 ms, flagged with code 1
+                                           44.5 ms later and back on the carrier from the
+                                           record 80 ms after the force
+uc3_delay  PASS    272 ms 14.9    20.3     four points, delay errors -0.835 to +0.337 ns
+uc3_range  PASS    186 ms 8.9     9.5      seven epochs, 10.76970 to 10.77341 cycles of tone 0
+                                           against 10.77174 expected
+uc4        PASS    199 ms 9.1     9.2      locked 79 ms after the start, decided at 198 ms
+                                           with 198 soft-symbol records on either side of
+                                           the settled lock, 6368 symbols, 0 errors
+uc5        PASS    352 ms 19.4    25.7     all four channels locked 142 ms after the start
 ========== ======= ====== ======= ======== ====================================================
 
-The set took 40.5 minutes of wall-clock time on three jobs, which misses the
-30 minutes of the budget, and it failed because uc1 failed. The runs ran at
-22.4 to 25.8 ms of signal per CPU minute. The set was not run on eight idle
-cores. Its runs hold 71.5 CPU minutes, and the longest is uc5 at 16.2. On
-five jobs uc4 would start once uc3_range ends, so the set would take about
-19 CPU minutes, an estimate that was not measured. A uc1 run that locks ends at most 50 ms after the 400 ms limit.
-
-That set ran before tg_acq took the strongest qualifying maximum as its
-candidate. With that rule the same trial, run as top_uc1 in its ``make test``
-form (seed 7), locked at 133.0 ms and passed. ``make top-usecases`` has not
-been run again since.
+The set took 48.5 minutes of wall-clock time on two jobs, which misses the 30
+minutes of the budget on eight cores. It was not run with more jobs. Its runs
+hold 73.4 CPU minutes at 18.2 to 21.8 ms of signal per CPU minute, and the
+longest is uc5 at 19.4. On five jobs the set would take about as long as uc5
+alone, about 20 to 26 minutes at this load, an estimate that was not measured.
+The early end of uc4 saved 51 ms of its former 250 ms.
 
 4.9 Stale Work After Commits
 ----------------------------
