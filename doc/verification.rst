@@ -872,9 +872,14 @@ top_uc1       make test  one use case 1 trial from the ADC port (seed 7): 38 dB-
                          lock sustained from within 400 ms
 top-uc1       make       the same trial on the trial bench
               target
-top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 60 dB-Hz, a 1 MHz tone
-                         enabled by a commit once locked; mean delay from the ADC input to
-                         the reported tone phase within 2 ns of 52 cycles
+top_delay     make test  one carrier at 60.3 MHz IF and +245 kHz, 70 dB-Hz, a 1 MHz tone
+                         enabled by a commit once locked, 40 ms held; mean delay from the
+                         ADC input to the reported tone phase over at least three records
+                         of epochs that open after the commit is applied, within 2 ns of
+                         52 cycles, TRACK checks from two time constants;
+                         the long form top_delay_long (make test-long) at 60 dB-Hz after
+                         a 20 ms AGC settling time, 110 ms held, at least eight records,
+                         TRACK checks from five time constants
 top-delay     make       four carriers at 60.3, 66.7, 73.3 and 79.7 MHz, +-245 kHz
               target     alternating, input levels -36 and +36 dB, both Doppler signs; every
                          point within 2 ns, and half the spread within 2 ns
@@ -902,17 +907,22 @@ top-commits   make       as top_commit from the 300 Hz loop, first narrowed to 1
 top_stall     make test  channel 0 tracking at 60 dB-Hz and channels 1 to 3 searching empty
                          bands with SEARCH time-outs of 2, 2 and 3 ticks; the sink held for
                          5 ms and later for 15 ms (4.4)
-top_index14   make test  channel 0 at 50 dB-Hz, 100 Hz loop, once locked the tone index
-                         raised from 1.0 to 1.4 rad and the new index committed 1 ms later,
-                         45 ms held (4.5)
-top-corners   make       as top_index14 held for 70 ms, then the whole input stepped 30 dB
-              target     down and 30 ms later back up, then ten clipping bursts of 200
-                         samples at +26 dB one millisecond apart (4.5)
+top_index14   make test  channel 0 at 50 dB-Hz, 100 Hz loop; at the lock the index 1.4 rad
+                         written to TONE_LEVEL and committed, and the spacecraft's tone
+                         index raised from 1.0 to 1.4 rad once PENDING reads 0; 32 ms held,
+                         one sideband test of 25 ms under the new index and its fit; the
+                         long form top_index14_long (make test-long) commits 20 ms after
+                         the lock and holds 45 ms (4.6)
+top-corners   make       as top_index14_long held for 70 ms, then the whole input stepped
+              target     30 dB down and 30 ms later back up, then ten clipping bursts of 200
+                         samples at +26 dB one millisecond apart (4.6)
 top_range     make test  at 66 dB-Hz, three tones at 100.0125 kHz (1.0 rad), 1/5 and 1/25
                          of it (0.4 rad each) that are the uplink tones delayed by
                          10,000.37 ADC samples, uplink reference programmed, chain from
-                         the lowest tone in two steps of 5, 120 ms held after lock (4.6);
-                         top-range holds 300 ms
+                         the lowest tone in two steps of 5, 300 Hz loop, 40 ms held after
+                         lock, at least two settled records; the long form
+                         top_range_long (make test-long) in the 100 Hz loop, 120 ms held,
+                         at least four settled records (4.7); top-range holds 300 ms
 ============= ========== ==================================================================
 
 Every top-level run enables the overflow interrupt alone. Two concurrent
@@ -977,19 +987,19 @@ step, so the narrowing from 300 Hz to 10 Hz takes at least 312 ms and the bench
 waits up to 400 ms for it. Before the channel starts, the bench writes an
 EPOCH_STEP of 0, which stops the epoch schedule, and then the step of 100 epochs
 per second with EPOCH_COUNT 100, so that the epochs start from that write
-instead of after the first one at the reset step of 100 ms. The commit case
-does this at least 2^16 cycles after reset, so the first epoch of the new
-schedule lies more than the least epoch spacing of the specification (2^15
-cycles) after the epoch that follows reset. The first commit waits 10 ms after
-the lock, so that a locked record precedes it. The BPSK
-configuration has a symbol rate of 20 ksym/s, so every symbol holds whole cycles
-of both tones and the Costas error sees the residual carrier alone. The bench
-reads STATE two ticks after each commit and expects TRACK with the loop mode of
-the new modulation (PLL or COSTAS), and in COAST expects COAST with HOLD. The
-checks of ``tgmodel.topcases commits`` are given in the following table. A
-pair is two records of consecutive epochs, both in TRACK with phase lock and
-outside the fade, and sigma is the linear-theory phase error of the wider of
-the two loops.
+instead of after the first one at the reset step of 100 ms. The commit, corner
+and range cases and the group-delay case do this at least 2^16 cycles after
+reset, so the first epoch of the new schedule lies more than the least epoch
+spacing of the specification (2^15 cycles) after the epoch that follows reset.
+The first commit waits 10 ms after the lock, so that a locked record precedes
+it. The BPSK configuration has a symbol rate of 20 ksym/s, so every symbol holds
+whole cycles of both tones and the Costas error sees the residual carrier alone.
+The bench reads STATE two ticks after each commit and expects TRACK with the
+loop mode of the new modulation (PLL or COSTAS), and in COAST expects COAST
+with HOLD. The checks of ``tgmodel.topcases commits`` are given in the
+following table. A pair is two records of consecutive epochs, both in TRACK
+with phase lock and outside the fade, and sigma is the linear-theory phase
+error of the wider of the two loops.
 
 ======================================= ========================================================
 Check                                   Bound
@@ -1010,6 +1020,7 @@ after the fade                          no SEARCH entry, detection or false lock
 records                                 the 10 Hz loop and COSTAS where committed
 tone 1 after the tone-set commit        present in every locked record of an epoch that opens
                                         after the commit is applied, at least two such records
+                                        (top_commit_long and top-commits)
 ======================================= ========================================================
 
 4.5 Stall Checks
@@ -1027,6 +1038,14 @@ remove measurement records.
 
 4.6 Corner Checks
 -----------------
+
+The index change is made as software would make it. The new index is written
+to TONE_LEVEL and committed, which advances the setting generation, and the
+spacecraft raises its index once COMMIT reads the channel's PENDING bit as 0,
+so the channel never sees 1.4 rad under the setting of 1.0 rad. A sideband
+test that runs at the commit is discarded, and the next one starts after at
+most one fit (1.07 ms) and integrates 25 ms under the new index, so a hold of
+32 ms holds its verdict.
 
 The corner case counts overrange samples and clip bursts in the bench with the
 burst rule of the tg_front specification and compares them with CLIP_SAMPLES
@@ -1056,7 +1075,8 @@ AGC word during the bursts              at least 16 LSB below the word before th
 The range case programs REF_TIME as the sample count read at the start and
 REF_PHASE of each tone as its transmitted phase at that sample, with REF_FREQ
 the tone frequency in Q0.48. The plant's tone frequencies are those words
-exactly. For settled records in TRACK (from 5 / B_L after lock) every tone must
+exactly. For settled records in TRACK (from 5 / B_L after lock, with B_L the
+loop bandwidth of the last locked record) every tone must
 be present, the ambiguity flag clear, and the range within 6 sigma + 0.01
 cycles of tone 0 of f_0 (tau + 52) / fs, with tau the two-way delay and sigma
 that of tone 0 over one epoch. The spread over successive epochs must stay

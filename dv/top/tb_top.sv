@@ -376,18 +376,20 @@ module tb_top;
     return sig;
   endfunction
 
-  // Group delay points: four carriers across the IF band at 60 dB-Hz, each
-  // at the Doppler limit with the sign of +doppler_sign, alternating between
-  // channels. The ranging tone sits at 1 MHz, where 2 ns is 0.002 cycles.
-  // +chans keeps only the first carriers.
+  // Group delay points: four carriers across the IF band at 60 dB-Hz (or
+  // +cn0_db), each at the Doppler limit with the sign of +doppler_sign,
+  // alternating between channels. The ranging tone sits at 1 MHz, where 2 ns
+  // is 0.002 cycles. +chans keeps only the first carriers.
   task automatic setup_delay(tb_random rng);
     real if_hz[NumChan];
     int  sign;
+    real cn0;
     if_hz = '{60.3e6, 66.7e6, 73.3e6, 79.7e6};
     sign  = tb_int_arg("doppler_sign", 1) < 0 ? -1 : 1;
+    cn0   = tb_real_arg("cn0_db", 60.0);
     for (int c = 0; c < NumChan; c++) begin
       signals[c] =
-          spacecraft(if_hz[c], (c % 2 == 0 ? sign : -sign) * 245.0e3, 0.0, 60.0, rng.uniform());
+          spacecraft(if_hz[c], (c % 2 == 0 ? sign : -sign) * 245.0e3, 0.0, cn0, rng.uniform());
       signals[c].tone_freq[0] = RangingToneHz;
       signals[c].tone_aid[0] = RangingToneHz / CarrierRf;
       signals[c].noise = c == 0;
@@ -545,9 +547,10 @@ module tb_top;
       "delay": begin
         // the AGC settles from its reset word before the channels start, so
         // the clipping of a strong input in that time is not counted
-        repeat (20 * PollCycles) @(negedge clk);
+        repeat (longint'(tb_real_arg("settle_ms", 20.0) * real'(PollCycles))) @(negedge clk);
         overrange_before = adc.overrange_count;
         for (int c = 0; c < num_plants; c++) configure_channel(c, Bw100, 5'b00000, 1'b0);
+        restart_epochs();
         start_all(enabled, start_cycle);
         wait_locked(enabled, start_cycle + run_cycles, locked_at);
         if (locked_at < 0) begin

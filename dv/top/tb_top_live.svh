@@ -106,13 +106,16 @@ task automatic wait_bandwidth(int chan, loop_bw_e bw, longint limit, output long
   end
 endtask
 
-// commit of shadow words already written, logged like commit_mode
+// Commit of shadow words already written, logged like commit_mode. It
+// returns in the cycle after the channel's PENDING bit reads 0, so at most a
+// few cycles after the apply.
 task automatic commit_written(int chan, string what);
+  logic [31:0] pending;
   master.write(RegCommit, 32'(1 << chan));
   $fdisplay(commit_fd, "%0d %0d %s", chan, cycle, what);
   tb_info($sformatf("commit on channel %0d: %s", chan, what));
-  repeat (1100) @(negedge clk);
-  master.read_check(RegCommit, 32'h0, 32'(1 << chan));
+  master.read(RegCommit, pending);
+  while (pending[chan]) master.read(RegCommit, pending);
 endtask
 
 // A commit is applied at the channel's tick and the loop takes the new mode
@@ -372,19 +375,21 @@ task automatic run_corners(output longint start_cycle, output longint locked_at)
   quick = tb_int_arg("quick", 0) != 0;
   configure_channel(0, Bw100, 5'b00001, 1'b0);
   master.write(set_addr(ShadowBase, 0, SetLoopDwell), {16'(SidebandWindow), 16'(NarrowDwellTicks)});
+  restart_epochs();
   start_one(0, 400, start_cycle, locked_at);
   if (locked_at < 0) return;
-  wait_ms(20.0);
+  wait_ms(tb_real_arg("index_after_ms", 20.0));
 
-  // modulation index raised to 1.4 rad, programmed 1 ms later
-  signals[0].index_time   = real'(cycle) / Fs;
-  signals[0].index_new[0] = 1.4;
-  mark("index_14");
-  wait_ms(1.0);
+  // Modulation index raised to 1.4 rad. The spacecraft changes its index
+  // once the commit of the new index is applied, so the channel never sees
+  // the new index under the old setting generation.
   master.write(set_addr(ShadowBase, 0, SetToneLevel), {
                16'd0, 16'(longint'($floor(1.4 * 8192.0 + 0.5)))});
   commit_written(0, "tone 0 index 1.4 rad");
-  wait_ms(quick ? 45.0 : 70.0);
+  signals[0].index_time   = real'(cycle) / Fs;
+  signals[0].index_new[0] = 1.4;
+  mark("index_14");
+  wait_ms(tb_real_arg("index_hold_ms", quick ? 45.0 : 70.0));
   expect_state(0, SupTrack, LoopPll, 1'b1, "at 1.4 rad");
   master.read(set_addr(StatusBase, 0, StaCounts), counts);
   tb_check(counts == 0, $sformatf("corners: COUNTS 0x%08h after the index change", counts));
@@ -423,9 +428,11 @@ endtask
 // index of the sample count read at the start.
 task automatic run_range(logic [31:0] count_lo, longint count_index, output longint start_cycle,
                          output longint locked_at);
-  logic [15:0] tone;
-  real         phase;
-  configure_channel(0, Bw100, 5'b00111, 1'b0);
+  logic     [15:0] tone;
+  real             phase;
+  loop_bw_e        bw;
+  bw = loop_bw_e'(tb_int_arg("loop_bw", Bw100));
+  configure_channel(0, bw, 5'b00111, 1'b0);
   master.write(set_addr(ShadowBase, 0, SetRefTimeLo), count_lo);
   master.write(set_addr(ShadowBase, 0, SetRefTimeHi), 32'd0);
   for (int k = 0; k < 3; k++) begin
@@ -446,8 +453,9 @@ task automatic run_range(logic [31:0] count_lo, longint count_index, output long
                7'd0, 1'b1, 7'd0, 1'b0, 1'b0, 3'd0, 1'b0, 3'd1, 8'd5});
   master.write(set_addr(ShadowBase, 0, SetToneChain + 16'h0040), {
                7'd0, 1'b1, 7'd0, 1'b0, 1'b0, 3'd0, 1'b0, 3'd0, 8'd5});
-  master.write(set_addr(ShadowBase, 0, SetMode), live_mode_word(ModPm, Bw100, 5'b00111, 5'b00111));
+  master.write(set_addr(ShadowBase, 0, SetMode), live_mode_word(ModPm, bw, 5'b00111, 5'b00111));
   $fdisplay(marks_fd, "%0d range_delay_x100 %0d", cycle, longint'(RangeDelaySamples * 100.0));
+  restart_epochs();
   start_one(0, 400, start_cycle, locked_at);
   if (locked_at < 0) return;
   wait_ms(tb_real_arg("hold_ms", 120.0));

@@ -40,12 +40,20 @@ top-uc1: $(BUILD)/trial/top/stamp
 	  +seed=7 +case=uc1 | tee $(BUILD)/tests/top_uc1/log
 	$(PYTHON) -m tgmodel.records top --dir $(BUILD)/tests/top_uc1 --lock-within 0.4
 
-# group delay of one carrier at 60.3 MHz and +245 kHz, 60 dB-Hz
+# group delay of one carrier at 60.3 MHz and +245 kHz, 70 dB-Hz, from three
+# records with the tone; the long form at 60 dB-Hz from eight records
 TESTS += top_delay
 top_delay_BENCH   := top
-top_delay_ARGS    := +seed=11 +case=delay +chans=1 +doppler_sign=1 +level_db=0 +hold_ms=110
-top_delay_POST    := $(PYTHON) -m tgmodel.records delay --dir $$TEST_DIR
+top_delay_ARGS    := +seed=11 +case=delay +chans=1 +doppler_sign=1 +level_db=0 +cn0_db=70 \
+                     +settle_ms=0 +hold_ms=40
+top_delay_POST    := $(PYTHON) -m tgmodel.records delay --dir $$TEST_DIR --records 3 --settle 2
 top_delay_TIMEOUT := 1800
+
+LONG_TESTS += top_delay_long
+top_delay_long_BENCH   := top
+top_delay_long_ARGS    := +seed=11 +case=delay +chans=1 +doppler_sign=1 +level_db=0 +hold_ms=110
+top_delay_long_POST    := $(PYTHON) -m tgmodel.records delay --dir $$TEST_DIR
+top_delay_long_TIMEOUT := 3600
 
 # group delay of four carriers across the band, both Doppler signs and input
 # levels 72 dB apart, outside make test; two runs at a time
@@ -111,19 +119,34 @@ top_stall_ARGS    := +seed=31 +case=stall
 top_stall_POST    := $(TOPCASES) stall --dir $$TEST_DIR
 top_stall_TIMEOUT := 900
 
-# tone index raised to 1.4 rad while locked (use case 2 trial)
+# tone index raised to 1.4 rad by a commit once locked, held for one sideband
+# test under the new index; the long form raises it 20 ms after the lock and
+# holds 45 ms
 TESTS += top_index14
 top_index14_BENCH   := top
-top_index14_ARGS    := +seed=33 +case=corners +quick=1
+top_index14_ARGS    := +seed=33 +case=corners +quick=1 +index_after_ms=0 +index_hold_ms=32
 top_index14_POST    := $(TOPCASES) corners --dir $$TEST_DIR
-top_index14_TIMEOUT := 1500
+top_index14_TIMEOUT := 1800
 
-# range from three tones with the uplink reference
+LONG_TESTS += top_index14_long
+top_index14_long_BENCH   := top
+top_index14_long_ARGS    := +seed=33 +case=corners +quick=1
+top_index14_long_POST    := $(TOPCASES) corners --dir $$TEST_DIR
+top_index14_long_TIMEOUT := 3600
+
+# range from three tones with the uplink reference, 300 Hz loop, two settled
+# records; the long form in the 100 Hz loop from four records
 TESTS += top_range
 top_range_BENCH   := top
-top_range_ARGS    := +seed=34 +case=range +hold_ms=120 +cn0_db=66
-top_range_POST    := $(TOPCASES) range --dir $$TEST_DIR
-top_range_TIMEOUT := 1500
+top_range_ARGS    := +seed=34 +case=range +hold_ms=40 +cn0_db=66 +loop_bw=3
+top_range_POST    := $(TOPCASES) range --dir $$TEST_DIR --least-records 2
+top_range_TIMEOUT := 1800
+
+LONG_TESTS += top_range_long
+top_range_long_BENCH   := top
+top_range_long_ARGS    := +seed=34 +case=range +hold_ms=120 +cn0_db=66
+top_range_long_POST    := $(TOPCASES) range --dir $$TEST_DIR
+top_range_long_TIMEOUT := 3600
 
 # full runs outside make test: narrowing 300 Hz to 10 Hz, mode commits in
 # TRACK and in COAST; index change, 30 dB AGC steps and clipping bursts;

@@ -25,6 +25,8 @@ SUP_TRACK = 3
 CHAN_DELAY = 52          # ADC index of a channel sample less the signal's index
 EV_STATE, EV_FALSE_LOCK, EV_SLIP, EV_LOCK_LOSS = 0, 1, 2, 5
 DELAY_BOUND_NS = 2.0     # group delay constant within +-2 ns
+DELAY_RECORDS = 8        # locked records with the tone per delay point
+COMMIT_APPLY_CYCLES = 1025  # a commit is applied at most this long after its write
 
 # =============================================================================
 # Parsing
@@ -187,7 +189,7 @@ def phase_cycles(value):
 
 
 def check_fields(records, directory, stem, chan, offset, checker, label, with_sequence,
-                 epoch_s):
+                 epoch_s, settle_constants=5.0):
     """Loop frequency, Doppler count and tone phase of one channel's records in
     TRACK against the plant's truth. offset maps an ADC index to the plant's."""
     params = load_plant(directory, stem)
@@ -203,7 +205,7 @@ def check_fields(records, directory, stem, chan, offset, checker, label, with_se
     bandwidth = BANDWIDTHS[locked[-1]["bw"]]
 
     # the loop settles for five time constants after it first locks
-    settle = locked[0]["epoch_time"] + 5.0 / bandwidth * FS
+    settle = locked[0]["epoch_time"] + settle_constants / bandwidth * FS
     locked = [f for f in locked if f["epoch_time"] >= settle]
     checker.true(f"{label}: settled records in TRACK", len(locked) > 0, f"{len(locked)}")
     if not locked:
@@ -324,7 +326,7 @@ def bench_passed(directory, checker, label):
                  "no log" if not text else "")
 
 
-def top(directory, checker, lock_within=None):
+def top(directory, checker, lock_within=None, settle_constants=5.0):
     records, leftover = read_word_file(Path(directory, "axis.txt"))
     counters = read_values(Path(directory, "top_counters.txt"))
     outside = read_values(Path(directory, "top_outside.txt"))
@@ -376,7 +378,7 @@ def top(directory, checker, lock_within=None):
 
     for chan in range(channels):
         check_fields(records, directory, stem_of(chan), chan, offset, checker,
-                     f"top chan {chan}", True, step / FS)
+                     f"top chan {chan}", True, step / FS, settle_constants)
 
     check_dds(directory, [f for f in meas if f["chan"] == 0], offset, checker)
 
@@ -397,24 +399,32 @@ def top(directory, checker, lock_within=None):
 # =============================================================================
 
 
-def group_delay(directory, checker):
+def group_delay(directory, checker, least_records=DELAY_RECORDS, settle_constants=5.0):
     """Delay from the ADC port to the reported tone 0 phase of every channel,
     against the stated 52 cycles. One point per channel goes to delay.json."""
     bench_passed(directory, checker, "delay")
-    records, meas, offset = top(directory, checker)
+    records, meas, offset = top(directory, checker, settle_constants=settle_constants)
     outside = read_values(Path(directory, "top_outside.txt"))
+    step = outside["epoch_step"] / 65536.0
+    enabled = {c["chan"]: c["cycle"] for c in read_commits(directory)
+               if c["what"] == "ranging tone enabled"}
     points = []
     for chan in range(outside.get("channels", 1)):
         params = load_plant(directory, stem_of(chan))
         truth = load_truth(directory, stem_of(chan))
         tone = params["tone"][0]
-        present = [f for f in meas if f["chan"] == chan and f["state"] == SUP_TRACK
-                   and f["phase_lock"] and f["tone_present"] & 1]
+        checker.true(f"delay chan {chan}: tone commit logged", chan in enabled)
+        if chan not in enabled:
+            continue
 
-        # the first record with the tone may hold a partly enabled epoch
-        present = present[1:]
-        checker.above(f"delay chan {chan}: locked records with the tone", len(present), 8)
-        if len(present) < 8:
+        # records of the epochs that open once the tone commit is applied
+        applied = enabled[chan] - offset + COMMIT_APPLY_CYCLES
+        present = [f for f in meas if f["chan"] == chan and f["state"] == SUP_TRACK
+                   and f["phase_lock"] and f["tone_present"] & 1
+                   and f["epoch_time"] - step > applied]
+        checker.above(f"delay chan {chan}: locked records with the tone", len(present),
+                      least_records)
+        if len(present) < max(least_records, 2):
             continue
         index = np.array([f["epoch_time"] for f in present], dtype=float) + offset - CHAN_DELAY
         seen = np.array([f["tone_phase"][0] for f in present], dtype=float) / 2.0 ** 32
@@ -550,6 +560,10 @@ def main(argv=None):
     run.add_argument("--lock-within", type=float, default=None, help="seconds")
     run = sub.add_parser("delay", help="group delay of one top-level run")
     run.add_argument("--dir", required=True)
+    run.add_argument("--records", type=int, default=DELAY_RECORDS,
+                     help="least locked records with the tone")
+    run.add_argument("--settle", type=float, default=5.0,
+                     help="loop time constants from the first lock to the settled records")
     run = sub.add_parser("delay-summary", help="group delay over the runs of a sweep")
     run.add_argument("--points", type=int, required=True)
     run.add_argument("dirs", nargs="+")
@@ -561,7 +575,7 @@ def main(argv=None):
     if opts.command == "top":
         top(opts.dir, checker, opts.lock_within)
     elif opts.command == "delay":
-        group_delay(opts.dir, checker)
+        group_delay(opts.dir, checker, opts.records, opts.settle)
     elif opts.command == "delay-summary":
         delay_summary(opts.dirs, opts.points, checker)
     elif opts.command == "four":
