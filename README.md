@@ -106,41 +106,48 @@ are listed under known issues with the target that measures them.
 | tg_chan power law past its limits, x² and x⁴ | branch outputs equal to the model | equal, 4,400 to 6,700 samples per channel at the limit | `make test` (chan_power) |
 | tg_out event and soft-symbol queues full, staging full, 2-word records, reset in traffic | every record word for word, drops counted exactly, sequence gaps equal to the counter | as specified; 8,485 events and 437 measurement records dropped and counted | `make test` (out_events, out_symbols, out_meas, out_meas_short, out_reset) |
 | DDS word through the registers, every channel select and five scales | equal to the specification's formula | 63 of 63 words | `make test` (regs_dds) |
-| Back end, four channels at 50 dB-Hz, offsets to 194 kHz, ±10 kHz/s | phase lock within 160 ms | 60 to 130 ms | `make test` (backend_quick) |
-| Back end, tone phase in TRACK | within 0.044 cycles | 0.0112 cycles or less | `make test` (backend_quick) |
-| Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less | `make test` (backend_quick) |
-| Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles | `make test` (backend_meas_tones) |
+| Back end, four channels at 50 dB-Hz, offsets to 194 kHz, ±10 kHz/s | phase lock within 160 ms | 60 to 130 ms (commit 095af33); passed again on commit b0717ad | `make test-long` (backend_quick_long) |
+| Back end, channel 0 alone at 50 dB-Hz, ended once it holds TRACK with phase lock | phase lock within 160 ms, tone phase and Doppler count as below on two settled records | passed, 115 ms of signal, 4.7 CPU minutes, commit b0717ad | `make test` (backend_quick) |
+| Back end, tone phase in TRACK | within 0.044 cycles | 0.0112 cycles or less (commit 095af33) | `make test-long` (backend_quick_long) |
+| Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less (commit 095af33) | `make test-long` (backend_quick_long) |
+| Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles (commit 095af33); passed again on commit b0717ad | `make test-long` (backend_meas_tones_long); `make test` (backend_meas_tones) runs every carrier on its nominal NCO word, 31 ms, and passed with 5 held records per channel |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
-| Forced false lock in TRACK on -f1 at 1.4 rad and 45 dB-Hz, and on +2f1 at 1.4 rad and +f1+f2 and -2f2 of two tones at 1.8 rad at 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 4 of 4 on the merged RTL of this release; the +2f1 force is flagged only because its first test ends before the lock metric falls (see the known issues) | `make test` (backend_falselock) |
-| Forced false locks: +f1 at 1.4 rad and 45 dB-Hz, -2f1 at 1.4 rad and +f1-f2 of two tones at 60 dB-Hz in TRACK, -f1 at 1.0 rad and 45 dB-Hz in PULL_IN, seed 1 | each flagged and back on the carrier within 1 s | 3 of 4, each flagged once with the forced line's code and on the carrier 40, 40 and 110 ms after the force; -2f1 lost lock 41 ms after the force and was never flagged (miss) | `make test` (backend_falselock_set), release run |
-| Carrier locks: 1.2 rad and a 200 kHz tone at 45 dB-Hz, two tones of 1.8 rad rms and 100 + 50 kHz at 1.0 rad at 60 dB-Hz, two sideband tests each | no false-lock verdict | none; TRACK on the carrier for 160 to 233 ms | `make test` (backend_carrier_lock), release run |
+| Forced false locks in TRACK, each in its own run of channel 0 alone: -f1 at 1.4 rad and 45 dB-Hz, +2f1 at 1.4 rad, +f1+f2 and -2f2 of two tones at 1.8 rad at 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 4 of 4, each flagged in its first test with its own code (commit f817153); the short form (+2f1) flagged with code 56 25 ms after the force and back in TRACK on the carrier 53 ms after it | `make test-long` (backend_falselock_long), `make test` (backend_falselock) |
+| Forced-lock set, one force per run of channel 0 alone | each flagged and back on the carrier within 1 s | -f1 at 1.0 rad and 60 dB-Hz in PULL_IN flagged with code 2 61 ms after the force, TRACK on the carrier at 89 ms (commit f817153); -2f1 at 1.4 rad forced 10 ms after the TRACK entry went to COAST 39.5 ms after the force and was never flagged (miss); the whole set has not been run | `make test` (backend_falselock_set), `make test-long` (backend_falselock_set_long) |
+| Carrier locks: 1.2 rad and a 200 kHz tone at 45 dB-Hz, two tones of 1.8 rad rms and 100 + 50 kHz at 1.0 rad at 60 dB-Hz, two sideband tests each | no false-lock verdict | none; TRACK on the carrier for 160 to 233 ms (four channels at once, commit 095af33); one lock per run: 100 + 50 kHz at 1.0 rad no verdict in two tests (commit f817153), the long form's fourth run not made | `make test` (backend_carrier_lock), `make test-long` (backend_carrier_lock_long) |
 | Sideband test as built, model, every force and carrier lock of the sets | forces flagged and cleared, no carrier verdict | 64 forces flagged and cleared in every trial; no carrier verdict in 2,000 tests per case except 100 + 50 kHz at 1.8 rad (23.3 % at 45 and 24.5 % at 60 dB-Hz, miss) | `make falselock-model` |
-| Commits that retune a channel while its look waits, while it runs and while a forced sideband is tested, from the APB port | no stale verdict or event, the new setting acquires | locked 66 ms after each commit, 0.9, 3.0 and 1.6 Hz from the new carrier, 28 of 28 checks | `make test` (top_stale), release run |
-| Retune and tone commits during sideband tests of forced locks, back-end bench, including a commit just before the step | no false-lock event after the commit, the retuned channels back on the carrier | 15 of 15 checks; with the commit before the step no event and the carrier regained 84 ms after the enable | `make test` (backend_stale, backend_stale_fit_retune, backend_stale_fit_tone), release run |
+| Commits that retune a channel while its look waits, while it runs and while a forced sideband is tested, from the APB port | no stale verdict or event, the new setting acquires | locked 66 ms after each commit, 0.9, 3.0 and 1.6 Hz from the new carrier, 28 of 28 checks (commit 095af33) | `make test-long` (top_stale_long) |
+| A new nominal committed from the APB port while the channel's fourth look is transformed | no detection or lock state from the old look; fails with the generation compares removed | passed; failed on the deliberate-bug copy (commit 70fe66d) | `make test` (top_stale) |
+| Retune and tone commits during sideband tests of forced locks, back-end bench, including a commit just before the step | no false-lock event after the commit, the retuned channels back on the carrier | 15 of 15 checks; with the commit before the step no event and the carrier regained 84 ms after the enable (commit 095af33) | `make test-long` (backend_stale_long, backend_stale_fit_retune_long, backend_stale_fit_tone_long) |
+| Stale work, one commit per run of channel 0: retune during a look's transform, nominal commit during a test, disable and enable during a test and during the fit, tone commit between fit and step | no stale look, verdict or step; the look, nominal and tone cases fail with the generation compares of tg_acq and tg_sup removed | every case passed; backend_stale_look, backend_stale_nominal and backend_stale_fit_tone failed on the deliberate-bug copy, and the disable cases passed on it because a disable discards by itself (commit 70fe66d) | `make test` (backend_stale_look, backend_stale, backend_stale_nominal, backend_stale_fit_retune, backend_stale_fit_tone) |
 | tg_sup_fit against the specified extended fit (25 line and 4 floor positions, floor subtracted, one amplitude per hypothesis, margin 1/2) | every verdict, code and step as the fixed-point fit of the model, fit within 100,000 cycles | exact on every case, longest fit 71,494 cycles | `make test` (sup_fit_patterns, sup_fit_noise, sup_fit_scale, sup_fit_unused) |
 | tg_sup_sbt powers and flags, locks on first sidebands, ±2f_k lines and ±f_j±f_k, carrier locks at four tone sets, tones above 160 kHz | powers within 0.1 dB of the model, every lock line flagged with its code, no verdict on a carrier lock | within 0.004 dB, every line flagged with its own code, no carrier verdict | `make test` (sup_sbt_falselock, sup_sbt_falselock_noise, sup_sbt_rotate, sup_sbt_discard, sup_sbt_lines, sup_sbt_carrier, sup_sbt_high) |
 | tg_sup_sbt setting generation and step latch | no verdict from a test that a new generation falls in; a tone commit after the verdict leaves the step | none of 13 new generations inside a test judged valid; step unchanged in 4 of 4 | `make test` (sup_sbt_generation, sup_sbt_commit) |
 | tg_sup_sbt carrier locks of 100 and 50 kHz tones at 1.0 and 1.8 rad, 45 and 60 dB-Hz | no verdict | 1.8 rad at 60 dB-Hz flagged as +2f1 in 2 of 2 tests (miss) | `make test` (sup_sbt_harmonic) |
 | tg_cloop narrowing steps and FLL discriminators against the loop model | step times as specified, FLL output within 0.4 % + 4 LSB | every step on time, FLL within 0.23 % | `make test` (cloop_narrow, cloop_narrow_first, cloop_fll) |
-| Discriminator gain with the loop open, every loop, 35, 38 and 60 dB-Hz (symbol loops at 5, 8 and 30 dB Es/N0) | within 10 % of the specified value and across C/N0, 1-sigma error under 3 % | PLL 0.987, 1.006, 1.000; FLL_WIDE 1.073, 1.049, 1.000; FLL_NARROW 1.075, 1.039, 1.002; COSTAS BPSK, QPSK and UQPSK within 4.4 % of the model; symbol FLL_WIDE 0.983 to 1.012; symbol FLL_NARROW BPSK and UQPSK 0.979 to 1.006, QPSK 0.744 (miss), 0.938 and 0.984; 151 of 153 checks | `make cloop-gain` |
+| Discriminator gain with the loop open, every loop, 35, 38 and 60 dB-Hz (symbol loops at 5, 8 and 30 dB Es/N0) | within 10 % of the specified value and across C/N0, 1-sigma error under 3 % | PLL 0.987, 1.006, 1.000; FLL_WIDE 1.073, 1.049, 1.000; FLL_NARROW 1.075, 1.039, 1.002; COSTAS BPSK, QPSK and UQPSK within 4.4 % of the model; symbol FLL_WIDE 0.983 to 1.012; symbol FLL_NARROW BPSK and UQPSK 0.979 to 1.006 (0.983 to 1.006 again on commit 2e771d2), QPSK 0.965, 0.955 and 0.984 with the error carried at a quarter (17 of 17 checks, commit 0ee83b0); the other rows from an earlier run, 151 of 153 checks | `make cloop-gain` (QPSK row with `CLOOP_GAIN_ARGS="--kinds qpsknarrow"`) |
 | Extended sideband test in the reference model, use case 2 tone sets at 45, 55 and 60 dB-Hz, 25 ms per position, margin 1/2 | false locks cleared within two tests in 98 %, a carrier lock moved in well under 1 % of tests | every line cleared within two tests, no carrier lock moved in 25,000 tests per case; the present test in the same model clears two-tone locks within two tests in 50 % at 55 dB-Hz and moves a carrier lock in 19.7 % at 45 dB-Hz | `make sb-model SB_TRIALS=5000 SB_ARGS=--lines` |
 | Forced false locks on first sidebands, 2f lines and cross products, TRACK and PULL_IN | 98 % flagged and cleared within 1 s | 4 of 4 in one run (seed 1000), cleared 48 to 289 ms after the force | `make trials-falselock N=2 TRIALS_JOBS=1` (one run finished) |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 7 of 7 finished trials, locked at 120 to 220 ms (the eighth stopped unfinished) | `make trials-uc1 N=8` |
-| Use case 1 from the ADC port, 38 dB-Hz, +208.5 kHz, -10 kHz/s, 1.0 rad tone, four frames per look | phase lock within 400 ms, one trial within 15 minutes | locked at 133.0 ms, every record check passed, 13.5 CPU minutes on the coverage bench in the release run | `make test` (top_uc1) |
+| Use case 1 from the ADC port, 38 dB-Hz, +208.5 kHz, -10 kHz/s, 1.0 rad tone, four frames per look | phase lock within 400 ms, one trial within 15 minutes | locked at 133.0 ms, every record check passed, 13.5 CPU minutes on the coverage bench (commit 095af33) | `make test-long` (top_uc1_long) |
+| Use case 1 from the ADC port, first look, carrier at -238 kHz | the first detection or recentre names the carrier's bin within 2 bins | recentre at 23.2 ms on bin 1335 against 1334.8, 3.1 CPU minutes (commit 5a273b9) | `make test` (top_uc1) |
 | PM search per look, use case 1 carrier within ±208.5 kHz, K = 4 (model) | carrier detected, no false candidate | detection 0.40 to 0.59 per look at 35 dB-Hz and 0.995 to 1.000 at 38 and 41 dB-Hz, no false candidate passing in more than 1 % of looks; two tones at 1.8 rad 0.005 at 38 dB-Hz | `make acq-stats` |
-| One trial of each use case from the ADC port, 3 jobs | each use case's acceptance, set within 30 minutes on eight cores | use case 1 failed on the RTL before the candidate rule (since passed as top_uc1); use case 2 flagged 19.6 ms after the force and back on the carrier; use case 3 delay -0.835 to +0.337 ns at four points and 7 settled range records; use case 4 8000 soft symbols, 0 errors; use case 5 four channels locked at 155 ms; 40.5 minutes on 3 jobs under load (miss) | `make top-usecases UC_JOBS=3` |
+| One trial of each use case from the ADC port, 3 jobs | each use case's acceptance, set within 30 minutes on eight cores | every use case passed: use case 1 locked at 133 ms; use case 2 forced line flagged with its own code 44.5 ms after the force; use case 3 delay and range passed; use case 4 locked at 79 ms and decided at 198 ms, 0 errors in 6,368 symbols; use case 5 passed; 73.4 CPU minutes, 48.5 minutes on 2 jobs under a load of 10 to 20 (commit 175f023; not timed on eight idle cores) | `make top-usecases UC_JOBS=2` |
 | Signal levels from the ADC to the acquisition and loop branches, top bench against the model, 38 dB-Hz | within the model's figures | within about 3 % at every stage (probe run, not a registered test) | `make chan-levels` |
 | Lock bits of the status and records in IDLE and SEARCH | 0 | 0 in every status poll and record of the top tests | `make test` (top_delay, top_index14, top_range) |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
-| One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials | `make test` (backend_slip), `make trials-slip N=4` |
-| Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK at 183 to 267 ms, every check passed | `make test` (backend_bpsk_line) |
-| Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed | `make test` (backend_qpsk_line) |
-| Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, TRACK at 151 to 244 ms, Q error rates 0.126 to 0.138 against 0.117 in theory, every check passed | `make test` (backend_uqpsk_line) |
+| One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials (earlier release); channel 0 alone, one positive slip event and a counter step of one (commit a7a0cb0) | `make test-long` (backend_slip_long), `make trials-slip N=4`, `make test` (backend_slip) |
+| Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK at 183 to 267 ms, every check passed (commit 095af33) | `make test-long` (backend_bpsk_line_long) |
+| Suppressed carrier, BPSK at 256 ksym/s, channel 0 alone inside sub-band 0, held 40 ms | TRACK within 400 ms | passed every check (commit a7a0cb0) | `make test` (backend_bpsk_line) |
+| Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed (commit 095af33) | `make test-long` (backend_qpsk_line_long) |
+| Suppressed carrier, QPSK at 256 ksym/s, channel 0 alone inside sub-band 0, held 40 ms | TRACK within 400 ms | passed every check (commit a7a0cb0) | `make test` (backend_qpsk_line) |
+| Suppressed carrier, UQPSK at 256 ksym/s, Q 10 dB below I | TRACK within 400 ms, Q data aligned | 4 of 4, TRACK at 151 to 244 ms, Q error rates 0.126 to 0.138 against 0.117 in theory, every check passed (commit 095af33) | `make test-long` (backend_uqpsk_line_long) |
+| Suppressed carrier, UQPSK at 256 ksym/s, channel 0 alone inside sub-band 0, held 40 ms | TRACK within 400 ms, Q data aligned | passed every check (commit a7a0cb0) | `make test` (backend_uqpsk_line) |
 | UQPSK Q arm at ratios 1 to 8 | Q count equal to the I count over 2^n, Q value after its I value | equal, 5 cycles after | `make test` (backend_uqpsk_arm) |
 | UQPSK phase steps of 50.6 to 84.4° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, end phases 0.13, 0.12, 0.20 and 0.01° from the 0/180° grid; the 73.1 and 84.4° channels left TRACK for COAST 6.1 ms after the step, were back at 558.2 and 560.3 ms and were judged after their return | `make trials-sc-step SC_STEP_RUNS=1 SC_FIRST_SEED=2` |
 | UQPSK phase steps of 85.1 to 89.3° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, end phases within 0.14° of the 0/180° grid, back in TRACK 112 to 118 ms after the step | `make trials-sc-step90 SC_STEP90_RUNS=1` |
-| BPSK to QPSK commit and back in TRACK, 256 ksym/s, 60 dB-Hz (DR22) | no phase step or lock loss | 4 of 4 kept TRACK with both locks, no lock-loss or slip event, phase excursions 0.0051 to 0.0094 cycles; channel 0 raised no commit event | `make trials-sc-commit` (seed 1) |
+| BPSK to QPSK commit and back in TRACK, 256 ksym/s, 60 dB-Hz (DR22) | no phase step or lock loss | 4 of 4 kept TRACK with both locks, no lock-loss or slip event, phase excursions 0.0051 to 0.0094 cycles (earlier release); with the switches applied after each channel's loop tick, every channel raised one commit event per switch with its modulations, 66 of 66 checks (commit a7a0cb0) | `make trials-sc-commit` (seed 1) |
 | Template search, BPSK at 1 ksym/s, 35 dB-Hz | lock from ±250 kHz at 10 kHz/s | 4 of 4 detected at 0.35 to 0.47 s with 77 Hz rms of residual, 0 of 4 in TRACK, cycle watchdog at 2.14 s (miss) | `make trials-sc-template SC_TEMPLATE_MODS=bpsk` |
 | Template search residual per look, 1 ksym/s, 35, 38 and 41 dB-Hz (model) | well inside the FLL_WIDE range (Rs/4) | BPSK 93, 63 and 53 Hz rms, QPSK 105, 73 and 61, UQPSK 95, 72 and 49; false detection per look 1.6e-16 at 1 ksym/s | `make sc-template-looks` |
 | BPSK BER at 256 ksym/s, loops closed, 6.79 and 7.29 dB Eb/N0 | within 0.5 dB of theory, at least 100 errors per point | 426 errors in 274,902 symbols (1.55e-3, loss 0.38 dB) and 290 in 284,759 (1.02e-3, loss 0.52 dB, miss) | `make trials-sc-ber` (seed 1) |
@@ -149,18 +156,20 @@ are listed under known issues with the target that measures them.
 | Absent or inconsistent minor tone | ambiguity flag and no range | flag and no range in every record | `make backend-ambig` |
 | DDS word in the 10 Hz loop at 60 dB-Hz, static and at 10 kHz/s, from the settling time | within 1 LSB of the true carrier | within 0.41 and 0.81 LSB, 0.41 and 0.35 LSB rms | `make backend-dds` |
 | DDS word in the 2 kHz loop without noise, static and at 10 kHz/s | within 1 LSB of the true carrier | within 0.83 LSB, 0.18 and 0.35 LSB rms | `make backend-dds` |
-| Range of three tones with the uplink reference, 66 dB-Hz (DR11) | constant within 6 sigma + 0.01 cycles | within 0.002 cycles over seven epochs, spread 0.0037 | `make test` (top_range) |
+| Range of three tones with the uplink reference, 66 dB-Hz (DR11) | constant within 6 sigma + 0.01 cycles | within 0.002 cycles over seven epochs, spread 0.0037 (commit 095af33); short form in the 300 Hz loop over two settled records within 0.0016 cycles, spread 0.0025 (commit de58472) | `make test-long` (top_range_long), `make test` (top_range) |
 | Use case 5 at equal power, two channels 3 kHz apart | all four locked within 2 s | locked 155 ms after the start | `make top-usecases` (use case 5) |
 | Use case 5 with one of the pair 3 dB stronger | all four locked within 2 s | locked 142 ms after the start, live commits passed | `make top-uc5-imbalance` |
 | Tone-set and bandwidth commits in TRACK | no phase step | 0.0010 and 0.0034 cycles against 0.105 | `make top-commits` |
 | Modulation commits in COAST | COAST and HOLD kept, NCO phase continuous | kept, within 0.0006 cycles | `make top-commits` |
-| Modulation commits PM to BPSK and back in TRACK (DR5), short form | no phase step or lock loss, tone set applied | phase steps 0.0069, 0.0105 and 0.0076 cycles against 0.065, tone 1 present in 2 of 2 records, no slip, lock-loss or state event | `make test` (top_commit) |
-| Index raised from 1.0 to 1.4 rad while locked, short form | no false-lock flag, lock kept, tone phase within bound | no flag, lock kept, 0.0100 cycles against 0.044 | `make test` (top_index14) |
+| Modulation commits PM to BPSK and back in TRACK (DR5) with a tone-set commit | no phase step or lock loss, tone set applied | phase steps 0.0069, 0.0105 and 0.0076 cycles against 0.065, tone 1 present in 2 of 2 records, no slip, lock-loss or state event (commit 095af33); passed again on commit 0c814e0 | `make test-long` (top_commit_long) |
+| Modulation commits PM to BPSK and back in TRACK, 10 ms apart, short form | no phase step or lock loss | phase steps 0.0093 cycles against 0.105 and 0.0065 against 0.065, no event between lock and end (commit de58472) | `make test` (top_commit) |
+| Index raised from 1.0 to 1.4 rad while locked, through the commit that advances the generation, held over one sideband test | no false-lock flag, lock kept, tone phase within bound | no flag, COUNTS 0, 0.0035 cycles against 0.044 (commit de58472) | `make test` (top_index14) |
+| Index raised from 1.0 to 1.4 rad at 350 ms on channels 2 and 3 of the back-end bench, committed after the channel's loop tick with the generation advanced | no false-lock, loss or slip event | 17 of 17 checks | `make backend-index14` (commit 0ee83b0 with the bench change of this release) |
 | Sink stall of 5 ms at 93 % of the largest record rate | no record lost | none lost, FIFO at 1,816 rows | `make test` (top_stall) |
 | Sink stall of 15 ms | drops counted exactly | 1,140 dropped, sequence gaps 1,140 | `make test` (top_stall) |
 | Band edges with recentring (DR4) | every channel acquired | 3 of 4, one recentre each | `make backend-edge` (run to 330 ms) |
 | 50 ms fade with the rate continuing, 100 Hz, 300 Hz and 1 kHz loops | regained from memory within 100 ms in 95 of 100 | 4 of 4, TRACK 32 to 42 ms after the fade | `make trials-fade N=4` |
-| Group delay, ADC input to tone phase, 60 dB-Hz, four IFs, ±245 kHz, AGC words 313 to 3996 | constant within ±2 ns | -0.77 to +0.40 ns at 16 of 16 points, half-spread 0.59 ns | `make top-delay` (one point in `make test`, top_delay) |
+| Group delay, ADC input to tone phase, 60 dB-Hz, four IFs, ±245 kHz, AGC words 313 to 3996 | constant within ±2 ns | -0.77 to +0.40 ns at 16 of 16 points, half-spread 0.59 ns (earlier release); the `make test` point at 70 dB-Hz -0.233 ± 0.101 ns over 3 epochs (commit de58472) | `make top-delay`, `make test` (top_delay) |
 | Register access, errors, commits, interrupts, stream, reset | against the register model | pass | `make test` (regs_*) |
 | Acquisition queue wait bound | at most 3 grants to others | proved, unbounded | `make formal` (acq_queue) |
 | Supervisor leaves TRACK after lock falls | within lock_count updates | proved, k-induction depth 4 | `make formal` (sup_exit) |
@@ -366,11 +375,9 @@ reported without failing `make test` or `make mutants`.
   (doc/verification.rst 8) put 93 % of the time in the design's own logic
   and about 1 % in bench code, so the rebuilt engines are the remaining way
   to the target.
-- `make top-usecases` took 40.5 minutes on three jobs under a load of about
-  15, against the budget of 30 minutes on eight cores (DR29). It has not
-  been timed on eight idle cores. Its use case 4 run lasts a fixed 250 ms
-  instead of ending once its acceptance is decided, and in use case 2 the
-  false-lock code is printed but not compared with the forced line.
+- `make top-usecases` took 48.5 minutes on two jobs under a load of 10 to
+  20 (73.4 CPU minutes), against the budget of 30 minutes on eight cores
+  (DR29). It has not been timed on eight idle cores.
 - `trials-narrow` now times each commit from the bandwidth in the
   channel status: a channel commits 30 ms after its configured bandwidth
   (300 or 100 Hz) has been applied in TRACK, so the 100 Hz channels wait
@@ -393,7 +400,7 @@ reported without failing `make test` or `make mutants`.
   because the back-end bench simulates 6 to 39 ms per CPU minute:
   `trials-uc1` (8 of 100), `trials-rms` (run only in the 2 kHz loop),
   `trials-hold35`, `trials-gain`, `trials-narrow` (DR6), `backend-edge`
-  after the recentre change, `backend-sweep`, `backend-index14`, the
+  after the recentre change, `backend-sweep`, the
   four-loop `trials-fade`, `trials-uc2` (4 of 200, before this release),
   `trials-falselock` (one run of 4 forces of 100), `make top-corners`,
   `top-commits`, `top-range` with its 300 ms hold. The fade figure has 4
