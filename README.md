@@ -208,27 +208,30 @@ that fail today are also named in `dv/known_failures.txt`, so that they are
 reported without failing `make test` or `make mutants`.
 
 - The slip detector is disarmed at every modulation commit and rearms only
-  when the phase deviation falls below the new modulation's rearm level.
-  Before this, top_commit raised a slip 0.28 ms after the PM to BPSK commit,
-  because a standing deviation of 0.27 to 0.42 cycles under the 10 kHz/s rate
-  in PM TRACK lay below the PM threshold and above the BPSK one. While such a
-  deviation stays above the rearm level no slip is counted, and in the
-  commits run that lasted from the PM to BPSK commit to the end of the run.
-- backend_falselock_set fails, and backend_falselock passes only by the order
-  of its tests. A lock forced onto a
-  line much weaker than the carrier (+2f1 and -2f1 at 1.4 rad and 60 dB-Hz,
-  and in `trials-falselock-set` -f1 at 0.8 rad and 45 dB-Hz) holds TRACK for
-  32 to 58 ms, until the lock metric, normalized by a power that still holds
-  the carrier's, falls below its release level. The channel then goes to
-  COAST, whose return test compares the line's amplitude with a reference
-  taken on the carrier, so it stays on the line, is never tested again and
-  is never flagged. backend_falselock passes when the channel's first test
-  ends before the lock falls, as it does on the merged RTL of this release
-  and did with the tg_acq of the release before (flagged 30 ms after the
-  force), and failed on the RTL between. The fix, a sideband test for
-  a channel that falls from TRACK to COAST with freq_lock set, is not
-  built. The other forces of both tests were flagged with their own codes
-  and back on the carrier 40 to 110 ms after the force.
+  when the phase deviation falls below the new modulation's rearm level. The
+  0.27 to 0.42 cycles of deviation seen at the PM to BPSK commit are not a
+  standing deviation: with the carrier's rate loaded, `make cloop-ramp`
+  measures at most 0.00024 cycle at +10 and -10 kHz/s, and the RTL matches a
+  float replay of the specified smoother within one LSB on every tick. They
+  are the smoother settling after a load whose rate is wrong: a 1 kHz/s rate
+  error gives 0.48 cycle 87 ms after the load and stays above the BPSK rearm
+  level until 235 ms. A commit inside that transient leaves the detector
+  disarmed. Seeding the smoother at the PLL entry was tried and did not help.
+  A handover rule that arms the detector only once the smoother has settled
+  is not built, and backend_slip has no forced slip after a commit or under
+  a rate yet.
+- A lock forced onto a line about 7 dB or more below the carrier (±2f1 at
+  0.8, 1.0 and 1.4 rad, -f1 at 0.8 rad and 45 dB-Hz) leaves TRACK for COAST
+  30 to 58 ms after the force, because the lock filter falls faster than its
+  normaliser (`make falselock-coast`). COAST's return test then compares the
+  line's power with a reference taken on the carrier, so the channel stays
+  on the line and the lock is never flagged. A channel alone forced at its
+  TRACK entry is flagged 25 ms after the force (backend_falselock), but
+  forced 10 ms later it is not (the sixth run of backend_falselock_set_long,
+  a known failure), and among four channels a test can wait about 131 ms.
+  The fix, a sideband test for a channel that falls from TRACK to COAST with
+  freq_lock set, is not built. Every force and carrier lock now has its own
+  run, so no outcome depends on another force.
 - In the line search a noise candidate in the inner guard band of sub-band
   ±1 is reported for recentring toward the nominal, which costs a dwell.
   The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
@@ -256,12 +259,7 @@ reported without failing `make test` or `make mutants`.
   0.07 dB. The loss grows with Eb/N0, which points to the symbol timing or
   the integration window rather than phase noise. The second seed has not
   been run.
-- In `make trials-sc-commit` (DR22, seed 1) channel 0 raises no commit
-  event for either modulation switch (tg_sup specification, modulation
-  commit), while channels 1 to 3 raise theirs 3 cycles after each switch.
-  The bench changes the configuration at a scheduled cycle, not on the
-  channel's loop tick, and whether that causes it is not known. Every
-  channel kept TRACK and both locks. Other seeds have not been run.
+
 - In QPSK near 5 dB Es/N0 the freq_lock set test passes at 4.8 % of symbols
   with an error of P df Ts = 0.04, eight times its set level, against 5.7 %
   with no error (`make cloop-freq-lock-set`). At 1 ksym/s a freq_lock set
@@ -269,13 +267,14 @@ reported without failing `make test` or `make mutants`.
   with that error. phase_lock never sets at that error in the model, so the
   channel comes back through the phase stage. At 256 ksym/s the median is
   under one lock update.
-- The QPSK symbol FLL_NARROW gain at 5 dB Es/N0 is 0.744 at 48 ksym/s
-  (`make cloop-gain`, model 0.748), because the mean of several terms per
-  loop update reaches the 16 rad limit of the error. In the model it stays
-  within its ±15 % tolerance only below about 20 ksym/s. It has not been
-  measured at 1 ksym/s, where 35 dB-Hz gives 5 dB. Noise in the power
-  estimate lifts the carrier FLL_WIDE and FLL_NARROW gains at 35 dB-Hz by
-  about 7 % on the bench (5 % in the model).
+- The symbol FLL_NARROW error now leaves the symbol pipeline at a quarter
+  and is limited at ±64 rad, so its QPSK gain at 5 dB Es/N0 reads 0.965
+  (`make cloop-gain`). It has not been measured at 1 ksym/s, where an update
+  holds at most one term. Noise in the power estimate lifts the carrier
+  FLL_WIDE and FLL_NARROW gains at 35 dB-Hz by about 7 % on the bench (5 %
+  in the model). The back-end SC line tests passed with the change on its
+  own line of work (bpsk and uqpsk long forms), and the other `cloop-gain`
+  rows were not measured again.
 - UQPSK phase steps (DR18): `make trials-sc-step` has 4 of its 16 angles
   run, 50.6 to 84.4°, and `make trials-sc-step90` 4 of its 8, 85.1 to
   89.3°. Every channel left TRACK for COAST 6.1 ms after the step, came
@@ -328,13 +327,13 @@ reported without failing `make test` or `make mutants`.
 - The setting generation (DR27) is built: tg_csr advances it, tg_acq
   tags requests and looks and drops a look whose channel moved on, and
   tg_sup drops stale results and verdicts and latches the false-lock step
-  at the fit. top_stale, backend_stale and backend_stale_fit_retune did not
-  reproduce the stale verdict on the RTL before the generation was built
-  (they passed there too), so they show that the new setting acquires but
-  not that a stale result would be caught. backend_stale_fit_tone was not
-  run without its commit, so it is not shown that its placement would flag
-  the line. The index14 case of the back-end bench changes a tone index
-  without advancing the generation, which the interface does not allow.
+  at the fit. backend_stale_look, backend_stale_nominal,
+  backend_stale_fit_tone and top_stale fail on a deliberate-bug copy with
+  the generation compares of tg_acq and tg_sup removed, and pass on the RTL
+  (doc/verification.rst 5.8). backend_stale, backend_stale_fit_retune and
+  top_stale_long disable the channel, which discards the look or test by
+  itself, so they pass on that copy and do not show the generation. The
+  long forms have not been run since the short forms were made.
 - With two tones at 1.8 rad the PM search detected in 0.005 of looks at
   38 dB-Hz and 0.28 to 0.40 at 41 dB-Hz (`make acq-stats`), because the
   largest single line carries only 0.115 of the power. These rates were
@@ -361,10 +360,9 @@ reported without failing `make test` or `make mutants`.
   with the pair, none on noise alone in the model). P_second stays a single
   bin.
 - A sideband test discarded while its steps, power writes or fit are
-  still running holds the next test off until they end. The proof `make
-  formal` (sup_sbt) covers it by k-induction, and sup_sbt_discard makes
-  channels leave TRACK during tests and fits, but whether that case reaches
-  every part of the drain has not been checked.
+  still running holds the next test off until they end. Cover points for a
+  discard in each of the three parts are hit by sup_sbt_discard, which also
+  discards tests within 40 cycles of a read-out start.
 - The back-end trial bench runs at 26 to 39 ms of signal per CPU minute and
   the top bench at about 14 to 26 ms. `make trials-uc1 N=100` has not been
   run. It was estimated at 140 to 160 minutes on eight cores before the new
@@ -492,6 +490,39 @@ reported without failing `make test` or `make mutants`.
   compare when the probe was rewritten, leaves acq_probe passing, and why
   has not been analysed. M32 is therefore waived as the second of the two
   allowed, so the count stands at 38 killed, 5 proven and 2 waived.
+- Every long test of `make test` now has a short form, with its former
+  length kept as `<name>_long` under `make test-long`, but several short
+  forms stay above the 4 CPU minutes aimed at: top_subc 14.2 (no short form,
+  because its soft-symbol check needs about 135 ms), top_delay 11.4,
+  top_index14 and top_range 10.4, top_commit 9.3, backend_carrier_lock and
+  backend_slip 5.8, backend_falselock 5.6, backend_falselock_set 5.2 and
+  backend_quick 4.7 (dv/run_minutes.txt). A top-level run needs about 66 ms
+  of signal for its lock. top_stall has no long form.
+- What the short forms leave to the long forms: the short top_smoke,
+  top_reset and top_uc1 end before the channel can lock, so the records in
+  TRACK are checked only by their long forms; the short SC line tests run
+  one channel inside sub-band 0, so sub-band stepping and four channels
+  sharing the look queue are tested only by the long forms;
+  backend_meas_tones starts every carrier on its nominal NCO word and does
+  no acquisition. backend_quick, backend_slip, the falselock tests and the
+  sideband stale cases run on the bench without coverage. None of the long
+  forms of the stale, falselock-set, carrier-lock, SC line, top_index14,
+  top_range, top_delay, top_smoke, top_reset and top_uc1 tests has been run
+  since the short forms were made.
+- Writing EPOCH_STEP to 0 and back within about 1,500 cycles of an epoch
+  fires the tg_rng_ref assertion a_no_restart_while_busy. The specification
+  gives no least spacing between the last epoch before a stop and the first
+  after a restart, so the top bench restarts the schedule only 2^16 cycles
+  after reset.
+- Bench writes that the interface does not allow and that are not fixed:
+  the top bench's global setup programs EPOCH_STEP for 100 epochs per second
+  with EPOCH_COUNT 10, and its PSTRB check leaves BLOCK_LOG2 at 26 until the
+  next write. In the back-end bench the configured set is present from reset
+  with generation 0, and the stale cases' disable and tone commits were
+  reported as made at any cycle rather than after the loop tick before those
+  cases were rewritten, which has not been rechecked. The modulation,
+  bandwidth and tone-index commits of the back-end bench now follow the
+  interface.
 - The release run of `.ci/run` on a clean clone of commit 095af33 took
   64 minutes on 8 cores (the pool 3,299 s, the bench builds 295 s), with a
   two-job synthesis beside it, against the goal of 60 minutes and the aim of
