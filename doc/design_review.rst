@@ -249,11 +249,11 @@ README until it has.
        5, 8 and 30 dB that 35, 38 and 60 dB-Hz give at 1 ksym/s, symbols
        sent at 32 and 48 ksym/s: FLL_WIDE 0.983 to 1.012 of the noise-free
        value in BPSK, QPSK and UQPSK, FLL_NARROW 0.979 to 1.006 in BPSK and
-       UQPSK, and in QPSK 0.938 and 0.984 at 8 and 30 dB but 0.744 at 5 dB,
-       where the 16 rad limit of the error per update clips (model 0.748).
-       At 1 ksym/s that limit is not reached, and it has not been measured
-       there. PM FLLs as in DR1. make trials-sc-fll has not been run.
-       Open for QPSK FLL_NARROW at 5 dB above about 20 ksym/s.
+       UQPSK, and in QPSK 0.955 and 0.984 at 8 and 30 dB and 0.965 at 5 dB
+       with the FLL_NARROW error carried at a quarter and limited at
+       64 rad (0.744 with the former 16 rad limit). At 1 ksym/s the limit
+       is not reached, and it has not been measured there. PM FLLs as in
+       DR1. make trials-sc-fll has not been run.
    * - DR18
      - Serious
      - A decision-directed UQPSK Costas error that weighs the arms by power

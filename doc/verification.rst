@@ -662,7 +662,8 @@ mean output over the model's noise-free mean at the same offset, which is
 sin(0.5) in PLL and the block-mean output of the FLL model on the noise-free
 samples in the PM FLLs. The symbol model forms the terms of each loop on
 model half-symbol integrals, takes the mean of the terms of each update
-saturated at 16 rad, and converts it to loop-branch units through T Rs
+saturated at 16 rad (64 rad in FLL_NARROW, whose error is carried at a
+quarter), and converts it to loop-branch units through T Rs
 from bits 28:12 of the symbol-rate word. A COSTAS figure is taken against the
 model at the same Es/N0, because the decision-directed mean away from zero
 error depends on Es/N0. The 1-sigma error of every figure comes from 40 batch
@@ -682,13 +683,17 @@ FLL_NARROW                    1.075, 1.039 and 1.002      noise-free
 COSTAS BPSK, QPSK and UQPSK   within 4.4 % at every point model at the Es/N0
 FLL_WIDE BPSK, QPSK and UQPSK 0.983 to 1.012              noise-free
 FLL_NARROW BPSK and UQPSK     0.979 to 1.006              noise-free
-FLL_NARROW QPSK               0.744, 0.938 and 0.984      noise-free
+FLL_NARROW QPSK               0.965, 0.955 and 0.984      noise-free
 ============================= =========================== ==================
 
-The two failures are the QPSK FLL_NARROW gain at 5 dB, against the
-noise-free value and against its 60 dB-Hz figure. The error of an update
-reaches its 16 rad limit there (tg_cloop specification, 3.4.10.3), and the
-figure passes the check against the model, which holds the same limit. An
+The two failures were the QPSK FLL_NARROW gain at 5 dB (0.744), against
+the noise-free value and against its 60 dB-Hz figure, because the error of
+an update reached its 16 rad limit. The error is now carried at a quarter
+and limited at 64 rad (tg_cloop specification, 3.4.10.3), and the QPSK
+FLL_NARROW row was run again alone (``CLOOP_GAIN_ARGS="--kinds
+qpsknarrow"``, commit 0ee83b0): 0.965, 0.955 and 0.984, with the model at
+0.972, 0.998 and 1.000, 17 of 17 checks. The other rows come from the
+earlier run. An
 earlier run read 0.824 for FLL_WIDE at 35 dB-Hz, because its output saturated
 at 4 to 8 rad inside the normalizing multiply. The FLL discriminators now
 saturate at 16 rad (tg_cloop specification, 3.4.4). The symbol loops were
@@ -2601,9 +2606,13 @@ times the CPU time and was not pursued, and ``--threads 4`` was not tried.
 ------------------
 
 ``make test`` builds its benches with coverage, unique X and
-``OPT_FAST=-O2``. The four longest back-end tests (backend_falselock and the
-three line tests) run on ``backend_long``, the same bench without coverage, and
-``make coverage`` leaves them out by name. The statistical trials and every
+``OPT_FAST=-O2``. Twelve back-end tests run on ``backend_long``, the same
+bench without coverage, and ``make coverage`` leaves them out by name:
+backend_quick, backend_slip, backend_falselock, backend_falselock_set,
+backend_carrier_lock, the three line tests and the four stale cases with a
+sideband test (backend_stale, backend_stale_nominal, backend_stale_fit_retune
+and backend_stale_fit_tone). The long forms of ``make test-long`` keep the
+bench of their former registration. The statistical trials and every
 single run outside ``make test`` use the trial bench of the rule for
 ``build/trial/<bench>/stamp``, without coverage and with X fast. A mutant row
 builds the bench of its test in its copy without coverage and with unique X,
@@ -2753,6 +2762,18 @@ fall to about 230 minutes. The largest items are the eight top tests on the
 coverage bench (about 100 CPU minutes), the nine long back-end tests (about
 90) and the seven planted-fault rows on backend_meas_tones and top_subc
 (about 45).
+
+Every test of ``make test`` that took more than about 4 CPU minutes now has a
+short form under its own name, and its former length is registered as
+``<name>_long`` in ``LONG_TESTS``, which ``make test-long`` runs with the same
+bench rule, schedule and summary. The CPU minutes of the short forms, measured
+by ``make run-test`` one at a time at a load average of 8 to 20, and the
+figures or estimates of the long forms stand in ``dv/run_minutes.txt``. The
+short forms total about 186 CPU minutes and the 45 planted-fault rows about
+170 by the schedule's own estimate, against about 290 and 250 before. Each
+planted-fault row now names the shortest test of ``make test`` that observes
+its line, so the six tg_rng rows run on the 31 ms backend_meas_tones and M19 on
+cloop_fll.
 
 9 Planted Faults
 ================
