@@ -186,20 +186,21 @@ are listed under known issues with the target that measures them.
 | tg_demod and tg_rng outputs after the timing changes against the RTL before | identical | identical over meas_tones, bpsk_line, qpsk_line and uqpsk_line (60 ms) and uqpsk_arm | `make trace-compare TRACE_REF=<rev>` |
 | tg_chan outputs with the third half-band line in SRAM against the RTL before | identical | identical in the branch, filter and nco cases; the reset case differs only in samples the specification leaves undefined after a reset; run before both filter engines shared one product and rounding module, after which the chan tests pass against the model | `make trace-compare TRACE_BENCH=chan TRACE_INPUT=<vectors>` |
 | tg_chan placement, ideal clocks, before hold repair | no negative setup slack | 117,412 cells, 1.76 mm², setup +0.463 ns slow and +3.623 ns fast, hold -0.362 ns slow and -0.319 ns fast; area budget 1.5 mm² missed | `make place UNIT=tg_chan FLOW_CORES=1` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.9 % of lines, 92.0 % of branches, 7 of 7 cover points (the six tests on the bench without coverage left out) | `make coverage` (release run) |
-| Planted faults, 45 rows | every fault killed or proven equivalent, at most two waived | 38 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37, and M32, which survives once the model fault of the release run is fixed; see the known issues) | `make ci` (release run), `make mutants` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.9 % of lines, 90.2 % of branches, 10 of 10 cover points (the twelve tests on the bench without coverage left out; commit 8ed1736) | `make coverage` (run of `.ci/run`) |
+| Planted faults, 45 rows | every fault killed or proven equivalent, at most two waived | 38 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37 and M32; see the known issues), commit 8ed1736 | `make ci` (run of `.ci/run`), `make mutants` |
 
-The rows marked "release run" and every `make test` figure come from the
-release run of `.ci/run` on commit 095af33, except the acquisition unit
-tests, whose checks were repeated on that run's outputs with the model
-fixed afterwards (see the known issues). The synthesis figures come from
-`make synth-hier` on commit f991254, which differs from the release only in
-the filter engines of tg_chan, which came to share one module with the same
-logic. The trace comparisons, `cloop-gain`, the placement of tg_chan and the
-trial targets ran on their own lines of work before the merge, and the
-BER, commit, step, fade, DDS, tone-deviation, ambiguity, rms, slip,
-group-delay and use-case set figures on the RTL of earlier releases. No
-other trial target or single run outside `make test` has been rerun.
+Every `make test` result in this table passed, or failed as listed, in the
+run of `.ci/run` on commit 8ed1736. A figure names the commit it was read
+from where that differs: commit 095af33 for the earlier release, and the
+commits of the lines of work merged into 8ed1736 for the short and long test
+forms, the stale, falselock and SC commit runs, `cloop-gain` and
+`top-usecases`, whose RTL equals that of 8ed1736 in the unit each measures.
+The synthesis figures come from `make synth-hier` on commit f991254, before
+the tg_acq change of this release, which only removes logic. The trace
+comparisons, the placement of tg_chan and the BER, step, fade, DDS,
+tone-deviation, ambiguity, rms, slip trial and group-delay sweep figures ran
+on the RTL of earlier releases. No other trial target or single run outside
+`make test` has been rerun.
 
 ## Known issues
 
@@ -523,19 +524,16 @@ reported without failing `make test` or `make mutants`.
   cases were rewritten, which has not been rechecked. The modulation,
   bandwidth and tone-index commits of the back-end bench now follow the
   interface.
-- The release run of `.ci/run` on a clean clone of commit 095af33 took
-  64 minutes on 8 cores (the pool 3,299 s, the bench builds 295 s), with a
-  two-job synthesis beside it, against the goal of 60 minutes and the aim of
-  30. Lint and elab were clean, `make formal` passed 3 of 3, coverage was
-  97.9 % of lines and 92.0 % of branches with 7 of 7 cover points, and
-  `make test` gave 90 passed and 13 failed. Five of the failures are listed
-  (backend_falselock_set, acq_pm_first18, acq_pm_harmonic, acq_pm_edge and
-  sup_sbt_harmonic). The other eight, acq_detect, acq_pm, acq_claimlines,
-  acq_pmpair, acq_probe, acq_far, acq_line14 and acq_line18, failed in
-  their post checks because two lines of work had each added a function
-  named kept_positions to the acquisition model, and the later one replaced
-  the model's own. The PM carrier tests' function was renamed, and the
-  checks of all 23 acquisition tests were rerun on the outputs of the release
-  run with the fixed model: every one passes except the three listed PM
-  carrier tests, with the same failures as before. After that run only the
-  model, the documents and the README changed.
+- The run of `.ci/run` on a clean clone of commit 8ed1736 took 3,378 s
+  (`ci: 3378 s`, 56 minutes) on 8 cores, with the pool of 151 jobs at
+  2,812 s and the bench builds at 525 s, against the goal of 60 minutes and
+  the aim of 30. For its first 15 minutes a stray `make test` on four jobs
+  and a one-core layout ran beside it, so the figure is high by an unknown
+  amount, and it has not been timed on eight idle cores. Lint and elab were
+  clean, `make formal` passed 3 of 3, coverage was 97.9 % of lines and
+  90.2 % of branches with 10 of 10 cover points, which leaves the branch
+  figure just above its 90 % floor now that twelve back-end tests run on the
+  bench without coverage, and `make test` gave 101 passed and 4 failed, the
+  four listed (acq_pm_first18, acq_pm_harmonic, acq_pm_edge and
+  sup_sbt_harmonic). After that run only the README and the documents
+  changed. A machine twice as slow would take about 110 minutes.
