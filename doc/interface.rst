@@ -61,7 +61,9 @@ A reset clears every register of section 4 to its reset value, empties the outpu
 staging buffer, and restarts the sequence number and the overflow counter at zero. A transfer in
 progress at the pins when rst_ni falls is abandoned. An APB transfer may start in the first cycle
 after reset ends. A master that holds PSEL and PENABLE through the reset is answered in the normal
-way once reset ends, with its access handled as if its access phase began in that cycle.
+way once reset ends. Its access is decoded in the cycle after the second rising edge of clk_i
+after rst_ni rises (cycle 0 of the sample count, specification 3.8.2), and PREADY is high in the
+cycle after that.
 
 3 APB Slave
 ===========
@@ -377,7 +379,8 @@ is applied at the end of cycle A+1 and PENDING reads 1 for exactly one cycle. A 
 ENABLE on a running channel waits for the tick like any other.
 
 Nothing but a commit writes the active set. Clearing ENABLE holds the channel in soft reset without
-changing any other register.
+changing any other register. A disabled channel keeps its loop tick, so T_TICK, its loop status and
+its DDS smoother and word go on updating with the loop in HOLD at rate 0.
 
 Every channel keeps a setting generation, a 4-bit count that is not a register. It is reset to 0
 and advances by one with every commit that changes ENABLE, MODULATION, the nominal frequency, the
@@ -483,7 +486,7 @@ Word     Contents
 0        Header, RTYPE 3, CHAN of the event, LENGTH 5, INFO [3:0] event code, INFO [9:8] source
          (0 supervisor, 1 acquisition, 2 measurement), other INFO bits zero
 1        Sequence number
-2        Timestamp [31:0], sample count in the cycle the event reached the output
+2        Timestamp [31:0], sample count in the cycle t in which the event is presented (4.4)
 3        Timestamp [63:32]
 4        Event argument in [15:0], [31:16] zero
 =======  ==================================================================================

@@ -52,8 +52,8 @@ is frozen and serves as the snapshot. No third copy of the set is kept. The set 
 
 and at the end of that cycle active_q takes shadow_q as a whole and pending_q clears. cfg_o is
 active_q, so every field changes on one clock edge. A channel whose active enable is 0 is in soft
-reset, and its commit is applied on the cycle after the write, because such a channel may see no
-loop tick at all.
+reset, and its commit is applied on the cycle after the write. Such a channel keeps its loop tick,
+but its state holds nothing that the tick must protect, so the commit need not wait for it.
 
 cfg_o[c] changes at the edge that ends the tick cycle of channel c. A unit that processes the tick
 over several cycles must register the fields it needs in the tick cycle, so that it never mixes

@@ -170,9 +170,10 @@ Word Bits    Field
 1    31:0    sequence number, inserted by tg_out
 2    31:0    epoch time E, bits 31:0 (ADC sample index)
 3    31:0    epoch time E, bits 63:32
-4    31:0    PPS offset E - T_pps of the last edge taken as time reference
-             (early edges excluded), saturating at 2^32 - 1, and 2^32 - 1 when
-             there was none since reset
+4    31:0    PPS offset E - T_pps of the last edge that was not early, the
+             first edge after reset or after a missing PPS included,
+             saturating at 2^32 - 1, and 2^32 - 1 when there was none since
+             reset
 5    31:0    integrated carrier phase at E, bits 31:0 (cycles, unsigned Q32.16)
 6    31:16   loop frequency, bits 47:32
 6    15:0    integrated carrier phase at E, bits 47:32
