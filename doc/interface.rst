@@ -37,6 +37,52 @@ axis_tready_i      in     1      AXI4-Stream ready
 axis_tlast_o       out    1      AXI4-Stream last beat of a record
 =================  =====  =====  ================================================================
 
+1.1 Pin Timing
+--------------
+
+The ADC, the AGC DAC, the DDS, the APB host and the stream sink launch and capture against the
+clock at the clk_i pin. The pin budget below assumes a board skew of at most 0.3 ns between clk_i
+and any of these devices and a trace delay of 0.2 to 0.6 ns. The following table gives the device
+timing that the budget is built from.
+
+========================  ==================  ====================================================
+Device                    Ports               Timing at the device
+========================  ==================  ====================================================
+ADC                       adc_data_i,         Clock to output 1.5 ns minimum, 5.0 ns maximum
+                          adc_or_i
+AGC DAC                   agc_dac_o           Setup 2.0 ns, hold 0.5 ns
+DDS                       dds_word_o,         Setup 3.0 ns, hold 0 ns
+                          dds_valid_o
+APB host, stream sink     apb_*, irq_o,       Clock to output 1.0 ns minimum, 4.0 ns maximum,
+                          axis_*              setup 2.5 ns, hold 0.5 ns
+========================  ==================  ====================================================
+
+An input delay is the time after the clk_i edge at which the pin may change (minimum) and is valid
+(maximum). It is the device's clock to output plus the trace delay, with the skew added to the
+maximum and taken from the minimum. An output delay is the device's setup plus the longest trace
+and the skew (maximum), and the shortest trace less the skew and the device's hold (minimum). The
+following table gives the resulting budget, referred to the rising edge at the clk_i pin. The
+block must meet it with a setup uncertainty of 0.25 ns.
+
+========================  =========  =========  ==================================================
+Ports                     Max (ns)   Min (ns)   Requirement at the pin
+========================  =========  =========  ==================================================
+adc_data_i, adc_or_i      5.90       1.40       input setup 4.81 ns, hold 1.40 ns
+apb_paddr_i to            4.90       0.90       input setup 5.81 ns, hold 0.90 ns
+apb_pprot_i,
+axis_tready_i
+agc_dac_o                 2.90       -0.60      output valid 7.56 ns after the edge, held 0.60 ns
+dds_word_o, dds_valid_o   3.90       -0.10      output valid 6.56 ns after the edge, held 0.10 ns
+apb_prdata_o,             3.40       -0.60      output valid 7.06 ns after the edge, held 0.60 ns
+apb_pready_o,
+apb_pslverr_o, irq_o,
+axis_tdata_o,
+axis_tvalid_o,
+axis_tlast_o
+pps_i                     3.21       0          asynchronous, bounds only the wire to the first
+                                                synchronizer stage
+========================  =========  =========  ==================================================
+
 2 Reset
 =======
 

@@ -91,21 +91,29 @@ Constraint                   Value
 clock clk on clk_i           10.714 ns
 setup uncertainty            0.25 ns
 hold uncertainty             0.05 ns
-port clock clk_io            10.714 ns, source latency 0.6 ns
-input and output delay, max  30 % of the period (3.214 ns)
-input and output delay, min  0.1 ns
+unit port clock clk_io       10.714 ns, source latency 0.6 ns
+pin clock clk_board          10.714 ns, no latency
+unit port delay, max         30 % of the period (3.214 ns)
+unit port delay, min         0.1 ns
+pin delays                   the budget of the interface section 1.1
 output load                  0.02 pF
 input driver                 sg13g2_buf_2
 ============================ ============================================
 
-Port delays refer to clk_io, a copy of clk delayed by the insertion delay of a
-neighbouring unit's clock tree. Without it, the input hold paths are fixed
-against a launch at the clock pin, and the hold buffers that result also slow
-the register paths that share their endpoints. In tg_front, this and the
-separate hold uncertainty took the hold buffers from 1,922 to 833 and the setup
-slack after clock tree synthesis from 0.40 ns to 2.11 ns. The 0.6 ns is close
+Ports between units refer to clk_io, a copy of clk delayed by the insertion
+delay of a neighbouring unit's clock tree. Without it, the input hold paths
+are fixed against a launch at the clock pin, and the hold buffers that result
+also slow the register paths that share their endpoints. The 0.6 ns is close
 to the insertion delay of tg_front's own tree. A unit with a much shorter tree
 sees pessimistic hold at its outputs.
+
+Ports that face a device on the board refer to clk_board, the clock at the
+clk_i pin, because those devices launch and capture against that edge. The
+constraint file builds their delays from the device timing, trace delay and
+skew given in the interface section 1.1. These are every port of tg_top but
+clk_i and rst_ni, and the ADC and DAC ports of tg_front (adc_data_i, adc_or_i
+and agc_dac_o), which connect straight to the pins. pps_i is asynchronous and
+enters a synchronizer, so its delays only bound the wire to the first stage.
 
 Inside a unit, rst_ni carries the output of the reset synchronizer in tg_top,
 so its release is timed (recovery and removal) like any input. At tg_top the
