@@ -28,6 +28,8 @@ set_clock_latency -source $io_latency [get_clocks clk_io]
 # the stream sink, which launch and capture against the clock at clk_i. They
 # refer to clk_board, which has no latency.
 create_clock -name clk_board -period $clk_period
+set_clock_uncertainty -setup 0.25 [get_clocks clk_board]
+set_clock_uncertainty -hold  0.05 [get_clocks clk_board]
 
 # ============================================================================
 # Board budget at the pins
@@ -68,21 +70,27 @@ proc board_output {ports tsu th} {
 # Ports
 # ============================================================================
 
-# Pin-facing ports: those of tg_top, and the ADC and DAC ports of tg_front,
-# which wire straight to the pins
+# Pin-facing ports: every port of tg_top but the clock and reset, and the
+# ports of the units that wire straight to the pins (the ADC and DAC ports of
+# tg_front, the APB port of tg_csr, the stream port of tg_out and the DDS
+# port of tg_meas)
 set adc_ports  [get_ports -quiet {adc_data_i* adc_or_i}]
 set dac_ports  [get_ports -quiet {agc_dac_o*}]
-set host_in    {}
-set host_out   {}
-set dds_ports  {}
+set host_in    [get_ports -quiet {axis_tready_i}]
+set host_out   [get_ports -quiet {axis_tdata_o* axis_tvalid_o axis_tlast_o}]
+set dds_ports  [get_ports -quiet {dds_word_o* dds_valid_o}]
 set pps_port   {}
-if {[current_design] eq "tg_top"} {
-  set host_in   [get_ports {apb_paddr_i* apb_psel_i apb_penable_i apb_pwrite_i \
-                            apb_pwdata_i* apb_pstrb_i* apb_pprot_i* axis_tready_i}]
-  set host_out  [get_ports {apb_prdata_o* apb_pready_o apb_pslverr_o irq_o \
-                            axis_tdata_o* axis_tvalid_o axis_tlast_o}]
-  set dds_ports [get_ports {dds_word_o* dds_valid_o}]
-  set pps_port  [get_ports pps_i]
+switch -- [current_design] {
+  tg_top {
+    set host_in  [concat $host_in [get_ports {apb_paddr_i* apb_psel_i apb_penable_i \
+                                             apb_pwrite_i apb_pwdata_i* apb_pstrb_i* apb_pprot_i*}]]
+    set host_out [concat $host_out [get_ports {apb_prdata_o* apb_pready_o apb_pslverr_o irq_o}]]
+    set pps_port [get_ports pps_i]
+  }
+  tg_csr {
+    set host_in  [get_ports {paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}]
+    set host_out [get_ports {prdata_o* pready_o pslverr_o irq_o}]
+  }
 }
 set board_ports [concat $adc_ports $dac_ports $host_in $host_out $dds_ports $pps_port]
 
@@ -119,12 +127,18 @@ if {[llength $dac_ports] > 0} {
   board_output $dac_ports $dac_tsu $dac_th
 }
 if {[llength $host_in] > 0} {
-  board_input  $host_in $host_tco
+  board_input $host_in $host_tco
+}
+if {[llength $host_out] > 0} {
   board_output $host_out $host_tsu $host_th
+}
+if {[llength $dds_ports] > 0} {
   board_output $dds_ports $dds_tsu $dds_th
+}
 
-  # The PPS input is asynchronous and enters a two-stage synchronizer, so its
-  # delays only bound the wire to the first stage.
+# The PPS input is asynchronous and enters a two-stage synchronizer, so its
+# delays only bound the wire to the first stage.
+if {[llength $pps_port] > 0} {
   set_input_delay -max $io_max -clock clk_board $pps_port
   set_input_delay -min 0.0     -clock clk_board $pps_port
 }
