@@ -29,3 +29,31 @@ proc report_corners {summary prefix} {
   puts "==== max slew, capacitance and fanout"
   report_check_types -max_slew -max_capacitance -max_fanout -violators
 }
+
+# Worst slacks of the paths from and to the pins (clock clk_board) as
+# <prefix>_<corner>_pin_<check>_ws, where the design has such ports.
+proc report_pins {summary prefix} {
+  set board [get_clocks -quiet clk_board]
+  if {[llength $board] == 0} {
+    return
+  }
+  foreach corner {slow fast} {
+    foreach {check delay} {setup max hold min} {
+      # A path list is freed by the next search, so each is read at once.
+      set worst ""
+      foreach direction {-from -to} {
+        foreach path [find_timing_paths -corner $corner -path_delay $delay $direction $board] {
+          set slack [get_property $path slack]
+          if {$worst eq "" || $slack < $worst} {
+            set worst $slack
+          }
+        }
+      }
+      if {$worst eq ""} {
+        error "report_pins: no path to or from the pins at the $corner corner"
+      }
+      puts $summary [format "%s_%s_pin_%s_ws %.3f" $prefix $corner $check $worst]
+    }
+  }
+}
+

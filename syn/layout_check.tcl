@@ -11,7 +11,8 @@ set results $::env(TG_RESULTS)
 source [file join [file dirname [info script]] corner_timing.tcl]
 read_corner_libs
 read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
+# Sign-off reads the constraint file itself, not the copy the flow wrote.
+read_sdc $::env(TG_SDC)
 set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
@@ -46,4 +47,5 @@ set summary [open $::env(TG_SUMMARY) w]
 puts $summary "layout_signal_nets $signal_nets"
 puts $summary "layout_unrouted_nets $unrouted"
 report_corners $summary layout
+report_pins $summary layout
 close $summary

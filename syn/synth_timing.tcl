@@ -2,13 +2,8 @@
 # synth_timing.tcl : netlist timing at the slow and fast corners
 # -----------------------------------------------------------------------------
 
-define_corners slow fast
-foreach lib $::env(TG_SLOW_LIBS) {
-  read_liberty -corner slow $lib
-}
-foreach lib $::env(TG_FAST_LIBS) {
-  read_liberty -corner fast $lib
-}
+source [file join [file dirname [info script]] corner_timing.tcl]
+read_corner_libs
 read_verilog $::env(TG_NETLIST)
 link_design $::env(TG_TOP)
 read_sdc $::env(TG_SDC)
@@ -39,4 +34,5 @@ foreach corner {slow fast} {
     puts $summary [format "synth_%s_%s_ws %.3f" $corner $check $worst]
   }
 }
+report_pins $summary synth
 close $summary
