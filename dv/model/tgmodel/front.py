@@ -368,6 +368,109 @@ def _q88(value_db):
 
 
 # =============================================================================
+# Configuration written around its read instants
+# =============================================================================
+# Each trial block changes one field in the edges from two before to two after
+# the instant at which the block's update reads it, and the next block puts
+# the field back in mid-block, far from every read. Both directions of each
+# change are run. Every block starts with ten overrange samples at full scale,
+# so the overrange limit decides whether the step is forced.
+
+FIELD_BASE = {"agc_enable": 1, "agc_hold": 0, "agc_manual": 1500, "agc_target": -14.0,
+              "agc_gain": 128, "agc_step_limit": 16, "agc_block_log2": 8, "agc_or_limit": 20}
+FIELD_OFFSETS = (-2, -1, 0, 1, 2)
+FIELD_BURST = 10
+FIELD_NOISE = 260.0
+
+# field, read edge after the block's last sample, two values, other fields
+FIELD_TRIALS = (
+    ("agc_or_limit", 3, 20, 5, {}),
+    ("agc_target", 10, -10.0, -18.0, {"agc_step_limit": 64}),
+    ("agc_gain", 14, 128, 32, {"agc_target": -10.0, "agc_step_limit": 200}),
+    ("agc_step_limit", 17, 16, 2, {"agc_or_limit": 5}),
+    ("agc_hold", 18, 0, 1, {"agc_target": -10.0}),
+    ("agc_enable", 18, 1, 0, {"agc_target": -10.0}),
+    ("agc_manual", 18, 1500, 1200, {"agc_enable": 0}),
+    ("agc_block_log2", 4, 8, 9, {"agc_target": -17.0}),
+)
+
+
+def _field_code(name, value):
+    return _q88(value) if name == "agc_target" else int(value)
+
+
+def field_schedule():
+    """Schedule and trial list of the read-instant case, block by block."""
+    current = {name: _field_code(name, v) for name, v in FIELD_BASE.items()}
+    settings = dict(current)
+    schedule = []
+    trials = []
+    starts = []
+    start = 0
+    size_log2 = current["agc_block_log2"]
+
+    def write(cycle, name, value):
+        schedule.append((cycle, name, value))
+        current[name] = value
+
+    # two blocks from reset with the base values
+    for _ in range(2):
+        starts.append((start, size_log2))
+        start += 1 << size_log2
+
+    for direction in (0, 1):
+        for name, read, value_a, value_b, others in FIELD_TRIALS:
+            first, second = (value_a, value_b) if direction == 0 else (value_b, value_a)
+            for offset in FIELD_OFFSETS:
+                size = 1 << size_log2
+                middle = start + size // 2
+                wanted = dict(FIELD_BASE, **others)
+                wanted[name] = first
+                for field, value in wanted.items():
+                    code = _field_code(field, value)
+                    if current[field] != code:
+                        write(middle, field, code)
+                last = start + size - 1
+                at = last + read + offset
+                write(at, name, _field_code(name, second))
+                trials.append({"field": name, "direction": direction, "offset": offset,
+                               "block_last": last, "read": last + read, "cycle": at})
+                starts.append((start, size_log2))
+                start = last + 1
+                # the next block's size is read at edge start + 3
+                size_log2 = current["agc_block_log2"]
+                if name == "agc_block_log2" and at > start + 3:
+                    size_log2 = first
+
+    # back to the base values, then two closing blocks
+    middle = start + (1 << size_log2) // 2
+    for field, value in FIELD_BASE.items():
+        code = _field_code(field, value)
+        if current[field] != code:
+            write(middle, field, code)
+    for _ in range(3):
+        starts.append((start, size_log2))
+        start += 1 << size_log2
+        size_log2 = current["agc_block_log2"]
+    return settings, sorted(schedule, key=lambda e: e[0]), trials, starts, start
+
+
+def case_fields(rng):
+    """Every AGC field changed at offsets -2 to +2 around its read instant."""
+    settings, schedule, trials, starts, count = field_schedule()
+    timeline = Timeline(settings, schedule)
+    x = rng.normal(0.0, FIELD_NOISE, count)
+    code, over = to_adc(x)
+    for start, size_log2 in starts:
+        if timeline.at("agc_block_log2", start + 3) != size_log2:
+            raise ValueError(f"block at {start}: size mismatch with the timeline")
+        code[start:start + FIELD_BURST] = 8191
+        over[start:start + FIELD_BURST] = 1
+    settings["cycles"] = count - 16
+    return code, over, settings, schedule, {"trials": trials}
+
+
+# =============================================================================
 # Closed AGC loop through the VGA and ADC model
 # =============================================================================
 # Both VGAs follow the DAC word, 40 dB each, with their own ripple. The bench
@@ -429,7 +532,7 @@ def loop_reference(settings, schedule, blocks):
 # =============================================================================
 
 OPEN_CASES = {"filter": case_filter, "fs4": case_fs4, "clip": case_clip, "reset": case_reset,
-              "config": case_config}
+              "config": case_config, "fields": case_fields}
 
 
 def write_case(case, out, seed):
@@ -548,7 +651,27 @@ def check_case(directory):
         _check_fs4(chk, params, bb)
     if case.startswith("agc"):
         _check_agc(chk, params, dac_seen, expected)
+    if case == "fields":
+        _check_fields(chk, params, adc, settings, schedule)
     return chk
+
+
+def _check_fields(chk, params, adc, settings, schedule):
+    """Each trial's DAC words depend on the side of the read its change is on."""
+    separated = {}
+    for trial in params["trials"]:
+        words = []
+        for moved in (trial["read"], trial["read"] + 1):
+            trial_schedule = sorted(
+                [(moved if (c == trial["cycle"] and name == trial["field"]) else c, name, v)
+                 for c, name, v in schedule], key=lambda e: e[0])
+            words.append(expected_run(adc, settings, trial_schedule)[0]["dac"])
+        key = trial["field"]
+        done, total = separated.get(key, (0, 0))
+        separated[key] = (done + (words[0] != words[1]), total + 1)
+    for field, (done, total) in separated.items():
+        chk.equal(f"{field} trials whose DAC words tell the two sides of the read apart",
+                  done, total)
 
 
 def _rows(path, ncols):

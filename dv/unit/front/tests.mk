@@ -11,13 +11,14 @@ front_SRCS  := dv/unit/front/tb_front.sv
 # Open-loop cases from model vectors
 # ============================================================================
 
-FRONT_CASES := filter fs4 clip reset config agc_step agc_hold agc_limit
+FRONT_CASES := filter fs4 clip reset config fields agc_step agc_hold agc_limit
 
 front_filter_SEED    := 11
 front_fs4_SEED       := 12
 front_clip_SEED      := 13
 front_reset_SEED     := 14
 front_config_SEED    := 18
+front_fields_SEED    := 19
 front_agc_step_SEED  := 15
 front_agc_hold_SEED  := 16
 front_agc_limit_SEED := 17
