@@ -363,6 +363,7 @@ module tb_top;
   `include "tb_top_sc.svh"
   `include "tb_top_uc.svh"
   `include "tb_top_stale.svh"
+  `include "tb_top_restart.svh"
 
   // ===========================================================================
   // Run
@@ -510,6 +511,9 @@ module tb_top;
       "stale": begin
         setup_stale(rng, run_ms);
       end
+      "restart": begin
+        setup_restart(rng, run_ms);
+      end
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
         run_ms     = 1.0;
@@ -624,6 +628,10 @@ module tb_top;
         run_stale(start_cycle, locked_at);
         run_cycles = cycle;
       end
+      "restart": begin
+        run_restart(count_lo, count_index, start_cycle);
+        run_cycles = cycle;
+      end
       "uc1": begin
         // four frames per look, as in the back-end use case 1 trials
         configure_channel(0, Bw100, 5'b00001, 1'b0);
@@ -716,8 +724,8 @@ module tb_top;
     $fclose(marks_fd);
 
     // one record per channel and epoch between its first and its last, where
-    // no record is dropped
-    for (int c = 0; c < (drops_expected ? 0 : num_plants); c++) begin
+    // no record is dropped and the case does not check its own epochs
+    for (int c = 0; c < (drops_expected || own_epoch_check ? 0 : num_plants); c++) begin
       int     meas_records;
       longint first_epoch;
       longint last_epoch;

@@ -171,6 +171,15 @@ top_range_long_ARGS    := +seed=34 +case=range +hold_ms=120 +cn0_db=66
 top_range_long_POST    := $(TOPCASES) range --dir $$TEST_DIR
 top_range_long_TIMEOUT := 3600
 
+# epoch schedule of the least step stopped and restarted 20 to 1,000 cycles
+# after an epoch, four channels on nominal word 0 with five tones and the
+# chain, every record against the plant and the restart rule
+TESTS += top_restart
+top_restart_BENCH   := top
+top_restart_ARGS    := +seed=35 +case=restart
+top_restart_POST    := $(TOPCASES) restart --dir $$TEST_DIR
+top_restart_TIMEOUT := 1800
+
 # full runs outside make test: narrowing 300 Hz to 10 Hz, mode commits in
 # TRACK and in COAST; index change, 30 dB AGC steps and clipping bursts;
 # a longer range run

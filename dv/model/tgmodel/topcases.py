@@ -7,11 +7,13 @@ import sys
 from pathlib import Path
 
 import numpy as np
+from scipy.special import jv
 
 from tgmodel.dsp import FS, Checker
 from tgmodel.loops import BANDWIDTHS, rms_phase_theory, carrier_cn0
 from tgmodel.plant import load_plant, load_truth
 from tgmodel import tones
+from tgmodel.sc import active_steps, chain_model, chain_span, load_meas_case
 from tgmodel.records import (CHAN_DELAY, EV_FALSE_LOCK, EV_LOCK_LOSS, EV_SLIP, EV_STATE,
                              FLAG_AMBIGUOUS, FLAG_FREE_RUN, LENGTHS, REC_EVENT, REC_MEAS,
                              SUP_TRACK, bench_passed, check_format, check_sequence,
@@ -467,11 +469,188 @@ def range_case(directory, checker, opts):
 
 
 # =============================================================================
+# Epoch schedule stopped and restarted
+# =============================================================================
+
+S_MIN = 32_768               # least epoch step, cycles
+EPOCH_LEAD = 32              # first epoch of a schedule after its start
+RESTART_AMPLITUDE_TOLERANCE = 0.1
+FLAGS_EXPECTED = FLAG_FREE_RUN
+
+
+def frame_ceil(value):
+    return -(-value // 16) * 16
+
+
+def read_restarts(directory):
+    """Stop and start cycles of every schedule, as ADC indices."""
+    info = {"trials": []}
+    for line in Path(directory, "restarts.txt").read_text().splitlines():
+        fields = line.split()
+        values = [int(v) for v in fields[1:]]
+        if fields[0] == "trial":
+            info["trials"].append(dict(zip(("delay", "epoch", "stop", "start"), values)))
+        elif fields[0] == "first":
+            info["first"] = dict(zip(("stop", "start"), values))
+        else:
+            info[fields[0]] = values[0]
+    return info
+
+
+def restart_epochs(info, step):
+    """Epochs the restart rule issues from the first schedule of the run on,
+    with their index j. A schedule stops in the cycle of its stop write and
+    issues E_j only when E_j is at or before that cycle."""
+    starts = [info["first"]["start"]] + [t["start"] for t in info["trials"]]
+    stops = [t["stop"] for t in info["trials"]] + [info["end"]]
+    issued = []
+    last = None
+    for start, stop in zip(starts, stops):
+        position = start + EPOCH_LEAD
+        if last is not None:
+            position = max(position, last + S_MIN)
+        first = frame_ceil(position)
+        j = 0
+        while first + j * step <= stop:
+            issued.append((first + j * step, j))
+            j += 1
+        if j:
+            last = issued[-1][0]
+    return issued
+
+
+def restart_meas(run, chan):
+    """Measurement records of one channel with the tone amplitudes."""
+    found = []
+    for r in run.records:
+        words = r["words"]
+        head = header(words[0])
+        if head["rtype"] != REC_MEAS or head["chan"] != chan:
+            continue
+        fields = decode_meas(words)
+        fields["tone_amplitude"] = [words[18] & 0xFFFF, words[18] >> 16, words[19] & 0xFFFF,
+                                    words[19] >> 16, words[20] & 0xFFFF]
+        found.append(fields)
+    return found
+
+
+def restart_case(directory, checker, opts):
+    run = Run(directory, checker, "restart")
+    info = read_restarts(directory)
+    case = load_meas_case(directory)
+    params = load_plant(directory, "top")
+    truth = load_truth(directory, "top")
+    step = info["step_cycles"]
+    epoch_s = step / FS
+    expected = restart_epochs(info, step)
+    index_of = dict(expected)
+    first_epoch = expected[0][0] if expected else None
+    checker.above("restart: epochs placed by the rule", len(expected), 3 * len(info["trials"]))
+    for trial in info["trials"]:
+        following = [e for e, _ in expected if e > trial["epoch"]]
+        print(f"    d = {trial['delay']}: epoch {trial['epoch']}, stop {trial['stop']}, start "
+              f"{trial['start']}, next epoch by the rule "
+              f"{following[0] if following else None}")
+
+    # tone amplitude on the PM quadrature output, from the ADC amplitude
+    # through the front's gain of 2 and the channel filter's unity gain
+    carrier = 2.0 * info["adc_amplitude"]
+    amplitude = []
+    for k, entry in enumerate(params["tone"]):
+        value = 2 * carrier * jv(1, entry["index"])
+        for other, rest in enumerate(params["tone"]):
+            if other != k:
+                value *= jv(0, rest["index"])
+        amplitude.append(value)
+
+    for c in range(4):
+        label = f"restart chan {c}"
+        meas = restart_meas(run, c)
+        seen_epochs = [f["epoch_time"] for f in meas]
+        late = set()
+        for trial in info["trials"]:
+            following = [e for e in seen_epochs if e > trial["stop"]]
+            if following:
+                late.add(following[0])
+        wanted = [e for e, _ in expected]
+        checker.equal(f"{label}: epochs of the records against the restart rule",
+                      len(seen_epochs) == len(wanted) and seen_epochs == wanted, True)
+        if seen_epochs != wanted:
+            missing = sorted(set(wanted) - set(seen_epochs))[:4]
+            extra = sorted(set(seen_epochs) - set(wanted))[:4]
+            print(f"    {label}: epochs missing {missing}, not by the rule {extra}")
+        checker.equal(f"{label}: records whose epoch index j differs from the rule",
+                      sum(1 for f in meas if index_of.get(f["epoch_time"]) != f["epoch_index"]), 0)
+        checker.equal(f"{label}: records with flags other than FREE_RUN",
+                      sum(1 for f in meas if f["epoch_time"] != first_epoch
+                          and f["flags"] != FLAGS_EXPECTED), 0)
+        checker.equal(f"{label}: records outside SEARCH or with an NCO phase other than 0",
+                      sum(1 for f in meas if f["state"] != SUP_SEARCH or f["carrier_phase"]), 0)
+
+        # every record but the first one, whose sum starts with the channel
+        compared = [f for f in meas if f["epoch_time"] != first_epoch]
+        checker.above(f"{label}: records compared", len(compared), len(wanted) - 1)
+        worst_phase = [0.0] * 5
+        worst_amplitude = [0.0] * 5
+        absent = 0
+        range_wrong = 0
+        flag_wrong = 0
+        truth_wrong = 0
+        range_error = 0.0
+        restart_error = {}
+        for fields in compared:
+            index = fields["epoch_time"] + run.offset - CHAN_DELAY
+            psi_truth = []
+            for k in range(5):
+                phase = float(tones.tone_phase(truth, k, index))
+                error = abs(float(tones.wrap(fields["tone_phase"][k] / 2.0 ** 32 - phase)))
+                worst_phase[k] = max(worst_phase[k], error)
+                if fields["epoch_time"] in late:
+                    restart_error[fields["epoch_time"]] = max(
+                        restart_error.get(fields["epoch_time"], 0.0), error)
+                seen_amplitude = fields["tone_amplitude"][k] / amplitude[k] - 1.0
+                worst_amplitude[k] = max(worst_amplitude[k], abs(seen_amplitude))
+                psi_truth.append(int(round((-phase % 1.0) * 2.0 ** 32)) % (1 << 32))
+            absent += int(fields["tone_present"] != 31)
+            psi = [(-fields["tone_phase"][k]) % (1 << 32) for k in range(5)]
+            ambiguous, resolved, active = chain_model(case, c, psi, fields["tone_present"])
+            flag_wrong += int(bool(fields["flags"] & FLAG_AMBIGUOUS) != ambiguous)
+            range_wrong += int(fields["range"] != resolved)
+            truth_ambiguous, truth_range, _ = chain_model(case, c, psi_truth, 31)
+            truth_wrong += int(truth_ambiguous)
+            if not ambiguous and not truth_ambiguous:
+                span = chain_span(case, c, active)
+                difference = np.mod((fields["range"] - truth_range) / 2.0 ** 32 + 2.0 ** 15,
+                                    2.0 ** 16) - 2.0 ** 15
+                range_error = max(range_error, abs(float(tones.wrap(difference / span)) * span))
+        for k in range(5):
+            bound = 6 * tones.tone_phase_sigma(params, k, epoch_s) + 0.01
+            checker.below(f"{label}: tone {k} phase error against the plant, cycles",
+                          worst_phase[k], bound)
+            checker.below(f"{label}: tone {k} amplitude against {amplitude[k]:.1f}, relative",
+                          worst_amplitude[k], RESTART_AMPLITUDE_TOLERANCE)
+        if restart_error:
+            print(f"    {label}: largest tone phase error at the epoch after each stop: "
+                  + ", ".join(f"{e}: {v:.4f}" for e, v in sorted(restart_error.items())))
+        checker.equal(f"{label}: records with a tone not present", absent, 0)
+        checker.equal(f"{label}: records whose ambiguity flag differs from the chain on their "
+                      f"own phases", flag_wrong, 0)
+        checker.equal(f"{label}: records whose range differs from the chain on their own "
+                      f"phases", range_wrong, 0)
+        checker.equal(f"{label}: records whose chain on the plant phases is ambiguous",
+                      truth_wrong, 0)
+        last = case["step"][(c, active_steps(case, c)[-1])]
+        sigma = tones.tone_phase_sigma(params, last["tone_a"], epoch_s)
+        checker.below(f"{label}: range error against the plant, cycles of the last step",
+                      range_error, 6 * sigma + 0.01)
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 
 CASES = {"commits": commits_case, "stall": stall_case, "corners": corners_case,
-         "range": range_case}
+         "range": range_case, "restart": restart_case}
 
 
 def main(argv=None):
