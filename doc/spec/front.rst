@@ -214,7 +214,11 @@ starts from the word it holds, so enabling the loop causes no jump.
 The configuration fields are read at these instants: ``agc_or_limit`` at edge
 n1 + 3, ``agc_target`` at edge n1 + 10, ``agc_gain`` at edge n1 + 14,
 ``agc_step_limit`` at edge n1 + 17, and ``agc_enable`` and ``agc_hold`` at edge
-n1 + 18. ``agc_step_limit`` must not exceed 4095.
+n1 + 18. ``agc_step_limit`` must not exceed 4095. Each of these fields is used
+only at its read instant, so a value that reaches the unit after that edge
+applies from the next block. The step of a block is limited by the
+``agc_step_limit`` read at n1 + 17, even when a smaller limit is present at
+edge n1 + 18 when the word changes.
 
 3.1.9 Clip Counters
 -------------------

@@ -69,7 +69,8 @@ Condition                    Action
 ============================ ========================================================
 no previous edge             the edge becomes the previous edge
 I < P - t                    early: ``EvPpsEarly``, PPS invalid, previous edge kept
-P - t <= I <= P + 1 + t      valid: PPS valid, epoch schedule restarts at this edge,
+P - t <= I <= P + 1 + t      valid: PPS valid, epoch schedule restarts at this edge
+                             by the restart rule of section 3.8.4,
                              ``EvPpsRestored`` if the PPS was invalid
 no edge by I = P + 2 + t     missing: ``EvPpsMissing`` in that cycle, PPS invalid,
                              the previous edge is forgotten
@@ -100,41 +101,77 @@ of the matching counter for ``EvPpsMissing`` and ``EvPpsEarly``, and 0 for
 3.8.4 Epoch Schedule
 --------------------
 
-Epoch positions come from an exact fractional accumulator. With the step
-S = ``cfg_i.epoch_step`` (cycles per epoch, unsigned Q32.16) and a reference
-time T0, epoch j is placed at
+Epoch positions come from an exact fractional accumulator. The step
+S = ``cfg_i.epoch_step`` is given in cycles per epoch, unsigned Q32.16, and
+the minimum step is S_min = 2^15 cycles (2^31 in Q32.16, 351 us). A schedule
+started in cycle T0 places its epochs at
 
-    P_j = T0 + 32 + j * S
+    P_0 = max(T0 + 32, E_last + S_min)
+
+    P_j+1 = P_j + S
 
     E_j = 16 * ceil(P_j / 16)
 
 so every epoch falls on the first R_CH frame boundary at or after its exact
-position. The 32-cycle lead gives the scheduler time to compute E_0. Software
-programs S = round(2^16 * fs / N) for N epochs per second (S = 61,166,933,333
-for N = 100 and 6,116,693,333,333 for N = 1).
+position. E_last is the last epoch issued before T0, and the second term of
+P_0 is left out when no epoch has been issued since reset. The 32-cycle lead
+gives the scheduler time to compute E_0. Software programs S = round(2^16 fs /
+N) for N epochs per second (S = 61,166,933,333 for N = 100 and
+6,116,693,333,333 for N = 1).
+
+A schedule is started in the following cases, and every start uses the rule
+above with j counting from 0.
+
+=========================================== =====================================
+Start                                       T0
+=========================================== =====================================
+first cycle after reset with S >= S_min     that cycle
+first cycle with S >= S_min after a stop    that cycle
+valid PPS edge with ``pps_enable`` set      T_pps, the cycle of the edge (3.8.3)
+=========================================== =====================================
+
+The E_last + S_min term keeps every pair of issued epochs at least S_min apart
+across a restart. Within one schedule the spacing is at least S_min already,
+because S >= S_min and S_min is a whole number of frames. The range unit
+(section 3.7) and the record assembly (section 3.8.5) rely on this spacing,
+so the first epoch of a schedule is delayed rather than dropped, and it gets
+its records like any other. As an example, a schedule stopped and restarted
+with T0 = E_last + 300 places E_0 at E_last + 32,768, not at about
+E_last + 340. For T0 >= E_last + S_min - 32 the term has no effect and
+E_0 = 16 * ceil((T0 + 32) / 16).
 
 With ``pps_enable`` set and the PPS valid, every valid edge restarts the
-schedule with T0 = T_pps and j = 0. Epochs j = 0 to N - 1 are issued, where N
-is ``cfg_i.epoch_count`` (1 to 100, 0 is taken as 1). The schedule keeps
-running past N - 1, but those epochs are suppressed while the PPS stays valid,
-because the next edge restarts it. Once the PPS is missing they are issued as
-free-running epochs, so at most one epoch is lost when the PPS disappears.
+schedule with T0 = T_pps. Epochs j = 0 to N - 1 are issued, where N is
+``cfg_i.epoch_count`` (1 to 100, 0 is taken as 1). The schedule keeps running
+past N - 1, but those epochs are suppressed while the PPS stays valid, because
+the next edge restarts it. Once the PPS is missing they are issued as
+free-running epochs, so at most one epoch is lost when the PPS disappears. A
+suppressed epoch is not issued, so it is never E_last. When the last issued
+epoch lies less than S_min - 32 cycles before the edge, which happens when the
+first valid edge meets a free-running schedule, epoch j of that second falls
+at 16 * ceil((E_last + S_min + j * S) / 16) instead of T_pps + 32 + j * S,
+until the next valid edge. The PPS offset field of the record gives E - T_pps
+in every case.
 
 Without a valid PPS, or with ``pps_enable`` low, the epochs free-run at the
-same step. The first free-running schedule starts with T0 equal to the first
-cycle in which S is at least the minimum step, and j counts on from 0. An
-epoch issued while ``pps_enable`` is low, while the PPS is invalid or with
-j >= N carries the free-running flag.
+same step. An epoch issued while ``pps_enable`` is low, while the PPS is
+invalid or with j >= N carries the free-running flag.
 
-S must be at least 2^15 cycles (2^31 in Q32.16, 351 us). A smaller step stops
-the schedule, so no epoch is issued from reset until software programs a step.
-A change of S takes effect from the next epoch. The step that places E_j+1 is
-the value of ``cfg_i.epoch_step`` in the cycle before E_j, because the step is
-registered on entry to the scheduler.
+In any cycle in which S is below S_min the schedule stops at once. The epoch
+that is already placed but not yet issued is dropped together with all later
+ones, so E_j is issued only if S >= S_min in every cycle from T0 to E_j - 1.
+From reset no epoch is issued until software programs a valid step. A change
+of S between two valid values does not stop the schedule and takes effect from
+the next epoch. The step that places E_j+1 is the value of ``cfg_i.epoch_step``
+in the cycle before E_j, because the step is registered on entry to the
+scheduler. A restart in cycle T0 drops an epoch E_j of the old schedule with
+E_j > T0. An epoch with E_j = T0 is issued and is the E_last of the new
+schedule.
 
 In the cycle in which ``time_o`` equals E_j, ``epoch_req_o`` is high for one
 cycle and ``epoch_time_o`` takes the value E_j, which it holds until the next
-epoch.
+epoch. An epoch is issued in exactly the cycles in which ``epoch_req_o`` is
+high.
 
 3.8.5 Measurement Records
 -------------------------
@@ -221,8 +258,9 @@ Bit  Name         Meaning
 4    SNR          symbol SNR present
 ==== ============ ================================================================
 
-Every record of epoch E has left within 16,500 cycles of E, well inside the
-minimum epoch step, so the records of one epoch never overlap the next epoch.
+Every record of epoch E has left within 16,500 cycles of E. Issued epochs are
+at least S_min apart (section 3.8.4), so the records of one epoch never
+overlap the next epoch.
 
 3.8.6 DDS Word
 --------------
