@@ -34,6 +34,10 @@ module tg_meas_sched
   localparam int unsigned FracW = 16 + FrameLog2;
   localparam int unsigned IncW = StepW - FracW;
   localparam int unsigned MinStepW = 31;
+  localparam int unsigned GapW = MinStepW - 16;
+  localparam int unsigned MinFrames = 2 ** (GapW - FrameLog2);
+  localparam int unsigned LeadCycles = 32;
+  localparam int unsigned NearGap = 2 ** GapW - LeadCycles;
 
   typedef enum logic [2:0] {
     SchedIdle  = 3'd0,
@@ -51,6 +55,8 @@ module tg_meas_sched
 
   sched_state_e              state_q;
   logic         [ TimeW-1:0] start_time_q;
+  logic         [  GapW-1:0] gap_q;
+  logic                      floor_q;
   logic         [FrameW-1:0] base_q;
   logic         [FrameW-1:0] target_q;
   logic         [FrameW-1:0] target_m1_q;
@@ -63,6 +69,7 @@ module tg_meas_sched
   logic         [   HalfW:0] low_m1_q;
   logic         [       7:0] index_q;
   logic                      step_ok;
+  logic                      near_last;
   logic                      due;
   logic         [       6:0] count_eff;
   logic                      beyond;
@@ -75,6 +82,7 @@ module tg_meas_sched
   logic                      free_q;
 
   assign step_ok = |step_i[StepW-1:MinStepW];
+  assign near_last = gap_q <= GapW'(NearGap);
   assign due       = (state_q == SchedArmed) && (time_i[TimeW-1:FrameLog2] == target_m1_q)
                    && (&time_i[FrameLog2-1:0]);
   assign count_eff = (count_i == '0) ? 7'd1 : count_i;
@@ -89,6 +97,8 @@ module tg_meas_sched
       state_q       <= SchedIdle;
       step_q        <= '0;
       start_time_q  <= '0;
+      gap_q         <= '1;
+      floor_q       <= 1'b0;
       base_q        <= '0;
       target_q      <= '0;
       target_m1_q   <= '0;
@@ -106,24 +116,37 @@ module tg_meas_sched
     end else begin
       epoch_q <= 1'b0;
       step_q  <= step_i;
+      if (!(&gap_q)) begin
+        gap_q <= gap_q + GapW'(1);
+      end
 
       if (!step_ok) begin
         state_q <= SchedIdle;
       end else if ((restart_i && pps_enable_i) || (state_q == SchedIdle)) begin
         state_q      <= SchedPrep;
         start_time_q <= time_i;
+        floor_q      <= near_last;
         index_q      <= '0;
       end else begin
         unique case (state_q)
-          // first frame boundary at least 32 cycles after the start
+          // First frame boundary 32 cycles after the start, or one minimum
+          // step after the last epoch when that is later. The gap counter
+          // saturates from reset, so a first schedule is never held back.
           SchedPrep: begin
-            base_q   <= start_time_q[TimeW-1:FrameLog2];
-            inc_q    <= IncW'(2) + IncW'(|start_time_q[FrameLog2-1:0]);
-            inc_m1_q <= IncW'(1) + IncW'(|start_time_q[FrameLog2-1:0]);
-            if (|start_time_q[FrameLog2-1:0]) begin
-              frac_q <= {1'b1, start_time_q[FrameLog2-1:0], 16'd0};
+            if (floor_q) begin
+              base_q   <= epoch_time_q[TimeW-1:FrameLog2];
+              inc_q    <= IncW'(MinFrames);
+              inc_m1_q <= IncW'(MinFrames - 1);
+              frac_q   <= '0;
             end else begin
-              frac_q <= '0;
+              base_q   <= start_time_q[TimeW-1:FrameLog2];
+              inc_q    <= IncW'(2) + IncW'(|start_time_q[FrameLog2-1:0]);
+              inc_m1_q <= IncW'(1) + IncW'(|start_time_q[FrameLog2-1:0]);
+              if (|start_time_q[FrameLog2-1:0]) begin
+                frac_q <= {1'b1, start_time_q[FrameLog2-1:0], 16'd0};
+              end else begin
+                frac_q <= '0;
+              end
             end
             state_q <= SchedLow;
           end
@@ -163,6 +186,7 @@ module tg_meas_sched
           SchedArmed: begin
             if (due) begin
               if (!suppress) begin
+                gap_q         <= '0;
                 epoch_q       <= 1'b1;
                 epoch_time_q  <= {target_q, FrameLog2'(0)};
                 epoch_index_q <= index_q;
@@ -195,5 +219,6 @@ module tg_meas_sched
   `TG_ASSERT_IMPL(a_target_ahead, state_q == SchedArmed, time_i[TimeW-1:FrameLog2] <= target_m1_q)
   `TG_ASSERT_IMPL(a_epoch_on_frame, epoch_o, time_i == epoch_time_o)
   `TG_ASSERT_KNOWN(a_epoch_known, epoch_o)
+  `TG_ASSERT_IMPL(a_epochs_apart, epoch_o, $past(&gap_q))
 
 endmodule
