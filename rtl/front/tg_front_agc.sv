@@ -309,7 +309,8 @@ module tg_front_agc
   `TG_ASSERT_IMPL(
       a_step_range, step_valid_q[5],
       step_round[ErrW+GainW-1:10+StepW-1] == '0 || step_round[ErrW+GainW-1:10+StepW-1] == '1)
-  `TG_ASSERT_IMPL(a_step_limited, step_valid_q[PipeLen-1],
-                  step_q <= limit_pos && step_q >= limit_neg)
+  // the limit step_q was clipped to, which a later write can change
+  `TG_ASSERT_IMPL(a_step_limited, step_valid_q[PipeLen-1], step_q <= $past(limit_pos)
+                  && step_q >= $past(limit_neg))
 
 endmodule
