@@ -681,6 +681,27 @@ module tg_sup_chan
   // from the ports' view for the exit bound.
   logic [8:0] low_run_q;
 
+  // The counts are bounded by the lock count of the last update, because a
+  // commit can lower lock_count between updates. The proof holds lock_count
+  // constant, so it takes lc itself.
+  logic [7:0] lc_used;
+
+`ifdef FORMAL
+  assign lc_used = lc;
+`else
+  logic [7:0] lc_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_used_q <= '1;
+    end else if (update) begin
+      lc_used_q <= lc;
+    end
+  end
+
+  assign lc_used = lc_used_q;
+`endif
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_run_q <= '0;
@@ -691,8 +712,8 @@ module tg_sup_chan
     end
   end
 
-  `TG_ASSERT(a_exit_count, low_run_q <= 9'(lc))
-  `TG_ASSERT(a_exit_bound, low_run_q < 9'(lc) || state_q != SupTrack)
+  `TG_ASSERT(a_exit_count, low_run_q <= 9'(lc_used))
+  `TG_ASSERT(a_exit_bound, low_run_q < 9'(lc_used) || state_q != SupTrack)
   `TG_ASSERT(a_exit_match, state_q != SupTrack || 9'(bad_q) == low_run_q)
 `endif
 
@@ -708,7 +729,7 @@ module tg_sup_chan
   `TG_ASSERT(a_no_load_in_look,
              !(granted_q && !result_valid_i && !renewed && cmd_d.load && !cmd_q.load))
   `TG_ASSERT(a_request_gen, !look_q || renewed || look_gen_q == cfg_i.gen)
-  `TG_ASSERT(a_track_bound, state_q != SupTrack || bad_q < lc)
+  `TG_ASSERT(a_track_bound, state_q != SupTrack || bad_q < lc_used)
   `TG_ASSERT(a_event_overrun, (raise_all & pending_q & ~event_ack_i) == '0)
 
 endmodule
