@@ -649,9 +649,8 @@ module tg_demod_sync_loop
   `TG_ASSERT_KNOWN(a_lock_known, lock_o)
   `TG_ASSERT(a_l7_copies, l7_sel_q == {3{l7_chan_q}})
   `TG_ASSERT_IMPL(a_l11_word, l11_valid_q && run_i[l11_chan_q], l11_word_q == word_i[l11_chan_q])
-  `TG_ASSERT_IMPL(a_integ_limit, l10_valid_q, ((OffW + 1)'(l10_integ_q) <= $signed
-                  ((OffW + 1)'(word_i[l10_chan_q]) << IntLimitShift)
-                  ) && ((OffW + 1)'(l10_integ_q) >= -$signed
-                  ((OffW + 1)'(word_i[l10_chan_q]) << IntLimitShift)))
+  // the limit that was applied, as a rate change can replace the word since
+  `TG_ASSERT_IMPL(a_integ_limit, l10_valid_q, ((OffW + 1)'(l10_integ_q) <= $past(l9_limit_q)
+                  ) && ((OffW + 1)'(l10_integ_q) >= -$past(l9_limit_q)))
 
 endmodule
