@@ -17,6 +17,7 @@ from scipy.stats import beta
 from tgmodel import records as rec
 from tgmodel import tones
 from tgmodel.dsp import FS, R_CH, Checker
+from tgmodel.epochs import epoch_schedule
 from tgmodel.loops import BANDWIDTHS, load_bench, load_track, run_one, unwrapped_error
 from tgmodel.plant import (MOD_BPSK, MOD_QPSK, MOD_UQPSK, load_boundaries, load_plant,
                            load_symbols, load_truth)
@@ -1119,11 +1120,7 @@ def evaluate_meas_events(directory, checker):
 
     # epochs of the free-running schedule from T0 = 0, never restarted by an early edge
     known = {row[0]: row[1:] for row in rec.read_epochs(Path(directory, "epochs.txt"))}
-    count = 0
-    while 32 * 65536 + count * step < run_cycles * 65536:
-        count += 1
-    expected = [16 * -(-(32 * 65536 + j * step) // (16 * 65536)) for j in range(count)]
-    expected = [e for e in expected if e < run_cycles]
+    expected = [e for e, _, _ in epoch_schedule([(0, step)], run_cycles)]
     checker.equal("epoch times against the free-running schedule, mismatches",
                   sum(1 for a, b in zip(sorted(known), expected) if a != b)
                   + abs(len(known) - len(expected)), 0)
