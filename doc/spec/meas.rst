@@ -120,7 +120,9 @@ N) for N epochs per second (S = 61,166,933,333 for N = 100 and
 6,116,693,333,333 for N = 1).
 
 A schedule is started in the following cases, and every start uses the rule
-above with j counting from 0.
+above with j counting from 0. T0 is the value of ``time_o`` in the cycle
+named in the table. A step written by software is present from the cycle in
+which the write of EPOCH_STEP_HI has PREADY high.
 
 =========================================== =====================================
 Start                                       T0
@@ -147,10 +149,10 @@ past N - 1, but those epochs are suppressed while the PPS stays valid, because
 the next edge restarts it. Once the PPS is missing they are issued as
 free-running epochs, so at most one epoch is lost when the PPS disappears. A
 suppressed epoch is not issued, so it is never E_last. When the last issued
-epoch lies less than S_min - 32 cycles before the edge, which happens when the
+epoch lies less than S_min - 32 cycles before the edge, as it can when the
 first valid edge meets a free-running schedule, epoch j of that second falls
-at 16 * ceil((E_last + S_min + j * S) / 16) instead of T_pps + 32 + j * S,
-until the next valid edge. The PPS offset field of the record gives E - T_pps
+at 16 * ceil((E_last + S_min + j * S) / 16) rather than at
+16 * ceil((T_pps + 32 + j * S) / 16), until the next valid edge. The PPS offset field of the record gives E - T_pps
 in every case.
 
 Without a valid PPS, or with ``pps_enable`` low, the epochs free-run at the
@@ -159,8 +161,7 @@ invalid or with j >= N carries the free-running flag.
 
 In any cycle in which S is below S_min the schedule stops at once. The epoch
 that is already placed but not yet issued is dropped together with all later
-ones, so E_j is issued only if S >= S_min in every cycle from T0 to E_j - 1.
-From reset no epoch is issued until software programs a valid step. A change
+ones, so E_j is issued only if S >= S_min in every cycle from T0 to E_j - 1. A change
 of S between two valid values does not stop the schedule and takes effect from
 the next epoch. The step that places E_j+1 is the value of ``cfg_i.epoch_step``
 in the cycle before E_j, because the step is registered on entry to the
