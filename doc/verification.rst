@@ -141,6 +141,13 @@ front_agc_step  30 dB steps of the input through the VGA and ADC model, every
                 DAC word exact, settled word against the floating-point loop
 front_agc_hold  input step while the hold is set, no DAC change while held
 front_agc_limit 40 dB rise with a step limit of 5, steps equal to the limit
+front_fields    every AGC field (overrange limit, target, gain, step limit, hold,
+                enable, manual word, block size) changed in each edge from two
+                before to two after its read instant and back in mid-block, in
+                both directions; each block starts with ten overrange samples at
+                full scale followed by noise of 260 LSB rms; every output exact
+                with the value present at the read instant, and each trial's DAC
+                words shown to differ between the two sides of the read
 =============== =================================================================
 
 2.2 tg_chan
@@ -955,6 +962,18 @@ top_range     make test  at 66 dB-Hz, three tones at 100.0125 kHz (1.0 rad), 1/5
                          lock, at least two settled records; the long form
                          top_range_long (make test-long) in the 100 Hz loop, 120 ms held,
                          at least four settled records (4.7); top-range holds 300 ms
+top_restart   make test  one carrier at ADC amplitude 3000 on the IF reference with the AGC
+                         word fixed, four PM channels on nominal word 0 held in SEARCH by
+                         looks of eight frames, five tones of 0.3 rad on words 35, 7, 8, 25
+                         and 114 times 2^21 with a common delay, amplitude thresholds 1000,
+                         chain of tone 2 minus tone 1, tone 1 (ratio 7) and tone 0 (ratio
+                         5); EPOCH_STEP of 2^31 started at 2^16 cycles, then for d = 20,
+                         60, 100, 300, 500, 700 and 1,000 the four writes 0, 0, 2^31, 0 of
+                         EPOCH_STEP_LO and HI from E + d - 12, E the second epoch after the
+                         last start; every record's epoch time and index against the
+                         restart rule from the logged stop and start cycles, flags, tone
+                         phases, amplitudes, present bits and range against the plant and
+                         the chain model (4.10)
 ============= ========== ==================================================================
 
 The short forms write EPOCH_STEP in the first cycles after each reset
@@ -1337,6 +1356,31 @@ own post check all 28 checks passed on the files of that run. The channel
 locked 66 ms after each of the queued, running and sideband commits, with
 the loop frequency within 0.9, 3.0 and 1.6 Hz of the carrier. The long form
 has not been run since.
+
+4.10 Epoch Schedule Restart
+---------------------------
+
+The restart case checks the restart rule of the epoch schedule and the
+records of the epochs around each restart. The bench drives every write of
+EPOCH_STEP itself, so the reset step and the step of the global setup are
+replaced at 2^16 cycles by a schedule of the least step (2^15 cycles). Every
+transfer of the APB slave has one wait state, so the bench places each write
+from the time its transfer returns and the sample count read at the start.
+The second write of each group of four stops the schedule in the cycle in
+which its PREADY is high, and the fourth starts it again. The bench logs both
+cycles, and the check computes the issued epochs from them by the rule, with
+an epoch issued only when it falls at or before the next stop.
+
+The carrier sits on the IF reference with nominal word 0, so the NCO holds
+phase 0 and the PM quadrature output carries the tones as under phase lock.
+The check requires every record in SEARCH with an integrated carrier phase
+of 0, which shows that no look ended and that the NCO never moved. Tone
+phases are compared with the plant's tone phase at E + offset - 52 within
+6 sigma + 0.01 cycles, amplitudes with 2 A_c J_1(0.3) J_0(0.3)^4 within
+10 %, with A_c twice the ADC amplitude, and the range and the ambiguity flag
+with the chain model on the record's own phases exactly. The record of the
+first epoch after the channels start is left out of the tone checks, since
+its sum starts with the channel.
 
 5 Back-end bench
 ================

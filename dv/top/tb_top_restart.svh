@@ -157,6 +157,11 @@ task automatic run_restart(logic [31:0] count_lo, longint count_index, output lo
   $fdisplay(restart_fd, "case restart");
 
   plants[0].cfg.amplitude = RestartAdcAmplitude / 8192.0 / vga.gain(RestartDacWord);
+
+  // The fs/4 conversion counts from ADC index 0, which is plant index
+  // count_index - count_lo, so 3/4 of a cycle per sample of that offset is
+  // taken off the carrier to put it on baseband phase 0.
+  plants[0].carrier_phase = wrap01(-0.75 * real'(restart_count_index - restart_count_lo));
   master.write(RegAgcCtrl, {4'd0, RestartDacWord, 3'd0, 5'd12, 8'd0});
   for (int c = 0; c < NumChan; c++) configure_restart_channel(c);
   $fclose(restart_fd);
