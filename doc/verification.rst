@@ -968,12 +968,13 @@ top_restart   make test  one carrier at ADC amplitude 3000 on the IF reference w
                          and 114 times 2^21 with a common delay, amplitude thresholds 1000,
                          chain of tone 2 minus tone 1, tone 1 (ratio 7) and tone 0 (ratio
                          5); EPOCH_STEP of 2^31 started at 2^16 cycles, then for d = 20,
-                         60, 100, 300, 500, 700 and 1,000 the four writes 0, 0, 2^31, 0 of
-                         EPOCH_STEP_LO and HI from E + d - 12, E the second epoch after the
-                         last start; every record's epoch time and index against the
-                         restart rule from the logged stop and start cycles, flags, tone
-                         phases, amplitudes, present bits and range against the plant and
-                         the chain model (4.10)
+                         60, 100, 300, 500, 700, 1,000, 32,730, 32,740, 32,773 and 32,774
+                         the four writes 0, 0, 2^31, 0 of EPOCH_STEP_LO and HI from
+                         E + d - 12, E the second epoch after the last start; every
+                         record's epoch time and index against the restart rule from the
+                         logged stop and start cycles, flags, tone phases, amplitudes,
+                         present bits and range against the plant and the chain model
+                         (4.10)
 ============= ========== ==================================================================
 
 The short forms write EPOCH_STEP in the first cycles after each reset
@@ -1367,9 +1368,15 @@ replaced at 2^16 cycles by a schedule of the least step (2^15 cycles). Every
 transfer of the APB slave has one wait state, so the bench places each write
 from the time its transfer returns and the sample count read at the start.
 The second write of each group of four stops the schedule in the cycle in
-which its PREADY is high, and the fourth starts it again. The bench logs both
-cycles, and the check computes the issued epochs from them by the rule, with
-an epoch issued only when it falls at or before the next stop.
+which its PREADY is high, and the fourth starts it again, so the stop falls at
+E + d - 6 and the start T0 at E + d + 2. The bench logs both cycles, and the
+check computes the issued epochs from them by the rule, with an epoch issued
+only when it falls at or before the next stop. The delays up to 1,000 cycles
+place the first epoch after the restart at E + S_min. The last four put T0 four
+cycles before and six after E + S_min - 32, where the start term takes over,
+and the stop one cycle before and exactly on the old schedule's epoch
+E + S_min, which is dropped in the first case and issued as E_last in the
+second.
 
 The carrier sits on the IF reference with nominal word 0, so the NCO holds
 phase 0 and the PM quadrature output carries the tones as under phase lock.
@@ -1381,6 +1388,14 @@ phases are compared with the plant's tone phase at E + offset - 52 within
 with the chain model on the record's own phases exactly. The record of the
 first epoch after the channels start is left out of the tone checks, since
 its sum starts with the channel.
+
+``make run-test T=top_restart`` passed with all 90 checks on the repaired RTL,
+13.6 ms of signal in 74 s of CPU time (10.9 ms per CPU minute at a load
+average near 15). The largest tone phase error of a record after a restart
+was 0.0034 cycles against a bound of 0.0206, and the largest amplitude error
+2.6 %. On the RTL of commit eab7b8c the run stops at d = 20, where the epoch
+placed about 40 cycles after the restart (E + 64) fires the tg_meas_rec assertion
+a_epoch_after_records while the records of E are still being sent.
 
 5 Back-end bench
 ================

@@ -14,8 +14,23 @@ localparam logic [11:0] RestartDacWord = 12'd2048;
 localparam real RestartToneIndex = 0.3;
 localparam logic [15:0] RestartAmpThr = 16'd1000;
 localparam int RestartWriteLead = 12;
-localparam int unsigned RestartDelayCount = 7;
-localparam int RestartDelays[RestartDelayCount] = '{20, 60, 100, 300, 500, 700, 1000};
+localparam int unsigned RestartDelayCount = 11;
+
+// The last four delays put the start on either side of E + S_min - 32 and
+// the stop on either side of the old schedule's epoch E + S_min.
+localparam int RestartDelays[RestartDelayCount] = '{
+    20,
+    60,
+    100,
+    300,
+    500,
+    700,
+    1000,
+    32_730,
+    32_740,
+    32_773,
+    32_774
+};
 
 // tone frequency words in units of 2^21, so the chain ratios are exact
 localparam int RestartToneUnits[MaxTone] = '{35, 7, 8, 25, 114};
@@ -142,7 +157,8 @@ endtask
 
 // The first schedule of the least step starts far from every earlier epoch.
 // Each trial then waits for the second epoch E after the last start and
-// writes the stop and restart from E + d - 12 on. Epochs are placed by the
+// writes the stop and restart from E + d - 12 on, so the stop falls at
+// E + d - 6 and the start at E + d + 2. Epochs are placed by the
 // restart rule of the specification, and the check recomputes them from the
 // logged stop and start cycles.
 task automatic run_restart(logic [31:0] count_lo, longint count_index, output longint start_cycle);
@@ -151,6 +167,7 @@ task automatic run_restart(logic [31:0] count_lo, longint count_index, output lo
   longint first_epoch;
   longint epoch;
   longint position;
+  longint last_issued;
   restart_count_lo    = longint'(count_lo);
   restart_count_index = count_index;
   restart_fd          = $fopen({dir, "/meas_case.txt"}, "w");
@@ -187,8 +204,9 @@ task automatic run_restart(logic [31:0] count_lo, longint count_index, output lo
              stop_index,
              epoch + RestartDelays[i] - RestartWriteLead + 6
              ));
+    last_issued = epoch + (stop_index - epoch) / RestartStepCycles * RestartStepCycles;
     position = start_index + 32;
-    if (position < epoch + RestartStepCycles) position = epoch + RestartStepCycles;
+    if (position < last_issued + RestartStepCycles) position = last_issued + RestartStepCycles;
     first_epoch = frame_ceil(position);
     tb_info($sformatf(
             "restart: d = %0d after epoch %0d, start %0d, next epoch %0d",

@@ -172,8 +172,9 @@ top_range_long_POST    := $(TOPCASES) range --dir $$TEST_DIR
 top_range_long_TIMEOUT := 3600
 
 # epoch schedule of the least step stopped and restarted 20 to 1,000 cycles
-# after an epoch, four channels on nominal word 0 with five tones and the
-# chain, every record against the plant and the restart rule
+# after an epoch and at both edges of the restart rule, four channels on
+# nominal word 0 with five tones and the chain, every record against the
+# plant and the restart rule
 TESTS += top_restart
 top_restart_BENCH   := top
 top_restart_ARGS    := +seed=35 +case=restart
