@@ -152,8 +152,8 @@ suppressed epoch is not issued, so it is never E_last. When the last issued
 epoch lies less than S_min - 32 cycles before the edge, as it can when the
 first valid edge meets a free-running schedule, epoch j of that second falls
 at 16 * ceil((E_last + S_min + j * S) / 16) rather than at
-16 * ceil((T_pps + 32 + j * S) / 16), until the next valid edge. The PPS offset field of the record gives E - T_pps
-in every case.
+16 * ceil((T_pps + 32 + j * S) / 16), until the next valid edge. The PPS
+offset field of the record gives E - T_pps in every case.
 
 Without a valid PPS, or with ``pps_enable`` low, the epochs free-run at the
 same step. An epoch issued while ``pps_enable`` is low, while the PPS is
@@ -161,9 +161,9 @@ invalid or with j >= N carries the free-running flag.
 
 In any cycle in which S is below S_min the schedule stops at once. The epoch
 that is already placed but not yet issued is dropped together with all later
-ones, so E_j is issued only if S >= S_min in every cycle from T0 to E_j - 1. A change
-of S between two valid values does not stop the schedule and takes effect from
-the next epoch. The step that places E_j+1 is the value of ``cfg_i.epoch_step``
+ones, so E_j is issued only if S >= S_min in every cycle from T0 to E_j - 1.
+A change of S between two valid values does not stop the schedule and takes
+effect from the next epoch. The step that places E_j+1 is the value of ``cfg_i.epoch_step``
 in the cycle before E_j, because the step is registered on entry to the
 scheduler. A restart in cycle T0 drops an epoch E_j of the old schedule with
 E_j > T0. An epoch with E_j = T0 is issued and is the E_last of the new
