@@ -343,26 +343,71 @@ Code            Hypothesis
 57 + 2k         line at -2 f_k (n = -2 e_k)
 =============== =========================================================
 
-A line position is kept when its tones are enabled, its offset lies within the channel-stream
-passband (abs(offset) <= 1.0 MHz, 736,280,111 in tone words), and no other line position whose tones
-are enabled lies within 4/T (160 Hz, 117,805 in tone words) of it. Two lines of unknown relative phase
-then add at the position, and no pattern predicts its power. A position that is not kept takes no
-part in the fit or in any hypothesis. Hypotheses whose offsets lie within 4/T of each other call for
-the same step, and only the first in code order is kept. A test with fewer than three kept positions
-gives no verdict.
+A line position is kept when all of the following hold:
 
-The specification's full rule also leaves out a position when, with the NCO on the centre of any
-hypothesis, any line of the tone set up to eighth order lies within 4/T of the hypothesis line there
-and can move its power by 2 % or more of that pattern's largest value. It also places the floor
-positions in the middles of the four widest gaps between the lines of up to fourth order seen from
-every hypothesis centre, and it gives no verdict when a hypothesis pattern differs from the carrier
-pattern by less than 5 % of its own energy. These three rules are not built. The RTL compares the
-line positions only, and its floor positions are fixed. Tones in a ratio of small integers (2, 3 or 5)
-at 1.8 rad, which the full rule leaves without a verdict, are therefore tested on positions that
-carry a second line. With tones of 100 and 50 kHz at 1.8 rad the RTL keeps the positions at 0,
-at +-150 kHz and at +-200 kHz, where the third and fourth orders of the 50 kHz tone add to the
-hypothesis lines, and a carrier lock at 60 dB-Hz was flagged as a lock on +2 f_1 in both of its tests (``make run-test
-T=sup_sbt_harmonic``, which fails). The same tones at 1.0 rad gave no verdict.
+1. Its tones are enabled.
+2. Its offset lies within the channel-stream passband (abs(offset) <= 1.0 MHz, 736,280,111 in tone
+   words).
+3. No other line position whose tones are enabled lies within 4/T (160 Hz, 117,805 in tone words) of
+   it.
+4. No line of the tone set that meets the position moves its power by 2 % or more of the pattern's
+   largest value, with the NCO on the centre of any hypothesis (below).
+
+Where two lines lie within 4/T of each other, they add at the position with an unknown relative phase,
+and no pattern predicts its power. A position that is not kept takes no part in the fit or in any
+hypothesis. Hypotheses whose offsets lie within 4/T of each other call for the same step, and only the
+first in code order is kept. A test with fewer than three kept positions gives no verdict.
+
+Rule 4 covers the lines of all orders up to eight of two enabled tones j < k. These lines meet through a
+relation r = a e_j + b e_k, where a runs from 1 to 8 and b from -8 to 8 without 0, when
+abs(a f_j + b f_k) <= 117,805 in tone words. With the NCO on the centre n_h of a hypothesis h whose tones
+are enabled, merged hypotheses included, position p holds the line n_h + d_p, and the lines
+n_h + d_p + r and n_h + d_p - r of every relation meet it. Such a line counts when none of its orders
+exceeds 8. Added in phase, a line of power e^2 moves the power a^2 of the hypothesis line by
+e^2 + 2 a e, and the position is left out when that is at least 0.02 times the largest pattern value of
+h over the positions whose tones are enabled. A tone set with more than eight relations gives no
+verdict. Lines that meet only through three or more tones are not covered.
+
+The rule depends only on the tone set. It is computed at the start of every test from the copy of the
+tone set, while the window runs, in the fixed-point forms of the following table. The reference model
+follows them exactly.
+
+================== ========================================================================================
+Quantity           Form
+================== ========================================================================================
+Relations          pairs (j, k) in the order (0,1), (0,2) ... (3,4), then a from 1 to 8, then b from -8 to
+                   -1 and 1 to 8. The first eight are held, and a ninth leaves every position out
+P(n)               line power, 2^17 - 1, then for every enabled tone in tone order (P J^2) >> 16 with the
+                   J^2 table of orders 0 to 8 (3.5.6.2), and 0 when an order exceeds 8
+L_h                (max_p P(n_h + d_p) x 1311) >> 16, over the positions whose tones are enabled
+Left out           u = P(n_h + d_p +- r) is not 0, and u >= L_h or 4 P(n_h + d_p) u >= (L_h - u)^2
+================== ========================================================================================
+
+The floor positions are fixed at +-750 and +-850 kHz. The specification's full rule places them in the
+middles of the four widest gaps between the lines of up to fourth order seen from every hypothesis
+centre. That rule is not built, and the floor of a tone set with lines near those offsets is raised
+by them.
+
+The positions that the rules keep are listed below for some tone sets (``make sb-model``, coverage
+stage, and the reference model's layout of the test).
+
+======================== ========================================================== ==========
+Tone set                 Kept positions                                             Verdict
+======================== ========================================================== ==========
+one, 0.8 to 1.4 rad      0, +-f_1, +-2 f_1                                          yes
+100 and 30 kHz, 1.8 rad  all 13                                                     yes
+100 and 50 kHz, 1.8 rad  none. 0 meets -f_1 + 2 f_2, +-f_1 meet +-2 f_2, and so on  no
+100 and 50 kHz, 1.0 rad  none, as at 1.8 rad                                        no
+100 and 20 kHz, 1.0 rad  0, +-f_1, +-f_2, +-2 f_1, +-(f_1 + f_2)                    yes
+100 and 20 kHz, 1.8 rad  none                                                       no
+100, 20 and 4 kHz, 1.0   0, +-f_1, +-f_2, +-f_3, +-2 f_1, +-(f_1 + f_2)             yes
+======================== ========================================================== ==========
+
+Tones in a ratio of 2 put a line of one tone on every position of the other (f_1 = 2 f_2 puts
+-f_1 + 2 f_2 on the carrier), so a carrier lock of 100 and 50 kHz tones has no verdict at any index, and
+``make run-test T=sup_sbt_harmonic`` expects none at 1.0 and 1.8 rad. At 1.0 rad a ratio of 5 keeps
+9 positions, because the lines that meet there are of fourth and fifth order and too weak to move the
+others.
 
 3.5.6.2 Fit
 ~~~~~~~~~~~
@@ -379,13 +424,19 @@ with the least residual, the first in code order on a tie. The lock is false whe
 that is X + S_0 <= 2 S_h*, or when no residual of the carrier exists. Otherwise the carrier holds,
 and so it does when no hypothesis other than the carrier has a residual.
 
+The fit gives no verdict when the pattern of a kept hypothesis h lies within 5 % of the carrier
+pattern, that is when the carrier pattern leaves less than 5 % of the energy of E_h unexplained,
+20 D_h^2 > 19 B_0 B_h with D_h = sum_p E_0p E_hp. The two hypotheses then fit any measurement almost
+equally, and a choice between them would follow the noise. This rule depends only on the tone set, and a
+hypothesis whose pattern is all zero takes no part.
+
 The fit works in the fixed-point forms of the following table, and the reference model follows
 them exactly.
 
 ===================== ===========================================================================
 Quantity              Form
 ===================== ===========================================================================
-J^2                   table of J_0^2 to J_4^2, Q0.16, over 0 to 8 rad in steps of 1/32 rad, each
+J^2                   table of J_0^2 to J_8^2, Q0.16, over 0 to 8 rad in steps of 1/32 rad, each
                       entry at the middle of its step, addressed by bits 15:8 of the Q3.13 index
 F                     (w_25 + w_26 + w_27 + w_28) >> 2
 x_p                   w_p - F, shifted so that the largest abs(x_p) has its leading one at bit 16
@@ -397,6 +448,7 @@ X                     sum of x_p^2
 C_h                   sum of x_p E_hp
 B_h                   sum of (E_hp^2 >> 24)
 S_h                   floor(((C_h >> 14)^2 << 4) / B_h), saturated at 2^40 - 1
+D_h                   sum of (E_0p E_hp >> 24), with both patterns scaled
 ===================== ===========================================================================
 
 If the lock is false, the supervisor raises EvFalseLock with the code of h* as its argument, counts
@@ -407,9 +459,9 @@ test and is registered when the fit ends, so a commit after that cannot change i
 A test carries the setting generation (``cfg.gen``) of its channel at its start. It is discarded
 with no verdict, step or event when the channel leaves TRACK, or when the generation of the channel
 moves on, before its fit ends. The channel is then tested again under its new setting in the usual
-order. The mixers, read-out and fit that a discarded test has begun run to their end, and the next
-test starts only after all of them are done, so that no sample, sum or power of the discarded test
-reaches the next channel. The wait is at most the fit time.
+order. The position setup, mixers, read-out and fit that a discarded test has begun run to their end,
+and the next test starts only after all of them are done, so that no sample, sum, power or position
+of the discarded test reaches the next channel. The wait is at most the setup time or the fit time.
 
 3.5.6.3 Test Engine
 ~~~~~~~~~~~~~~~~~~~
@@ -448,6 +500,14 @@ sum is shifted right by 22 and saturated to 24 bits, and its power is written to
 and every step of the fit uses the one shared multiplier, whose next product is issued only after the
 last one has been taken.
 
+Two cycles after the copy is taken, the position setup of the fit starts on it and walks the rule 4
+of 3.5.6.1 with one 18 x 18 multiplier. It first walks the relations of every enabled pair, one sum
+of a f_j + b f_k per cycle. When it finds any, it walks every hypothesis whose tones are enabled, first
+over the positions for the largest pattern value, then over the kept positions against each relation
+line of either sign, and it forms every line power one tone at a time through the J^2 table, which it
+shares with the fit. The walk ends long before the window does, and the fit takes the positions it
+leaves out when it starts.
+
 The following table gives the engine's sizes and times.
 
 ============================================ =================================================
@@ -456,15 +516,20 @@ Quantity                                     Value
 Positions per test                           25 line positions and 4 floor positions
 Test window                                  145,833 samples of the channel, 25.0 ms
 Read-out, last product to fit start          at most 64 cycles
-Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), 71,494 seen
+Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), FITSEEN seen
+Setup time, from the test start              at most 1,200,000 cycles (12.9 ms), SETUPSEEN seen
+                                             (``make run-test T=sup_fit_relations``)
 Mixer multipliers                            4 of 16 x 16 (one complex turn per cycle)
 Power multipliers                            6 of 12 x 13 (one power per cycle)
 Fit multiplier                               1 of 34 x 34 from four 17 x 18 partial products
+Setup multiplier                             1 of 18 x 18, two stages
+Setup relations                              8 x 16 bits
 Adders per cycle                             one 32-bit phase step, one 32-bit pair phase, two
                                              floor phase steps, four 48-bit bank sums
 Rotating bank                                16 x 4 x 48 = 3072 bits
 Position powers                              29 x 48 = 1392 bits
-Fit banks                                    25 x 18 (x_p) and 25 x 24 (E_hp) bits
+Fit banks                                    25 x 18 (x_p), 25 x 24 (E_hp) and 25 x 24 (E_0p)
+                                             bits
 ============================================ =================================================
 
 A test takes at most 25.0 ms and 1.1 ms of fit, and a channel waits for at most three other
