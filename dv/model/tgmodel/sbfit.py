@@ -33,6 +33,14 @@ QUO_W = 40
 MIN_POS = 3
 FIT_CYCLES = 100_000
 
+# position rule of the fit's setup
+ORDER_MAX = 8                # highest line order of the tone set
+REL_MAX = 8                  # relations held, more leave no verdict
+SETUP_CYCLES = 1_200_000     # longest setup, well inside the test window
+SEP_NUM, SEP_DEN = 20, 19    # patterns alike when D^2 > 0.95 B_0 B_h
+SETUP_W = 17                 # line powers of the setup, Q0.17
+MOVE = 1311                  # 2 % of the pattern's largest value, Q0.16
+
 # =============================================================================
 # Positions, hypotheses and patterns
 # =============================================================================
@@ -107,6 +115,74 @@ def offset_word(tones, line):
     return sum(n * tones["freq"][k] for k, n in line.items())
 
 
+def relations(tones):
+    """Pairs of orders a e_j + b e_k (j < k, a from 1 to 8, b from -8 to 8 but
+    not 0) whose lines lie within 4/T of each other, in walk order."""
+    on = enabled(tones)
+    found = []
+    for j in range(NUM_TONE):
+        for k in range(j + 1, NUM_TONE):
+            if j not in on or k not in on:
+                continue
+            for a in range(1, ORDER_MAX + 1):
+                for b in list(range(-ORDER_MAX, 0)) + list(range(1, ORDER_MAX + 1)):
+                    if abs(a * tones["freq"][j] + b * tones["freq"][k]) <= NEAR_WORD:
+                        found.append({j: a, k: b})
+    return found
+
+
+def setup_power(tones, line):
+    """Power of a line of the tone set in the setup's form, Q0.17, zero past
+    the eighth order."""
+    value = (1 << SETUP_W) - 1
+    for k in enabled(tones):
+        order = abs(line.get(k, 0))
+        if order > ORDER_MAX:
+            return 0
+        value = (value * bessel_sq(order, tones["index"][k])) >> 16
+    return value
+
+
+def moves_line(own, other, limit):
+    """A line of power other, added in phase to one of power own, moves it by
+    limit or more: e^2 + 2 a e >= limit with a^2 = own and e^2 = other."""
+    if other == 0:
+        return False
+    return other >= limit or 4 * own * other >= (limit - other) ** 2
+
+
+def interfered(tones, lines, candidates):
+    """Positions among the candidates where, with the NCO on any hypothesis,
+    a line one relation away from the hypothesis line moves its power by 2 %
+    of that hypothesis's largest pattern value. None when the relations
+    overflow."""
+    rels = relations(tones)
+    if len(rels) > REL_MAX:
+        return None
+    dropped = set()
+    if not rels:
+        return dropped
+    used = [p for p, line in enumerate(lines) if line is not None]
+    for _, n in hypotheses(tones):
+        if n is None:
+            continue
+        scale = max(setup_power(tones, shifted(n, lines[p])) for p in used)
+        limit = (scale * MOVE) >> 16
+        for p in candidates:
+            if p in dropped:
+                continue
+            line = shifted(n, lines[p])
+            own = setup_power(tones, line)
+            for rel in rels:
+                for sign in (1, -1):
+                    other = shifted(line, {k: sign * v for k, v in rel.items()})
+                    if any(abs(v) > ORDER_MAX for v in other.values()):
+                        continue
+                    if moves_line(own, setup_power(tones, other), limit):
+                        dropped.add(p)
+    return dropped
+
+
 def layout(tones):
     """Kept positions (indices) and kept hypotheses (code, n)."""
     lines = position_lines(tones)
@@ -119,6 +195,8 @@ def layout(tones):
                for q, other in enumerate(lines)):
             continue
         kept.append(p)
+    dropped = interfered(tones, lines, kept)
+    kept = [] if dropped is None else [p for p in kept if p not in dropped]
     hyps = []
     for code, n in hypotheses(tones):
         if n is None:
@@ -185,6 +263,8 @@ def fit(tones, pow_words):
 
     carrier = None
     best = None
+    base = None
+    alike = False
     for code, n in hyps:
         e = pattern(tones, n, kept)
         top = int(np.bitwise_or.reduce(e)) if e else 0
@@ -194,6 +274,13 @@ def fit(tones, pow_words):
         e = [v << shift for v in e]
         cross = sum(a * b for a, b in zip(xn, e))
         total = sum((v * v) >> E_W for v in e)
+
+        # a pattern within 5 % of the carrier's leaves no verdict
+        if code == 0:
+            base = (e, total)
+        elif base is not None:
+            shared = sum((a * b) >> E_W for a, b in zip(base[0], e))
+            alike |= SEP_NUM * shared * shared > SEP_DEN * base[1] * total
         if cross <= 0:
             continue
         cut = cross >> CROSS_SHIFT
@@ -207,8 +294,8 @@ def fit(tones, pow_words):
         elif best is None or explained > best[1]:
             best = (code, explained, n)
 
-    if best is None:
-        return none
+    if best is None or alike:
+        return dict(none, alike=alike)
     false_lock = carrier is None or energy + carrier <= 2 * best[1]
     margin = None if carrier is None else (2 * best[1] - energy - carrier) / max(energy, 1)
     return {"false": false_lock, "code": best[0] if false_lock else None,
@@ -391,13 +478,54 @@ def case_scale(rng):
     return cases
 
 
+def harmonic_tones(rng):
+    """Two to five tones, the first two in a ratio of small integers, some
+    within a few hertz of the ratio, the others at random."""
+    count = int(rng.integers(2, NUM_TONE + 1))
+    base = float(rng.uniform(5.0e3, 120.0e3))
+    top = int(rng.integers(1, 6))
+    low = int(rng.integers(1, 9))
+    freqs = [base * top, base * low + float(rng.choice([0.0, 0.0, 15.0, 60.0, 300.0]))]
+    for _ in range(NUM_TONE - 2):
+        freqs.append(float(rng.choice([base * int(rng.integers(1, 8)),
+                                       float(rng.uniform(2.0e3, 400.0e3))])))
+    order = rng.permutation(NUM_TONE)
+    shuffled = [0.0] * NUM_TONE
+    enable = 0
+    for slot, k in enumerate(order):
+        shuffled[int(k)] = freqs[slot]
+        if slot < count:
+            enable |= 1 << int(k)
+    indices = [float(rng.uniform(0.3, 2.2)) for _ in range(NUM_TONE)]
+    return tone_set(enable, shuffled, indices)
+
+
+def case_relations(rng, count=160):
+    """Tone sets whose lines meet, with noisy line locks, for the position
+    setup, and the sets of the harmonic checks at 1.0 and 1.8 rad."""
+    cases = []
+    sets = [tone_set(3, [TONE_A_HZ, 50.0e3], [1.8, 1.8]),
+            tone_set(3, [TONE_A_HZ, 50.0e3], [1.0, 1.0]),
+            tone_set(3, [TONE_A_HZ, 20.0e3], [1.0, 1.0]),
+            tone_set(7, [TONE_A_HZ, 20.0e3, 4.0e3], [1.0, 1.0, 1.0])]
+    sets += [harmonic_tones(rng) for _ in range(count)]
+    for tones in sets:
+        lines = _lock_lines(tones)
+        line = lines[int(rng.integers(len(lines)))] if rng.random() < 0.7 else {}
+        snr = 10.0 ** rng.uniform(1.0, 5.0)
+        powers = noisy_powers(tones, line, rng, snr)
+        top = int(rng.integers(24, POW_W))
+        cases.append((tones, to_words(powers, rng, top, junk=False), line))
+    return cases
+
+
 def case_unused(rng):
     """As the noise case, 100 sets with random words in every unused position."""
     return case_noise(rng, 100, junk=True)
 
 
 FIT_CASES = {"patterns": case_patterns, "noise": case_noise, "scale": case_scale,
-             "unused": case_unused}
+             "unused": case_unused, "relations": case_relations}
 
 
 def write_fit_case(name, out, seed):
@@ -440,12 +568,14 @@ def check_fit(directory):
     path = directory / "fit_out.txt"
     if not checker.true("fit_out.txt present", path.exists()):
         return checker
-    seen = dsp.read_samples(path, 5)
+    seen = dsp.read_samples(path, 6)
     checker.equal("verdicts recorded", len(seen), len(cases))
     flagged = 0
     slow = 0
+    setup_slow = 0
     for row in seen[:len(cases)]:
-        number, false_lock, code, step, cycles = (int(v) for v in row)
+        number, false_lock, code, step, cycles, setup = (int(v) for v in row)
+        setup_slow = max(setup_slow, setup)
         tones, words = cases[number]
         expect = fit(tones, words)
         label = f"case {number} enable {tones['enable']:#x}"
@@ -461,10 +591,24 @@ def check_fit(directory):
             checker.true(f"{label} fixed-point verdict as the ideal fit",
                          ideal == expect["code"],
                          f"fixed point {_name(expect['code'])}, ideal {_name(ideal)}")
-    print(f"sbfit: {flagged} of {len(cases)} cases flagged, longest fit {slow} cycles")
+    print(f"sbfit: {flagged} of {len(cases)} cases flagged, longest fit {slow} cycles, "
+          f"longest setup {setup_slow} cycles")
     checker.below("longest fit, cycles", slow, FIT_CYCLES + 1)
+    checker.below("longest setup, cycles", setup_slow, SETUP_CYCLES + 1)
     if name in ("patterns", "noise"):
         checker.above("cases flagged", flagged, len(cases) // 10)
+    if name == "relations":
+        met = sum(1 for tones, _ in cases if relations(tones))
+        thinned = sum(1 for tones, _ in cases if 0 < len(layout(tones)[0]) and
+                      interfered(tones, position_lines(tones),
+                                 [p for p, line in enumerate(position_lines(tones)) if line is not None]))
+        print(f"sbfit: {met} cases with relations, {thinned} with a verdict and a position left out")
+        checker.above("cases with relations", met, len(cases) // 2)
+        checker.above("cases with a verdict and a position left out", thinned, 4)
+    if name in ("relations", "noise"):
+        alike = sum(1 for tones, words in cases if fit(tones, words).get("alike"))
+        print(f"sbfit: {alike} cases with a pattern within 5 % of the carrier's")
+        checker.above("cases with a pattern within 5 % of the carrier's", alike, 4)
     return checker
 
 

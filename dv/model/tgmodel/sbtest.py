@@ -164,6 +164,7 @@ class Layout:
             if all(abs(offset(tones, centre) - offset(tones, c)) > tolerance for _, c in merged):
                 merged.append((code, centre))
         self.hyps = merged
+        self.all_hyps = hyps
 
         # positions out of band, or where another line adds to the hypothesis line
         combos, amps = spectrum(tones)
@@ -183,22 +184,22 @@ class Layout:
         self.floors = floor_positions(tones, hyps, stream)
 
     def interference(self, d, combos, amps, freqs, tolerance):
-        """Name of a line that shares the position with a hypothesis line and
-        moves its power by at least INTERFERENCE of the hypothesis's largest."""
-        for code, centre in self.hyps:
+        """Name of a line that shares the position with a hypothesis line and,
+        added in phase, moves its power by at least INTERFERENCE of the
+        hypothesis's largest pattern value. Every hypothesis centre counts,
+        also one merged into an earlier code."""
+        for code, centre in self.all_hyps:
             line = add(centre, d)
             target = offset(self.tones, line)
             scale = pattern(self.tones, centre, self.wanted).max()
             near = np.abs(freqs - target) <= tolerance
             others = [k for k in np.flatnonzero(near) if tuple(combos[k]) != line]
-            if not others:
-                continue
             own = abs(amplitude(self.tones, line))
-            extra = sum(abs(amps[k]) for k in others)
-            if (own + extra) ** 2 - own ** 2 >= INTERFERENCE * scale:
-                worst = max(others, key=lambda k: abs(amps[k]))
-                return (f"with the NCO on {combo_name(centre)}, {combo_name(line)} "
-                        f"meets {combo_name(tuple(combos[worst]))}")
+            for k in others:
+                extra = abs(amps[k])
+                if (own + extra) ** 2 - own ** 2 >= INTERFERENCE * scale:
+                    return (f"with the NCO on {combo_name(centre)}, {combo_name(line)} "
+                            f"meets {combo_name(tuple(combos[k]))}")
         return None
 
     def expected(self, quantize=False):
