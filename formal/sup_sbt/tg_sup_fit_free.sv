@@ -15,11 +15,13 @@ module tg_sup_fit
     input logic clk_i,
     input logic rst_ni,
 
+    input logic                             setup_i,
     input logic                             start_i,
     input sbt_tone_t                        tone_i,
     input sbt_pair_t                        pair_i,
     input logic      [NumPos-1:0][PowW-1:0] pow_i,
 
+    output logic                    setup_busy_o,
     output logic                    done_o,
     output logic                    false_o,
     output logic        [      7:0] code_o,

@@ -5,6 +5,7 @@ rtl/sup/tg_sup_fit_mul.sv
 rtl/sup/tg_sup_fit_step.sv
 rtl/sup/tg_sup_fit_norm.sv
 rtl/sup/tg_sup_fit_div.sv
+rtl/sup/tg_sup_fit_setup.sv
 rtl/sup/tg_sup_fit.sv
 rtl/sup/tg_sup_sbt.sv
 rtl/sup/tg_sup_band.sv

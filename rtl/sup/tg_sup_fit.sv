@@ -12,11 +12,13 @@ module tg_sup_fit
     input logic clk_i,
     input logic rst_ni,
 
+    input logic                             setup_i,
     input logic                             start_i,
     input sbt_tone_t                        tone_i,
     input sbt_pair_t                        pair_i,
     input logic      [NumPos-1:0][PowW-1:0] pow_i,
 
+    output logic                    setup_busy_o,
     output logic                    done_o,
     output logic                    false_o,
     output logic        [      7:0] code_o,
@@ -62,7 +64,9 @@ module tg_sup_fit
     FitDivide   = 5'd15,
     FitKeep     = 5'd16,
     FitNext     = 5'd17,
-    FitDone     = 5'd18
+    FitDone     = 5'd18,
+    FitShared   = 5'd19,
+    FitAlike    = 5'd20
   } fit_state_e;
 
   // ===========================================================================
@@ -115,6 +119,13 @@ module tg_sup_fit
   logic        [        5:0]         lead_q;
   logic        [NumLine-1:0][XW-1:0] x_q;
   logic        [NumLine-1:0][EW-1:0] e_q;
+  logic        [NumLine-1:0][EW-1:0] base_e_q;
+  logic        [EnergyW-1:0]         base_q;
+  logic                              base_valid_q;
+  logic        [EnergyW-1:0]         shared_q;
+  logic        [ 2*MulW-1:0]         shared_sq_q;
+  logic                              alike_step_q;
+  logic                              alike_q;
   logic        [     EW-1:0]         emax_q;
   logic        [        4:0]         eshift_q;
   logic        [     EW-1:0]         value_q;
@@ -146,18 +157,21 @@ module tg_sup_fit
   logic [PowW-1:0] pow_pick;
   logic [  XW-1:0] x_pick;
   logic [  EW-1:0] e_pick;
+  logic [  EW-1:0] base_pick;
   logic            pos_ok;
 
   always_comb begin
     pow_pick = '0;
-    x_pick   = '0;
-    e_pick   = '0;
+    x_pick = '0;
+    e_pick = '0;
+    base_pick = '0;
     for (int p = 0; p < NumPos; p++) begin
       pow_pick |= pos_oh_q[p] ? pow_i[p] : '0;
     end
     for (int p = 0; p < NumLine; p++) begin
       x_pick |= pos_oh_q[p] ? x_q[p] : '0;
       e_pick |= pos_oh_q[p] ? e_q[p] : '0;
+      base_pick |= pos_oh_q[p] ? base_e_q[p] : '0;
     end
   end
 
@@ -234,10 +248,37 @@ module tg_sup_fit
   assign order    = order_at(cur_hyp, cur_pos, tone_q);
   assign e_scaled = e_pick << eshift_q;
 
+  // the setup reads the table during the test window, the fit after it
+  logic [NumLine-1:0] drop;
+  logic [        3:0] setup_order;
+  logic [        7:0] setup_index;
+  logic [        3:0] rom_order;
+  logic [        7:0] rom_index;
+
+  assign rom_order = setup_busy_o ? setup_order : {1'b0, order};
+  assign rom_index = setup_busy_o ? setup_index : tone_i.index[tone_q][15:8];
+
   tg_sup_bessel_rom u_bessel (
-      .order_i(order),
-      .index_i(tone_i.index[tone_q][15:8]),
+      .order_i(rom_order),
+      .index_i(rom_index),
       .value_o(bessel)
+  );
+
+  // ===========================================================================
+  // Positions met by a second line
+  // ===========================================================================
+
+  tg_sup_fit_setup u_setup (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (setup_i),
+      .tone_i     (tone_i),
+      .pair_i     (pair_i),
+      .busy_o     (setup_busy_o),
+      .drop_o     (drop),
+      .rom_order_o(setup_order),
+      .rom_index_o(setup_index),
+      .rom_value_i(bessel)
   );
 
   // ===========================================================================
@@ -264,6 +305,15 @@ module tg_sup_fit
       .done_o (div_done),
       .quo_o  (explained)
   );
+
+  // 20 D^2 against 19 B_0 B_h
+  logic [2*MulW-1:0] mp_mag;
+  logic [2*MulW+3:0] shared_scaled;
+  logic [2*MulW+3:0] energy_scaled;
+
+  assign mp_mag        = $unsigned(mp);
+  assign shared_scaled = {shared_sq_q, 4'b0} + {2'b0, shared_sq_q, 2'b0};
+  assign energy_scaled = {mp_mag, 4'b0} + {3'b0, mp_mag, 1'b0} + {4'b0, mp_mag};
 
   // ===========================================================================
   // Multiplier operands
@@ -312,6 +362,18 @@ module tg_sup_fit
           op_a  = MulW'(e_scaled);
           op_b  = MulW'(e_scaled);
         end
+        FitShared: begin
+          issue = 1'b1;
+          op_a  = MulW'(base_pick);
+          op_b  = MulW'(e_scaled);
+        end
+        FitAlike: begin
+          if (hyp_q != '0 && base_valid_q) begin
+            issue = 1'b1;
+            op_a  = alike_step_q ? MulW'(base_q) : MulW'(shared_q);
+            op_b  = alike_step_q ? MulW'(pattern_q) : MulW'(shared_q);
+          end
+        end
         FitExplain: begin
           if (cross_q > 0) begin
             issue = 1'b1;
@@ -339,6 +401,12 @@ module tg_sup_fit
       code_o          <= '0;
       have_best_q     <= 1'b0;
       carrier_valid_q <= 1'b0;
+      base_q          <= '0;
+      base_valid_q    <= 1'b0;
+      shared_q        <= '0;
+      shared_sq_q     <= '0;
+      alike_step_q    <= 1'b0;
+      alike_q         <= 1'b0;
       pos_q           <= '0;
       pos_oh_q        <= '0;
       hyp_q           <= '0;
@@ -377,6 +445,8 @@ module tg_sup_fit
             pos_oh_q        <= NumPos'(1);
             have_best_q     <= 1'b0;
             carrier_valid_q <= 1'b0;
+            base_valid_q    <= 1'b0;
+            alike_q         <= 1'b0;
             best_code_q     <= '0;
             best_offset_q   <= '0;
             npos_q          <= '0;
@@ -408,8 +478,8 @@ module tg_sup_fit
             pos_q           <= pos_q + 1'b1;
             pos_oh_q        <= pos_oh_q << 1;
           end else if (other_q == PosW'(NumLine - 1)) begin
-            pos_ok_q[pos_q] <= 1'b1;
-            npos_q          <= npos_q + 1'b1;
+            pos_ok_q[pos_q] <= !(|(pos_oh_q[NumLine-1:0] & drop));
+            npos_q          <= npos_q + 5'(!(|(pos_oh_q[NumLine-1:0] & drop)));
             state_q         <= last_line ? FitHypOuter : FitPosOuter;
             hyp_q           <= '0;
             pos_q           <= pos_q + 1'b1;
@@ -547,6 +617,7 @@ module tg_sup_fit
           pos_oh_q  <= NumPos'(1);
           cross_q   <= '0;
           pattern_q <= '0;
+          shared_q  <= '0;
           state_q   <= emax_q == '0 ? FitNext : FitCross;
         end
 
@@ -555,7 +626,8 @@ module tg_sup_fit
             pos_q    <= pos_q + 1'b1;
             pos_oh_q <= pos_oh_q << 1;
             if (last_line) begin
-              state_q <= FitExplain;
+              state_q      <= FitAlike;
+              alike_step_q <= 1'b0;
             end
           end else if (mready) begin
             mbusy_q <= 1'b0;
@@ -568,9 +640,46 @@ module tg_sup_fit
           if (mready) begin
             mbusy_q   <= 1'b0;
             pattern_q <= pattern_q + EnergyW'(mp >> EW);
-            pos_q     <= pos_q + 1'b1;
-            pos_oh_q  <= pos_oh_q << 1;
-            state_q   <= last_line ? FitExplain : FitCross;
+            if (hyp_q != '0 && base_valid_q) begin
+              state_q <= FitShared;
+            end else begin
+              pos_q        <= pos_q + 1'b1;
+              pos_oh_q     <= pos_oh_q << 1;
+              state_q      <= last_line ? FitAlike : FitCross;
+              alike_step_q <= 1'b0;
+            end
+          end
+        end
+
+        // the carrier pattern against this one, D = sum (E_0 E_h >> 24)
+        FitShared: begin
+          if (mready) begin
+            mbusy_q      <= 1'b0;
+            shared_q     <= shared_q + EnergyW'(mp >> EW);
+            pos_q        <= pos_q + 1'b1;
+            pos_oh_q     <= pos_oh_q << 1;
+            state_q      <= last_line ? FitAlike : FitCross;
+            alike_step_q <= 1'b0;
+          end
+        end
+
+        // alike when 20 D^2 > 19 B_0 B_h, a pattern within 5 % of the carrier's
+        FitAlike: begin
+          if (hyp_q == '0) begin
+            base_q       <= pattern_q;
+            base_valid_q <= 1'b1;
+            state_q      <= FitExplain;
+          end else if (!base_valid_q) begin
+            state_q <= FitExplain;
+          end else if (mready) begin
+            mbusy_q      <= 1'b0;
+            alike_step_q <= 1'b1;
+            if (!alike_step_q) begin
+              shared_sq_q <= mp_mag;
+            end else begin
+              alike_q <= alike_q || shared_scaled > energy_scaled;
+              state_q <= FitExplain;
+            end
           end
         end
 
@@ -613,7 +722,7 @@ module tg_sup_fit
         FitDone: begin
           state_q <= FitIdle;
           done_o <= 1'b1;
-          false_o <= npos_q >= 5'(MinPos) && have_best_q &&
+          false_o <= npos_q >= 5'(MinPos) && have_best_q && !alike_q &&
                      (!carrier_valid_q || {1'b0, energy_q} + {1'b0, carrier_q} <= {best_q, 1'b0});
           code_o <= best_code_q;
         end
@@ -637,6 +746,9 @@ module tg_sup_fit
             e_q[p] <= value_q;
           end
         end
+        if (state_q == FitSquare && hyp_q == '0) begin
+          base_e_q[p] <= e_scaled;
+        end
       end
     end
   end
@@ -648,6 +760,8 @@ module tg_sup_fit
   // ===========================================================================
 
   `TG_ASSERT(a_no_restart, !(start_i && state_q != FitIdle))
+  `TG_ASSERT(a_setup_before_fit, !((start_i || state_q != FitIdle) && setup_busy_o))
+  `TG_ASSERT(a_setup_after_fit, !(setup_i && state_q != FitIdle))
   `TG_ASSERT(a_divide_in_turn, !div_busy || state_q == FitDivide)
   `TG_ASSERT_INIT(a_four_floors, NumFloor == 4)
   `TG_ASSERT_ONEHOT0(a_position_onehot, pos_oh_q)

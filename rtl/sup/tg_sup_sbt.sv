@@ -681,20 +681,35 @@ module tg_sup_sbt
     end
   end
 
+  // The position setup runs on the held tone set during the window, from the
+  // cycle after the pair is registered.
+  logic [1:0] setup_start_q;
+  logic       setup_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_start_q <= '0;
+    end else begin
+      setup_start_q <= {setup_start_q[0], start};
+    end
+  end
+
   tg_sup_fit #(
       .NumPos(NumPos),
       .PowW  (PowW)
   ) u_fit (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(fit_start_q),
-      .tone_i (tone_q),
-      .pair_i (pair),
-      .pow_i  (pow_q),
-      .done_o (fit_done),
-      .false_o(fit_false),
-      .code_o (fit_code),
-      .step_o (fit_step)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .setup_i     (setup_start_q[1]),
+      .start_i     (fit_start_q),
+      .tone_i      (tone_q),
+      .pair_i      (pair),
+      .pow_i       (pow_q),
+      .setup_busy_o(setup_busy),
+      .done_o      (fit_done),
+      .false_o     (fit_false),
+      .code_o      (fit_code),
+      .step_o      (fit_step)
   );
 
   // ===========================================================================
@@ -704,7 +719,10 @@ module tg_sup_sbt
   // An abandoned test leaves its slots, read-out and fit running. The next
   // test starts once all of them are done, because a sample taken earlier
   // would land in the cleared bank beside the late products of the last one.
-  assign drained = flushed && !read_busy_q && pv_q == '0 && !fit_start_q && !fit_busy_q;
+  logic work_drained;
+
+  assign work_drained = flushed && !read_busy_q && pv_q == '0 && !fit_start_q && !fit_busy_q;
+  assign drained = work_drained && setup_start_q == '0 && !setup_busy;
 
   // ===========================================================================
   // Assertions
@@ -721,6 +739,10 @@ module tg_sup_sbt
   `TG_ASSERT(a_pick_follows, gen_pick_q == NumChan'(1) << next_q)
   `TG_ASSERT(a_tone_pick_follows, pick_q == {NumTone{gen_pick_q}})
   `TG_ASSERT(a_fit_held_off, !(fit_busy_q && state_q == SbtRun))
+`ifndef FORMAL
+  // the setup ends long before the window does
+  `TG_ASSERT(a_setup_before_fit, !(fit_start_q && setup_busy))
+`endif
   `TG_ASSERT_INIT(a_slots_fit_frame, NumSlot < RingLen)
 
   // discards in each part of the drain
@@ -742,7 +764,8 @@ module tg_sup_sbt
     end
   end
 
-  `TG_ASSERT(a_fresh_test_drained, !(fresh_q && state_q != SbtIdle) || drained)
+  // the setup of the test itself runs from its start
+  `TG_ASSERT(a_fresh_test_drained, !(fresh_q && state_q != SbtIdle) || work_drained)
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module tb_sup_fit;
   localparam int unsigned NumPos = 4 * NumTone + 9;
   localparam int unsigned PowW = 48;
   localparam int unsigned FitCycles = 100_000;
+  localparam int unsigned SetupCycles = 2_000_000;
   localparam int unsigned MaxLate = 1;
 
   // ===========================================================================
@@ -21,6 +22,8 @@ module tb_sup_fit;
 
   logic                               clk;
   logic                               rst_n;
+  logic                               setup;
+  logic                               setup_busy;
   logic                               start;
   sbt_tone_t                          tone;
   sbt_pair_t                          duo;
@@ -34,16 +37,18 @@ module tb_sup_fit;
       .NumPos(NumPos),
       .PowW  (PowW)
   ) u_dut (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .start_i(start),
-      .tone_i (tone),
-      .pair_i (duo),
-      .pow_i  (pow),
-      .done_o (done),
-      .false_o(false_lock),
-      .code_o (code),
-      .step_o (step)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .setup_i     (setup),
+      .start_i     (start),
+      .tone_i      (tone),
+      .pair_i      (duo),
+      .pow_i       (pow),
+      .setup_busy_o(setup_busy),
+      .done_o      (done),
+      .false_o     (false_lock),
+      .code_o      (code),
+      .step_o      (step)
   );
 
   tb_watchdog #(.MaxCycles(64'd200_000_000)) u_watchdog (.clk(clk));
@@ -132,9 +137,26 @@ module tb_sup_fit;
 
   task automatic run_case(int number);
     longint started;
+    longint setup_cycles;
     bit     low_seen;
     bit     finished;
     load_case(number);
+
+    // position setup on the case's tone set, then the fit
+    setup = 1'b1;
+    @(negedge clk);
+    setup   = 1'b0;
+    started = cycle;
+    @(negedge clk);
+    tb_check(setup_busy === 1'b1, $sformatf("case %0d: setup not busy after its start", number));
+    while (setup_busy !== 1'b0 && cycle - started <= longint'(SetupCycles)) @(negedge clk);
+    setup_cycles = cycle - started;
+    if (setup_busy !== 1'b0) begin
+      tb_error($sformatf("case %0d: setup not done within %0d cycles", number, SetupCycles));
+      late++;
+      return;
+    end
+    repeat (rng.below(4)) @(negedge clk);
     start = 1'b1;
     @(negedge clk);
     start    = 1'b0;
@@ -155,8 +177,8 @@ module tb_sup_fit;
       return;
     end
     tb_check(!$isunknown({false_lock, code, step}), $sformatf("case %0d: unknown verdict", number));
-    $fwrite(out_fd, "%0d %0d %0d %0d %0d\n", number, false_lock, code, $unsigned(step),
-            cycle - started);
+    $fwrite(out_fd, "%0d %0d %0d %0d %0d %0d\n", number, false_lock, code, $unsigned(step),
+            cycle - started, setup_cycles);
   endtask
 
   always @(posedge clk) begin
@@ -172,6 +194,7 @@ module tb_sup_fit;
     cycle = 0;
     late  = 0;
     start = rng.next64() & 1;
+    setup = rng.next64() & 1;
     tone  = sbt_tone_t'(rng.next64());
     duo   = sbt_pair_t'(rng.next64());
     pow   = '0;
@@ -181,11 +204,13 @@ module tb_sup_fit;
     repeat (2) @(negedge clk);
     for (int k = 0; k < 8; k++) begin
       start = rng.next64() & 1;
+      setup = rng.next64() & 1;
       pow   = {NumPos{PowW'(rng.next64())}};
       tb_check(done !== 1'b1, "done high in reset");
       @(negedge clk);
     end
     start = 1'b0;
+    setup = 1'b0;
     rst_n = 1'b1;
     repeat (4) begin
       @(negedge clk);

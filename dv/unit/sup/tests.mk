@@ -15,12 +15,13 @@ sup_sbt_SRCS  := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/unit/sup/tb_sup
 # Pattern fit cases from model vectors
 # ============================================================================
 
-SUP_FIT_CASES := patterns noise scale unused
+SUP_FIT_CASES := patterns noise scale unused relations
 
 sup_fit_patterns_SEED := 61
 sup_fit_noise_SEED    := 62
 sup_fit_scale_SEED    := 63
 sup_fit_unused_SEED   := 66
+sup_fit_relations_SEED := 75
 
 define sup_fit_test
 TESTS += sup_fit_$(1)
