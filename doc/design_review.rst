@@ -434,16 +434,18 @@ README until it has.
        also leaves out a position that any line up to eighth order can move
        by 2 % of the pattern's largest value, places the floor in the widest
        line-free gaps and gives no verdict on a pattern within 5 % of the
-       carrier's. The RTL compares line positions with each other only, and
-       its floor positions are fixed at ±750 and ±850 kHz. The full rule is
-       not built.
+       carrier's. The RTL builds the coincidence rule for the lines of two
+       tones up to eighth order, in a setup that runs during the test window,
+       and the 5 % rule in the fit. Its floor positions are fixed at ±750 and
+       ±850 kHz, and the widest-gap placement is not built.
      - make sb-model, coverage stage (model only): the use case 2 tone sets
        keep all positions, and 100 with 50, 33.3 or 20 kHz at 1.8 rad keep
        none and have no verdict, so such channels have no false-lock
        protection. sup_sbt_harmonic (make test): carrier locks of 100 and
        50 kHz tones at 1.0 and 1.8 rad, at 45 and 60 dB-Hz, must give no
        verdict. sup_sbt_carrier: carrier locks of 100 and 50 kHz at 1.0 rad
-       and of three other sets give no verdict. Open.
+       and of three other sets give no verdict. sup_sbt_harmonic passes.
+       Open for the floor placement.
    * - DR27
      - Serious
      - A channel is disabled, retuned to a new nominal frequency and tone set

@@ -440,15 +440,20 @@ tg_sup_fit alone and one for tg_sup_sbt, the test engine with its fit, on a
 synthetic channel stream. The model ``tgmodel.sbfit`` holds the positions,
 hypotheses and fit of the sideband test section of the tg_sup specification
 (3.5.6) in its fixed-point forms. It keeps the line positions of the
-enabled tones that lie within 1.0 MHz and have no other line within 4/T,
-keeps only the first in code order of hypotheses within 4/T of each other,
+enabled tones that lie within 1.0 MHz, have no other line position within
+4/T and are not met by a line of two tones that moves them by 2 % of a
+pattern's largest value, keeps only the first in code order of hypotheses
+within 4/T of each other, gives no verdict on a pattern within 5 % of the
+carrier's,
 subtracts the mean of the four floor powers from every power, and fits
 every hypothesis with one amplitude. The lock is false when
 X + S_0 <= 2 S_h* (a margin of 1/2 against the carrier), and the model gives
 the code of h* and the step -(sum n_k f_k) << 13. Every verdict, code and
 step of the RTL is compared with the model exactly.
 
-The bench of tg_sup_fit drives ``pow_i`` in the order of the position table
+The bench of tg_sup_fit starts the position setup on every case's tone set,
+waits for it to end, and then starts the fit. It drives ``pow_i`` in the
+order of the position table
 of the specification, with pow_i[0] at the locked line, the other 24 line
 positions after it and the four floor positions at +-750 and +-850 kHz in
 pow_i[25] to pow_i[28]. It holds ``pow_i`` and ``tone_i`` from the start until
@@ -457,8 +462,13 @@ pow_i[25] to pow_i[28]. It holds ``pow_i`` and ``tone_i`` from the start until
 ends at the first fit that does not finish within 100,000 cycles of its
 start. The model requires that the verdict of every case equals its own,
 that the step of every flagged case is exact, that the longest fit takes at
-most 100,000 cycles, and that at least a tenth of the cases of sup_fit_patterns
-and sup_fit_noise are flagged. In sup_fit_patterns every case whose
+most 100,000 cycles and the longest setup at most 1,200,000, and that at least
+a tenth of the cases of sup_fit_patterns and sup_fit_noise are flagged.
+sup_fit_relations holds 164 tone sets whose first two tones are in a ratio of
+small integers, some a few hertz off it, with noisy line locks. Its check
+requires that at least half of them have relations, that more than four keep
+a verdict with a position left out by the setup, and that more than four, as
+in sup_fit_noise, have a pattern within 5 % of the carrier's. In sup_fit_patterns every case whose
 fixed-point margin exceeds 2^-8 of X must also give the verdict of the
 floating-point fit with true Bessel values.
 

@@ -12,7 +12,7 @@ HIER_GLUE  := $(HIER_DIR)/glue
 HIER_NET   := $(HIER_DIR)/tg_top.v
 
 hier_bits_tg_acq := SYNTH_MEMORY_MAX_BITS=65536
-hier_bits_tg_sup := SYNTH_MEMORY_MAX_BITS=32768
+hier_bits_tg_sup := SYNTH_MEMORY_MAX_BITS=65536
 hier_bits_tg_top := SYNTH_MEMORY_MAX_BITS=65536
 
 .PHONY: synth-hier

@@ -516,8 +516,8 @@ Quantity                                     Value
 Positions per test                           25 line positions and 4 floor positions
 Test window                                  145,833 samples of the channel, 25.0 ms
 Read-out, last product to fit start          at most 64 cycles
-Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), FITSEEN seen
-Setup time, from the test start              at most 1,200,000 cycles (12.9 ms), SETUPSEEN seen
+Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), 81,215 seen
+Setup time, from the test start              at most 1,200,000 cycles (12.9 ms), 655,877 seen
                                              (``make run-test T=sup_fit_relations``)
 Mixer multipliers                            4 of 16 x 16 (one complex turn per cycle)
 Power multipliers                            6 of 12 x 13 (one power per cycle)
@@ -555,7 +555,9 @@ The reference model measures every position as the test does. Each line of the P
 amplitudes up to eighth order, with random tone phases in each trial) leaks into each position
 through the response of an integrate-and-dump of T R_CH samples. Every position carries complex noise
 of N0/T, correlated between positions as the overlap of their mixers gives. The model's extended test
-applies the full position rules of 3.5.6.1, including the ones the RTL does not build. For comparison
+applies the position rules of 3.5.6.1 in floating point, over every line of the spectrum up to eighth
+order rather than the relations of one pair, and it places the floor positions by the widest-gap rule,
+which the RTL does not build. For comparison
 it also models the earlier centred test, which measured 0 and +-f_k only in blocks of 2048 channel
 samples, added the block powers, scored the squared correlation of centred patterns and kept the
 carrier when its pattern explained 15/16 of the measured power. The model leaves out the loop
@@ -637,6 +639,31 @@ and room for the losses that the model leaves out. A margin of 1/2 flags false l
 margin of 1/2 every case of the use case 2 tone sets meets both targets. Every lock is cleared within
 two tests in at least 98 % of cases (100 % seen), and no carrier lock was moved in 25,000 tests of any
 case, against the limit of 0.1 % taken for well under 1 %.
+
+With the position rules of 3.5.6.1 the use case 2 tone sets keep every position, and the shares of
+the chosen test are those of the following table (``make sb-model SB_TRIALS=1000 SB_ARGS="--lines
+--old-ms --new-ms 25 --margins 2"``, 1000 tests per line and 5000 on a carrier lock). The carrier
+column gives the share of tests that move a carrier lock, and the line column the largest share, over
+every line lock of the case, of tests that do not step onto the carrier. A share of 0 in 1000 tests
+bounds the probability below 0.3 % at 95 % confidence, and 0 in 5000 below 0.06 %.
+
+=================== =================== ======== ============== ==============
+Tone set            C/N0                Carrier  Line           Cleared in two
+=================== =================== ======== ============== ==============
+0.8 rad             45 and 60 dB-Hz     0        0              100 %
+1.0 rad             45 and 60 dB-Hz     0        0              100 %
+1.2 rad             45 and 60 dB-Hz     0        0              100 %
+1.4 rad             40 dB-Hz            0        0.20 % (+f1)   100 %
+1.4 rad             45 and 60 dB-Hz     0        0              100 %
+two, 1.8 rad rms    45, 55 and 60 dB-Hz 0        0              100 %
+=================== =================== ======== ============== ==============
+
+The fixed-point fit of 3.5.6.2 was run on the same line model for every force and carrier lock of
+the back-end sets (``make falselock-model MODEL_TRIALS=400``, 400 tests each). Every force onto a
+line of at least 30 dB-Hz was flagged in all of its tests with the code of its line and was on the
+carrier after two tests, and no carrier lock was flagged. That includes the carrier locks of 100 and
+50 kHz tones at 1.0 and 1.8 rad, which have no verdict, where the rule of the line positions alone had
+flagged 23 to 25 % of the tests at 1.8 rad.
 
 The following table lists which tone sets keep a verdict, for a 25 ms test at 45 dB-Hz with tones of
 1.8 rad peak unless stated (``make sb-model SB_COVER_TRIALS=2000``, 2000 tests per line).
@@ -791,8 +818,11 @@ slot register is one-hot or empty, that at most one channel gets a verdict in a 
 one-hot copies of the channel pointer follow it, and that nothing of a discarded test is in flight
 when the next test starts. It also asserts that every
 sample of a test meets the bank with the same rotation as the first, which is left to simulation.
-``tg_sup_fit`` asserts that the position select is one-hot and matches the position count, and that
-the divider runs only in its own step. The proof in ``formal/sup_sbt`` takes ``tg_sup_sbt`` alone,
+``tg_sup_fit`` asserts that the position select is one-hot and matches the position count, that
+the divider runs only in its own step, and that the position setup neither runs during a fit nor
+starts there. ``tg_sup_fit_setup`` asserts that it holds at most eight relations and issues a product
+only when the last one has been taken, and ``tg_sup_sbt`` that no fit starts while the setup runs,
+which is left to simulation. The proof in ``formal/sup_sbt`` takes ``tg_sup_sbt`` alone,
 with the channel stream in the slot timing of tg_chan and every other input free, and the pattern fit
 and the sine generator replaced by free outputs. It proves the slot and drain properties by
 k-induction of depth 20.
