@@ -383,10 +383,13 @@ L_h                (max_p P(n_h + d_p) x 1311) >> 16, over the positions whose t
 Left out           u = P(n_h + d_p +- r) is not 0, and u >= L_h or 4 P(n_h + d_p) u >= (L_h - u)^2
 ================== ========================================================================================
 
-The floor positions are fixed at +-750 and +-850 kHz. The specification's full rule places them in the
-middles of the four widest gaps between the lines of up to fourth order seen from every hypothesis
-centre. That rule is not built, and the floor of a tone set with lines near those offsets is raised
-by them.
+The floor positions are fixed at +-750 and +-850 kHz, and the floor of a tone set with lines near
+those offsets is raised by them. The rule intended for the floor places it in the middles of the four
+widest gaps between the lines of up to fourth order seen from every hypothesis centre, and it is not
+built. With five tones there are 3553 such lines (every order at most 4, at most 6 in all), seen
+from 61 centres, and the widest gaps among about 217,000 offsets call for a sort that a sequential
+setup cannot make before the window starts. The rule is therefore to be restated, for example over
+the lines above a power limit, before it is built.
 
 The positions that the rules keep are listed below for some tone sets (``make sb-model``, coverage
 stage, and the reference model's layout of the test).
@@ -394,7 +397,7 @@ stage, and the reference model's layout of the test).
 ======================== ========================================================== ==========
 Tone set                 Kept positions                                             Verdict
 ======================== ========================================================== ==========
-one, 0.8 to 1.4 rad      0, +-f_1, +-2 f_1                                          yes
+100 kHz, 0.8 to 1.4 rad  0, +-f_1, +-2 f_1                                          yes
 100 and 30 kHz, 1.8 rad  all 13                                                     yes
 100 and 50 kHz, 1.8 rad  none. 0 meets -f_1 + 2 f_2, +-f_1 meet +-2 f_2, and so on  no
 100 and 50 kHz, 1.0 rad  none, as at 1.8 rad                                        no
@@ -502,7 +505,8 @@ last one has been taken.
 
 Two cycles after the copy is taken, the position setup of the fit starts on it and walks the rule 4
 of 3.5.6.1 with one 18 x 18 multiplier. It first walks the relations of every enabled pair, one sum
-of a f_j + b f_k per cycle. When it finds any, it walks every hypothesis whose tones are enabled, first
+of a f_j + b f_k per cycle. When it finds any, it takes the band of every position through a
+pipeline of four stages and then walks every hypothesis whose tones are enabled, first
 over the positions for the largest pattern value, then over the kept positions against each relation
 line of either sign, and it forms every line power one tone at a time through the J^2 table, which it
 shares with the fit. The walk ends long before the window does, and the fit takes the positions it
@@ -517,7 +521,7 @@ Positions per test                           25 line positions and 4 floor posit
 Test window                                  145,833 samples of the channel, 25.0 ms
 Read-out, last product to fit start          at most 64 cycles
 Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), 81,215 seen
-Setup time, from the test start              at most 1,200,000 cycles (12.9 ms), 655,877 seen
+Setup time, from the test start              at most 1,200,000 cycles (12.9 ms), 655,906 seen
                                              (``make run-test T=sup_fit_relations``)
 Mixer multipliers                            4 of 16 x 16 (one complex turn per cycle)
 Power multipliers                            6 of 12 x 13 (one power per cycle)

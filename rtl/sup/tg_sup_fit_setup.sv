@@ -66,7 +66,8 @@ module tg_sup_fit_setup
     SetTestCheck = 4'd11,
     SetPower     = 4'd12,
     SetNextHyp   = 4'd13,
-    SetDone      = 4'd14
+    SetDone      = 4'd14,
+    SetBand      = 4'd15
   } set_state_e;
 
   typedef enum logic [1:0] {
@@ -172,7 +173,6 @@ module tg_sup_fit_setup
 
   line_t                     hline;
   line_t                     pline;
-  logic                      pos_in_band;
   rel_t                      rel_pick;
   vec_t                      other_vec;
 
@@ -181,24 +181,59 @@ module tg_sup_fit_setup
   assign rel_pick = rel_q[rel_idx_q[2:0]];
   assign other_vec = vec_add(lvec_q, rel_vec(rel_pick, minus_q));
 
-  // offset of the position from the NCO, for the band
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [35:0] pos_offset;
-  logic               pos_near;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Band of every position, one per cycle through a four-stage pipeline
+  // ahead of the walk. The offset is kept out of the walk's own cycles,
+  // because decode, offset and compare in one cycle would not meet the clock.
+  localparam int unsigned OffW = ToneFreqW + 4;
+  localparam logic signed [OffW-1:0] BandWord = OffW'(736_280_111);
 
-  tg_sup_fit_step #(
-      .OffW(36)
-  ) u_band (
-      .freq_i     (tone_i.freq),
-      .a_tone_i   (pline.tone),
-      .a_order_i  (pline.order),
-      .b_tone_i   ('0),
-      .b_order_i  ('0),
-      .a_offset_o (pos_offset),
-      .a_in_band_o(pos_in_band),
-      .near_o     (pos_near)
-  );
+  function automatic logic signed [OffW-1:0] term(input logic [ToneFreqW-1:0] freq,
+                                                  input logic signed [2:0] order);
+    logic signed [OffW-1:0] value;
+    value = OffW'(freq);
+    unique case (order)
+      3'sd1:   return value;
+      -3'sd1:  return -value;
+      3'sd2:   return value <<< 1;
+      -3'sd2:  return -(value <<< 1);
+      default: return '0;
+    endcase
+  endfunction
+
+  logic                                band_walk_q;
+  logic        [        2:0]           band_v_q;
+  logic        [        2:0][PosW-1:0] band_pos_q;
+  // the valid flag of the registered line is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_t                               band_line_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [        1:0][OffW-1:0] band_term_q;
+  logic signed [   OffW-1:0]           band_sum_q;
+  logic        [NumLine-1:0]           band_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      band_v_q    <= '0;
+      band_pos_q  <= '0;
+      band_line_q <= '0;
+      band_term_q <= '0;
+      band_sum_q  <= '0;
+      band_q      <= '0;
+    end else begin
+      band_v_q      <= {band_v_q[1:0], band_walk_q};
+      band_pos_q[0] <= pos_q;
+      band_pos_q[1] <= band_pos_q[0];
+      band_pos_q[2] <= band_pos_q[1];
+      band_line_q   <= pline;
+      for (int i = 0; i < 2; i++) begin
+        band_term_q[i] <= term(tone_i.freq[band_line_q.tone[i]], band_line_q.order[i]);
+      end
+      band_sum_q <= band_term_q[0] + band_term_q[1];
+      if (band_v_q[2]) begin
+        band_q[band_pos_q[2]] <= band_sum_q <= BandWord && band_sum_q >= -BandWord;
+      end
+    end
+  end
 
   // ===========================================================================
   // Multiplier
@@ -303,6 +338,7 @@ module tg_sup_fit_setup
       op_a_q      <= '0;
       op_b_q      <= '0;
       wait_q      <= 1'b0;
+      band_walk_q <= 1'b0;
     end else begin
       // relation sums, compared one cycle after they are formed
       sum_q       <= fa_q + fb_q;
@@ -375,8 +411,20 @@ module tg_sup_fit_setup
         // the last sum is compared in this cycle
         SetRelFlush: begin
           if (!sum_valid_q) begin
-            hyp_q   <= '0;
-            state_q <= (rel_count_q == '0 || overflow_q) ? SetDone : SetHyp;
+            hyp_q       <= '0;
+            pos_q       <= '0;
+            band_walk_q <= rel_count_q != '0 && !overflow_q;
+            state_q     <= (rel_count_q == '0 || overflow_q) ? SetDone : SetBand;
+          end
+        end
+
+        // positions in band, the last result three cycles after the walk
+        SetBand: begin
+          if (band_walk_q) begin
+            pos_q <= pos_q + 1'b1;
+            if (last_pos) band_walk_q <= 1'b0;
+          end else if (band_v_q == '0) begin
+            state_q <= SetHyp;
           end
         end
 
@@ -430,7 +478,7 @@ module tg_sup_fit_setup
             rel_idx_q <= '0;
             minus_q   <= 1'b0;
             state_q   <= SetOther;
-          end else if (pline.valid && pos_in_band && !drop_q[pos_q]) begin
+          end else if (pline.valid && band_q[pos_q] && !drop_q[pos_q]) begin
             lvec_q  <= vec_add(hvec_q, vec_of(pline));
             pvec_q  <= vec_add(hvec_q, vec_of(pline));
             ret_q   <= SetDropPos;
