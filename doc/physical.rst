@@ -190,10 +190,10 @@ the clock after synthesis. tg_out misses it by 28.7 ns on a path from the
 read pointer of its soft-symbol staging to its event queue. Its row in the
 earlier table (+0.599 ns) was taken on the RTL of an earlier release, and
 which change made the path, and what lies on it, has not been analysed. tg_acq and
-tg_sup hold constant tables (2,048 x 17 and 2,048 x 16) and tg_acq a
-256 x 58 register array that the flow's memory check counts as memories, so
-they are synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and
-32,768 bits. tg_acq holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²),
+tg_sup hold constant tables (2,048 x 17, and 4,096 x 16 for the Bessel table
+of orders 0 to 8) and tg_acq a 256 x 58 register array that the flow's memory
+check counts as memories, so both are synthesized with
+``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 bits. tg_acq holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²),
 tg_out one RM_IHPSG13_1P_2048x64_c2_bm_bist (0.49 mm²) and tg_chan two
 RM_IHPSG13_1P_64x64_c2_bm_bist (0.10 mm²).
 
