@@ -520,7 +520,7 @@ Quantity                                     Value
 Positions per test                           25 line positions and 4 floor positions
 Test window                                  145,833 samples of the channel, 25.0 ms
 Read-out, last product to fit start          at most 64 cycles
-Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), 81,215 seen
+Fit time (``make run-test T=sup_fit_noise``) at most 100,000 cycles (1.07 ms), 81,301 seen
 Setup time, from the test start              at most 1,200,000 cycles (12.9 ms), 655,906 seen
                                              (``make run-test T=sup_fit_relations``)
 Mixer multipliers                            4 of 16 x 16 (one complex turn per cycle)

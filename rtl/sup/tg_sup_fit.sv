@@ -126,6 +126,7 @@ module tg_sup_fit
   logic        [ 2*MulW-1:0]         shared_sq_q;
   logic                              alike_step_q;
   logic                              alike_q;
+  logic                              first_hyp_q;
   logic        [     EW-1:0]         emax_q;
   logic        [        4:0]         eshift_q;
   logic        [     EW-1:0]         value_q;
@@ -185,8 +186,7 @@ module tg_sup_fit
   line_t                  outer_line;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [OffW-1:0] outer_offset;
-  logic                   outer_in_band;
-  logic                   near;
+  logic signed [OffW-1:0] inner_offset;
 
   assign outer_line = (state_q == FitPosOuter || state_q == FitPosInner) ? cur_pos : cur_hyp;
   assign inner_line = state_q == FitPosInner ? pos_line(
@@ -198,15 +198,53 @@ module tg_sup_fit
   tg_sup_fit_step #(
       .OffW(OffW)
   ) u_step (
-      .freq_i     (tone_i.freq),
-      .a_tone_i   (outer_line.tone),
-      .a_order_i  (outer_line.order),
-      .b_tone_i   (inner_line.tone),
-      .b_order_i  (inner_line.order),
-      .a_offset_o (outer_offset),
-      .a_in_band_o(outer_in_band),
-      .near_o     (near)
+      .freq_i    (tone_i.freq),
+      .a_tone_i  (outer_line.tone),
+      .a_order_i (outer_line.order),
+      .b_tone_i  (inner_line.tone),
+      .b_order_i (inner_line.order),
+      .a_offset_o(outer_offset),
+      .b_offset_o(inner_offset)
   );
+
+  // The offsets are registered and compared in the next cycle, while the
+  // walk issues the next pair. A result is taken only in the state that
+  // issued it, and the one issued in a state's last cycle is dropped.
+  localparam logic signed [OffW-1:0] BandWord = OffW'(736_280_111);
+  localparam logic signed [OffW-1:0] NearWord = OffW'(117_805);
+
+  logic signed [OffW-1:0] outer_q;
+  logic signed [OffW-1:0] inner_q;
+  logic signed [OffW-1:0] gap;
+  logic                   cmp_valid_q;
+  logic                   cmp_self_q;
+  logic                   cmp_kept_q;
+  logic                   cmp_last_q;
+  logic                   near;
+  logic                   in_band;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outer_q     <= '0;
+      inner_q     <= '0;
+      cmp_valid_q <= 1'b0;
+      cmp_self_q  <= 1'b0;
+      cmp_kept_q  <= 1'b0;
+      cmp_last_q  <= 1'b0;
+    end else begin
+      outer_q <= outer_offset;
+      inner_q <= inner_offset;
+      cmp_valid_q <= state_q == FitPosInner || state_q == FitHypInner;
+      cmp_self_q  <= state_q == FitPosInner ? (other_q == pos_q || !inner_line.valid) :
+          prior_q == hyp_q;
+      cmp_kept_q <= kept_q[prior_q];
+      cmp_last_q <= other_q == PosW'(NumLine - 1);
+    end
+  end
+
+  assign gap     = outer_q - inner_q;
+  assign near    = gap <= NearWord && gap >= -NearWord;
+  assign in_band = outer_q <= BandWord && outer_q >= -BandWord;
 
   // ===========================================================================
   // Floor-free powers
@@ -368,7 +406,7 @@ module tg_sup_fit
           op_b  = MulW'(e_scaled);
         end
         FitAlike: begin
-          if (hyp_q != '0 && base_valid_q) begin
+          if (!first_hyp_q && base_valid_q) begin
             issue = 1'b1;
             op_a  = alike_step_q ? MulW'(base_q) : MulW'(shared_q);
             op_b  = alike_step_q ? MulW'(pattern_q) : MulW'(shared_q);
@@ -407,6 +445,7 @@ module tg_sup_fit
       shared_sq_q     <= '0;
       alike_step_q    <= 1'b0;
       alike_q         <= 1'b0;
+      first_hyp_q     <= 1'b0;
       pos_q           <= '0;
       pos_oh_q        <= '0;
       hyp_q           <= '0;
@@ -456,7 +495,7 @@ module tg_sup_fit
         // position kept when enabled, in band and apart from every other
         FitPosOuter: begin
           other_q <= '0;
-          if (cur_pos.valid && outer_in_band) begin
+          if (cur_pos.valid) begin
             state_q <= FitPosInner;
           end else begin
             pos_ok_q[pos_q] <= 1'b0;
@@ -471,13 +510,13 @@ module tg_sup_fit
 
         FitPosInner: begin
           other_q <= other_q + 1'b1;
-          if (other_q != pos_q && inner_line.valid && near) begin
+          if (cmp_valid_q && (!in_band || (!cmp_self_q && near))) begin
             pos_ok_q[pos_q] <= 1'b0;
             state_q         <= last_line ? FitHypOuter : FitPosOuter;
             hyp_q           <= '0;
             pos_q           <= pos_q + 1'b1;
             pos_oh_q        <= pos_oh_q << 1;
-          end else if (other_q == PosW'(NumLine - 1)) begin
+          end else if (cmp_valid_q && cmp_last_q) begin
             pos_ok_q[pos_q] <= !(|(pos_oh_q[NumLine-1:0] & drop));
             npos_q          <= npos_q + 5'(!(|(pos_oh_q[NumLine-1:0] & drop)));
             state_q         <= last_line ? FitHypOuter : FitPosOuter;
@@ -506,8 +545,8 @@ module tg_sup_fit
 
         FitHypInner: begin
           prior_q <= prior_q + 1'b1;
-          if (prior_q == hyp_q || (kept_q[prior_q] && near)) begin
-            kept_q[hyp_q] <= prior_q == hyp_q;
+          if (cmp_valid_q && (cmp_self_q || (cmp_kept_q && near))) begin
+            kept_q[hyp_q] <= cmp_self_q;
             hyp_q         <= hyp_q + 1'b1;
             state_q       <= FitHypOuter;
             if (hyp_q == HypW'(NumHyp - 1)) begin
@@ -576,6 +615,7 @@ module tg_sup_fit
         end
 
         FitHyp: begin
+          first_hyp_q <= hyp_q == '0;
           pos_q    <= '0;
           pos_oh_q <= NumPos'(1);
           tone_q   <= '0;
@@ -640,7 +680,7 @@ module tg_sup_fit
           if (mready) begin
             mbusy_q   <= 1'b0;
             pattern_q <= pattern_q + EnergyW'(mp >> EW);
-            if (hyp_q != '0 && base_valid_q) begin
+            if (!first_hyp_q && base_valid_q) begin
               state_q <= FitShared;
             end else begin
               pos_q        <= pos_q + 1'b1;
@@ -665,7 +705,7 @@ module tg_sup_fit
 
         // alike when 20 D^2 > 19 B_0 B_h, a pattern within 5 % of the carrier's
         FitAlike: begin
-          if (hyp_q == '0) begin
+          if (first_hyp_q) begin
             base_q       <= pattern_q;
             base_valid_q <= 1'b1;
             state_q      <= FitExplain;
@@ -746,7 +786,7 @@ module tg_sup_fit
             e_q[p] <= value_q;
           end
         end
-        if (state_q == FitSquare && hyp_q == '0) begin
+        if (state_q == FitSquare && first_hyp_q) begin
           base_e_q[p] <= e_scaled;
         end
       end
