@@ -207,11 +207,17 @@ comes closest, at 1.61 mm² without them.
 The worst paths of the units rebuilt in this release are described in their
 own sections: tg_cloop in 2.2.1, tg_chan in 2.3 and tg_demod and tg_rng in
 2.9. In tg_acq the worst path runs from the power-law shift register, 244
-loads, into the look frequency. In tg_sup it runs from the first-sideband
+loads, into the look frequency. In tg_sup it ran from the first-sideband
 flags of the shared tone pair, 38 loads, through the fit's position
 decoders to its kept-position register, and the channel register of the
 sideband test (2,178 loads before) is no longer on a failing path, because
-the tone set is captured through one-hot copies of it.
+the tone set is captured through one-hot copies of it. The fit now
+registers the line offsets before it compares them, and with the position
+setup of the sideband test and the Bessel table of orders 0 to 8 tg_sup maps
+to 217,997 cells and 2,391,683 um² with a slow-corner setup slack of
+-3.701 ns (``make synth UNIT=tg_sup``, commit cc99fc4). Its worst path then
+runs from ``cfg_i`` into the slip counter of a channel. The table above keeps
+the figures of the whole run.
 
 2.2.1 tg_cloop Restructure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
