@@ -532,6 +532,12 @@ sup_fit_scale             all words zero, one word at 1 or at 2^48 - 1 in every
 sup_fit_unused            100 sets as sup_fit_noise with at least one tone disabled
                           and random words at every unused position, which the
                           verdict must not depend on
+sup_fit_relations         100 and 50 kHz at 1.8 and 1.0 rad, 100 and 20 kHz at 1.0 rad,
+                          100, 20 and 4 kHz at 1.0 rad, and 160 sets of two to five
+                          tones at 0.3 to 2.2 rad whose first two are in a ratio of
+                          small integers, some 15 to 300 Hz off it, each locked on a
+                          random hypothesis line or the carrier at a line SNR of 10
+                          to 50 dB
 sup_sbt_falselock         channel 2 alone with tones A and B at 1.8 rad, NCO on
                           +f_A +f_B, amplitude 6000, no noise, three tests, each
                           flagged with code 16
@@ -556,9 +562,14 @@ sup_sbt_carrier           carrier locks of one tone at 1.0 rad (60 dB-Hz) and
 
 Every test above passes (``make run-test T=<test>``). The powers of
 tg_sup_sbt agree with the model within 0.004 dB, and the longest fit took
-71,494 cycles (sup_fit_noise) against the bound of 100,000. The rows M22,
+81,301 cycles (sup_fit_noise) against the bound of 100,000. The rows M22,
 M23, M38 and M42 of the planted-fault table place their faults in tg_sup_fit
-and tg_sup_fit_norm and name sup_fit_patterns as their test.
+and tg_sup_fit_norm. M38 and M42 name sup_fit_patterns as their test. M22
+and M23 spoil the floor, which the noise-free patterns of sup_fit_patterns
+no longer expose: the cases that showed it before are left without a verdict
+by the position rules. They name sup_fit_noise, where the floor sets the
+verdict of about one case in ten. M70 and M71 spoil the position setup and
+the 5 % rule and name sup_fit_relations.
 
 The error probabilities of the test are taken from a separate floating-point
 model, ``tgmodel.sbtest`` (``make sb-model``), which measures every position
