@@ -536,8 +536,8 @@ sup_fit_relations         100 and 50 kHz at 1.8 and 1.0 rad, 100 and 20 kHz at 1
                           100, 20 and 4 kHz at 1.0 rad, and 160 sets of two to five
                           tones at 0.3 to 2.2 rad whose first two are in a ratio of
                           small integers, some 15 to 300 Hz off it, each locked on a
-                          random hypothesis line or the carrier at a line SNR of 10
-                          to 50 dB
+                          random hypothesis line or, in about a third of the cases,
+                          the carrier, at a line SNR of 10 to 50 dB
 sup_sbt_falselock         channel 2 alone with tones A and B at 1.8 rad, NCO on
                           +f_A +f_B, amplitude 6000, no noise, three tests, each
                           flagged with code 16
