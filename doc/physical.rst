@@ -198,10 +198,10 @@ the clock after synthesis. tg_out misses it by 28.7 ns on a path from the
 read pointer of its soft-symbol staging to its event queue. Its row in the
 earlier table (+0.599 ns) was taken on the RTL of an earlier release, and
 which change made the path, and what lies on it, has not been analysed. tg_acq and
-tg_sup hold constant tables (2,048 x 17 and 2,048 x 16) and tg_acq a
-256 x 58 register array that the flow's memory check counts as memories, so
-they are synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 and
-32,768 bits. tg_acq holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²),
+tg_sup hold constant tables (2,048 x 17, and 4,096 x 16 for the Bessel table
+of orders 0 to 8) and tg_acq a 256 x 58 register array that the flow's memory
+check counts as memories, so both are synthesized with
+``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 bits. tg_acq holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²),
 tg_out one RM_IHPSG13_1P_2048x64_c2_bm_bist (0.49 mm²) and tg_chan two
 RM_IHPSG13_1P_64x64_c2_bm_bist (0.10 mm²).
 
@@ -215,11 +215,17 @@ comes closest, at 1.61 mm² without them.
 The worst paths of the units rebuilt in this release are described in their
 own sections: tg_cloop in 2.2.1, tg_chan in 2.3 and tg_demod and tg_rng in
 2.9. In tg_acq the worst path runs from the power-law shift register, 244
-loads, into the look frequency. In tg_sup it runs from the first-sideband
+loads, into the look frequency. In tg_sup it ran from the first-sideband
 flags of the shared tone pair, 38 loads, through the fit's position
 decoders to its kept-position register, and the channel register of the
 sideband test (2,178 loads before) is no longer on a failing path, because
-the tone set is captured through one-hot copies of it.
+the tone set is captured through one-hot copies of it. The fit now
+registers the line offsets before it compares them, and with the position
+setup of the sideband test and the Bessel table of orders 0 to 8 tg_sup maps
+to 217,997 cells and 2,391,683 um² with a slow-corner setup slack of
+-3.701 ns (``make synth UNIT=tg_sup``, commit cc99fc4). Its worst path then
+runs from ``cfg_i`` into the slip counter of a channel. The table above keeps
+the figures of the whole run.
 
 2.2.1 tg_cloop Restructure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
