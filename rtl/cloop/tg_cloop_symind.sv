@@ -54,10 +54,10 @@ module tg_cloop_symind
   localparam int unsigned ArmW = 16;  // |X| in Q1.15
   localparam int unsigned ArmFloorLead = 11;  // floor 1/16
   localparam int unsigned FerrW = 28;  // frequency-error filter, Q1.26
-  localparam int unsigned FerrFillW = 13;
-  localparam int unsigned FreqShiftMin = 4;
-  localparam int unsigned FreqShiftMax = 12;
-  localparam int unsigned FreqLeadBase = 15;  // shift is the rate's leading one less this
+  localparam int unsigned FerrFillW = 14;
+  localparam int unsigned FreqShiftMin = 7;
+  localparam int unsigned FreqShiftMax = 14;
+  localparam int unsigned FreqLeadBase = 13;  // shift is the rate's leading one less this
   localparam logic [FerrW-1:0] FreqSet = FerrW'(2 ** 21);  // 2^-5
   localparam logic [FerrW-1:0] FreqHold = FerrW'(2 ** 22);  // 2^-4
 
@@ -69,8 +69,8 @@ module tg_cloop_symind
     return value[StateW-1] ? StateW'(-value) : StateW'(value);
   endfunction
 
-  // filter length in symbols from the leading one of the rate word, about
-  // 11 to 23 ms at every rate
+  // filter length in symbols from the leading one of the rate word, 64 to
+  // 128 ms at every rate, and never under 2^7 symbols
   function automatic logic [3:0] freq_shift(input logic [SymRateW-1:0] rate);
     logic [4:0] pos;
     pos = '0;
@@ -220,7 +220,7 @@ module tg_cloop_symind
   logic        [FerrW-1:0] ferr_abs16_q;
   logic signed [FerrW-1:0] ferr_now;
   logic signed [FerrW-1:0] ferr_step;
-  logic        [      3:0] ferr_gear;
+  logic        [      3:0] ferr_gear15_q;
 
   assign ferr_now = $signed(ferr_q[chan14_i]);
 
@@ -233,8 +233,14 @@ module tg_cloop_symind
     ferr_abs16_q  <= ferr_abs15_q;
   end
 
-  assign ferr_gear = gear(GearCountW'(ferr_fill_q[chan15_i]), fshift15_q);
-  assign ferr_step = FerrW'(ferr_diff15_q >>> ferr_gear);
+  // The gear is taken a cycle ahead, off the path into the add. A restart in
+  // between is harmless, because the lag filter restarts with it and blocks
+  // the next write for 128 symbols.
+  always_ff @(posedge clk_i) begin
+    ferr_gear15_q <= gear(GearCountW'(ferr_fill_q[chan14_i]), fshift14_q);
+  end
+
+  assign ferr_step = FerrW'(ferr_diff15_q >>> ferr_gear15_q);
 
   for (genvar c = 0; c < NumChan; c++) begin : g_ferr
     logic ferr_we;
@@ -329,6 +335,14 @@ module tg_cloop_symind
   // ===========================================================================
 
   `TG_ASSERT(a_arm_floor, arm3_q >= ArmW'(2 ** ArmFloorLead) || $isunknown(arm3_q))
+  // gear taken a cycle ahead equals the present one at every write
+  logic [3:0] ferr_gear_now;
+  logic       ferr_open;
+
+  assign ferr_gear_now = gear(GearCountW'(ferr_fill_q[chan15_i]), fshift15_q);
+  assign ferr_open = lag_fill_i[chan15_i] >= FillW'(2 ** (LagShift - 1));
+
+  `TG_ASSERT(a_ferr_gear_current, !valid15_i || !ferr_open || ferr_gear15_q == ferr_gear_now)
   `TG_ASSERT_KNOWN(a_flags_known, {freq_lock_o, phase_lock_o})
 
   // the filter moves a fraction of the way to a bounded input
