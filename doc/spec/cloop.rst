@@ -533,9 +533,10 @@ freq_lock states that the frequency error is small enough for COSTAS to close. T
 cannot say so at high symbol rates, because a threshold of 0.7 accepts abs(df) up to 0.127 Rs / P,
 which is 16 kHz at 256 ksym/s in BPSK. The frequency error E is therefore kept per channel. Once the
 lag filter has taken 128 lag products, every symbol updates E += (Im(Xf) / abs(Xf) - E) 2^-f, with
-f = min(12, max(4, b - 15)) and b the leading-one position of ``cfg.demod.sym_rate`` (3.4.10.3). The
-filter spans 2^f symbols, which is between 11 and 23 ms at every rate from 1 to 256 ksym/s, and starts
-as a running mean at a load. freq_lock is set at a symbol when all of the following hold:
+f = min(14, max(7, b - 13)) and b the leading-one position of ``cfg.demod.sym_rate`` (3.4.10.3). The
+filter spans 2^f symbols, which is between 64 and 128 ms at every rate from 2 to 256 ksym/s and 128 ms
+at 1 ksym/s, and starts as a running mean at a load. Its length is set by the set test described
+below. freq_lock is set at a symbol when all of the following hold:
 
 * the lag filter has taken 128 lag products and E has taken 2^(f - 1) symbols,
 * the cos metric is at least ``cfg.loop.flock_thr``,
@@ -562,23 +563,23 @@ The hold through phase_lock is needed because the noise of E and of the cos metr
 following table gives both at zero phase and frequency error, with the share of symbols at which each
 hold condition fails. The figures come from 4 x 10^5 model symbols per point (``make
 sc-freq-lock-noise``) with lock_thr and flock_thr at 0.5 and the UQPSK Q arm 10 dB below I. The
-shift f = 4 applies at 1 ksym/s (35 dB-Hz is 5 dB Es/N0) and f = 12 at 256 ksym/s (60 dB-Hz is
+shift f = 7 applies at 1 ksym/s (35 dB-Hz is 5 dB Es/N0) and f = 14 at 256 ksym/s (60 dB-Hz is
 5.9 dB).
 
 =========== ======== ==== ======== =============== ================ ========== ===============
 Modulation  Es/N0    f    E rms    abs(E) > 2^-4   cos < flock_thr  Hold on E  Hold with
                                                                     fails      phase_lock fails
 =========== ======== ==== ======== =============== ================ ========== ===============
-BPSK        5 dB     4    0.043    0.152           0                0.152      none
-BPSK        5.9 dB   12   0.0077   0               0                0          none
-QPSK        5 dB     4    0.43     0.887           0.076            0.888      none
-QPSK        5.9 dB   12   0.071    0.421           0.010            0.427      none
-UQPSK       5 dB     4    0.081    0.425           0                0.426      none
-UQPSK       5.9 dB   12   0.016    0               0                0          none
+BPSK        5 dB     7    0.037    0.086           0                0.086      none
+BPSK        5.9 dB   14   0.0037   0               0                0          none
+QPSK        5 dB     7    0.35     0.865           0.065            0.869      none
+QPSK        5.9 dB   14   0.028    0.027           0.011            0.038      none
+UQPSK       5 dB     7    0.067    0.353           0                0.353      none
+UQPSK       5.9 dB   14   0.0082   0               0                0          none
 =========== ======== ==== ======== =============== ================ ========== ===============
 
 Shares are of the symbols, and none means no symbol of the run. The hold on E alone fails at a large
-share of the symbols in QPSK at both rates and in BPSK and UQPSK at 1 ksym/s, while the hold with
+share of the symbols at 1 ksym/s in every modulation and in QPSK at 256 ksym/s, while the hold with
 phase_lock did not fail at any symbol. The lock metric has a standard deviation of about 0.09 in QPSK at
 5 dB, which puts its hold level of 0.375 about 7 standard deviations below the locked mean of 1.0.
 
@@ -588,32 +589,53 @@ symbol), phase_lock fell within 311 to 820 symbols in every model run, which cov
 modulations at 5, 5.9 and 15.9 dB. The set level of E corresponds to P df Ts = 0.005, so phase_lock
 is the tighter frequency test. After phase_lock has fallen, freq_lock follows the hold on E.
 
-In QPSK near 5 dB the set condition cannot refuse a frequency error of P df Ts = 0.04 (E = 0.25,
-eight times the set level), because the noise of E is of the same size. A longer E filter does not
-help at 1 ksym/s, where the noise of E comes from the 2^8 symbols of the lag filter. The following
-table gives the freq_lock of this section on model QPSK symbols with the loop open (``make
-cloop-freq-lock-set``, 4 x 10^5 symbols per point, thresholds 0.5). A run is a stretch of symbols with
-freq_lock set, and a lock update of tg_sup is 32 ticks (0.35 symbol at 1 ksym/s, 90 symbols at
-256 ksym/s).
+The set test must refuse a frequency error of P df Ts = 0.04 (E = 0.25, eight times the set level).
+With the loop open at that error, freq_lock must be set at fewer than 10^-3 of the lock updates of
+tg_sup, in every modulation at Es/N0 of 5 and 10 dB. At zero error it must set within the lock-time
+budget of the pull-in, that is TRACK within 400 ms of the start at the line-search rates (256 ksym/s)
+and within 2.2 s at 1 ksym/s, where the template search detects at up to 0.47 s and TRACK must leave
+0.8 s of a 3 s run. The target is measured on model symbols with ``make cloop-freq-lock-set``, which
+counts the lock updates (32 ticks, 0.35 symbol at 1 ksym/s and 90 symbols at 256 ksym/s) at which
+freq_lock reads set, and the symbols from a restart to the first set at zero error with phase_lock held
+low, as in the FLL stages.
 
-=========== ==== ======== ============ ========== ========= ====== =====================
-Rate        f    Es/N0    P df Ts      Set passes freq_lock Runs   Median and longest
-                                                  high             run (lock updates)
-=========== ==== ======== ============ ========== ========= ====== =====================
-1 ksym/s    4    5 dB     0            0.057      0.999     1      whole run
-1 ksym/s    4    5 dB     0.04         0.048      0.070     1241   37 and 618
-1 ksym/s    4    5.9 dB   0.04         0.054      0.081     1026   60 and 521
-256 ksym/s  12   5 dB     0            0.182      0.996     1      whole run
-256 ksym/s  12   5 dB     0.04         0.047      0.064     56     0.8 and 27.6
-256 ksym/s  12   5.9 dB   0.04         0          0         0      none
-=========== ==== ======== ============ ========== ========= ====== =====================
+The noise of E at a given Es/N0 falls with the number of symbols it averages, not with time. With the
+former filter of 2^12 symbols at 256 ksym/s, QPSK at 5 dB and P df Ts = 0.04 read freq_lock set at
+4.6 x 10^-2 of the lock updates, and 2^14 symbols are needed to refuse it. At 1 ksym/s the noise of
+E comes mostly from the 2^8 symbols of the lag filter, so a filter short of about 2^14 symbols gains
+little there, and such a filter would take 16 s. The floor of 2^7 symbols at the low rates is the
+longest that keeps the time to set within the budget. The following table gives the figures of the rule
+above with lock_thr and flock_thr at 0.5 (``make cloop-freq-lock-set``, seed 3, 4 x 10^5 symbols or
+100 filter lengths per point, whichever is longer, and 40 restarts per point at zero error).
 
-phase_lock set in every run without an error and in none at P df Ts = 0.04, so such a freq_lock is
-held by the hold on E alone. That hold ends a run after a median of 13 symbols at 1 ksym/s and
-70 symbols at 256 ksym/s. At 256 ksym/s this is shorter than one lock update, and at 5.9 dB no run
-occurred. At 1 ksym/s the runs span tens of lock updates, so the FLL condition of tg_sup can hold for
-a run of lc and let a channel enter COSTAS with this error. Without phase_lock it then returns to the
-wide FLL through the phase sub-mode of tg_sup (3.5).
+=========== ==== ========== ====== ================== ===== ================= =================
+Rate        f    Modulation Es/N0  freq_lock set at   Sets  Set at zero error Set at zero error,
+                                   P df Ts = 0.04                             95 % within
+=========== ==== ========== ====== ================== ===== ================= =================
+1 ksym/s    7    BPSK       5 dB   0                  0     350 ms            1.29 s
+1 ksym/s    7    BPSK       10 dB  0                  0     192 ms            0.53 s
+1 ksym/s    7    QPSK       5 dB   8.2 x 10^-2        503   756 ms            1.53 s
+1 ksym/s    7    QPSK       10 dB  1.4 x 10^-3        2     507 ms            1.45 s
+1 ksym/s    7    UQPSK      5 dB   2.9 x 10^-4        1     608 ms            1.26 s
+1 ksym/s    7    UQPSK      10 dB  0                  0     337 ms            0.92 s
+256 ksym/s  14   BPSK       5 dB   0                  0     32.5 ms           32.5 ms
+256 ksym/s  14   BPSK       10 dB  0                  0     32.5 ms           32.5 ms
+256 ksym/s  14   QPSK       5 dB   0                  0     48.4 ms           184 ms
+256 ksym/s  14   QPSK       10 dB  0                  0     32.5 ms           40.6 ms
+256 ksym/s  14   UQPSK      5 dB   0                  0     32.5 ms           67.5 ms
+256 ksym/s  14   UQPSK      10 dB  0                  0     32.5 ms           32.5 ms
+=========== ==== ========== ====== ================== ===== ================= =================
+
+The share is of 1.14 x 10^6 lock updates at 1 ksym/s and 1.8 x 10^4 at 256 ksym/s. Sets counts the
+lock updates at which freq_lock rose. The median time to set is the median over the restarts, and
+32.5 ms is the least possible at 256 ksym/s (128 lag products and 2^13 symbols of E). phase_lock never
+set at P df Ts = 0.04. Every point at 256 ksym/s meets the target, and the time to set adds at most
+about 180 ms to a pull-in against the 400 ms budget. At 1 ksym/s QPSK misses the target at both
+Es/N0 (8.2 x 10^-2 at 5 dB, 1.4 x 10^-3 at 10 dB). There the 95 % times to set are between 0.53 and
+1.53 s. They count from a restart at zero error, so in a pull-in they start once the wide FLL has
+settled. COSTAS then keeps phase_lock low for 256 symbols (256 ms), so in QPSK the slowest 5 % of
+pull-ins at 1 ksym/s reach the end of the 1.73 s between the latest detection and the latest TRACK
+entry (1.79 s at 5 dB and 1.70 s at 10 dB), while BPSK and UQPSK leave 0.2 to 1.2 s for the wide FLL.
 
 Because E is a sine, it also passes near df = k Rs / P. The cos metric rejects the odd multiples, and
 the FLLs of 3.4.10.1 keep the correct sign only up to Rs / (2P), so the narrow FLL never settles at an
@@ -631,9 +653,9 @@ integrators and the NCO phase. The symbol path starts again at that tick as afte
 history, the estimator block, the lag and lock filters, the frequency error E and the symbol
 indicators. Its filters held symbols from before the PM period, or none at all. Until the symbol
 indicators have passed a symbol with the lock filter, the lag filter and E all at full length
-(at least 256 symbols, 12.8 ms at 20 ksym/s), ``status_o`` keeps the freq_lock, phase_lock,
-lock_metric and phase_var of 3.4.8. These are formed from the loop-branch samples and keep running in
-COSTAS. Their metric reads about cos(2 phi) and does not depend on the data sign, so the lock
+(at least 256 symbols, and 128 + 2^(f - 1) symbols, about 33 ms from 8 ksym/s up), ``status_o``
+keeps the freq_lock, phase_lock, lock_metric and phase_var of 3.4.8. These are formed from the
+loop-branch samples and keep running in COSTAS. Their metric reads about cos(2 phi) and does not depend on the data sign, so the lock
 indicator of tg_sup stays meaningful across the switch and TRACK is kept. A load, or a tick in another
 mode than COSTAS, ends this earlier. At a switch from COSTAS to PLL the indicators of 3.4.8 are in use
 at once, because they never stopped.

@@ -103,7 +103,7 @@ sc-template-looks:
 
 # noise of the symbol frequency error E, the cos metric and the lock metric
 # against the freq_lock hold terms, on model symbols at Es/N0 5, 5.9 and 15.9 dB
-# with the E filter shifts of 1 and 256 ksym/s, and the release of freq_lock
+# with the E filter shifts of 1 and 256 ksym/s (7 and 14), and the release of freq_lock
 # when the carrier turns away with the loop open
 .PHONY: sc-freq-lock-noise
 sc-freq-lock-noise:

@@ -384,10 +384,10 @@ def gain_case(cn0_db, ticks):
 CASES = {"narrow": narrow_case, "narrow_first": narrow_first_case, "fll": fll_case}
 
 
-def write_case(directory, sched, ticks, seed, amp=4000):
+def write_case(directory, sched, ticks, seed, amp=4000, extra=None):
     directory = Path(directory)
     directory.mkdir(parents=True, exist_ok=True)
-    write_plusargs(directory, {"ticks": ticks, "seed": seed, "amp": amp})
+    write_plusargs(directory, {"ticks": ticks, "seed": seed, "amp": amp, **(extra or {})})
     sched.write(directory)
 
 
@@ -829,12 +829,30 @@ def gain(opts):
 
 
 # =============================================================================
-# freq_lock at a frequency error beyond the set level
+# freq_lock of the symbol indicators
 # =============================================================================
 
 SYM_LAG_SHIFT = 8
 SYM_LOCK_SHIFT = 9
 LOCK_RESTART_SYMBOLS = 256
+LAG_FULL = 2 ** (SYM_LAG_SHIFT - 1)
+FREQ_SET = 2.0 ** -5
+FREQ_HOLD = 2.0 ** -4
+# E filter shift f = min(FREQ_SHIFT_MAX, max(FREQ_SHIFT_MIN, b - FREQ_LEAD_BASE))
+FREQ_SHIFT_MIN = 7
+FREQ_SHIFT_MAX = 14
+FREQ_LEAD_BASE = 13
+LOCK_UPDATE_TICKS = 32
+
+
+def rate_word(rate):
+    """cfg.demod.sym_rate of a symbol rate, as the benches write it."""
+    return int(rate / (R_BB / 8) * 2.0 ** 32 + 0.5)
+
+
+def freq_shift(rate, low=FREQ_SHIFT_MIN, high=FREQ_SHIFT_MAX, base=FREQ_LEAD_BASE):
+    lead = rate_word(rate).bit_length() - 1
+    return min(high, max(low, lead - base))
 
 
 def first_order(x, shift):
@@ -842,60 +860,261 @@ def first_order(x, shift):
     return lfilter([gain], [1, gain - 1], x)
 
 
-def freq_lock_runs(esn0_db, shift, turn, count, rng, lock_thr=0.5, flock_thr=0.5):
-    """freq_lock of the specification on model QPSK symbols with the loop open,
-    the carrier turning by turn cycles of z per symbol. Returns the flag per
-    symbol, whether phase_lock ever set, and the share of symbols passing the
-    set conditions."""
-    h1, h2 = sym_halves(rng, MOD_QPSK, esn0_db, count, turn / 4, 0.0)
-    y = clip_complex(h1 + h2, 8.0)
-    z = clip_complex(-y ** 4, 256.0)
+def geared(x, shift):
+    """First-order filter from a cleared state whose n-th input (from 0) is
+    taken with the gain 2^-min(bit length of n, shift), a running mean over
+    powers of two until the filter reaches its length."""
+    x = np.asarray(x)
+    y = np.empty_like(x)
+    state = 0.0
+    start = 0
+    g = 0
+    while start < len(x):
+        end = len(x) if g >= shift else min(len(x), 2 ** g)
+        gain = 2.0 ** -min(g, shift)
+        part, _ = lfilter([gain], [1, gain - 1], x[start:end], zi=[state * (1 - gain)])
+        y[start:end] = part
+        state = part[-1]
+        start = end
+        g += 1
+    return y
+
+
+def approx_magnitude(x):
+    a = np.maximum(np.abs(x.real), np.abs(x.imag))
+    b = np.minimum(np.abs(x.real), np.abs(x.imag))
+    return np.maximum(a, 7 * a / 8 + b / 2)
+
+
+def indicator_flags(y, modulation, shift, lock_thr=0.5, flock_thr=0.5, phase=True):
+    """freq_lock and phase_lock of the specification at every symbol from a
+    restart of the symbol path, y being the symbols over S. With phase False
+    phase_lock is held low, as in the FLL stages where the phase turns."""
+    y = clip_complex(np.asarray(y), 8.0)
+    z = clip_complex(-y ** 4 if modulation == MOD_QPSK else y ** 2, 256.0)
+    count = len(z)
+    lock = geared(np.clip(z.real, -128.0, 128.0), SYM_LOCK_SHIFT)
     lag = clip_complex(z[1:] * np.conj(z[:-1]), 256.0)
-    lag_filtered = first_order(lag, SYM_LAG_SHIFT)
-    cos_metric = lag_filtered.real / np.abs(lag_filtered)
-    error = first_order(lag_filtered.imag / np.abs(lag_filtered), shift)
-    lock = first_order(np.clip(z.real[1:], -128, 128), SYM_LOCK_SHIFT)
-    warm = 2 ** (shift + 2)
-    set_ok = (np.abs(error) <= 2 ** -5) & (cos_metric >= flock_thr)
-    hold_ok = (np.abs(error) <= 2 ** -4) & (cos_metric >= flock_thr)
-    flag = np.zeros(len(error), dtype=bool)
-    phase = np.zeros(len(error), dtype=bool)
-    phase_lock = freq_lock = False
-    for k in range(warm, len(error)):
-        if phase_lock:
-            phase_lock = lock[k] >= lock_thr - lock_thr / 4
-        else:
-            phase_lock = k >= LOCK_RESTART_SYMBOLS and lock[k] >= lock_thr
-        freq_lock = (phase_lock or hold_ok[k]) if freq_lock else bool(set_ok[k])
-        flag[k] = freq_lock
-        phase[k] = phase_lock
-    return flag[warm:], bool(phase[warm:].any()), float(np.mean(set_ok[warm:]))
+    lag_filtered = geared(lag, SYM_LAG_SHIFT)
+    magnitude = np.maximum(approx_magnitude(lag_filtered), 1.0 / 16)
+    cos_metric = np.concatenate(([0.0], lag_filtered.real / magnitude))
+    sine = lag_filtered.imag / magnitude
+    # E takes the sine once the lag filter holds LAG_FULL lag products
+    error = np.zeros(count)
+    error[LAG_FULL + 1:] = geared(sine[LAG_FULL:], shift)[:count - LAG_FULL - 1]
+    k = np.arange(count)
+    lag_full = k >= LAG_FULL
+    error_full = k >= LAG_FULL + 2 ** (shift - 1)
+    fmetric = cos_metric >= flock_thr
+    set_ok = (lag_full & error_full & fmetric & (np.abs(error) <= FREQ_SET)).tolist()
+    hold_ok = (lag_full & error_full & fmetric & (np.abs(error) <= FREQ_HOLD)).tolist()
+    lock_full = k >= LOCK_RESTART_SYMBOLS - 1
+    lock_level = lock.tolist()
+    freq_flag = np.zeros(count, dtype=bool)
+    phase_flag = np.zeros(count, dtype=bool)
+    freq_lock = phase_lock = False
+    hold_level = lock_thr - lock_thr / 4
+    for n in range(count):
+        keep = freq_lock and (phase_lock or hold_ok[n])
+        freq_lock = bool(lag_full[n] and error_full[n] and (set_ok[n] or keep))
+        level = hold_level if phase_lock else lock_thr
+        phase_lock = bool(phase and lock_full[n] and lock_level[n] >= level)
+        freq_flag[n] = freq_lock
+        phase_flag[n] = phase_lock
+    return freq_flag, phase_flag
+
+
+def model_symbols(rng, modulation, esn0_db, count, turn):
+    """Symbols over S with the carrier turning by turn cycles of z per symbol."""
+    h1, h2 = sym_halves(rng, modulation, esn0_db, count, turn / power_of(modulation), 0.0)
+    return h1 + h2
+
+
+def at_updates(flag, rate, offset=0.0):
+    """The flag as tg_sup reads it at each lock update, the latest symbol's."""
+    per = LOCK_UPDATE_TICKS * TICK * rate
+    taken = np.floor(offset + np.arange(0, len(flag) / per) * per).astype(np.int64)
+    return flag[taken[taken < len(flag)]]
+
+
+def set_time(rng, modulation, esn0_db, rate, shift, trials, limit):
+    """Symbols from a restart to the first freq_lock at zero error, phase_lock
+    held low, per trial (limit for a trial that never set)."""
+    times = []
+    for _ in range(trials):
+        flag, _ = indicator_flags(model_symbols(rng, modulation, esn0_db, limit, 0.0),
+                                  modulation, shift, phase=False)
+        first = np.flatnonzero(flag)
+        times.append(int(first[0]) if len(first) else limit)
+    return np.array(times)
+
+
+STUDY_MODS = [MOD_BPSK, MOD_QPSK, MOD_UQPSK]
+STUDY_ESN0 = [5.0, 10.0]
+STUDY_RATES = [1000.0, 256000.0]
+STUDY_TURN = 0.04
+SET_TARGET = 1e-3
 
 
 def freq_lock_set(opts):
-    """Runs of a freq_lock set at P df Ts = 0.04 in QPSK near 5 dB, against a
-    carrier without error, in symbols and in the lock updates of tg_sup."""
+    """Probability per lock update that freq_lock is set at P df Ts = 0.04 and
+    time to set at zero error, every modulation at 5 and 10 dB Es/N0, at 1 and
+    256 ksym/s, for the E filter rule given."""
     rng = np.random.default_rng(opts.seed)
-    print(f"freq_lock set test, QPSK, {opts.symbols} model symbols per point, seed {opts.seed}")
-    for rate, shift in ((1000.0, 4), (256000.0, 12)):
-        per_update = 32 * TICK * rate
-        for esn0_db in (5.0, 5.9):
-            for turn in (0.0, 0.04):
-                flag, phase_set, set_share = freq_lock_runs(esn0_db, shift, turn, opts.symbols, rng)
-                edges = np.diff(np.concatenate(([0], flag.astype(int), [0])))
-                lengths = np.flatnonzero(edges == -1) - np.flatnonzero(edges == 1)
-                median = float(np.median(lengths)) if len(lengths) else 0.0
-                longest = int(np.max(lengths)) if len(lengths) else 0
-                print(f"  {rate / 1000:g} ksym/s, f = {shift}, Es/N0 {esn0_db:g} dB, P df Ts = "
-                      f"{turn:g}: set passes at {set_share:.3f} of the symbols, freq_lock high at "
-                      f"{np.mean(flag):.3f}, {len(lengths)} runs, median {median:.0f} and longest "
-                      f"{longest} symbols ({median / per_update:.1f} and "
-                      f"{longest / per_update:.1f} lock updates), phase_lock "
-                      f"{'set' if phase_set else 'never set'}")
+    rule = (opts.shift_min, opts.shift_max, opts.lead_base)
+    print(f"freq_lock set test, f = min({rule[1]}, max({rule[0]}, b - {rule[2]})), "
+          f"at least {opts.symbols} symbols per point at P df Ts = {STUDY_TURN:g}, "
+          f"{opts.trials} restarts at zero error, seed {opts.seed}, thresholds 0.5")
+    misses = []
+    for rate in STUDY_RATES:
+        shift = freq_shift(rate, *rule)
+        per_update = LOCK_UPDATE_TICKS * TICK * rate
+        for modulation in STUDY_MODS:
+            for esn0_db in STUDY_ESN0:
+                # at least 100 filter lengths after the settling
+                count = max(opts.symbols, 2 ** (shift + 3) + 100 * 2 ** shift)
+                y = model_symbols(rng, modulation, esn0_db, count, STUDY_TURN)
+                flag, phase_flag = indicator_flags(y, modulation, shift)
+                seen = at_updates(flag[2 ** (shift + 3):], rate)
+                high = float(np.mean(seen))
+                sets = int(np.sum(seen[1:] & ~seen[:-1]))
+                limit = LAG_FULL + max(2 ** (shift + 3), 4096)
+                times = set_time(rng, modulation, esn0_db, rate, shift, opts.trials, limit)
+                never = int(np.sum(times >= limit))
+                median = float(np.median(times))
+                late = float(np.percentile(times, 95))
+                print(f"  {rate / 1e3:g} ksym/s f = {shift} {MOD_NAMES[modulation]} "
+                      f"{esn0_db:g} dB: at P df Ts = {STUDY_TURN:g} freq_lock set at "
+                      f"{high:.2e} of {len(seen)} lock updates, {sets} sets, phase_lock "
+                      f"{'set' if phase_flag.any() else 'never set'}; at zero error set after "
+                      f"a median of {median:.0f} symbols ({median / rate * 1e3:.1f} ms, "
+                      f"{median / per_update:.0f} lock updates), 95 % by {late:.0f} symbols "
+                      f"({late / rate * 1e3:.1f} ms), {never} of {opts.trials} not within "
+                      f"{limit} symbols")
+                if high >= SET_TARGET:
+                    misses.append(f"{rate / 1e3:g} ksym/s {MOD_NAMES[modulation]} "
+                                  f"{esn0_db:g} dB")
+    print(f"freq_lock set at P df Ts = {STUDY_TURN:g} in {SET_TARGET:g} or more of the lock "
+          f"updates: {', '.join(misses) if misses else 'none'}")
     return 0
 
 
-CHECKS = {"narrow": check_narrow, "narrow_first": check_narrow_first, "fll": check_fll}
+# =============================================================================
+# Unit case of the symbol indicators
+# =============================================================================
+
+# channel: modulation, symbol rate, Es/N0 dB, P df Ts
+FLOCK_PLAN = [(MOD_QPSK, 256000, 10.0, 0.0), (MOD_QPSK, 256000, 10.0, STUDY_TURN),
+              (MOD_BPSK, 32000, 5.0, 0.0), (MOD_UQPSK, 2000, 10.0, 0.0)]
+FLOCK_TICKS = 14_000
+FLOCK_LOCK_THR = 0.5
+FLOCK_FLOCK_THR = 11469 / 2 ** 14
+FLOCK_SLACK = 2  # symbols either side of a model transition
+FIRST_SAMPLE = 32
+CYCLES_PER_TICK = 256
+
+
+def flock_case(seed):
+    sched = Schedule()
+    for c, (modulation, rate, esn0_db, turn) in enumerate(FLOCK_PLAN):
+        sched.add(0, "bw", c, BW300)
+        sched.add(0, "open", c, 1)
+        sched.add(0, "carrier", c, micro(turn * rate / power_of(modulation)))
+        sched.add(0, "mod", c, modulation)
+        sched.add(0, "qdown", c, int(round(UQPSK_DOWN_DB * 100)))
+        sched.add(0, "symrate", c, rate)
+        sched.add(0, "esn0", c, int(round(esn0_db * 100)))
+        sched.add(SC_LOAD + c, "freq", c, 0)
+        sched.add(SC_LOAD + c, "rate", c, 0)
+        sched.add(SC_LOAD + c, "mode", c, FLL_NARROW)
+        sched.add(SC_LOAD + c, "load", c, 1)
+    return sched, FLOCK_TICKS
+
+
+CASES["flock"] = flock_case
+
+
+def sample_cycle(c, n):
+    return FIRST_SAMPLE + (n * NUM_CHAN + c) * CYCLES_PER_TICK
+
+
+def load_symbols(directory):
+    """Per-channel symbol cycles and halves from the bench's symbol log."""
+    raw = np.fromfile(Path(directory, "symbols.bin"), dtype="<i4")
+    if raw.size == 0 or raw.size % 6:
+        raise ValueError(f"{directory}/symbols.bin holds {raw.size} words, "
+                         f"not a whole number of 6-word records")
+    table = raw.reshape(-1, 6).astype(np.int64)
+    out = []
+    for c in range(NUM_CHAN):
+        rows = table[table[:, 1] == c]
+        out.append({"cycle": rows[:, 0], "h1": rows[:, 2] + 1j * rows[:, 3],
+                    "h2": rows[:, 4] + 1j * rows[:, 5]})
+    return out
+
+
+def check_flock(directory, checker, seed):
+    """freq_lock of every tick against the model run on the bench's symbols."""
+    settings = dict(line.split() for line in Path(directory, "settings.txt").read_text()
+                    .splitlines())
+    amplitude = float(settings.get("sym_amp", 4096))
+    symbols = load_symbols(directory)
+    tracks = load_updates(directory)
+    for c, (modulation, rate, esn0_db, turn) in enumerate(FLOCK_PLAN):
+        label = (f"flock chan {c} {MOD_NAMES[modulation]} {rate / 1e3:g} ksym/s "
+                 f"{esn0_db:g} dB P df Ts {turn:g}")
+        track = tracks[c]
+        if not checker.equal(f"{label}: ticks logged", len(track["n"]), FLOCK_TICKS):
+            continue
+        shift = freq_shift(rate)
+        # the restart is at the load tick, and symbols close to it may fall on
+        # either side
+        restart = sample_cycle(c, SC_LOAD + c)
+        cycles = symbols[c]["cycle"]
+        first = int(np.searchsorted(cycles, restart + 40))
+        y = (symbols[c]["h1"][first:] + symbols[c]["h2"][first:]) / amplitude
+        flag, _ = indicator_flags(y, modulation, shift, FLOCK_LOCK_THR, FLOCK_FLOCK_THR)
+        cycles = cycles[first:]
+        record = sample_cycle(c, track["n"]) + 64
+        after = track["n"] > SC_LOAD + c
+        # latest symbol whose indicators are written before the record
+        latest = np.searchsorted(cycles, record - 32, side="right") - 1
+        known = after & (latest >= 0)
+        model = np.zeros(len(record), dtype=bool)
+        model[known] = flag[latest[known]]
+        edges = np.flatnonzero(np.diff(flag.astype(int))) + 1
+        near = np.zeros(len(record), dtype=bool)
+        for edge in edges:
+            lo = cycles[max(edge - FLOCK_SLACK - 1, 0)]
+            hi = cycles[min(edge + FLOCK_SLACK, len(cycles) - 1)] + 64
+            near |= (record >= lo) & (record <= hi)
+        seen = track["freq_lock"].astype(bool)
+        compared = known & ~near
+        wrong = compared & (seen != model)
+        model_first = np.flatnonzero(flag)
+        seen_first = np.flatnonzero(seen & after)
+        print(f"    {label}: f = {shift}, {len(y)} symbols, model sets at symbol "
+              f"{model_first[0] if len(model_first) else 'never'} and is high at "
+              f"{np.mean(model[known]):.3f} of the ticks, bench high at "
+              f"{np.mean(seen[known]):.3f}, first at tick "
+              f"{track['n'][seen_first[0]] if len(seen_first) else 'never'}")
+        checker.above(f"{label}: ticks compared", int(np.sum(compared)), FLOCK_TICKS // 2)
+        checker.equal(f"{label}: ticks whose freq_lock differs from the model",
+                      int(np.sum(wrong)), 0)
+        if len(model_first):
+            at = cycles[model_first[0]]
+            checker.true(f"{label}: first freq_lock within {FLOCK_SLACK} symbols of the model's",
+                         len(seen_first) > 0 and
+                         cycles[max(model_first[0] - FLOCK_SLACK, 0)] <= record[seen_first[0]]
+                         <= cycles[min(model_first[0] + FLOCK_SLACK, len(cycles) - 1)] + 96,
+                         f"model symbol at cycle {at}")
+        else:
+            checker.equal(f"{label}: ticks with freq_lock after the load",
+                          int(np.sum(seen & after)), 0)
+
+
+CHECKS = {"narrow": check_narrow, "narrow_first": check_narrow_first, "fll": check_fll,
+          "flock": check_flock}
 
 
 # =============================================================================
@@ -923,14 +1142,20 @@ def main(argv=None):
     run.add_argument("--target", default="cloop-gain")
     run.add_argument("--reuse", action="store_true",
                      help="keep runs that passed on the present bench")
-    flock = sub.add_parser("freq-lock-set", help="freq_lock runs beyond the set level, QPSK")
+    flock = sub.add_parser("freq-lock-set", help="freq_lock set test at and beyond its level")
     flock.add_argument("--symbols", type=int, default=400_000)
+    flock.add_argument("--trials", type=int, default=40)
     flock.add_argument("--seed", type=int, default=3)
+    flock.add_argument("--shift-min", type=int, default=FREQ_SHIFT_MIN)
+    flock.add_argument("--shift-max", type=int, default=FREQ_SHIFT_MAX)
+    flock.add_argument("--lead-base", type=int, default=FREQ_LEAD_BASE)
     opts = parser.parse_args(argv)
 
     if opts.command == "vectors":
         sched, ticks = CASES[opts.case](opts.seed)
-        write_case(opts.out, sched, ticks, opts.seed)
+        # the symbol case logs the symbols that the model replays
+        extra = {"sym_log": 1} if opts.case == "flock" else None
+        write_case(opts.out, sched, ticks, opts.seed, extra=extra)
         return 0
     if opts.command == "check":
         settings = dict(line.split() for line in

@@ -1485,7 +1485,7 @@ def freq_lock_noise(opts):
     share at which each hold term of freq_lock fails."""
     rng = np.random.default_rng(opts.seed)
     count = opts.symbols
-    warm = 2 ** 15
+    warm = 2 ** (max(opts.shift) + 3)
     lock_hold = opts.lock_thr - opts.lock_thr / 4
     print(f"freq_lock noise: {count} model symbols per point, seed {opts.seed}, cos metric "
           f"threshold {opts.flock_thr:g}, lock metric hold level {lock_hold:g}, UQPSK Q arm "
@@ -1645,14 +1645,14 @@ def main(argv=None):
     noise.add_argument("--modulation", nargs="+", default=["bpsk", "qpsk", "uqpsk"],
                        choices=["bpsk", "qpsk", "uqpsk"])
     noise.add_argument("--es-n0", type=float, nargs="+", default=[5.0, 5.9, 15.9])
-    noise.add_argument("--shift", type=int, nargs="+", default=[4, 12])
+    noise.add_argument("--shift", type=int, nargs="+", default=[7, 14])
     noise.add_argument("--symbols", type=int, default=400000)
     noise.add_argument("--ratio-db", type=float, default=10.0)
     noise.add_argument("--lock-thr", type=float, default=0.5)
     noise.add_argument("--flock-thr", type=float, default=0.5)
     noise.add_argument("--step", type=float, nargs="+",
                        default=[0.0005, 0.001, 0.005, 0.01, 0.02, 0.04])
-    noise.add_argument("--release-symbols", type=int, default=2 ** 16)
+    noise.add_argument("--release-symbols", type=int, default=2 ** 18)
     noise.add_argument("--seed", type=int, default=1)
     opts = parser.parse_args(argv)
 

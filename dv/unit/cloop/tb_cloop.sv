@@ -197,6 +197,9 @@ module tb_cloop;
     return value;
   endfunction
 
+  // symbol log for the model, cycle, channel and halves
+  int sym_fd;
+
   // one symbol per cycle at most, the first channel that is due
   function automatic void drive_symbol();
     sym.valid = 1'b0;
@@ -265,6 +268,10 @@ module tb_cloop;
       sym.q = SymIqW'(to_symbol(real'(h1_im + h2_im)));
       sym.t_end = 32'(cycle);
       symbol_due[c] += symbol_period[c];
+      if (sym_fd != 0) begin
+        $fwrite(sym_fd, "%u%u%u%u%u%u", 32'(cycle), 32'(c), 32'(h1_re), 32'(h1_im), 32'(h2_re),
+                32'(h2_im));
+      end
       return;
     end
   endfunction
@@ -363,6 +370,11 @@ module tb_cloop;
     if (ticks <= 0) $fatal(1, "settings give no tick count");
     log_fd = $fopen({test_dir, "/updates.bin"}, "wb");
     if (log_fd == 0) $fatal(1, "cannot open updates.bin");
+    sym_fd = 0;
+    if (get("sym_log", 0) != 0) begin
+      sym_fd = $fopen({test_dir, "/symbols.bin"}, "wb");
+      if (sym_fd == 0) $fatal(1, "cannot open symbols.bin");
+    end
 
     errors     = 0;
     updates    = 0;
@@ -427,6 +439,7 @@ module tb_cloop;
 
     @(posedge clk);
     $fclose(log_fd);
+    if (sym_fd != 0) $fclose(sym_fd);
     tb_check(updates == ticks * NumChan, $sformatf(
              "%0d updates recorded, %0d samples sent", updates, ticks * NumChan));
     tb_check(errors == 0, $sformatf("%0d bench errors", errors));

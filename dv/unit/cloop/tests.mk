@@ -11,11 +11,12 @@ cloop_SRCS  := dv/common/tb_pkg.sv dv/common/tb_watchdog.sv dv/unit/cloop/tb_clo
 # Cases from model schedules
 # ============================================================================
 
-CLOOP_CASES := narrow narrow_first fll
+CLOOP_CASES := narrow narrow_first fll flock
 
 cloop_narrow_SEED       := 51
 cloop_narrow_first_SEED := 51
 cloop_fll_SEED          := 52
+cloop_flock_SEED        := 53
 
 define cloop_test
 TESTS += cloop_$(1)
@@ -40,12 +41,12 @@ cloop-gain: $(BUILD)/trial/cloop/stamp
 	  --seeds $(or $(N),2) --jobs $(CLOOP_GAIN_JOBS) --target cloop-gain $(CLOOP_GAIN_ARGS)
 
 # ============================================================================
-# freq_lock beyond its set level, model symbols
+# freq_lock set test at zero error and at P df Ts = 0.04, model symbols
 # ============================================================================
 
 .PHONY: cloop-freq-lock-set
 cloop-freq-lock-set:
-	$(PYTHON) -m tgmodel.cloop freq-lock-set
+	$(PYTHON) -m tgmodel.cloop freq-lock-set $(CLOOP_FLOCK_ARGS)
 
 # ============================================================================
 # Phase deviation under a constant Doppler rate, smoother and leak replayed
