@@ -616,10 +616,31 @@ cloop_fll           four channels at 60 dB-Hz, loop closed, 250 FLL_WIDE updates
                     after the load within 0.4 % + 4 LSB of the model, no frequency
                     step between block ends, the NCO word of every FLL tick, and
                     the mean FLL_WIDE word within 300 Hz of the carrier centre
+cloop_flock         symbol indicators with the loop open, loaded in FLL_NARROW at
+                    ticks 3 to 6: QPSK at 256 ksym/s and 10 dB Es/N0 without an
+                    error and at P df Ts = 0.04, BPSK at 32 ksym/s and 5 dB and
+                    UQPSK at 2 ksym/s and 10 dB without an error, 14,000 ticks.
+                    The bench logs every symbol it drives, and the model runs the
+                    freq_lock rule of the specification on those symbols. The
+                    freq_lock of every tick must equal the model's, except within
+                    two symbols of a change of the model's flag, the first set
+                    must come within two symbols of the model's, and the channel
+                    at P df Ts = 0.04 must never set
 =================== =================================================================
 
 cloop_narrow runs 34,539 ticks per channel (115 s in make test),
-cloop_narrow_first 13,133 ticks (34 s) and cloop_fll 4200 ticks (25 s).
+cloop_narrow_first 13,133 ticks (34 s), cloop_fll 4200 ticks (25 s) and
+cloop_flock 14,000 ticks (53 s).
+
+The cases of cloop_flock set at exactly 128 + 2^(f - 1) symbols after the
+load, so the filter shift of each rate decides the first set. The channel at
+P df Ts = 0.04 runs at 10 dB, where the model refuses the error with a wide
+margin. At 5 dB in QPSK the flag depends on noise near the thresholds, where
+the bench's fixed-point E and the model's floating-point E may part, so that
+case is left to ``make cloop-freq-lock-set``. cloop_flock kills the planted
+faults M63 (longest filter 2^12 symbols) and M64 (shortest filter 2^4
+symbols). The running-mean start of E is not covered, because at zero error
+a filter that starts from zero sets at the same symbol.
 
 The offsets of cloop_fll change at every update, so a lag product one update
 old or one taken from another channel is off the model by far more than the
@@ -700,12 +721,17 @@ saturate at 16 rad (tg_cloop specification, 3.4.4). The symbol loops were
 run at 32 and 48 ksym/s only, not at 1 ksym/s.
 
 ``make cloop-freq-lock-set`` runs the freq_lock rule of the tg_cloop
-specification on model QPSK symbols with the loop open, 4 x 10^5 symbols per
-point at 1 and 256 ksym/s, Es/N0 of 5 and 5.9 dB and P df Ts of 0 and 0.04.
-It prints the share of symbols that pass the set condition, the share with
-freq_lock high and the lengths of its runs. The target runs the model alone
-and has no pass criterion, and its figures are given in 3.4.10.5 of the
-tg_cloop specification.
+specification on model BPSK, QPSK and UQPSK symbols with the loop open, at 1
+and 256 ksym/s and Es/N0 of 5 and 10 dB. At P df Ts = 0.04 it counts the lock
+updates at which freq_lock reads set, over at least 4 x 10^5 symbols or 100
+filter lengths, and at zero error it times the first set after 40 restarts
+with phase_lock held low. It prints every point and ends with a non-zero
+status when a point reads freq_lock set at 10^-3 or more of its lock updates,
+the target of 3.4.10.5 of the tg_cloop specification. With the rule of this
+release it fails on QPSK at 1 ksym/s (5 and 10 dB). ``CLOOP_FLOCK_ARGS``
+passes other filter shifts (``--shift-min``, ``--shift-max``,
+``--lead-base``), for example the former rule with ``--shift-min 4
+--shift-max 12 --lead-base 15``.
 
 3 Plant and outside models
 ==========================

@@ -996,7 +996,8 @@ def freq_lock_set(opts):
                                   f"{esn0_db:g} dB")
     print(f"freq_lock set at P df Ts = {STUDY_TURN:g} in {SET_TARGET:g} or more of the lock "
           f"updates: {', '.join(misses) if misses else 'none'}")
-    return 0
+    print(f"cloop-freq-lock-set: {'FAILED' if misses else 'PASSED'}")
+    return 1 if misses else 0
 
 
 # =============================================================================
