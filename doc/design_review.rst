@@ -320,7 +320,7 @@ README until it has.
        indicator measured locked and unlocked. freq_lock is also held
        while phase_lock is set. On model symbols (make
        sc-freq-lock-noise) that hold failed at none of 4x10^5 in QPSK at
-       5 dB Es/N0 and 1 ksym/s, where the hold on E alone failed at 89 %.
+       5 dB Es/N0 and 1 ksym/s, where the hold on E alone failed at 87 %.
    * - DR22
      - Moderate
      - The QPSK error I·sign(Q) - Q·sign(I) is -√2·sin φ while the BPSK error

@@ -619,7 +619,7 @@ cloop_fll           four channels at 60 dB-Hz, loop closed, 250 FLL_WIDE updates
 cloop_flock         symbol indicators with the loop open, loaded in FLL_NARROW at
                     ticks 3 to 6: QPSK at 256 ksym/s and 10 dB Es/N0 without an
                     error and at P df Ts = 0.04, BPSK at 32 ksym/s and 5 dB and
-                    UQPSK at 2 ksym/s and 10 dB without an error, 14,000 ticks.
+                    UQPSK at 1 ksym/s and 20 dB without an error, 24,000 ticks.
                     The bench logs every symbol it drives, and the model runs the
                     freq_lock rule of the specification on those symbols. The
                     freq_lock of every tick must equal the model's, except within
@@ -630,7 +630,7 @@ cloop_flock         symbol indicators with the loop open, loaded in FLL_NARROW a
 
 cloop_narrow runs 34,539 ticks per channel (115 s in make test),
 cloop_narrow_first 13,133 ticks (34 s), cloop_fll 4200 ticks (25 s) and
-cloop_flock 14,000 ticks (53 s).
+cloop_flock 24,000 ticks (79 s).
 
 The cases of cloop_flock set at exactly 128 + 2^(f - 1) symbols after the
 load, so the filter shift of each rate decides the first set. The channel at
@@ -639,7 +639,8 @@ margin. At 5 dB in QPSK the flag depends on noise near the thresholds, where
 the bench's fixed-point E and the model's floating-point E may part, so that
 case is left to ``make cloop-freq-lock-set``. cloop_flock kills the planted
 faults M63 (longest filter 2^12 symbols) and M64 (shortest filter 2^4
-symbols). The running-mean start of E is not covered, because at zero error
+symbols, which only the channel at 1 ksym/s reaches). An earlier form ran its
+fourth channel at 2 ksym/s, where the floor does not apply, and M64 survived. The running-mean start of E is not covered, because at zero error
 a filter that starts from zero sets at the same symbol.
 
 The offsets of cloop_fll change at every update, so a lag product one update

@@ -631,9 +631,15 @@ lock updates at which freq_lock rose. The median time to set is the median over 
 32.5 ms is the least possible at 256 ksym/s (128 lag products and 2^13 symbols of E). phase_lock never
 set at P df Ts = 0.04. Every point at 256 ksym/s meets the target, and the time to set adds at most
 about 180 ms to a pull-in against the 400 ms budget. At 1 ksym/s QPSK misses the target at both
-Es/N0 (8.2 x 10^-2 at 5 dB, 1.4 x 10^-3 at 10 dB). There the 95 % times to set are between 0.53 and
-1.53 s. They count from a restart at zero error, so in a pull-in they start once the wide FLL has
-settled. COSTAS then keeps phase_lock low for 256 symbols (256 ms), so in QPSK the slowest 5 % of
+Es/N0 (8.2 x 10^-2 at 5 dB, 1.4 x 10^-3 at 10 dB). The figures at 1 ksym/s in QPSK at 10 dB and
+UQPSK at 5 dB rest on one or two sets, so these two points lie near the target rather than clearly
+on one side of it. A confirmation count, which sets freq_lock only after 32 successive symbols pass
+the set condition (``make cloop-freq-lock-set CLOOP_FLOCK_ARGS="--confirm 32"``), halved the QPSK share
+at 5 dB to 4.2 x 10^-2 and left it at 1.2 x 10^-3 at 10 dB, while the median time to set in QPSK at
+5 dB grew to 1.7 s and 4 of 40 restarts had not set within 4.2 s. It is therefore not used.
+
+At 1 ksym/s the 95 % times to set are between 0.53 and 1.53 s. They count from a restart at zero
+error, so in a pull-in they start once the wide FLL has settled. COSTAS then keeps phase_lock low for 256 symbols (256 ms), so in QPSK the slowest 5 % of
 pull-ins at 1 ksym/s reach the end of the 1.73 s between the latest detection and the latest TRACK
 entry (1.79 s at 5 dB and 1.70 s at 10 dB), while BPSK and UQPSK leave 0.2 to 1.2 s for the wide FLL.
 

@@ -886,10 +886,13 @@ def approx_magnitude(x):
     return np.maximum(a, 7 * a / 8 + b / 2)
 
 
-def indicator_flags(y, modulation, shift, lock_thr=0.5, flock_thr=0.5, phase=True):
+def indicator_flags(y, modulation, shift, lock_thr=0.5, flock_thr=0.5, phase=True, confirm=1):
     """freq_lock and phase_lock of the specification at every symbol from a
     restart of the symbol path, y being the symbols over S. With phase False
-    phase_lock is held low, as in the FLL stages where the phase turns."""
+    phase_lock is held low, as in the FLL stages where the phase turns. A
+    confirm count above one sets freq_lock only after that many successive
+    symbols pass the set condition, a variant that the specification does
+    not use."""
     y = clip_complex(np.asarray(y), 8.0)
     z = clip_complex(-y ** 4 if modulation == MOD_QPSK else y ** 2, 256.0)
     count = len(z)
@@ -914,9 +917,11 @@ def indicator_flags(y, modulation, shift, lock_thr=0.5, flock_thr=0.5, phase=Tru
     phase_flag = np.zeros(count, dtype=bool)
     freq_lock = phase_lock = False
     hold_level = lock_thr - lock_thr / 4
+    passed = 0
     for n in range(count):
+        passed = passed + 1 if set_ok[n] else 0
         keep = freq_lock and (phase_lock or hold_ok[n])
-        freq_lock = bool(lag_full[n] and error_full[n] and (set_ok[n] or keep))
+        freq_lock = bool(lag_full[n] and error_full[n] and (passed >= confirm or keep))
         level = hold_level if phase_lock else lock_thr
         phase_lock = bool(phase and lock_full[n] and lock_level[n] >= level)
         freq_flag[n] = freq_lock
@@ -937,13 +942,13 @@ def at_updates(flag, rate, offset=0.0):
     return flag[taken[taken < len(flag)]]
 
 
-def set_time(rng, modulation, esn0_db, rate, shift, trials, limit):
+def set_time(rng, modulation, esn0_db, rate, shift, trials, limit, confirm=1):
     """Symbols from a restart to the first freq_lock at zero error, phase_lock
     held low, per trial (limit for a trial that never set)."""
     times = []
     for _ in range(trials):
         flag, _ = indicator_flags(model_symbols(rng, modulation, esn0_db, limit, 0.0),
-                                  modulation, shift, phase=False)
+                                  modulation, shift, phase=False, confirm=confirm)
         first = np.flatnonzero(flag)
         times.append(int(first[0]) if len(first) else limit)
     return np.array(times)
@@ -962,7 +967,8 @@ def freq_lock_set(opts):
     256 ksym/s, for the E filter rule given."""
     rng = np.random.default_rng(opts.seed)
     rule = (opts.shift_min, opts.shift_max, opts.lead_base)
-    print(f"freq_lock set test, f = min({rule[1]}, max({rule[0]}, b - {rule[2]})), "
+    print(f"freq_lock set test, f = min({rule[1]}, max({rule[0]}, b - {rule[2]})), set "
+          f"after {opts.confirm} passing symbols, "
           f"at least {opts.symbols} symbols per point at P df Ts = {STUDY_TURN:g}, "
           f"{opts.trials} restarts at zero error, seed {opts.seed}, thresholds 0.5")
     misses = []
@@ -974,12 +980,13 @@ def freq_lock_set(opts):
                 # at least 100 filter lengths after the settling
                 count = max(opts.symbols, 2 ** (shift + 3) + 100 * 2 ** shift)
                 y = model_symbols(rng, modulation, esn0_db, count, STUDY_TURN)
-                flag, phase_flag = indicator_flags(y, modulation, shift)
+                flag, phase_flag = indicator_flags(y, modulation, shift, confirm=opts.confirm)
                 seen = at_updates(flag[2 ** (shift + 3):], rate)
                 high = float(np.mean(seen))
                 sets = int(np.sum(seen[1:] & ~seen[:-1]))
                 limit = LAG_FULL + max(2 ** (shift + 3), 4096)
-                times = set_time(rng, modulation, esn0_db, rate, shift, opts.trials, limit)
+                times = set_time(rng, modulation, esn0_db, rate, shift, opts.trials, limit,
+                                 opts.confirm)
                 never = int(np.sum(times >= limit))
                 median = float(np.median(times))
                 late = float(np.percentile(times, 95))
@@ -1006,8 +1013,8 @@ def freq_lock_set(opts):
 
 # channel: modulation, symbol rate, Es/N0 dB, P df Ts
 FLOCK_PLAN = [(MOD_QPSK, 256000, 10.0, 0.0), (MOD_QPSK, 256000, 10.0, STUDY_TURN),
-              (MOD_BPSK, 32000, 5.0, 0.0), (MOD_UQPSK, 2000, 10.0, 0.0)]
-FLOCK_TICKS = 14_000
+              (MOD_BPSK, 32000, 5.0, 0.0), (MOD_UQPSK, 1000, 20.0, 0.0)]
+FLOCK_TICKS = 24_000
 FLOCK_LOCK_THR = 0.5
 FLOCK_FLOCK_THR = 11469 / 2 ** 14
 FLOCK_SLACK = 2  # symbols either side of a model transition
@@ -1150,6 +1157,7 @@ def main(argv=None):
     flock.add_argument("--shift-min", type=int, default=FREQ_SHIFT_MIN)
     flock.add_argument("--shift-max", type=int, default=FREQ_SHIFT_MAX)
     flock.add_argument("--lead-base", type=int, default=FREQ_LEAD_BASE)
+    flock.add_argument("--confirm", type=int, default=1)
     opts = parser.parse_args(argv)
 
     if opts.command == "vectors":
