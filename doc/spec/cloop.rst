@@ -534,8 +534,8 @@ cannot say so at high symbol rates, because a threshold of 0.7 accepts abs(df) u
 which is 16 kHz at 256 ksym/s in BPSK. The frequency error E is therefore kept per channel. Once the
 lag filter has taken 128 lag products, every symbol updates E += (Im(Xf) / abs(Xf) - E) 2^-f, with
 f = min(14, max(7, b - 13)) and b the leading-one position of ``cfg.demod.sym_rate`` (3.4.10.3). The
-filter spans 2^f symbols, which is between 64 and 128 ms at every rate from 2 to 256 ksym/s and 128 ms
-at 1 ksym/s, and starts as a running mean at a load. Its length is set by the set test described
+filter spans 2^f symbols, which is between 45 and 90 ms at every rate from 1.5 to 256 ksym/s (64 ms at
+256 ksym/s) and 128 ms at 1 ksym/s, and starts as a running mean at a load. Its length is set by the set test described
 below. freq_lock is set at a symbol when all of the following hold:
 
 * the lag filter has taken 128 lag products and E has taken 2^(f - 1) symbols,
@@ -585,7 +585,7 @@ phase_lock did not fail at any symbol. The lock metric has a standard deviation 
 
 The hold through phase_lock does not keep a frequency error that COSTAS cannot close. With the loop
 open and a frequency error of P df Ts between 0.0005 and 0.04 (the cycles by which z turns per
-symbol), phase_lock fell within 311 to 820 symbols in every model run, which covered all three
+symbol), phase_lock fell within 278 to 728 symbols in every model run, which covered all three
 modulations at 5, 5.9 and 15.9 dB. The set level of E corresponds to P df Ts = 0.005, so phase_lock
 is the tighter frequency test. After phase_lock has fallen, freq_lock follows the hold on E.
 
@@ -599,14 +599,19 @@ counts the lock updates (32 ticks, 0.35 symbol at 1 ksym/s and 90 symbols at 256
 freq_lock reads set, and the symbols from a restart to the first set at zero error with phase_lock held
 low, as in the FLL stages.
 
-The noise of E at a given Es/N0 falls with the number of symbols it averages, not with time. With the
-former filter of 2^12 symbols at 256 ksym/s, QPSK at 5 dB and P df Ts = 0.04 read freq_lock set at
-4.6 x 10^-2 of the lock updates, and 2^14 symbols are needed to refuse it. At 1 ksym/s the noise of
-E comes mostly from the 2^8 symbols of the lag filter, so a filter short of about 2^14 symbols gains
-little there, and such a filter would take 16 s. The floor of 2^7 symbols at the low rates is the
-longest that keeps the time to set within the budget. The following table gives the figures of the rule
-above with lock_thr and flock_thr at 0.5 (``make cloop-freq-lock-set``, seed 3, 4 x 10^5 symbols or
-100 filter lengths per point, whichever is longer, and 40 restarts per point at zero error).
+The noise of E at a given Es/N0 falls with the number of symbols it averages, not with time. The
+former rule, f = min(12, max(4, b - 15)), read freq_lock set at P df Ts = 0.04 at 5.0 x 10^-2 of the
+lock updates in QPSK at 5 dB and 256 ksym/s, and at 1 ksym/s at 6.6 x 10^-2 and 4.6 x 10^-3 in QPSK
+at 5 and 10 dB and at 8.0 x 10^-3 in UQPSK at 5 dB (``make cloop-freq-lock-set
+CLOOP_FLOCK_ARGS="--shift-min 4 --shift-max 12 --lead-base 15"``). At 256 ksym/s 2^14 symbols refuse
+the error. At 1 ksym/s the noise of E comes mostly from the 2^8 symbols of the lag filter, so a filter
+short of about 2^14 symbols gains little there, and such a filter would take 16 s. A floor of 2^8
+symbols (``CLOOP_FLOCK_ARGS="--shift-min 8"``) also meets the target in QPSK at 10 dB (no set in
+1.1 x 10^6 lock updates), but its 95 % time to set there is 1.84 s, beyond the 1.47 s that the budget
+leaves after the 256 symbols of COSTAS, so the floor is 2^7. The following table gives the figures of
+the rule above with lock_thr and flock_thr at 0.5 (``make cloop-freq-lock-set``, seed 3, 4 x 10^5
+symbols or 100 filter lengths per point, whichever is longer, and 40 restarts per point at zero
+error).
 
 =========== ==== ========== ====== ================== ===== ================= =================
 Rate        f    Modulation Es/N0  freq_lock set at   Sets  Set at zero error Set at zero error,
@@ -659,7 +664,7 @@ integrators and the NCO phase. The symbol path starts again at that tick as afte
 history, the estimator block, the lag and lock filters, the frequency error E and the symbol
 indicators. Its filters held symbols from before the PM period, or none at all. Until the symbol
 indicators have passed a symbol with the lock filter, the lag filter and E all at full length
-(at least 256 symbols, and 128 + 2^(f - 1) symbols, about 33 ms from 8 ksym/s up), ``status_o``
+(at least 256 symbols, and 128 + 2^(f - 1) symbols, 32.5 ms at 256 ksym/s), ``status_o``
 keeps the freq_lock, phase_lock, lock_metric and phase_var of 3.4.8. These are formed from the
 loop-branch samples and keep running in COSTAS. Their metric reads about cos(2 phi) and does not depend on the data sign, so the lock
 indicator of tg_sup stays meaningful across the switch and TRACK is kept. A load, or a tick in another

@@ -69,8 +69,8 @@ module tg_cloop_symind
     return value[StateW-1] ? StateW'(-value) : StateW'(value);
   endfunction
 
-  // filter length in symbols from the leading one of the rate word, 64 to
-  // 128 ms at every rate, and never under 2^7 symbols
+  // filter length in symbols from the leading one of the rate word, 45 to
+  // 90 ms at every rate, and never under 2^7 symbols
   function automatic logic [3:0] freq_shift(input logic [SymRateW-1:0] rate);
     logic [4:0] pos;
     pos = '0;
