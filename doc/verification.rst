@@ -640,7 +640,9 @@ the bench's fixed-point E and the model's floating-point E may part, so that
 case is left to ``make cloop-freq-lock-set``. cloop_flock kills the planted
 faults M63 (longest filter 2^12 symbols) and M64 (shortest filter 2^4
 symbols, which only the channel at 1 ksym/s reaches). An earlier form ran its
-fourth channel at 2 ksym/s, where the floor does not apply, and M64 survived. The running-mean start of E is not covered, because at zero error
+fourth channel at 2 ksym/s, where the floor does not apply, and M64 survived.
+Both rows are killed on the present form (``make mutants MUTANTS="M63 M64"``,
+one run each). The running-mean start of E is not covered, because at zero error
 a filter that starts from zero sets at the same symbol.
 
 The offsets of cloop_fll change at every update, so a lag product one update
