@@ -555,14 +555,25 @@ module tg_cloop_sym
   logic signed [StateW-1:0] lag_step_re;
   logic signed [StateW-1:0] lag_step_im;
   logic signed [StateW-1:0] lock_step;
-  logic        [       3:0] lag_gear;
-  logic        [       3:0] lock_gear;
+  logic        [       3:0] lag_gear16_q;
+  logic        [       3:0] lock_gear14_q;
+  logic        [       3:0] lag_gear15;
+  logic        [       3:0] lock_gear13;
 
-  assign lag_gear    = gear(GearCountW'(lag_fill_q[chan_q[16]]), 4'(LagShift));
-  assign lock_gear   = gear(GearCountW'(lock_fill_q[chan_q[14]]), 4'(LockShift));
-  assign lag_step_re = StateW'(lag_diff_re16_q >>> lag_gear);
-  assign lag_step_im = StateW'(lag_diff_im16_q >>> lag_gear);
-  assign lock_step   = StateW'(lock_diff14_q >>> lock_gear);
+  // The gears are taken a stage ahead, off the path into the adds. A restart
+  // in that stage clears the fill before the write, so it gives gear zero and
+  // the first symbol after it is still loaded exactly.
+  assign lag_gear15  = gear(GearCountW'(lag_fill_q[chan_q[15]]), 4'(LagShift));
+  assign lock_gear13 = gear(GearCountW'(lock_fill_q[chan_q[13]]), 4'(LockShift));
+
+  always_ff @(posedge clk_i) begin
+    lag_gear16_q  <= restart_i[chan_q[15]] ? 4'd0 : lag_gear15;
+    lock_gear14_q <= (restart_i[chan_q[13]] || lock_start_i[chan_q[13]]) ? 4'd0 : lock_gear13;
+  end
+
+  assign lag_step_re = StateW'(lag_diff_re16_q >>> lag_gear16_q);
+  assign lag_step_im = StateW'(lag_diff_im16_q >>> lag_gear16_q);
+  assign lock_step   = StateW'(lock_diff14_q >>> lock_gear14_q);
 
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
     logic z_we;
@@ -634,6 +645,16 @@ module tg_cloop_sym
   // ===========================================================================
 
   `TG_ASSERT_KNOWN(a_contrib_known, contrib_o.valid)
+
+  // gears taken a stage ahead equal the present ones at every write
+  logic [3:0] lag_gear_now;
+  logic [3:0] lock_gear_now;
+
+  assign lag_gear_now  = gear(GearCountW'(lag_fill_q[chan_q[16]]), 4'(LagShift));
+  assign lock_gear_now = gear(GearCountW'(lock_fill_q[chan_q[14]]), 4'(LockShift));
+
+  `TG_ASSERT(a_lag_gear_current, !(valid_q[16] && lag_ok16_q) || lag_gear16_q == lag_gear_now)
+  `TG_ASSERT(a_lock_gear_current, !valid_q[14] || lock_gear14_q == lock_gear_now)
 
   // per-channel state is read and written without forwarding
   for (genvar k = 1; k <= LastValid; k++) begin : g_spacing
