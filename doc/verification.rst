@@ -667,9 +667,7 @@ margin. At 5 dB in QPSK the flag depends on noise near the thresholds, where
 the bench's fixed-point E and the model's floating-point E may part, so that
 case is left to ``make cloop-freq-lock-set``. cloop_flock kills the planted
 faults M72 (longest filter 2^12 symbols) and M73 (shortest filter 2^4
-symbols, which only the channel at 1 ksym/s reaches). An earlier form ran its
-fourth channel at 2 ksym/s, where the floor does not apply, and M73 survived.
-Both rows are killed on the present form (``make mutants MUTANTS="M72 M73"``,
+symbols, which only the channel at 1 ksym/s reaches). Both rows are killed on the present form (``make mutants MUTANTS="M72 M73"``,
 one run each). The running-mean start of E is not covered, because at zero error
 a filter that starts from zero sets at the same symbol.
 
