@@ -368,8 +368,16 @@ sidebands are missing. The test then gives no verdict and takes the
 candidate as the carrier, x_c = x. Such a candidate lies within F_max of the
 band edge, beyond the limit L of 3.3.9, so the look recentres on it and the
 next look sees the position. A needed second-order or pair position is only
-left out of this look and causes no recentre. The test also gives no verdict,
-with x_c = x, when fewer than three positions are kept.
+left out of this look and causes no recentre, unless fewer than three
+positions are then kept while rules 1 and 2 keep three or more. The look
+then recentres on the candidate (x_c = x) wherever it lies, because the
+centred candidate keeps every position that rules 1 and 2 keep. With
+tones of 100 and 200 kHz, for example, only 0 and +-(F_1 + F_2) = +-1685
+are kept, and a candidate on a 100 kHz line keeps just one of the two pair
+positions. After the recentre the candidate is the same line at the centre,
+and the fit places the carrier 562 bins from it, within L. When rules 1
+and 2 keep fewer than three positions, the test gives no verdict and the
+look takes x_c = x with no recentre.
 
 Tones in a ratio of 1, 2 or 3 (abs(F_a - k·F_b) <= 2 for k = 1, 2 or 3) do
 not remove the verdict by themselves. They bring some positions together, and
@@ -380,17 +388,31 @@ is made on 0, +-2F_a and +-(F_a + F_b). A line of higher order that falls on
 a kept position (3F_b on F_a + F_b in this set) is not part of any pattern,
 so its power is read as part of the position's line. With both tones of such
 a set at 1.8 rad these lines are strong, the leading hypotheses score within
-a few steps of lg of each other, and the verdict follows the noise.
+a few steps of lg of each other, and the verdict follows the noise. The
+sideband test's rule for lines of higher order (3.5.6.1) does not help here.
+With tones at 50 and 100 kHz every position and every line up to eighth order
+lies on multiples of F_b, so that rule leaves no position and no verdict,
+and the strongest line of such a pattern can be 3F_b from the carrier.
 
 The floor is the mean periodogram value over all 4096 bins,
 G_f = (Σ P[k]) >> 12, summed during the candidate pass after the claim
 erasure. The lines of a carrier raise it by their total power divided by
 4096, which is small against any line that can be a candidate, so no
-line-free bins need to be found. The measured powers are
-g = P[x] at the candidate and g = max(P[y - 1], P[y], P[y + 1]) at every
-other kept position y = x + v, and every one is reduced by the floor to
-the signed value w = g - G_f. They are shifted right together (arithmetic
-shift) by sh = max(0, bitlen(max abs(w)) - 15) to 16-bit signed values q.
+line-free bins need to be found. The candidate is measured as its own bin,
+w = P[x] - G_f. Every other kept position y = x + v is measured as the
+two-bin power P[y] + max(P[y - 1], P[y + 1]) and reduced by twice the
+floor, w = P[y] + max(P[y - 1], P[y + 1]) - 2·G_f. The values w are signed
+and are shifted right together (arithmetic shift) by
+sh = max(0, bitlen(max abs(w)) - 15) to 16-bit signed values q.
+
+The lines of a tone set are not all at the same fraction of a bin. A line
+halfway between two bins reads 3.9 dB low in its larger bin and 0.9 dB low
+as a two-bin power, so a single bin distorts the pattern. With tones near
+100 and 30 kHz at 1.8 rad and -2F_1 out of band, the +2F_1 line lies half a
+bin off the grid, and on the largest bin of three the (-,-) and (+,-)
+hypotheses scored within 1/64 bit. The candidate keeps its single bin,
+because in the model a two-bin candidate placed the carrier less often with
+tones in a ratio of 2 and made no difference with the other tone sets.
 
 The hypotheses are that x is the carrier, either first-order sideband of a
 usable tone (x = carrier + σF_i) or a two-tone cross-product
@@ -444,7 +466,7 @@ indices.
      - 0, +-2F_a and +-(F_a + F_b), verdict
    * - 200 and 100 kHz (1123 and 562), a ratio of 2
      - 0 and +-(F_a + F_b) = +-1685, verdict only for a candidate within
-       106 bins of the centre
+       106 bins of the centre, and a recentre on any other candidate
    * - 300 and 150 kHz (1685 and 843), a ratio of 2
      - 0 only, no verdict, x_c = x
    * - two tones of equal frequency, a ratio of 1
@@ -464,10 +486,13 @@ pass (3.3.10), so no line of the fitted pattern can be the second peak.
 --------------
 
 The look gives no decision and reports AcqRecentre when the carrier x_c
-lies beyond the limit L below. tg_sup then recentres the NCO on r = x_c and
+lies beyond the limit L below, or when the pattern test of 3.3.8 asks for a
+recentre on its candidate. tg_sup then recentres the NCO on r = x_c and
 searches again, and the channel's M-window is cleared. The position
-reported is always the carrier of 3.3.8, never a sideband, so one recentre
-brings the carrier to the centre with its first-order lines in the band.
+reported after a verdict is the carrier of 3.3.8, never a sideband, so one
+recentre brings the carrier to the centre with its first-order lines in the
+band. A recentre without a verdict brings the candidate to the centre, and
+the next look fits it on every position that the tone set keeps.
 
 .. code-block:: text
 
@@ -511,13 +536,10 @@ The look passes the ratio test when 256·P_peak > ratio_thr·P_second
 The rates per look below were computed by the model's line search on float
 periodograms of one PM carrier in noise, with K = 4, the reset registers
 (1405 search bins, ratio threshold 3) and -10 kHz/s, 200 looks per point
-(``make acq-stats``). They were taken with the pattern test that 3.3.8
-replaced, which scored the raw powers at the single-tone positions only, and
-``make acq-stats`` has not been run on the present fit, so the rows with two
-tones in particular do not describe it. A detection passes the ratio test
-with x_c within 1.5 bins of the carrier at mid-look. A false candidate places the carrier
-elsewhere without recentring, and a recentre asks for a new centre on the
-carrier or on one of its lines. Tones are at 100 kHz, and the pair at 100
+(``make acq-stats``), with the pattern fit of 3.3.8. A detection passes
+the ratio test with x_c within 1.5 bins of the carrier at mid-look. A false
+candidate places the carrier elsewhere without recentring, and a recentre
+asks for a new centre on the carrier or on one of its lines. Tones are at 100 kHz, and the pair at 100
 and 30 kHz. Offsets are of the carrier from the nominal.
 
 .. list-table::
@@ -531,48 +553,48 @@ and 30 kHz. Offsets are of the carrier from the nominal.
    * - 1.0 rad
      - -250
      - 0.000 / 0.000 / 0.000
-     - 0.020 / 0.000 / 0.000
-     - 0.980 / 1.000 / 1.000
+     - 0.005 / 0.000 / 0.000
+     - 0.995 / 1.000 / 1.000
    * - 1.0 rad
      - -208.5
-     - 0.430 / 1.000 / 1.000
+     - 0.430 / 0.995 / 1.000
      - 0.005 / 0.000 / 0.000
-     - 0.005 / 0.000 / 0.000
+     - 0.015 / 0.005 / 0.000
    * - 1.0 rad
      - -100
-     - 0.585 / 0.995 / 1.000
+     - 0.590 / 0.995 / 1.000
      - 0.015 / 0.000 / 0.000
      - 0.000 / 0.000 / 0.000
    * - 1.0 rad
      - 0
-     - 0.560 / 1.000 / 1.000
-     - 0.030 / 0.000 / 0.000
+     - 0.555 / 0.995 / 1.000
+     - 0.035 / 0.005 / 0.000
      - 0.005 / 0.000 / 0.000
    * - 1.0 rad
      - +100
-     - 0.400 / 1.000 / 1.000
-     - 0.015 / 0.000 / 0.000
+     - 0.400 / 0.995 / 1.000
+     - 0.010 / 0.005 / 0.000
      - 0.005 / 0.000 / 0.000
    * - 1.0 rad
      - +208.5
-     - 0.510 / 1.000 / 1.000
-     - 0.020 / 0.000 / 0.000
-     - 0.010 / 0.000 / 0.000
+     - 0.490 / 0.995 / 1.000
+     - 0.015 / 0.000 / 0.000
+     - 0.060 / 0.005 / 0.000
    * - 1.0 rad
      - +250
      - 0.000 / 0.000 / 0.000
-     - 0.015 / 0.000 / 0.000
-     - 0.985 / 1.000 / 1.000
+     - 0.005 / 0.000 / 0.000
+     - 0.995 / 1.000 / 1.000
    * - 1.0 rad
      - -120
      - 0.575 / 0.995 / 1.000
      - 0.005 / 0.000 / 0.000
-     - 0.015 / 0.000 / 0.000
+     - 0.035 / 0.000 / 0.000
    * - 1.0 rad
      - +120
      - 0.565 / 0.995 / 1.000
-     - 0.010 / 0.000 / 0.000
-     - 0.035 / 0.005 / 0.000
+     - 0.020 / 0.000 / 0.000
+     - 0.050 / 0.005 / 0.000
    * - 0.8 rad
      - -120
      - 0.835 / 1.000 / 1.000
@@ -581,58 +603,58 @@ and 30 kHz. Offsets are of the carrier from the nominal.
    * - 0.8 rad
      - 0
      - 0.785 / 1.000 / 1.000
-     - 0.000 / 0.000 / 0.000
+     - 0.010 / 0.000 / 0.000
      - 0.000 / 0.000 / 0.000
    * - 0.8 rad
      - +120
      - 0.825 / 1.000 / 1.000
      - 0.000 / 0.000 / 0.000
-     - 0.005 / 0.000 / 0.000
+     - 0.010 / 0.000 / 0.000
    * - 1.2 rad
      - -120
-     - 0.250 / 0.935 / 1.000
-     - 0.065 / 0.005 / 0.000
-     - 0.110 / 0.020 / 0.000
+     - 0.230 / 0.900 / 0.980
+     - 0.035 / 0.000 / 0.000
+     - 0.155 / 0.060 / 0.020
    * - 1.2 rad
      - 0
-     - 0.225 / 0.950 / 1.000
-     - 0.125 / 0.000 / 0.000
+     - 0.230 / 0.950 / 1.000
+     - 0.055 / 0.000 / 0.000
      - 0.005 / 0.000 / 0.000
    * - 1.2 rad
      - +120
      - 0.190 / 0.830 / 0.945
-     - 0.070 / 0.015 / 0.000
-     - 0.150 / 0.130 / 0.055
+     - 0.050 / 0.000 / 0.000
+     - 0.190 / 0.140 / 0.055
    * - 1.4 rad
      - -120
-     - 0.030 / 0.605 / 0.950
-     - 0.055 / 0.005 / 0.000
-     - 0.265 / 0.135 / 0.050
+     - 0.030 / 0.600 / 0.950
+     - 0.040 / 0.000 / 0.000
+     - 0.305 / 0.145 / 0.050
    * - 1.4 rad
      - 0
      - 0.050 / 0.735 / 1.000
-     - 0.070 / 0.000 / 0.000
-     - 0.020 / 0.000 / 0.000
+     - 0.050 / 0.000 / 0.000
+     - 0.030 / 0.000 / 0.000
    * - 1.4 rad
      - +120
      - 0.050 / 0.495 / 0.555
-     - 0.070 / 0.000 / 0.000
-     - 0.350 / 0.410 / 0.445
+     - 0.045 / 0.000 / 0.000
+     - 0.360 / 0.410 / 0.445
    * - two at 1.8 rad
      - -120
-     - 0.000 / 0.005 / 0.275
-     - 0.560 / 0.150 / 0.000
-     - 0.280 / 0.260 / 0.415
+     - 0.000 / 0.000 / 0.275
+     - 0.485 / 0.155 / 0.010
+     - 0.335 / 0.260 / 0.405
    * - two at 1.8 rad
      - 0
      - 0.000 / 0.005 / 0.400
-     - 0.525 / 0.245 / 0.005
-     - 0.275 / 0.080 / 0.000
+     - 0.495 / 0.215 / 0.005
+     - 0.325 / 0.095 / 0.000
    * - two at 1.8 rad
      - +120
      - 0.000 / 0.005 / 0.320
-     - 0.575 / 0.200 / 0.015
-     - 0.285 / 0.295 / 0.245
+     - 0.500 / 0.180 / 0.015
+     - 0.345 / 0.310 / 0.245
 
 No point showed a false candidate that passed the ratio test in more than
 1 % of looks. Between 35 and 38 dB-Hz the use case 1 carrier goes from about
