@@ -3,7 +3,6 @@
 # -----------------------------------------------------------------------------
 
 import argparse
-import copy
 import functools
 from pathlib import Path
 
@@ -216,65 +215,48 @@ def template_search(p, cfg, searched):
 FRACTION = [int(round(16 * np.sqrt(q / 32) / (1 + np.sqrt(q / 32)))) for q in range(33)]
 
 
-def pattern_positions(tones):
-    """Test positions of 3.3.8 as (tone vector, offset, first order), in number order."""
+def fit_positions(tones):
+    """Test positions of a tone set as (offset, tone vector, first order).
+    tones holds (tone number, F, index) of the usable tones in tone order."""
     count = len(tones)
-
-    def vector(pairs):
-        e = [0] * count
-        for i, v in pairs:
-            e[i] = v
-        return e
-
-    positions = [(vector([]), 0, False)]
-    for i, (_, f_bins, _) in enumerate(tones):
-        positions.append((vector([(i, 1)]), f_bins, True))
-        positions.append((vector([(i, -1)]), -f_bins, True))
-        positions.append((vector([(i, 2)]), 2 * f_bins, False))
-        positions.append((vector([(i, -2)]), -2 * f_bins, False))
+    positions = [(0, [0] * count, False)]
+    for slot, (_, f_bins, _) in enumerate(tones):
+        for order in (1, -1, 2, -2):
+            e = [0] * count
+            e[slot] = order
+            positions.append((order * f_bins, e, abs(order) == 1))
     if count >= 2:
-        ranked = sorted(range(count), key=lambda i: (-tones[i][2], tones[i][0]))
-        j, k = sorted(ranked[:2])
+        pair = sorted(range(count), key=lambda slot: (-tones[slot][2], tones[slot][0]))[:2]
+        j, k = sorted(pair)
         fj, fk = tones[j][1], tones[k][1]
-        for sj, sk in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
-            positions.append((vector([(j, sj), (k, sk)]), sj * fj + sk * fk, False))
+        for sign_j, sign_k in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
+            e = [0] * count
+            e[j], e[k] = sign_j, sign_k
+            positions.append((sign_j * fj + sign_k * fk, e, False))
     return positions
 
 
-def kept_positions(tones, x):
-    """Kept positions and whether a needed first-order position is missing."""
-    positions = pattern_positions(tones)
-    kept = []
-    outside = False
-    for a, (e, v, first) in enumerate(positions):
+def fit_kept_positions(tones, x):
+    """Positions kept for candidate x, whether a needed first-order position
+    lies outside the band of this look, and how many positions rules 1 and 2
+    keep."""
+    existing = fit_positions(tones)
+    kept, missing_first, needed = [], False, 0
+    for index, (v, e, first) in enumerate(existing):
         if abs(v) >= USABLE:
             continue
-        if any(b != a and abs(v - w) <= 2 for b, (_, w, _) in enumerate(positions)):
+        if any(other != index and abs(v - w) <= 2 for other, (w, _, _) in enumerate(existing)):
             continue
-        if v != 0 or any(e):
-            if abs(x + v) >= USABLE:
-                outside = outside or first
-                continue
-        kept.append((e, v))
-    return kept, outside
+        needed += 1
+        if abs(x + v) < USABLE:
+            kept.append((v, e))
+        elif first:
+            missing_first = True
+    return kept, missing_first, needed
 
 
-def related_tones(tones):
-    """Two usable tones in a ratio of 1, 2 or 3 within the resolution of 3.3.8."""
-    return any(i != j and abs(fi - k * fj) <= 2
-               for i, (_, fi, _) in enumerate(tones) for j, (_, fj, _) in enumerate(tones)
-               for k in (1, 2, 3))
-
-
-def pattern_offset(tones, x, floor, at, near):
-    """Carrier offset sum(n_i F_i) of the winning hypothesis, 0 without a verdict."""
-    count = len(tones)
-    kept, outside = kept_positions(tones, x)
-    if outside or len(kept) < 3 or related_tones(tones):
-        return 0
-    powers = [(at(x) if not any(e) else near(x + v)) - floor for e, v in kept]
-    sh = max(0, max(abs(w) for w in powers).bit_length() - 15)
-    q = [w >> sh for w in powers]
+def fit_hypotheses(count):
+    """Harmonic vectors of the hypotheses in the order of the fit."""
     vectors = [[0] * count]
     for i in range(count):
         for sign in (1, -1):
@@ -285,26 +267,52 @@ def pattern_offset(tones, x, floor, at, near):
         for j in range(i + 1, count):
             for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
                 v = [0] * count
-                v[i] = si
-                v[j] = sj
+                v[i], v[j] = si, sj
                 vectors.append(v)
-    best = None
-    best_score = None
-    for n_vec in vectors:
+    return vectors
+
+
+def pair_power(p, pos):
+    """Two-bin power of a line at pos: P[pos] and its larger neighbour."""
+    here = int(p[pos % N])
+    return min((1 << 32) - 1, here + max(int(p[(pos - 1) % N]), int(p[(pos + 1) % N])))
+
+
+def position_power(p, x, v, floor):
+    """Floor-reduced power of the position v from candidate x: the candidate
+    bin against the floor, every other position as two bins against twice it."""
+    if v == 0:
+        return int(p[x % N]) - floor
+    return pair_power(p, x + v) - 2 * floor
+
+
+def pattern_fit(p, x, tones, total):
+    """Carrier x_c of candidate x by the fit of 3.3.8 on a claim-erased
+    periodogram whose bins sum to total, and whether the look recentres on
+    the candidate."""
+    kept, missing_first, needed = fit_kept_positions(tones, x)
+    if missing_first or (len(kept) < 3 and needed >= 3):
+        return x, True
+    if len(kept) < 3:
+        return x, False
+    measured = [position_power(p, x, v, total >> 12) for v, _ in kept]
+    sh = max(0, max(abs(w) for w in measured).bit_length() - 15)
+    q = [w >> sh for w in measured]
+    best, best_score = None, None
+    for n_vec in fit_hypotheses(len(tones)):
         u = 0
         nn = 0
-        for qv, (e, _) in zip(q, kept):
+        for qv, (_, e) in zip(q, kept):
             a = 32767
             for i, (_, _, m) in enumerate(tones):
                 a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
             big_e = (a * a + (1 << 14)) >> 15
             u += qv * big_e
             nn += big_e * big_e
-        score = -(1 << 15) if u <= 0 or nn == 0 else 2 * lg(u) - lg(nn)
+        score = 2 * lg(u) - lg(nn) if u > 0 and nn > 0 else -(1 << 15)
         if best_score is None or score > best_score:
-            best_score = score
-            best = n_vec
-    return sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
+            best_score, best = score, n_vec
+    return x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones)), False
 
 
 def process_look(p, c, cfgs, claims, centre, law):
@@ -378,15 +386,15 @@ def process_look(p, c, cfgs, claims, centre, law):
 
     # pattern test
     tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
-    x_c = x
+    x_c, centring = x, False
     if tones:
-        floor = int(p.sum()) >> 12
-        x_c = x - pattern_offset(tones, x, floor, at, near)
+        x_c, centring = pattern_fit(p, x, tones, int(p.sum()))
 
     # recentre on the carrier when it lies in the guard band or beyond, or a
-    # first-order line of its own (with neighbours) leaves the usable band
+    # first-order line of its own (with neighbours) leaves the usable band,
+    # and on the candidate when centring it brings positions into the band
     limit = min(GUARD, max(0, USABLE - 1 - max(f_bins for _, f_bins, _ in tones))) if tones else GUARD
-    if abs(x_c) > limit:
+    if centring or abs(x_c) > limit:
         return "recentre", x_c, x_c, delta, False
 
     # second peak
@@ -1066,7 +1074,11 @@ def check_case(directory):
     schedule = [tuple(e) for e in params["schedule"]]
     chk = dsp.Checker(f"acq {params['case']}")
     offset = settings["time_offset"]
-    samples = dsp.read_samples(directory / "acq_in.txt", 3)
+    # a channel that follows its recentres is checked on the samples the
+    # bench drove, turned by the offset of each new centre
+    follows = [int(settings.get(f"c{c}_follow", 0)) for c in range(4)]
+    centres = [wrap40(int(settings.get(f"c{c}_centre", 0))) for c in range(4)]
+    samples = dsp.read_samples(directory / ("acq_drive.txt" if any(follows) else "acq_in.txt"), 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
     results = _rows(directory / "result_out.txt", 7)
     grants = _rows(directory / "grant_out.txt", 2)
@@ -1114,7 +1126,7 @@ def check_case(directory):
         k = 1 << cfg.k_log2
         m = 8 if cfg.m8 else 4
         law = int(settings.get(f"c{c}_power", 0))
-        centre = wrap40(int(settings.get(f"c{c}_centre", 0)))
+        centre = centres[c]
         mine = np.nonzero(samples[:, 0] == c)[0]
         last_candidates = mine[cycles_of[mine] <= t_ref - offset]
         if len(last_candidates) == 0:
@@ -1149,6 +1161,8 @@ def check_case(directory):
         if look == "recentre":
             windows[c].clear()
             expected = (ACQ_RECENTRE, wrap40(centre + ((x << 22) >> log2p)) * 256, 0)
+            if follows[c]:
+                centres[c] = wrap40(centre + ((x << 22) >> log2p))
         else:
             look_freq = (centre if look == "none"
                          else wrap40(centre + (((16 * x_c + delta) << 18) >> log2p)))
@@ -1330,7 +1344,11 @@ def dump_look(directory, index, out):
     directory = Path(directory)
     params = dsp.read_params(directory)
     settings = params["settings"]
-    samples = dsp.read_samples(directory / "acq_in.txt", 3)
+    # a channel that follows its recentres is checked on the samples the
+    # bench drove, turned by the offset of each new centre
+    follows = [int(settings.get(f"c{c}_follow", 0)) for c in range(4)]
+    centres = [wrap40(int(settings.get(f"c{c}_centre", 0))) for c in range(4)]
+    samples = dsp.read_samples(directory / ("acq_drive.txt" if any(follows) else "acq_in.txt"), 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
     row = _rows(directory / "result_out.txt", 7)[index]
     c, t_ref = int(row[1]), int(row[5])
@@ -1456,186 +1474,11 @@ def case_pm_harmonic(rng):
     return settings, signals, PM_NOISE, 17 * LOOK_CYCLES + 1_500_000, [], expect
 
 
-# =============================================================================
-# Pattern fit on kept positions (tg_acq specification 3.3.8)
-# =============================================================================
-
-
-def fit_positions(tones):
-    """Test positions of a tone set as (offset, tone vector, first order).
-    tones holds (tone number, F, index) of the usable tones in tone order."""
-    count = len(tones)
-    positions = [(0, [0] * count, False)]
-    for slot, (_, f_bins, _) in enumerate(tones):
-        for order in (1, -1, 2, -2):
-            e = [0] * count
-            e[slot] = order
-            positions.append((order * f_bins, e, abs(order) == 1))
-    if count >= 2:
-        pair = sorted(range(count), key=lambda slot: (-tones[slot][2], tones[slot][0]))[:2]
-        j, k = sorted(pair)
-        fj, fk = tones[j][1], tones[k][1]
-        for sign_j, sign_k in ((1, 1), (-1, -1), (1, -1), (-1, 1)):
-            e = [0] * count
-            e[j], e[k] = sign_j, sign_k
-            positions.append((sign_j * fj + sign_k * fk, e, False))
-    return positions
-
-
-def fit_kept_positions(tones, x):
-    """Positions kept for candidate x, and whether a needed first-order
-    position lies outside the band of this look."""
-    existing = fit_positions(tones)
-    kept, missing_first = [], False
-    for index, (v, e, first) in enumerate(existing):
-        if abs(v) >= USABLE:
-            continue
-        if any(other != index and abs(v - w) <= 2 for other, (w, _, _) in enumerate(existing)):
-            continue
-        if abs(x + v) < USABLE:
-            kept.append((v, e))
-        elif first:
-            missing_first = True
-    return kept, missing_first
-
-
-def fit_hypotheses(count):
-    """Harmonic vectors of the hypotheses in the order of the fit."""
-    vectors = [[0] * count]
-    for i in range(count):
-        for sign in (1, -1):
-            v = [0] * count
-            v[i] = sign
-            vectors.append(v)
-    for i in range(count):
-        for j in range(i + 1, count):
-            for si, sj in ((1, 1), (1, -1), (-1, 1), (-1, -1)):
-                v = [0] * count
-                v[i], v[j] = si, sj
-                vectors.append(v)
-    return vectors
-
-
-def pattern_fit(p, x, tones, floor):
-    """Carrier x_c of candidate x by the fit of 3.3.8 on a claim-erased
-    periodogram, with floor = (sum of P) >> 12."""
-    kept, missing_first = fit_kept_positions(tones, x)
-    if missing_first or len(kept) < 3:
-        return x
-
-    def at(pos):
-        return int(p[pos % N])
-
-    measured = []
-    for v, _ in kept:
-        g = at(x) if v == 0 else max(at(x + v - 1), at(x + v), at(x + v + 1))
-        measured.append(g - floor)
-    sh = max(0, max(abs(w) for w in measured).bit_length() - 15)
-    q = [w >> sh for w in measured]
-    best, best_score = None, None
-    for n_vec in fit_hypotheses(len(tones)):
-        u = 0
-        nn = 0
-        for qv, (_, e) in zip(q, kept):
-            a = 32767
-            for i, (_, _, m) in enumerate(tones):
-                a = (a * bessel(abs(n_vec[i] + e[i]), m) + (1 << 14)) >> 15
-            big_e = (a * a + (1 << 14)) >> 15
-            u += qv * big_e
-            nn += big_e * big_e
-        score = 2 * lg(u) - lg(nn) if u > 0 and nn > 0 else -(1 << 15)
-        if best_score is None or score > best_score:
-            best_score, best = score, n_vec
-    return x - sum(n_i * f_bins for n_i, (_, f_bins, _) in zip(best, tones))
-
-
-def process_look_fit(p, c, cfgs, claims, centre, law, look=None):
-    """process_look with the pattern fit of 3.3.8 in place of the earlier
-    pattern test. The candidate, its sub-bin offset and a look with no
-    candidate come from process_look run without the channel's tones."""
-    look = look or process_look
-    cfg = cfgs[c]
-    pw = POWER_P[law]
-    tones = cfg.tones if cfg.mod == MOD_PM and pw == 1 else []
-    if not tones:
-        return look(p, c, cfgs, claims, centre, law)
-    bare = list(cfgs)
-    bare[c] = copy.copy(cfg)
-    bare[c].tones = []
-    kind, x, _, delta, _ = look(p, c, bare, claims, centre, law)
-    if x is None:
-        return kind, x, x, delta, False
-
-    p = p.copy()
-
-    def erase(pos):
-        if abs(pos) > 2047:
-            return
-        for k in range(pos - ERASE, pos + ERASE + 1):
-            p[k % N] = 0
-
-    def at(pos):
-        return int(p[pos % N])
-
-    # claimed windows, then the floor
-    for j in range(dsp.NUM_CHAN):
-        if j == c or not claims[j][0]:
-            continue
-        base = pw * off(claims[j][1], centre)
-        erase(base)
-        if cfgs[j].mod == MOD_PM and pw == 1:
-            for _, f_bins, _ in cfgs[j].tones:
-                erase(base + f_bins)
-                erase(base - f_bins)
-    floor = int(np.sum(p.astype(np.int64))) >> 12
-    p_peak = at(x) + max(at(x - 1), at(x + 1))
-    x_c = pattern_fit(p, x, tones, floor)
-
-    limit = min(GUARD, max(0, USABLE - 1 - max(f_bins for _, f_bins, _ in tones)))
-    if abs(x_c) > limit:
-        return "recentre", x_c, x_c, delta, False
-
-    # second peak, erased as in process_look
-    nom = pw * off(cfg.nominal, centre)
-    offsets = np.array([o for o in range(-USABLE, USABLE + 1)
-                        if abs(o - nom) <= pw * cfg.search_bins], dtype=np.int64)
-    spacings, partner_tones = [], []
-    for j in range(dsp.NUM_CHAN):
-        if j != c and cfgs[j].enable:
-            s = pw * (off(cfgs[j].nominal, centre) - off(cfg.nominal, centre))
-            if 1 <= abs(s) <= 2047:
-                spacings.append(s)
-                if cfgs[j].mod == MOD_PM and pw == 1:
-                    partner_tones += [(s, f_bins) for _, f_bins, _ in cfgs[j].tones]
-    erase(x)
-    erase(x_c)
-    for s in spacings:
-        erase(x_c + s)
-    for _, f_bins, m in tones:
-        for n_h in (1, 2, 3):
-            if n_h == 1 or bessel(n_h, m) >= 2048:
-                erase(x_c + n_h * f_bins)
-                erase(x_c - n_h * f_bins)
-    for a_i in range(len(tones)):
-        for b_i in range(a_i + 1, len(tones)):
-            _, fa, ma = tones[a_i]
-            _, fb, mb = tones[b_i]
-            for na in (-3, -2, -1, 1, 2, 3):
-                for nb in (-3, -2, -1, 1, 2, 3):
-                    if (bessel(abs(na), ma) * bessel(abs(nb), mb)) >> 15 >= PAIR_LIMIT:
-                        erase(x_c + na * fa + nb * fb)
-    for s, f_bins in partner_tones:
-        erase(x_c + s + f_bins)
-        erase(x_c + s - f_bins)
-    p_second = int(p[offsets % N].max()) if len(offsets) else 0
-    passed = 256 * p_peak > cfg.ratio_thr * p_second
-    return "look", x, x_c, delta, passed
-
-
 # Channels 0 and 1 look from the nominal at carriers on the search edge and
 # recentre. Channels 2 and 3 look at the same carriers from a centre on the
 # lower 100 kHz line and on the carrier, as after such a recentre, and detect.
-# On channel 3 the lower 100 kHz line is the first peak.
+# On channel 3 a 100 kHz line is the first peak, which leaves two positions in
+# the band, so it recentres on that line and the bench follows.
 PM_EDGE_CARRIERS = ((0, PM_EDGE_BINS, None), (1, -PM_EDGE_BINS, None),
                     (2, PM_EDGE_BINS, -PM_HZ[100]), (3, -PM_EDGE_BINS, 0.0))
 PM_EDGE_TONES = (((PM_HZ[100], 1.4), (PM_HZ[200], 1.0)), ((PM_HZ[100], 1.0), (PM_HZ[200], 1.0)),
@@ -1654,6 +1497,8 @@ def case_pm_edge(rng):
         centre = 0 if line is None else int(round(carrier + line))
         settings.update(pm_settings(c, tones, 5, wrap40(centre << 22)))
         settings[f"c{c}_search_bins"] = 1405
+        if c == 3:
+            settings.update(c3_follow=1, c3_looks=6)
         signals[c] = [(carrier - centre, amp, 0.7 * c,
                        [(f, index, 0.8 * i + c) for i, (f, index) in enumerate(tones)])]
         if line is not None:
@@ -1666,16 +1511,9 @@ CASES.update({"pm_first14": case_pm_first14, "pm_first18": case_pm_first18,
 
 
 def check_pm_case(directory):
-    """check_case with the pattern fit of 3.3.8, and for looks from the
-    nominal at an edge carrier, every recentre on the carrier or one of its
-    first-order lines."""
-    global process_look
-    earlier = process_look
-    process_look = functools.partial(process_look_fit, look=earlier)
-    try:
-        chk = check_case(directory)
-    finally:
-        process_look = earlier
+    """check_case, and for looks from the nominal at an edge carrier, every
+    recentre on the carrier or one of its first-order lines."""
+    chk = check_case(directory)
     params = dsp.read_params(directory)
     results = _rows(Path(directory) / "result_out.txt", 7)
     for c, carrier, tones in PM_RECENTRE.get(params["case"], []):

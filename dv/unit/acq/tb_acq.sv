@@ -80,10 +80,18 @@ module tb_acq;
 
   // The generation of a request is the channel's generation when the schedule
   // last renewed it, so a generation step leaves the request stale until then.
-  int              looks_left[NumChan];
-  int              looks_seen[NumChan];
-  bit              paused    [NumChan];
-  logic [GenW-1:0] req_gen   [NumChan];
+  int                looks_left [NumChan];
+  int                looks_seen [NumChan];
+  bit                paused     [NumChan];
+  logic   [GenW-1:0] req_gen    [NumChan];
+
+  // A channel with c<n>_follow set moves its request centre to every recentre
+  // it reports, and its samples are turned by the offset from its first
+  // centre, as the mixer would turn them after the NCO step.
+  longint            centre_now [NumChan];
+  longint            turn_bins  [NumChan];
+  longint            sample_num [NumChan];
+  bit                follow_any;
 
   task automatic update_requests();
     for (int c = 0; c < NumChan; c++) begin
@@ -93,7 +101,7 @@ module tb_acq;
           ) && looks_seen[c] < looks_left[c]) begin
         req[c].pending   = 1'b1;
         req[c].reacq     = chan_get(c, "reacq", 0) != 0;
-        req[c].centre    = chan_get(c, "centre", 0);
+        req[c].centre    = centre_now[c][NcoFreqW-1:0];
         req[c].power_law = power_law_e'(chan_get(c, "power", 0));
       end else begin
         req[c].pending = 1'b0;
@@ -103,18 +111,41 @@ module tb_acq;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && result.valid === 1'b1) looks_seen[result.chan]++;
+    if (rst_n === 1'b1 && result.valid === 1'b1 && result.kind == AcqRecentre && chan_get(
+            int'(result.chan), "follow", 0
+        ) != 0) begin
+      centre_now[result.chan] = longint'(result.freq) >>> FreqFracW;
+      turn_bins[result.chan] =
+          wrap_nco(centre_now[result.chan] - chan_get(int'(result.chan), "centre", 0)) >>> 22;
+    end
   end
+
+  function automatic longint wrap_nco(longint value);
+    longint low;
+    low = value & ((64'sd1 <<< NcoFreqW) - 1);
+    return low[NcoFreqW-1] ? low - (64'sd1 <<< NcoFreqW) : low;
+  endfunction
 
   // ===========================================================================
   // Stimulus
   // ===========================================================================
 
   int acq_fd;
+  int drive_fd;
+
+  function automatic int round_clip(real value);
+    real rounded;
+    rounded = $floor(value + 0.5);
+    if (rounded > 32767.0) return 32767;
+    if (rounded < -32768.0) return -32768;
+    return int'(rounded);
+  endfunction
 
   task automatic drive_acq();
-    int chan;
-    int re;
-    int im;
+    int  chan;
+    int  re;
+    int  im;
+    real angle;
     acq.valid = 1'b0;
     if (cycle < get(
             "acq_start", 64
@@ -125,6 +156,16 @@ module tb_acq;
         ) != 0)
       return;
     if ($fscanf(acq_fd, "%d %d %d", chan, re, im) == 3) begin
+      if (turn_bins[chan] != 0) begin
+        angle = -2.0 * 3.141592653589793 * real'(turn_bins[chan])
+              * real'(sample_num[chan] % FftN) / real'(FftN);
+        {re, im} = {
+          round_clip(re * $cos(angle) - im * $sin(angle)),
+          round_clip(re * $sin(angle) + im * $cos(angle))
+        };
+      end
+      sample_num[chan]++;
+      if (follow_any) $fwrite(drive_fd, "%0d %0d %0d\n", chan, re, im);
       acq.valid = 1'b1;
       acq.chan  = chan[ChanW-1:0];
       acq.re    = re[AcqW-1:0];
@@ -243,11 +284,20 @@ module tb_acq;
     last_grant = '0;
     last_req   = '0;
     load_cfg();
+    follow_any = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
       looks_left[c] = int'(chan_get(c, "looks", 0));
       looks_seen[c] = 0;
       paused[c]     = 1'b0;
       req_gen[c]    = '0;
+      centre_now[c] = chan_get(c, "centre", 0);
+      turn_bins[c]  = 0;
+      sample_num[c] = 0;
+      follow_any    = follow_any || (chan_get(c, "follow", 0) != 0);
+    end
+    if (follow_any) begin
+      drive_fd = $fopen({test_dir, "/acq_drive.txt"}, "w");
+      if (drive_fd == 0) $fatal(1, "cannot open acq_drive.txt");
     end
     time_now = '0;
 
@@ -282,6 +332,7 @@ module tb_acq;
     $fclose(result_fd);
     $fclose(event_fd);
     $fclose(req_fd);
+    if (follow_any) $fclose(drive_fd);
     for (int c = 0; c < NumChan; c++) begin
       if (looks_seen[c] != looks_left[c]) begin
         $display("TEST FAILED: channel %0d got %0d of %0d looks", c, looks_seen[c], looks_left[c]);
