@@ -432,6 +432,7 @@ module tg_acq
   logic        [ToneIdxW-1:0]             pm_pair_low;
   logic        [ToneIdxW-1:0]             pm_pair_high;
   logic signed [    PosW-1:0]             pm_offset;
+  logic                                   pm_short;
   logic        [ NumTone-1:0][ 3:0][14:0] bessel;
   logic        [ NumTone-1:0][15:0]       tone_index;
 
@@ -463,6 +464,7 @@ module tg_acq
       .pm_pair_high_o (pm_pair_high),
       .pm_done_i      (pm_done),
       .pm_offset_i    (pm_offset),
+      .pm_short_i     (pm_short),
       .pgm_req_o      (srch_pgm_req),
       .pgm_we_o       (srch_pgm_we),
       .pgm_addr_o     (srch_pgm_addr),
@@ -494,6 +496,7 @@ module tg_acq
       .pair_high_i  (pm_pair_high),
       .done_o       (pm_done),
       .offset_o     (pm_offset),
+      .short_o      (pm_short),
       .bessel_o     (bessel)
   );
 

@@ -21,7 +21,8 @@ module tg_acq_keep
     output logic        [$clog2(NumTone)-1:0]           pair_low_o,
     output logic        [$clog2(NumTone)-1:0]           pair_high_o,
     output logic signed [         NumPos-1:0][PosW-1:0] offset_o,
-    output logic        [         NumPos-1:0]           keep_o
+    output logic        [         NumPos-1:0]           keep_o,
+    output logic                                        enough_o
 );
 
   `include "tg_assert.svh"
@@ -31,6 +32,7 @@ module tg_acq_keep
   localparam int unsigned UsableBins = 1792;
   localparam int unsigned Resolution = 2;
   localparam int unsigned FirstPair = 4 * NumTone + 1;
+  localparam int unsigned MinKept = 3;
 
   typedef enum logic [2:0] {
     KeepIdle,
@@ -54,6 +56,7 @@ module tg_acq_keep
   logic        [  NumPos-1:0]           keep_q;
   logic        [ PosIdxW-1:0]           first_q;
   logic        [ PosIdxW-1:0]           second_q;
+  logic                                 enough_q;
 
   // ===========================================================================
   // Pair of largest index
@@ -124,6 +127,15 @@ module tg_acq_keep
   logic                      close;
   logic                      walk_end;
 
+  logic        [  PosIdxW:0] keep_count;
+
+  always_comb begin
+    keep_count = '0;
+    for (int p = 0; p < NumPos; p++) begin
+      keep_count = keep_count + (PosIdxW + 1)'(keep_q[p]);
+    end
+  end
+
   assign distance = (PosW + 1)'(first_offset_q) - (PosW + 1)'(second_offset_q);
   assign close = compare_q && ((distance[PosW] ? -distance : distance) <= (PosW + 1)'(Resolution));
   assign walk_end = (first_q == PosIdxW'(NumPos - 1)) && (second_q == PosIdxW'(NumPos - 1));
@@ -151,6 +163,7 @@ module tg_acq_keep
       compare_pos_q   <= '0;
       first_offset_q  <= '0;
       second_offset_q <= '0;
+      enough_q        <= 1'b0;
     end else begin
       compare_q <= 1'b0;
       if (start_i) begin
@@ -224,7 +237,9 @@ module tg_acq_keep
           state_q <= KeepDone;
         end
 
+        // positions kept with the candidate at the centre
         default: begin
+          enough_q <= keep_count >= (PosIdxW + 1)'(MinKept);
           if (start_i) begin
             state_q <= KeepRank;
           end
@@ -239,6 +254,7 @@ module tg_acq_keep
   assign pair_high_o  = pair_high_q;
   assign offset_o     = offset_q;
   assign keep_o       = keep_q;
+  assign enough_o     = enough_q;
 
   // ===========================================================================
   // Assertions

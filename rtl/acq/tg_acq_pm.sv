@@ -24,6 +24,7 @@ module tg_acq_pm
 
     output logic                                 done_o,
     output logic signed [   PosW-1:0]            offset_o,
+    output logic                                 short_o,
     output logic        [NumTone-1:0][3:0][14:0] bessel_o
 );
 
@@ -32,7 +33,7 @@ module tg_acq_pm
   localparam int unsigned PosIdxW = $clog2(NumPos);
   localparam int unsigned ToneIdxW = $clog2(NumTone);
   localparam int unsigned AmpW = 16;
-  localparam int unsigned DiffW = 33;
+  localparam int unsigned DiffW = 35;
   localparam int unsigned SumW = 40;
   localparam int unsigned LogW = 16;
   localparam int unsigned FracBits = 6;
@@ -134,6 +135,7 @@ module tg_acq_pm
   logic signed [    PosW-1:0]                 best_offset_q;
   logic                                       first_hyp_q;
   logic                                       done_q;
+  logic                                       short_q;
   logic        [ NumTone-1:0][     3:0][14:0] bessel_q;
 
   // ===========================================================================
@@ -239,8 +241,11 @@ module tg_acq_pm
   logic        [DiffW-1:0] reduced_abs;
   logic        [      5:0] max_bits;
   logic signed [DiffW-1:0] scaled;
+  logic        [DiffW-2:0] floor_sel_q;
 
-  assign reduced     = signed'({1'b0, power_sel_q}) - signed'({1'b0, floor_i});
+  // The candidate is one bin and every other position two, so the floor of
+  // the others is doubled.
+  assign reduced     = signed'(DiffW'(power_sel_q)) - signed'({1'b0, floor_sel_q});
   assign reduced_abs = reduced[DiffW-1] ? DiffW'(-reduced) : DiffW'(reduced);
   assign scaled      = reduced >>> shift_q;
 
@@ -305,6 +310,7 @@ module tg_acq_pm
       best_offset_q  <= '0;
       first_hyp_q    <= 1'b0;
       done_q         <= 1'b0;
+      short_q        <= 1'b0;
       amp_q          <= '0;
       energy_q       <= '0;
       dot_q          <= '0;
@@ -364,6 +370,7 @@ module tg_acq_pm
           pos_q       <= '0;
           sel_valid_q <= 1'b0;
           state_q     <= PmScale;
+          short_q     <= kept_q < (PosIdxW + 1)'(MinKept);
           if (!(|tone_valid_i) || (kept_q < (PosIdxW + 1)'(MinKept))) begin
             state_q <= PmDone;
           end
@@ -501,6 +508,7 @@ module tg_acq_pm
   // selected power, one cycle ahead of its use
   always_ff @(posedge clk_i) begin
     power_sel_q <= power_i[sel_pos];
+    floor_sel_q <= (sel_pos == '0) ? (DiffW - 1)'(floor_i) : (DiffW - 1)'({floor_i, 1'b0});
   end
 
   // scaled powers, written one position behind the select
@@ -518,6 +526,7 @@ module tg_acq_pm
 
   assign done_o   = done_q;
   assign offset_o = best_offset_q;
+  assign short_o  = short_q;
   assign bessel_o = bessel_q;
 
   // ===========================================================================
@@ -526,7 +535,7 @@ module tg_acq_pm
 
   `TG_ASSERT_IMPL(StartWhenIdle_A, start_i, state_q == PmIdle)
   `TG_ASSERT_IMPL(ScaledFits_A, (state_q == PmScale) && sel_valid_q,
-                  (scaled <= 33'sd32767) && (scaled >= -33'sd32768))
+                  (scaled <= DiffW'(32767)) && (scaled >= -DiffW'(32768)))
   `TG_ASSERT_IMPL(PairOrder_A, start_i && pair_valid_i, pair_low_i < pair_high_i)
   `TG_ASSERT_KNOWN(StateKnown_A, state_q)
   `TG_ASSERT_INIT(PosRange_A, NumPos < (1 << PosIdxW))

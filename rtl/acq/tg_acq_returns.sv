@@ -78,25 +78,58 @@ module tg_acq_returns
   assign line_max = (rdata_i > run_max_q) ? rdata_i : run_max_q;
   assign line_end = valid_i && last_of_three_i && pm_read_i;
 
+  // pattern positions, the middle bin and the larger of its neighbours
+  logic [PgmW-1:0] line_low_q;
+  logic [PgmW-1:0] line_mid_q;
+  logic [PgmW-1:0] pair_mid_q;
+  logic [PgmW-1:0] pair_side_q;
+  logic [     4:0] pair_slot_q;
+  logic            pair_write_q;
+  logic [  PgmW:0] pair_sum;
+  logic [PgmW-1:0] pair_power;
+
+  assign pair_sum   = {1'b0, pair_mid_q} + {1'b0, pair_side_q};
+  assign pair_power = pair_sum[PgmW] ? '1 : pair_sum[PgmW-1:0];
+
   // ===========================================================================
   // Line maxima and pattern slots
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_max_q  <= '0;
-      pm_valid_q <= '0;
+      run_max_q    <= '0;
+      pm_valid_q   <= '0;
+      pair_write_q <= 1'b0;
+      pair_slot_q  <= '0;
     end else begin
       if (valid_i && first_of_three_i) begin
         run_max_q <= rdata_i;
       end else if (valid_i && (rdata_i > run_max_q)) begin
         run_max_q <= rdata_i;
       end
+      pair_write_q <= line_end;
+      if (line_end) begin
+        pair_slot_q <= slot_i;
+      end
       if (choose_i) begin
         pm_valid_q <= '0;
-      end else if (line_end) begin
-        pm_valid_q[slot_i] <= 1'b1;
+      end else if (pair_write_q) begin
+        pm_valid_q[pair_slot_q] <= 1'b1;
       end
+    end
+  end
+
+  // The sum is registered a cycle after the last read, so the pattern
+  // powers land one cycle later than the line maxima.
+  always_ff @(posedge clk_i) begin
+    if (valid_i && first_of_three_i) begin
+      line_low_q <= rdata_i;
+    end else if (valid_i && !last_of_three_i) begin
+      line_mid_q <= rdata_i;
+    end
+    if (line_end) begin
+      pair_mid_q  <= line_mid_q;
+      pair_side_q <= (rdata_i > line_low_q) ? rdata_i : line_low_q;
     end
   end
 
@@ -143,8 +176,8 @@ module tg_acq_returns
     if (choose_i) begin
       pm_power_q <= '0;
     end
-    if (line_end) begin
-      pm_power_q[slot_i] <= line_max;
+    if (pair_write_q) begin
+      pm_power_q[pair_slot_q] <= pair_power;
     end
   end
 
@@ -207,6 +240,7 @@ module tg_acq_returns
   // ===========================================================================
 
   `TG_ASSERT_IMPL(SlotInRange_A, line_end, (slot_i != '0) && (slot_i <= 5'(NumPos - 1)))
+  `TG_ASSERT_IMPL(PairAfterChoose_A, pair_write_q, !choose_i)
   `TG_ASSERT_IMPL(BesideAlone_A, valid_i && beside_i, !first_of_three_i && !last_of_three_i)
   `TG_ASSERT_KNOWN(PmValidKnown_A, pm_valid_q)
 

@@ -32,6 +32,7 @@ module tg_acq_search
     output logic        [$clog2(NumTone)-1:0]       pm_pair_high_o,
     input  logic                                    pm_done_i,
     input  logic signed [           PosW-1:0]       pm_offset_i,
+    input  logic                                    pm_short_i,
 
     // periodogram port
     output logic                pgm_req_o,
@@ -207,6 +208,7 @@ module tg_acq_search
   logic                               keep_done;
   logic signed [NumPos-1:0][PosW-1:0] keep_offset;
   logic        [NumPos-1:0]           keep;
+  logic                               keep_enough;
 
   tg_acq_keep #(
       .PosW  (PosW),
@@ -223,7 +225,8 @@ module tg_acq_search
       .pair_low_o  (pm_pair_low_o),
       .pair_high_o (pm_pair_high_o),
       .offset_o    (keep_offset),
-      .keep_o      (keep)
+      .keep_o      (keep),
+      .enough_o    (keep_enough)
   );
 
   // ===========================================================================
@@ -573,11 +576,13 @@ module tg_acq_search
           end
         end
 
-        // recentre on the carrier the pattern test places
+        // Recentre on the carrier the pattern test places, or on the
+        // candidate when the band edge leaves too few positions for a fit
+        // that centring would give.
         SrchPmWait: begin
           if (pm_done_i) begin
             carrier_q <= pm_carrier;
-            if (abs_pos(pm_carrier) > carrier_limit) begin
+            if ((abs_pos(pm_carrier) > carrier_limit) || (pm_short_i && keep_enough)) begin
               recentre_q <= 1'b1;
               state_q    <= SrchDone;
             end else begin
