@@ -399,7 +399,11 @@ README until it has.
        top_uc1 (make test, seed 7) locked at 133.0 ms. make trials-uc1 N=8
        locked each of its seven finished trials within 400 ms (120 to
        220 ms), and the eighth was stopped before it finished. The use
-       case 2 acquisition trials have not been run.
+       case 2 acquisition trials have not been run. acq_pm_first14 and
+       acq_pm_first18 (make test, commit e5fe61f): one tone at 1.4 rad at
+       60 dB-Hz and two tones at 1.8 rad at 66 dB-Hz with each line the
+       first peak in turn, every result equal to the model's and every
+       channel detected within 0.625 bin of its carrier.
    * - DR25
      - Serious
      - Tones at 100 and 200 kHz put the ±2f_k positions 400 kHz from the
@@ -410,6 +414,8 @@ README until it has.
      - A position that lies out of band with the candidate centred is left
        out of the measurement and of every hypothesis, and recentring is
        asked for only when centring brings a needed position into the band.
+       In tg_acq that includes a candidate left with fewer than three of the
+       positions that the tone set keeps, which recentres on itself.
        The sideband test applies the rule to the channel stream
        (±1.0 MHz), and its specification gives the tone range that keeps a
        verdict: every position of one tone up to 500 kHz, three positions
@@ -419,8 +425,12 @@ README until it has.
        tone at 1.4 rad, where ±2f_1 leave the band, and a -f1+f2 lock of
        200 and 30 kHz tones at 1.8 rad, at 60 dB-Hz. Every lock was flagged
        with its own code and step and the carrier kept. sup_fit_patterns: a
-       600 kHz tone keeps 3 positions. The acquisition corner case (carrier
-       at ±250 kHz with 100 and 200 kHz tones) has not been run.
+       600 kHz tone keeps 3 positions. acq_pm_edge (make test, commit
+       e5fe61f): carriers at ±250 kHz with 100 and 200 kHz tones at
+       60 dB-Hz. From the nominal both channels recentre on the carrier or
+       a first-order line. Centred on its carrier, channel 3 takes a 100 kHz
+       line, recentres on it and is detected 0.51 bin from its carrier, and
+       channel 2, centred on that line, 0.22 bin from it.
    * - DR26
      - Serious
      - Tones at 50 and 100 kHz at 1.8 rad. The lines (0,1) and (1,-1) share
@@ -443,7 +453,10 @@ README until it has.
        protection. sup_sbt_harmonic (make test): carrier locks of 100 and
        50 kHz tones at 1.0 and 1.8 rad, at 45 and 60 dB-Hz, must give no
        verdict. sup_sbt_carrier: carrier locks of 100 and 50 kHz at 1.0 rad
-       and of three other sets give no verdict. Open.
+       and of three other sets give no verdict. acq_pm_harmonic (make test,
+       commit e5fe61f) fails: with 50 and 100 kHz tones both at 1.8 rad the
+       acquisition is detected on the lower 100 kHz line, and with 1.0 and
+       1.0 rad or 1.8 and 1.0 rad on the carrier. Open.
    * - DR27
      - Serious
      - A channel is disabled, retuned to a new nominal frequency and tone set

@@ -295,34 +295,28 @@ acq_pm_edge      carriers at +-250 kHz from the nominal with tones of 100 and 20
                  kHz, 60 dB-Hz. Channels 0 and 1 look from the nominal, and every
                  recentre lies within 1 bin of the carrier or one of its
                  first-order lines. Channels 2 and 3 look from a centre on the
-                 lower 100 kHz line and on the carrier, and detect the carrier
+                 lower 100 kHz line and on the carrier, and detect the carrier.
+                 The bench follows the recentres of channel 3, moving its
+                 centre and turning its samples by the same offset
 ================ =================================================================
 
 The tones of acq_pm_first18 are moved from 100 and 30 kHz because the four
 cross-products of those two tones lie within 0.04 bin of each other in their
 fraction of a bin, so scalloping cannot make each of them the first peak.
 
-Each test was run once with ``make run-test`` on the tg_acq that still has
-the earlier pattern test, in 123 to 172 s of CPU time. acq_pm_first14
-passed all 90 checks. acq_pm_first18, acq_pm_harmonic and acq_pm_edge failed
-the exact comparison with the fit, and they stand in the known failures. On
-that RTL channel 2 of acq_pm_harmonic (50 kHz at 1.8 rad with 100 kHz at 1.0
-rad) detects 562 bins from its carrier. In the model of the fit, channel 3 of
-acq_pm_first18 takes the carrier 2F_1 away in 3 of 5 looks, because with the
--2F_1 position out of the band the two cross-product hypotheses score within
-an eighth of a bit of each other and scalloping decides. With tones of 100
-and 200 kHz the fit keeps only 0 and +-(F_a + F_b), so channel 3 of
-acq_pm_edge, whose upper 100 kHz line is the first peak, keeps two positions
-and takes that line as the carrier. Both of these contradict the expected detection on the carrier
-and are open with the tg_acq specification.
-
-The three tests were run again with ``make run-test`` after tg_acq dropped
-its check for tones in a ratio of 1, 2 or 3 and kept the verdict with the
-coincident positions left out of the fit. Every per-look result equals the
-model's, and each test still misses one check: channel 0 of acq_pm_harmonic
-is detected 561.6 bins from its carrier, channel 3 of acq_pm_first18 is never
-detected and channel 3 of acq_pm_edge is detected 561.7 bins from its
-carrier.
+On the present tg_acq every per-look result of the four tests equals the
+model's (``make run-test`` at commit e5fe61f, 155 to 191 s of CPU time
+each). acq_pm_first14 passes all of its checks. acq_pm_first18 detects
+every channel within 0.625 bin of its carrier, because the two-bin powers
+of the pattern test (tg_acq specification, 3.3.8) no longer let scalloping
+of the +2F_1 line decide between the (-,-) and (+,-) hypotheses of
+channel 3. In acq_pm_edge channel 3 takes its upper 100 kHz line as the
+candidate, which keeps one of the two pair positions, recentres on that
+line and is then detected 0.51 bin from its carrier. Channel 2 is detected
+0.22 bin from its carrier. acq_pm_harmonic still fails and stands in the
+known failures: channel 0 (both tones at 1.8 rad) is detected on its lower
+100 kHz line, 561.6 bins from its carrier, and channels 1 and 2 are
+detected on their carriers.
 
 2.4 tg_demod
 ------------
