@@ -1344,11 +1344,8 @@ def dump_look(directory, index, out):
     directory = Path(directory)
     params = dsp.read_params(directory)
     settings = params["settings"]
-    # a channel that follows its recentres is checked on the samples the
-    # bench drove, turned by the offset of each new centre
-    follows = [int(settings.get(f"c{c}_follow", 0)) for c in range(4)]
-    centres = [wrap40(int(settings.get(f"c{c}_centre", 0))) for c in range(4)]
-    samples = dsp.read_samples(directory / ("acq_drive.txt" if any(follows) else "acq_in.txt"), 3)
+    driven = directory / "acq_drive.txt"
+    samples = dsp.read_samples(driven if driven.exists() else directory / "acq_in.txt", 3)
     cycles_of = ACQ_START + SPACING * np.arange(len(samples))
     row = _rows(directory / "result_out.txt", 7)[index]
     c, t_ref = int(row[1]), int(row[5])
