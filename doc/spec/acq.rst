@@ -808,8 +808,8 @@ The unit is built from the modules below.
    * - ``tg_acq_search``
      - pass sequencer, read tags, carrier and neighbour reads
    * - ``tg_acq_returns``
-     - returned periodogram words, line maxima, floor sum, second peak and
-       ratio test
+     - returned periodogram words, line maxima, two-bin pattern powers,
+       floor sum, second peak and ratio test
    * - ``tg_acq_cands``
      - four largest local maxima, partner flags and the choice of candidate
    * - ``tg_acq_probe``
@@ -823,7 +823,8 @@ The unit is built from the modules below.
    * - ``tg_acq_fraction``
      - sub-bin offset of the candidate and its larger neighbour
    * - ``tg_acq_keep``
-     - pattern positions kept for the tone set and the pair of largest index
+     - pattern positions kept for the tone set, whether three or more are
+       kept, and the pair of largest index
    * - ``tg_acq_pm``
      - PM pattern fit
    * - ``tg_acq_carrier``
