@@ -318,6 +318,13 @@ known failures: channel 0 (both tones at 1.8 rad) is detected on its lower
 100 kHz line, 561.6 bins from its carrier, and channels 1 and 2 are
 detected on their carriers.
 
+``make mutants MUTANTS="M6 M32 M63 M64"`` killed all four rows. M63 reads
+the middle bin alone in place of the two-bin power. acq_pm_first18 passed
+with it, because no look of that test changes its verdict, so the row is
+taken by acq_pmpair, where 7 of its 14 looks change in the model. M64 drops
+the recentre on a candidate short of positions and fails acq_pm_edge. M32,
+waived before, is now killed by acq_probe.
+
 2.4 tg_demod
 ------------
 
