@@ -215,8 +215,10 @@ where sat18 limits to +-(2^17 - 1) and lambda is 0 while P is 0. P_(k-2) is
 used because it holds neither y_k nor y_(k-1), which both enter e_k. A
 normalization that held y_(k-1) would shift the lock point at low SNR. g_k /
 2^16 is 2 tau A^2 / 2^lambda for a timing error of tau symbols at high SNR, so
-the detector gain lies between 2 and 4 per symbol. g_k is taken as 0 for the
-first 16 symbols after the channel starts, while P settles.
+the detector gain lies between 2 and 4 per symbol. P also holds the noise, so
+at a symbol SNR rho the gain is lower by about rho / (rho + 1), which is 0.83
+at 7 dB Es/N0. g_k is taken as 0 for the first 16 symbols after the channel
+starts, while P settles.
 
 **Loop filter.** The loop is second order and updates once per symbol. The
 proportional term is a rate offset for the next symbol, and the integral term
@@ -228,17 +230,29 @@ a lasting rate offset:
    I_k = clamp(I_(k-1) + floor(p_k 2^16 / 2^(31 + b - L)), -W 2^7, W 2^7)
    r   = I_k + floor(p_k 2^16 / 2^(31 + a - L))
 
-The gains follow the lock indicator as it stood before symbol k, as the
-following table shows. The loop constants are K1 = Kd 2^-a and K2 = Kd 2^-b
-per symbol. The table takes the detector gain Kd as 2.8, and over its range
-of 2 to 4 the damping lies between 0.71 and 1.0.
+The gains follow the lock indicator and a count H of the symbols since it was
+set, both as they stood before symbol k. H is 0 while the indicator is clear,
+and each symbol that leaves the indicator set adds 1 to it, up to 2^9 - 1.
+The following table gives the gains. The loop constants are K1 = Kd 2^-a and
+K2 = Kd 2^-b per symbol. The table takes the detector gain Kd as 2.8, and
+over its range of 2 to 4 the damping lies between 0.71 and 1.0.
 
-==============  =====  =====  =========  ==========  ===============
-Lock indicator  a      b      K1         Damping     B_L T (symbol)
-==============  =====  =====  =========  ==========  ===============
-clear           5      10     0.088      0.84        0.030
-set             7      14     0.022      0.84        0.0075
-==============  =====  =====  =========  ==========  ===============
+==============  ============  =====  =====  =========  ========  ==============
+Lock indicator  H             a      b      K1         Damping   B_L T (symbol)
+==============  ============  =====  =====  =========  ========  ==============
+clear           0             5      10     0.088      0.84      0.030
+set             below 511     7      14     0.022      0.84      0.0075
+set             511           9      18     0.0055     0.84      0.0019
+==============  ============  =====  =====  =========  ========  ==============
+
+The integrate-and-dump loses symbol energy in proportion to the magnitude of
+the timing error, because a symbol next to a transition loses 2 |tau| of its
+amplitude. The last step sets the timing jitter for that loss. Near a BER of
+1e-3 (7 dB Es/N0) it holds the timing error to about 0.016 symbols rms,
+against 0.033 symbols with a = 7 and b = 14. The middle step takes up the
+rate error that the widest gains leave in the integral, which the last step
+alone would turn into a timing error of a tenth of a symbol and a fall of
+the lock indicator.
 
 The clamp lets the integral follow a symbol-clock offset of up to 2^-10
 (9.8e-4) of the nominal rate, well beyond the symbol-clock Doppler of about
