@@ -45,9 +45,12 @@ module tg_demod_sync_loop
   localparam int unsigned LockEnterShift = 2;
   localparam int unsigned LockLeaveShift = 3;
   localparam int unsigned PropShiftAcq = 5;
-  localparam int unsigned PropShiftTrack = 7;
+  localparam int unsigned PropShiftLock = 7;
+  localparam int unsigned PropShiftTrack = 9;
   localparam int unsigned IntShiftAcq = 10;
-  localparam int unsigned IntShiftTrack = 14;
+  localparam int unsigned IntShiftLock = 14;
+  localparam int unsigned IntShiftTrack = 18;
+  localparam int unsigned NarrowLog2 = 9;
   localparam int unsigned IntLimitShift = 7;
 
   // ===========================================================================
@@ -420,14 +423,16 @@ module tg_demod_sync_loop
 
   localparam int unsigned SettleLat = 6;
 
-  logic                l7_valid_q;
-  logic [   ChanW-1:0] l7_chan_q;
-  logic [PowLeadW-1:0] l7_prop_shift_q;
-  logic [PowLeadW-1:0] l7_int_shift_q;
-  logic                lock_next;
-  logic [ NumChan-1:0] lock_q;
-  logic [ NumChan-1:0] lock_we;
-  logic [ SettleLat:1] settled_q;
+  logic                                l7_valid_q;
+  logic [   ChanW-1:0]                 l7_chan_q;
+  logic [PowLeadW-1:0]                 l7_prop_shift_q;
+  logic [PowLeadW-1:0]                 l7_int_shift_q;
+  logic                                lock_next;
+  logic [ NumChan-1:0]                 lock_q;
+  logic [ NumChan-1:0]                 lock_we;
+  logic [ NumChan-1:0][NarrowLog2-1:0] held_q;
+  logic [ NumChan-1:0]                 narrow;
+  logic [ SettleLat:1]                 settled_q;
 
   // lock waits for the slow filters to fill
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -461,11 +466,25 @@ module tg_demod_sync_loop
   end
 
   // shifts of the rate correction, from the lock state before this symbol
+  logic [PowLeadW-1:0] prop_gain;
+  logic [PowLeadW-1:0] int_gain;
+
+  always_comb begin
+    if (!lock_q[l6_chan_q]) begin
+      prop_gain = PowLeadW'(PropShiftAcq);
+      int_gain  = PowLeadW'(IntShiftAcq);
+    end else if (!narrow[l6_chan_q]) begin
+      prop_gain = PowLeadW'(PropShiftLock);
+      int_gain  = PowLeadW'(IntShiftLock);
+    end else begin
+      prop_gain = PowLeadW'(PropShiftTrack);
+      int_gain  = PowLeadW'(IntShiftTrack);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    l7_prop_shift_q <= PowLeadW'(2 * ErrFrac - 1) - PowLeadW'(lead_i[l6_chan_q]) +
-        (lock_q[l6_chan_q] ? PowLeadW'(PropShiftTrack) : PowLeadW'(PropShiftAcq));
-    l7_int_shift_q <= PowLeadW'(2 * ErrFrac - 1) - PowLeadW'(lead_i[l6_chan_q]) +
-        (lock_q[l6_chan_q] ? PowLeadW'(IntShiftTrack) : PowLeadW'(IntShiftAcq));
+    l7_prop_shift_q <= PowLeadW'(2 * ErrFrac - 1) - PowLeadW'(lead_i[l6_chan_q]) + prop_gain;
+    l7_int_shift_q  <= PowLeadW'(2 * ErrFrac - 1) - PowLeadW'(lead_i[l6_chan_q]) + int_gain;
   end
 
   assign lock_next = settled_q[SettleLat] && (lock_q[l7_chan_q] ? ($signed(
@@ -633,6 +652,23 @@ module tg_demod_sync_loop
         end
       end
     end
+
+    // symbols since the lock indicator was set, for the last gain step
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[c] <= '0;
+      end else if (!run_i[c]) begin
+        held_q[c] <= '0;
+      end else if (lock_we[c]) begin
+        if (!lock_next) begin
+          held_q[c] <= '0;
+        end else if (!narrow[c]) begin
+          held_q[c] <= held_q[c] + NarrowLog2'(1);
+        end
+      end
+    end
+
+    assign narrow[c] = &held_q[c];
   end
 
   assign inc_o  = inc_q;
@@ -647,6 +683,7 @@ module tg_demod_sync_loop
   // ===========================================================================
 
   `TG_ASSERT_KNOWN(a_lock_known, lock_o)
+  `TG_ASSERT(a_narrow_locked, (narrow & ~lock_q) == '0)
   `TG_ASSERT(a_l7_copies, l7_sel_q == {3{l7_chan_q}})
   `TG_ASSERT_IMPL(a_l11_word, l11_valid_q && run_i[l11_chan_q], l11_word_q == word_i[l11_chan_q])
   `TG_ASSERT_IMPL(a_integ_limit, l10_valid_q, ((OffW + 1)'(l10_integ_q) <= $signed
