@@ -1558,8 +1558,9 @@ trials-sc-line45        the line cases at 45 dB-Hz, 1 s
 trials-sc-template      BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
                         3 s
 trials-sc-ratio         UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
-trials-sc-ber           BPSK at 256 ksym/s for 0.8 s, channels 0 and 1 at 6.79 dB Eb/N0 and
-                        channels 2 and 3 at 7.29 dB, as described below
+trials-sc-ber           BPSK at 256 ksym/s for 0.8 s, channel 0 at 6.29 dB Eb/N0, channel 1
+                        at 6.79 dB and channels 2 and 3 at 7.29 dB, two seeds, as described
+                        below
 trials-sc-fll           wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
                         gain within 15 % of the value at 60 dB-Hz
 trials-sc-step          UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
@@ -1579,7 +1580,8 @@ trials-sc-commit        BPSK to QPSK and back in TRACK, each switch applied in t
 
 The BER case sets the Eb/N0 of each channel through its C/N0 in the plant,
 Eb/N0 = C/N0 - 10 log10(Rs), and the theory is Q(sqrt(2 Eb/N0)) at that value,
-so 6.79 dB gives 1.0e-3 and 7.29 dB gives 5.3e-4. The errors of a channel are
+so 6.29 dB gives 1.9e-3, 6.79 dB gives 1.0e-3 and 7.29 dB gives 5.3e-4. The
+highest point has two channels because its rate is lowest. The errors of a channel are
 counted from 20 ms after its first TRACK entry in COSTAS to the end of the run,
 and that entry must hold to the end. The soft symbols are aligned with the
 plant's I data by correlation over the whole window, a zero value counts as an
@@ -1589,8 +1591,16 @@ Eb/N0 over channels and runs. Every point must hold at least 100 errors, and
 its loss, the Eb/N0 set less the Eb/N0 at which theory gives the measured
 rate, must lie within 0.5 dB either way. The upper 95 % Clopper-Pearson bound
 must also reach theory, because a rate clearly below it means the plant's
-noise is wrong. The shift of the theory curve that fits both points is
-printed and held to the same 0.5 dB.
+noise is wrong. The shift of the theory curve that fits every point is
+printed and held to the same 0.5 dB. Three points and two seeds are needed.
+Seeds run as separate jobs (``SC_BER_RUNS=1`` and one ``SC_FIRST_SEED``
+each) are pooled from their run folders by ``make trials-sc-ber-report``.
+
+``make ber-model`` runs the symbol synchronizer of the specification in the
+reference model on model streams with the bench's levels, and gives the BER
+at 6.3 to 7.8 dB Eb/N0 term by term: the specified window at exact timing,
+then the timing loop, then a carrier phase jitter of 0.02 rad rms in 100 Hz,
+then the soft symbols with a zero counted as an error.
 
 The plant's noise scaling is checked on the stream the design receives. The
 bench writes the last 0.18 s of the channel stream (2^20 samples per channel),

@@ -18,8 +18,8 @@ localparam real ScStepAt = 0.45;  // UQPSK phase step, s
 localparam real ScStepHold = 0.125;  // settling, the 100 ms end window and a margin, s
 localparam real ScStepReturnBy = 0.8;  // latest TRACK return after the step, s
 localparam longint ScSoftGrace = 256;  // cycles after a mode change
-localparam real ScBerEbN0 = 6.79;  // BER 1e-3 in theory, dB
-localparam real ScBerStep = 0.5;  // channels 2 and 3 above it, dB
+localparam real ScBerEbN0 = 6.79;  // BER 1e-3 in theory, channel 1, dB
+localparam real ScBerStep = 0.5;  // channel 0 below it, channels 2 and 3 above, dB
 localparam real ScBerRun = 0.8;  // s
 localparam longint ScStreamCycles = longint'(0.18 * Fs);  // stream kept at the end of a BER run
 
@@ -186,14 +186,15 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
       end
     end
 
-    // BER points at the Eb/N0 of 1e-3 in theory and 0.5 dB above, two channels each
+    // BER points at the Eb/N0 of 1e-3 in theory, 0.5 dB below it on channel 0
+    // and 0.5 dB above it on channels 2 and 3, which have the lowest rate
     "bpsk_ber": begin
       run_ms = 1.0e3 * ScBerRun;
       ebn0   = tb_real_arg("ebn0_db", ScBerEbN0);
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
         sc_channel(c, rng, ModBpsk, ScHighRate, sc_cn0_for(
-                   c < NumChan / 2 ? ebn0 : ebn0 + ScBerStep, ScHighRate));
+                   ebn0 + ScBerStep * (c == 0 ? -1.0 : c == 1 ? 0.0 : 1.0), ScHighRate));
       end
       sc_stream_on = 1'b1;
       sc_stream_fd = $fopen({dir, "/sc_stream.bin"}, "wb");

@@ -114,13 +114,29 @@ trials-sc-ratio: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case uqpsk_ratio --runs $(SC_RUNS) --out $(BUILD)/trials/sc_ratio \
 	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-ratio
 
-# BER of BPSK at 256 ksym/s at the Eb/N0 of 1e-3 in theory and 0.5 dB above,
-# two channels each for 0.8 s. Each further run is another seed, run in
-# parallel up to SC_JOBS, and its symbols are pooled with the first.
-SC_BER_RUNS ?= 1
+# BER of BPSK at 256 ksym/s for 0.8 s at the Eb/N0 of 1e-3 in theory
+# (channel 1), 0.5 dB below (channel 0) and 0.5 dB above (channels 2 and 3).
+# Each run is another seed, run in parallel up to SC_JOBS, and the symbols of
+# every point are pooled over the runs. Seeds run as separate jobs (one
+# SC_FIRST_SEED each, SC_BER_RUNS=1) are pooled afterwards by
+# trials-sc-ber-report from their run folders.
+SC_BER_RUNS ?= 2
 trials-sc-ber: $(BUILD)/trial/backend/stamp
 	$(SC_TRIAL) --case bpsk_ber --runs $(SC_BER_RUNS) --out $(BUILD)/trials/sc_ber \
 	  --plusargs "+k_log2=0 $(SC_ARGS)" --target trials-sc-ber
+
+.PHONY: trials-sc-ber-report
+trials-sc-ber-report:
+	$(PYTHON) -m tgmodel.sc ber-report --target trials-sc-ber \
+	  --dirs $(sort $(wildcard $(BUILD)/trials/sc_ber/bpsk_ber_*))
+
+# BER of the symbol synchronizer model at 6.3 to 7.8 dB Eb/N0, term by term:
+# the specified window at exact timing, the timing loop, the carrier phase
+# jitter and the soft symbols with zeros counted as errors
+BER_MODEL_ARGS ?=
+.PHONY: ber-model
+ber-model:
+	$(PYTHON) -m tgmodel.symsync $(BER_MODEL_ARGS)
 
 # wide FLL gain of BPSK and QPSK at 35, 45 and 60 dB-Hz
 trials-sc-fll: $(BUILD)/trial/backend/stamp

@@ -41,6 +41,8 @@ SOFT_LOSS_DB = 1.0         # soft-symbol error rate against theory
 BER_TARGET = 1e-3
 BER_LOSS_DB = 0.5
 BER_MIN_ERRORS = 100
+BER_POINTS = 3
+BER_SEEDS = 2
 STREAM_SAMPLES = 2 ** 20   # per channel, the last 0.18 s of a BER run
 STREAM_EBN0_DB = 0.1      # fit against the plant, about six standard deviations
 FLL_GAIN_TOLERANCE = 0.15  # symbol FLLs from Es/N0 5 dB
@@ -501,7 +503,7 @@ def report_ber(points, checker, target):
         table.setdefault(key, [0, 0])
         table[key][0] += errors
         table[key][1] += count
-    if not checker.above(f"{target}: Eb/N0 points measured", len(table), 2):
+    if not checker.above(f"{target}: Eb/N0 points measured", len(table), BER_POINTS):
         return
     for ebn0_db in sorted(table):
         errors, count = table[ebn0_db]
@@ -1591,6 +1593,19 @@ def trials(opts):
     return checker.finish()
 
 
+def ber_report(opts):
+    """Pools BER runs made before, one directory per seed, so that seeds run
+    as separate jobs are judged together."""
+    checker = Checker(opts.target)
+    points = []
+    checker.above(f"{opts.target}: seeds pooled", len(opts.dirs), BER_SEEDS)
+    for directory in opts.dirs:
+        print(f"{opts.target}: run {directory}")
+        points.extend(evaluate_ber(directory, checker))
+    report_ber(points, checker, opts.target)
+    return checker.finish()
+
+
 def check_records(directory, checker):
     """Measurement records of the back-end bench for the enabled channels,
     with the record checks of tgmodel.records, since a disabled channel
@@ -1627,6 +1642,9 @@ def main(argv=None):
     run.add_argument("--first-seed", type=int, default=1)
     run.add_argument("--plusargs", default="")
     run.add_argument("--target", default="trials")
+    pool = sub.add_parser("ber-report", help="pool BER runs made before, one per seed")
+    pool.add_argument("--dirs", nargs="*", default=[])
+    pool.add_argument("--target", default="ber report")
     looks = sub.add_parser("template-looks",
                            help="template-search looks of the reference model on model frames")
     looks.add_argument("--cn0", type=float, nargs="+", default=[35.0, 38.0, 41.0])
@@ -1661,6 +1679,8 @@ def main(argv=None):
     if opts.command == "freq-lock-noise":
         return freq_lock_noise(opts)
 
+    if opts.command == "ber-report":
+        return ber_report(opts)
     if opts.command == "records":
         checker = Checker("backend records")
         check_records(opts.dir, checker)
