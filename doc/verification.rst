@@ -1656,6 +1656,39 @@ points were 0. Counted as half an error each, as a random decision would give
 on average, they leave losses of 0.32 and 0.45 dB. The check was not changed
 after the run, so the 7.29 dB point stands as a miss of the 0.5 dB target.
 
+``make ber-model`` traced that loss to the timing jitter of the symbol
+synchronizer. With the earlier gains (a = 7 and b = 14 once the lock
+indicator is set) the model gives 0.033 symbols rms of timing error and a loss
+of 0.32 dB at 6.8 dB Eb/N0 with the loop closed, of which the specified window
+at exact timing accounts for 0.05 dB. The zero soft values add about 0.07 dB. No term of the model grows with Eb/N0 from 6.3 to 7.8 dB, and the
+rise from 0.38 to 0.52 dB between the two measured points lies within their
+statistical spread. The timing loop now narrows in a third step (demod
+specification, symbol synchronizer), which gives 0.016 symbols rms in the
+model. In ``make test`` (demod_snr) the rms symbol-end error fell from 0.055,
+0.023 and 0.010 symbols to 0.025, 0.012 and 0.005 symbols at 3, 10 and 17 dB
+Es/N0.
+
+The BER case was then run at three points with two seeds, each seed as a job
+of its own with ``make trials-sc-ber SC_BER_RUNS=1 SC_FIRST_SEED=<seed>
+SC_ARGS=+run_ms=500``, 0.5 s of signal in about 18.5 CPU minutes and 53
+minutes of wall-clock time each, and pooled by ``make trials-sc-ber-report``.
+The run length was cut from 0.8 s for lack of time. Every channel entered
+TRACK in COSTAS between 104 and 221 ms and held it to the end, and the Eb/N0
+fitted to the channel stream lay within 0.04 dB of the value set. Seed 2
+passed every check. Seed 1 alone holds 78 errors at 6.79 dB and fails the
+count on its own, and the pooled points pass, as the following table shows.
+
+========= ======== ====== ========= ========= ======= =============== ======
+Eb/N0     Symbols  Errors BER       Theory    Loss    Loss, 95 %      Result
+========= ======== ====== ========= ========= ======= =============== ======
+6.29 dB   171,354  411    2.399e-3  1.764e-3  0.29 dB 0.20 to 0.39 dB pass
+6.79 dB   163,704  201    1.228e-3  0.999e-3  0.18 dB 0.05 to 0.30 dB pass
+7.29 dB   323,807  232    0.717e-3  0.531e-3  0.23 dB 0.13 to 0.33 dB pass
+========= ======== ====== ========= ========= ======= =============== ======
+
+The theory curve shifted by 0.24 dB (95 % 0.18 to 0.30 dB) fits the three
+points, against 0.44 dB before.
+
 The commit case applies each modulation switch as the commit path does. The
 bench requests it at 450 + 10c ms and 150 ms later on channel c, and changes
 the channel's set, with its generation advanced, in the cycle after the

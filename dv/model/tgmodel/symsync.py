@@ -399,7 +399,7 @@ def main(argv=None):
     parser.add_argument("--sym-rate", type=float, default=256e3)
     parser.add_argument("--chans", type=int, default=128)
     parser.add_argument("--symbols", type=int, default=4000)
-    parser.add_argument("--skip", type=int, default=1000)
+    parser.add_argument("--skip", type=int, default=3000)
     parser.add_argument("--doppler", type=float, default=1.2e-4)
     parser.add_argument("--phase-rms", type=float, default=0.02)
     parser.add_argument("--phase-bw", type=float, default=100.0)
