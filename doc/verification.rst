@@ -1664,7 +1664,10 @@ at exact timing accounts for 0.05 dB. The zero soft values add about 0.07 dB. No
 rise from 0.38 to 0.52 dB between the two measured points lies within their
 statistical spread. The timing loop now narrows in a third step (demod
 specification, symbol synchronizer), which gives 0.016 symbols rms in the
-model. In ``make test`` (demod_snr) the rms symbol-end error fell from 0.055,
+model. With it the model (64 channels of 4,000 symbols per point) gives
+losses of 0.15, 0.17, 0.07 and 0.06 dB at 6.3, 6.8, 7.3 and 7.8 dB with the
+loop closed, and 0.12, 0.16, 0.26 and 0.08 dB with the phase jitter and the
+soft symbols added, each within about 0.1 dB of statistical spread. In ``make test`` (demod_snr) the rms symbol-end error fell from 0.055,
 0.023 and 0.010 symbols to 0.025, 0.012 and 0.005 symbols at 3, 10 and 17 dB
 Es/N0.
 
