@@ -1666,8 +1666,9 @@ trials-sc-line45        the line cases at 45 dB-Hz, 1 s
 trials-sc-template      BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
                         3 s
 trials-sc-ratio         UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
-trials-sc-ber           BPSK at 256 ksym/s for 0.8 s, channels 0 and 1 at 6.79 dB Eb/N0 and
-                        channels 2 and 3 at 7.29 dB, as described below
+trials-sc-ber           BPSK at 256 ksym/s for 0.8 s, channel 0 at 6.29 dB Eb/N0, channel 1
+                        at 6.79 dB and channels 2 and 3 at 7.29 dB, two seeds, as described
+                        below
 trials-sc-fll           wide FLL held at 35, 45 and 60 dB-Hz with an 8 Hz phase injection,
                         gain within 15 % of the value at 60 dB-Hz
 trials-sc-step          UQPSK at 20 dB Es/N0, phase steps at 16 angles across 0 to 180
@@ -1687,7 +1688,8 @@ trials-sc-commit        BPSK to QPSK and back in TRACK, each switch applied in t
 
 The BER case sets the Eb/N0 of each channel through its C/N0 in the plant,
 Eb/N0 = C/N0 - 10 log10(Rs), and the theory is Q(sqrt(2 Eb/N0)) at that value,
-so 6.79 dB gives 1.0e-3 and 7.29 dB gives 5.3e-4. The errors of a channel are
+so 6.29 dB gives 1.9e-3, 6.79 dB gives 1.0e-3 and 7.29 dB gives 5.3e-4. The
+highest point has two channels because its rate is lowest. The errors of a channel are
 counted from 20 ms after its first TRACK entry in COSTAS to the end of the run,
 and that entry must hold to the end. The soft symbols are aligned with the
 plant's I data by correlation over the whole window, a zero value counts as an
@@ -1697,8 +1699,16 @@ Eb/N0 over channels and runs. Every point must hold at least 100 errors, and
 its loss, the Eb/N0 set less the Eb/N0 at which theory gives the measured
 rate, must lie within 0.5 dB either way. The upper 95 % Clopper-Pearson bound
 must also reach theory, because a rate clearly below it means the plant's
-noise is wrong. The shift of the theory curve that fits both points is
-printed and held to the same 0.5 dB.
+noise is wrong. The shift of the theory curve that fits every point is
+printed and held to the same 0.5 dB. Three points and two seeds are needed.
+Seeds run as separate jobs (``SC_BER_RUNS=1`` and one ``SC_FIRST_SEED``
+each) are pooled from their run folders by ``make trials-sc-ber-report``.
+
+``make ber-model`` runs the symbol synchronizer of the specification in the
+reference model on model streams with the bench's levels, and gives the BER
+at 6.3 to 7.8 dB Eb/N0 term by term: the specified window at exact timing,
+then the timing loop, then a carrier phase jitter of 0.02 rad rms in 100 Hz,
+then the soft symbols with a zero counted as an error.
 
 The plant's noise scaling is checked on the stream the design receives. The
 bench writes the last 0.18 s of the channel stream (2^20 samples per channel),
@@ -1753,6 +1763,42 @@ A soft value of 0 counts as an error, and 60 and 44 of the symbols at the two
 points were 0. Counted as half an error each, as a random decision would give
 on average, they leave losses of 0.32 and 0.45 dB. The check was not changed
 after the run, so the 7.29 dB point stands as a miss of the 0.5 dB target.
+
+``make ber-model`` traced that loss to the timing jitter of the symbol
+synchronizer. With the earlier gains (a = 7 and b = 14 once the lock
+indicator is set) the model gives 0.033 symbols rms of timing error and a loss
+of 0.32 dB at 6.8 dB Eb/N0 with the loop closed, of which the specified window
+at exact timing accounts for 0.05 dB. The zero soft values add about 0.07 dB. No term of the model grows with Eb/N0 from 6.3 to 7.8 dB, and the
+rise from 0.38 to 0.52 dB between the two measured points lies within their
+statistical spread. The timing loop now narrows in a third step (demod
+specification, symbol synchronizer), which gives 0.016 symbols rms in the
+model. With it the model (64 channels of 4,000 symbols per point) gives
+losses of 0.15, 0.17, 0.07 and 0.06 dB at 6.3, 6.8, 7.3 and 7.8 dB with the
+loop closed, and 0.12, 0.16, 0.26 and 0.08 dB with the phase jitter and the
+soft symbols added, each within about 0.1 dB of statistical spread. In ``make test`` (demod_snr) the rms symbol-end error fell from 0.055,
+0.023 and 0.010 symbols to 0.025, 0.012 and 0.005 symbols at 3, 10 and 17 dB
+Es/N0.
+
+The BER case was then run at three points with two seeds, each seed as a job
+of its own with ``make trials-sc-ber SC_BER_RUNS=1 SC_FIRST_SEED=<seed>
+SC_ARGS=+run_ms=500``, 0.5 s of signal in about 18.5 CPU minutes and 53
+minutes of wall-clock time each, and pooled by ``make trials-sc-ber-report``.
+The run length was cut from 0.8 s for lack of time. Every channel entered
+TRACK in COSTAS between 104 and 221 ms and held it to the end, and the Eb/N0
+fitted to the channel stream lay within 0.04 dB of the value set. Seed 2
+passed every check. Seed 1 alone holds 78 errors at 6.79 dB and fails the
+count on its own, and the pooled points pass, as the following table shows.
+
+========= ======== ====== ========= ========= ======= =============== ======
+Eb/N0     Symbols  Errors BER       Theory    Loss    Loss, 95 %      Result
+========= ======== ====== ========= ========= ======= =============== ======
+6.29 dB   171,354  411    2.399e-3  1.764e-3  0.29 dB 0.20 to 0.39 dB pass
+6.79 dB   163,704  201    1.228e-3  0.999e-3  0.18 dB 0.05 to 0.30 dB pass
+7.29 dB   323,807  232    0.717e-3  0.531e-3  0.23 dB 0.13 to 0.33 dB pass
+========= ======== ====== ========= ========= ======= =============== ======
+
+The theory curve shifted by 0.24 dB (95 % 0.18 to 0.30 dB) fits the three
+points, against 0.44 dB before.
 
 The commit case applies each modulation switch as the commit path does. The
 bench requests it at 450 + 10c ms and 150 ms later on channel c, and changes
