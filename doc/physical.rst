@@ -127,11 +127,14 @@ placement.
 2.1 tg_front
 ------------
 
-The following table gives the figures measured for tg_front. The synthesis
-figures come from ``make synth UNIT=tg_front`` and the layout figures from
-``make pnr UNIT=tg_front`` (``summary.txt``), with slacks from parasitics
-extracted after detailed routing. Slacks are worst values over all paths, in
-ns.
+The following table gives the figures measured for tg_front on the RTL and
+constraints of commit eab7b8c, with the ADC and DAC ports timed against the
+pin budget of the interface section 1.1. The synthesis figures come from
+``make synth UNIT=tg_front`` and the layout figures from ``make pnr
+UNIT=tg_front`` (``summary.txt``), with slacks from parasitics extracted after
+detailed routing. The pin figures are the worst slacks of the paths from
+adc_data_i and adc_or_i and to agc_dac_o. Slacks are worst values over all
+paths, in ns.
 
 ============================ ============ =====================
 Figure                       Value        Make target
@@ -139,31 +142,43 @@ Figure                       Value        Make target
 cells after synthesis        14,456       make synth
 cell area after synthesis    193,717 um²  make synth
 setup slack, slow            2.097        make synth
-setup slack, fast            4.753        make synth
-hold slack, slow             -0.185       make synth
-hold slack, fast             -0.366       make synth
+setup slack, fast            4.487        make synth
+hold slack, slow             -0.277       make synth
+hold slack, fast             -0.462       make synth
 die                          779 x 779 um make pnr
-cells after layout           15,579       make pnr
-cell area after layout       212,533 um²  make pnr
-core utilization             38.6 %       make pnr
-signal nets, unrouted        15,477, 0    make pnr
+cells after layout           15,563       make pnr
+cell area after layout       212,294 um²  make pnr
+core utilization             38.5 %       make pnr
+signal nets, unrouted        15,463, 0    make pnr
 router DRC violations        0            make pnr
-routed wirelength            352,412 um   make pnr
-setup slack, slow            1.969        make pnr
-setup slack, fast            4.836        make pnr
-hold slack, slow             0.384        make pnr
-hold slack, fast             0.042        make pnr
+routed wirelength            352,370 um   make pnr
+setup slack, slow            1.971        make pnr
+setup slack, fast            4.709        make pnr
+hold slack, slow             0.385        make pnr
+hold slack, fast             0.044        make pnr
+pin setup slack, slow        4.834        make pnr
+pin setup slack, fast        4.709        make pnr
+pin hold slack, slow         0.872        make pnr
+pin hold slack, fast         0.105        make pnr
 ============================ ============ =====================
 
 Hold slack after synthesis is taken with ideal clocks, before hold repair, so a
 negative value there is expected. The layout meets setup and hold at both
-corners. The fast-corner hold slack of 0.042 ns is positive but below the
-0.2 ns margin that hold repair aims at. The detailed router cleared its
-violations in five passes (7,307, 3,463, 3,289, 205 and none), and the
-antenna repair that followed was routed clean in two more rounds, in about
-2.5 hours on three cores of a loaded machine. Global routing used 14 %
-of Metal2 and Metal3 and almost none of Metal4 and Metal5, so the violations
-of the early passes came from pin access on Metal2 rather than congestion.
+corners, at the pins as well as inside. The fast-corner hold slack of 0.044 ns
+is positive but below the 0.2 ns margin that hold repair aims at. The layout
+was run with the pin ports referred to clk_board without clock uncertainty,
+and its sign-off timing (``syn/layout_check.tcl``) was then taken again from
+the present constraint file, which adds 0.25 ns of setup and 0.05 ns of hold
+uncertainty at the pins. Both give the slacks of the table. The detailed
+router cleared its violations in five passes (7,450, 3,425, 3,179, 271 and
+none), and the antenna repair that followed was routed clean in three more
+rounds, in about 1.8 hours of routing on two cores of a loaded machine
+(2 hours for the whole run).
+
+The leaf buffers of the clock tree drive up to 21 sinks each against the
+platform's fanout limit of 8, which the sign-off report lists. Clock tree
+synthesis sizes these buffers by slew and capacitance, and no net has a slew or
+capacitance violation.
 
 2.2 Synthesis of Every Unit
 ---------------------------
