@@ -169,7 +169,8 @@ is positive but below the 0.2 ns margin that hold repair aims at. The layout
 was run with the pin ports referred to clk_board without clock uncertainty,
 and its sign-off timing (``syn/layout_check.tcl``) was then taken again from
 the present constraint file, which adds 0.25 ns of setup and 0.05 ns of hold
-uncertainty at the pins. Both give the slacks of the table. The detailed
+uncertainty at the pins. Both give the same worst slacks over all paths, and
+the pin figures come from the second. The detailed
 router cleared its violations in five passes (7,450, 3,425, 3,179, 271 and
 none), and the antenna repair that followed was routed clean in three more
 rounds, in about 1.8 hours of routing on two cores of a loaded machine
