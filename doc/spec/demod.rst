@@ -462,13 +462,10 @@ abs(y)^2 (Q32.12, LSB^2) and M4 is the mean of abs(y)^4 / 2^16. Each symbol upda
 
    M = M + floor((x - M) 2^-k), k = min(12, bit length of n)
 
-where n counts the channel's symbols and stops at 4096. n starts at 0 when the channel is enabled,
-and it starts again at 0 with the first symbol whose ``timing_lock`` is set after one whose flag was
-clear, because the symbols before timing lock are not constant-envelope. The first symbols therefore
-form a running mean, and from symbol 2048 on the filter constant is 2^-12 with a time constant of
-4096 symbols. A step in amplitude or noise then settles to 1% in 18,900 symbols (18.9 s at 1 ksym/s,
-74 ms at 256 ksym/s). The long constant is needed for the spread of the estimate at low Es/N0, and
-it makes S follow a fade slowly at low symbol rates.
+where n counts the channel's symbols since the last restart and stops at 4096. The first symbol
+after a restart is loaded exactly (k = 0), and the following ones form a running mean whose shift
+grows by one step per doubling of n. From symbol 2048 on the filter constant is 2^-12 with a time
+constant of 4096 symbols, which the spread of the estimate at low Es/N0 needs.
 
 A sequential unit, shared by the channels in turn (75 cycles each, 300 cycles per round), forms
 
@@ -486,14 +483,47 @@ and m - P the noise power, both without bias. ``amp_o[c]`` is S in the scale of 
 serves the soft gain, the normalization of every suppressed-carrier discriminator and FLL in
 tg_cloop, and fade detection in tg_sup.
 
+**Restarts.** With the full filter a step in amplitude or noise takes 18,900 symbols to settle to 1%
+(18.9 s at 1 ksym/s), so the means start again at each event that changes the amplitude of the
+symbols. The events are listed in the following table.
+
+==========================================  ====================================================
+Event                                       Restart
+==========================================  ====================================================
+channel enabled                             n = 0, means cleared
+first symbol with ``timing_lock`` set       at that symbol, because the symbols before timing
+after one whose flag was clear              lock are not constant-envelope
+``state_i[c]`` enters PULL_IN               n = 0 at once, the next symbol restarts, S = 0
+                                            (template or line detection, return from COAST,
+                                            false lock)
+``state_i[c]`` enters COAST                 as for PULL_IN (fade)
+==========================================  ====================================================
+
+``amp_o[c]`` and the powers and ready flag of the SNR are published only once the means have taken
+16 symbols since the restart. Until then they keep their values, except that an entry to PULL_IN or
+COAST sets ``amp_o[c]`` to 0 in the cycle after the state changes. The loops of tg_cloop then make
+no update on an amplitude from before the event (a symbol with S = 0 gives zero terms), and the
+return test of tg_sup fails until the new S is published.
+
+At an Es/N0 of 5 dB or more and with timing lock held, S is within 20 % of the amplitude of the
+symbols 128 symbols after a restart, in at least 999 of 1000 restarts (0.81 to 1.14 of it at 5 dB
+and 0.94 to 1.06 at 12 dB, ``make demod-gear-model``). At 1 ksym/s this is 128 ms after the
+detection or the fade, and at 256 ksym/s 0.5 ms. The spread then falls as the running mean grows.
+
+Before timing lock, a symbol that spans a transition of random data at a timing error of tau
+symbols has abs(1 - 2 tau) times the amplitude of the others, so S^2 estimates abs(1 - 2 tau) times
+the squared amplitude. This is also the mean product of the two halves of a symbol, so the
+half-symbol FLL of tg_cloop keeps its gain while timing is acquired.
+
 The symbol SNR is Es/N0 = P / (m - P). At the epoch of channel c (``epoch_i`` with ``epoch_chan_i``
 = c, the epoch flag delayed to the timing of ``sym_o``), it is converted to dB as the difference of
 two logarithms of the block power converter of tg_front (leading one and a 64-entry table, each
 within 0.035 dB), and ``snr_o`` carries it in Q8.8 dB 9 cycles later. The value is saturated to the
 Q8.8 range, P = 0 gives -128 dB and m - P <= 0 gives the maximum. An SNR is emitted only when the
 channel is enabled, has completed at least one symbol since its previous epoch, and the sequential
-unit has passed it since its first symbol. A symbol in the epoch's own cycle ended before the epoch,
-so it counts to the epoch that ends. A disabled channel clears its means, counts and results.
+unit has published its powers since the channel was enabled. A symbol in the epoch's own cycle ended
+before the epoch, so it counts to the epoch that ends. A disabled channel clears its means, counts
+and results.
 
 A symbol is read 7 cycles after it arrives and written back 3 cycles later, so the symbols of one
 channel must be at least 4 cycles apart. An assertion checks it.

@@ -430,6 +430,7 @@ module tg_demod
       .epoch_i     (epoch_delay_q[EpochLat]),
       .epoch_chan_i(epoch_chan_delay_q[EpochLat]),
       .cfg_i       (cfg_i),
+      .state_i     (state_i),
       .amp_o       (amp),
       .snr_o       (snr_o)
   );

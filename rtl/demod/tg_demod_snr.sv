@@ -9,10 +9,11 @@ module tg_demod_snr
     input logic clk_i,
     input logic rst_ni,
 
-    input sym_iq_t                 sym_i,
-    input logic                    epoch_i,
-    input logic      [  ChanW-1:0] epoch_chan_i,
-    input chan_cfg_t [NumChan-1:0] cfg_i,
+    input sym_iq_t                  sym_i,
+    input logic                     epoch_i,
+    input logic       [  ChanW-1:0] epoch_chan_i,
+    input chan_cfg_t  [NumChan-1:0] cfg_i,
+    input sup_state_e [NumChan-1:0] state_i,
 
     output logic [NumChan-1:0][SymIqW-1:0] amp_o,
     output snr_t                           snr_o
@@ -26,6 +27,7 @@ module tg_demod_snr
 
   localparam int unsigned FilterLog2 = 12;  // symbols per time constant, log2
   localparam int unsigned CountW = FilterLog2 + 1;
+  localparam int unsigned HoldLog2 = 4;  // symbols after a restart before S is published, log2
   localparam int unsigned ShiftW = $clog2(FilterLog2 + 1);
 
   localparam int unsigned SquareW = 2 * SymIqW;  // i^2 or q^2
@@ -94,6 +96,35 @@ module tg_demod_snr
       .p_o  (square_q)
   );
 
+  // ===========================================================================
+  // Restarts at the entry to PULL_IN and COAST
+  // ===========================================================================
+
+  sup_state_e [NumChan-1:0] state_q;
+  logic       [NumChan-1:0] state_entry;
+  logic       [NumChan-1:0] state_restart;
+  logic       [NumChan-1:0] restart_wait_q;
+  logic       [NumChan-1:0] symbol_taken;
+
+  // a detection and the end of a fade both change the amplitude, so the next
+  // symbol starts the means again as a running mean
+  for (genvar c = 0; c < NumChan; c++) begin : g_state_restart
+    assign state_entry[c]   = (state_i[c] != state_q[c])
+                            && ((state_i[c] == SupPullIn) || (state_i[c] == SupCoast));
+    assign state_restart[c] = restart_wait_q[c] || state_entry[c];
+    assign symbol_taken[c] = sym_i.valid && (sym_i.chan == ChanW'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[c]        <= SupIdle;
+        restart_wait_q[c] <= 1'b0;
+      end else begin
+        state_q[c]        <= state_i[c];
+        restart_wait_q[c] <= enabled[c] && state_restart[c] && !symbol_taken[c];
+      end
+    end
+  end
+
   // symbol tag, stage 1 to the write-back
   localparam int unsigned TagLen = 10;
 
@@ -104,7 +135,7 @@ module tg_demod_snr
   logic                          restart;
 
   // symbols from before timing lock are not constant-envelope, so the means start again at lock
-  assign restart = sym_i.timing_lock && !timing_seen_q[sym_i.chan];
+  assign restart = (sym_i.timing_lock && !timing_seen_q[sym_i.chan]) || state_restart[sym_i.chan];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,13 +315,21 @@ module tg_demod_snr
         m2_q[c]    <= '0;
         m4_q[c]    <= '0;
         count_q[c] <= '0;
-      end else if (write_valid && (write_chan == ChanW'(c))) begin
-        m2_q[c] <= next_m2;
-        m4_q[c] <= next_m4;
-        if (tag_restart_q[TagLen]) begin
-          count_q[c] <= CountW'(1);
-        end else if (!count_q[c][CountW-1]) begin
-          count_q[c] <= count_q[c] + CountW'(1);
+      end else begin
+        if (write_valid && (write_chan == ChanW'(c))) begin
+          m2_q[c] <= next_m2;
+          m4_q[c] <= next_m4;
+        end
+
+        // the entry clears the count at once, so no S of the old means is published after it
+        if (state_entry[c]) begin
+          count_q[c] <= '0;
+        end else if (write_valid && (write_chan == ChanW'(c))) begin
+          if (tag_restart_q[TagLen]) begin
+            count_q[c] <= CountW'(1);
+          end else if (!count_q[c][CountW-1]) begin
+            count_q[c] <= count_q[c] + CountW'(1);
+          end
         end
       end
     end
@@ -312,7 +351,7 @@ module tg_demod_snr
   logic        [        ChanW-1:0] slow_chan_q;
   logic        [        IterW-1:0] iter_q;
   logic                            second_root_q;
-  logic                            slow_ready_q;
+  logic                            slow_full_q;
   logic        [        MeanW-1:0] mean_q;
   logic        [          M4W-1:0] quad_mean_q;
   logic        [         RadW-1:0] shifted_q;
@@ -348,7 +387,7 @@ module tg_demod_snr
       slow_chan_q   <= '0;
       iter_q        <= '0;
       second_root_q <= 1'b0;
-      slow_ready_q  <= 1'b0;
+      slow_full_q   <= 1'b0;
       mean_q        <= '0;
       quad_mean_q   <= '0;
       shifted_q     <= '0;
@@ -366,7 +405,7 @@ module tg_demod_snr
           shifted_q     <= RadW'(slow_mean);
           multiplier_q  <= slow_mean;
           quad_mean_q   <= m4_q[slow_chan_q];
-          slow_ready_q  <= count_q[slow_chan_q] != '0;
+          slow_full_q   <= count_q[slow_chan_q][CountW-1:HoldLog2] != '0;
           iter_q        <= '0;
           mean_square_q <= '0;
           addend_q      <= slow_mean[0] ? RadW'(slow_mean) : '0;
@@ -429,10 +468,15 @@ module tg_demod_snr
   logic [NumChan-1:0]            ready_q;
   logic [NumChan-1:0]            has_symbols_q;
   logic                          slow_write;
+  logic [NumChan-1:0]            publish;
 
   assign slow_write = slow_state_q == SlowWrite;
 
   for (genvar c = 0; c < NumChan; c++) begin : g_results
+    // a restart holds S until the new means have taken 2^HoldLog2 symbols, at the select and now
+    assign publish[c] = slow_write && (slow_chan_q == ChanW'(c)) && slow_full_q
+                      && (count_q[c][CountW-1:HoldLog2] != '0);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         amp_o[c]        <= '0;
@@ -444,11 +488,13 @@ module tg_demod_snr
         signal_pwr_q[c] <= '0;
         total_pwr_q[c]  <= '0;
         ready_q[c]      <= 1'b0;
-      end else if (slow_write && (slow_chan_q == ChanW'(c))) begin
+      end else if (state_entry[c]) begin
+        amp_o[c] <= '0;
+      end else if (publish[c]) begin
         amp_o[c]        <= root_q[SymIqW-1:0];
         signal_pwr_q[c] <= signal_q;
         total_pwr_q[c]  <= mean_q;
-        ready_q[c]      <= slow_ready_q;
+        ready_q[c]      <= 1'b1;
       end
     end
 
@@ -599,5 +645,9 @@ module tg_demod_snr
   `TG_ASSERT_IMPL(a_root_remainder, slow_state_q == SlowRoot,
                   root_rem_q <= RootRemW'({root_q, 1'b0}))
   `TG_ASSERT_INIT(a_rmw_depth, RmwDepth == TagLen - 7)
+  `TG_ASSERT_NEXT(
+      a_restart_count,
+      write_valid && tag_restart_q[TagLen] && enabled[write_chan] && !state_entry[write_chan],
+      count_q[$past(write_chan)] == CountW'(1))
 
 endmodule
