@@ -13,7 +13,8 @@ localparam int unsigned ScStatusEvery = 4096;  // cycles per status row
 localparam int unsigned ScStatusFields = 5;  // per channel
 localparam real ScLockWithin = 0.4;  // line search, s
 localparam real ScLineHold = 0.07;  // settling and 40 ms of symbols, s
-localparam real ScTemplateHold = 0.8;
+localparam real ScTemplateHold = 2.0;
+localparam real ScTemplateLockWithin = 1.5;  // template search, s
 localparam real ScStepAt = 0.45;  // UQPSK phase step, s
 localparam real ScStepHold = 0.125;  // settling, the 100 ms end window and a margin, s
 localparam real ScStepReturnBy = 0.8;  // latest TRACK return after the step, s
@@ -153,7 +154,7 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
 
     // template search at 1 ksym/s and 35 dB-Hz
     "bpsk_template", "qpsk_template", "uqpsk_template": begin
-      run_ms         = 3000.0;
+      run_ms         = 3500.0;
       sc_stop_hold_s = ScTemplateHold;
       for (int c = 0; c < NumChan; c++) begin
         draw_doppler(rng, signal[c], run_ms * 1.0e-3);
@@ -274,6 +275,11 @@ function automatic bit configure_sc(string name, tb_random rng, inout real run_m
     $fdisplay(sc_case_fd, "stop_hold %.17g", sc_stop_hold_s);
     if (name inside {"bpsk_line", "qpsk_line", "uqpsk_line"} && !$test$plusargs("run_ms")) begin
       $fdisplay(sc_case_fd, "lock_within %.17g", ScLockWithin);
+    end
+    if (name inside {"bpsk_template", "qpsk_template", "uqpsk_template"} && !$test$plusargs(
+            "run_ms"
+        )) begin
+      $fdisplay(sc_case_fd, "lock_within %.17g", ScTemplateLockWithin);
     end
     if (name == "uqpsk_step" && !$test$plusargs("run_ms")) begin
       $fdisplay(sc_case_fd, "return_by %.17g", ScStepReturnBy);

@@ -86,7 +86,7 @@ trials-sc-line45: $(BUILD)/trial/backend/stamp
 	    --plusargs "+cn0_db=45 +run_ms=1000 $(SC_ARGS)" --target trials-sc-line45 || status=1; \
 	done; exit $$status
 
-# template search at 1 ksym/s and 35 dB-Hz, each modulation, ended 0.8 s after TRACK
+# template search at 1 ksym/s and 35 dB-Hz, each modulation, TRACK within 1.5 s, ended 2 s after TRACK
 trials-sc-template: $(BUILD)/trial/backend/stamp
 	@status=0; for mod in $(SC_TEMPLATE_MODS); do \
 	  $(SC_TRIAL) --case $${mod}_template --runs $(SC_RUNS) --out $(BUILD)/trials/sc_template \

@@ -14,6 +14,7 @@ from scipy.signal import correlate, lfilter, welch
 from scipy.special import erfc, erfcinv, jv
 from scipy.stats import beta
 
+from tgmodel import moments
 from tgmodel import records as rec
 from tgmodel import tones
 from tgmodel.dsp import FS, R_CH, Checker
@@ -362,6 +363,23 @@ def check_residual(directory, c, checker, label):
     return residual
 
 
+def report_amplitude(directory, c, params, label):
+    """S from the loop status, restart count symbols after each PULL_IN entry,
+    against the plant's symbol amplitude. Before timing lock S reads
+    sqrt(abs(1 - 2 tau)) of it for a timing error of tau symbols."""
+    status = load_status(directory)[c]
+    state = status["state"]
+    word = int(np.floor(params["sym_rate"] / R_CH * 2 ** 32 + 0.5))
+    plant = moments.expected_amplitude(params["amplitude"], word)
+    after = moments.SPEC_SYMBOLS / params["sym_rate"] * FS
+    for k in np.nonzero((state[1:] == SUP_PULL_IN) & (state[:-1] != SUP_PULL_IN))[0] + 1:
+        rows = np.nonzero(status["cycle"] <= status["cycle"][k] + after)[0]
+        seen = np.sqrt(status["amplitude"][rows[-1]] * 4096)
+        print(f"    {label}: S {seen:.0f} {moments.SPEC_SYMBOLS} symbols after the PULL_IN entry "
+              f"at {status['cycle'][k] / FS * 1e3:.1f} ms, {seen / plant:.3f} of the plant's "
+              f"{plant:.0f}")
+
+
 def evaluate_lock(directory, checker, with_soft=True):
     """Line and template cases: lock, phase, frequency, residual, symbols."""
     info = load_bench(directory)
@@ -384,6 +402,7 @@ def evaluate_lock(directory, checker, with_soft=True):
         residual = check_residual(directory, c, checker, label)
         if residual is not None:
             residuals.append(residual)
+        report_amplitude(directory, c, params, label)
         entry = check_lock(directory, c, checker, label, run_s)
         if entry is not None and lock_within is not None:
             checker.below(f"{label}: TRACK entry in COSTAS, s", entry, lock_within)
