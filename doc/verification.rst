@@ -373,6 +373,17 @@ demod_snr         BPSK at 3, 10 and 17 dB and QPSK at 10 dB, 256 ksym/s, 150 ms,
 demod_subc        PM with a BPSK sine subcarrier at 64 to 256 kHz and 8 ksym/s,
                   subcarrier and timing lock, soft symbols against the subcarrier
                   data
+demod_gear        BPSK and QPSK at 256 ksym/s, BPSK and UQPSK (Q 10 dB below I)
+                  at 1 ksym/s, 12 dB Es/N0, 1,024 symbols. The bench drives the
+                  supervisor state: SEARCH with the signal 6 dB down, PULL_IN
+                  2 symbols after it rises, COAST 16 symbols into a 6 dB fade and
+                  PULL_IN 2 symbols after its end. At each entry S reads 0 within
+                  2 symbols and for the next 15, and 129 symbols after it S over
+                  the plant's amplitude (A 2^L / W, faded) lies in the 99.9 % band
+                  of the model of the means at that amplitude and Es/N0, widened
+                  by 0.01. Every published S equals the model of the means fed
+                  with the design's symbols, restarts and entries (the value after
+                  the last symbol at 1 ksym/s, one of the last three at 256 ksym/s)
 demod_qarm_noise  tg_demod_qarm alone, four channels in turn at Q ratios 2, 2, 4
                   and 8 with Q started at I boundaries 1, 0, 3 and 5, Q-arm Es/N0
                   of -4.5 dB per I symbol, 400,000 I symbols per channel. The
@@ -1517,8 +1528,11 @@ limit has passed with a channel outside TRACK, and writes the end to
 ``sc_stop.txt``. The line cases poll for the end every 5 ms and the other
 cases at the 25 ms reports. The hold is 70 ms in the line cases (20 ms of
 settling and 40 ms of symbols), 40 ms in their make test forms (20 ms of each)
-and 0.8 s in the template cases. The line cases must also enter TRACK within
-400 ms, so their longest run is 470 ms. A disabled channel (``+chans``) is
+and 2 s in the template cases. The line cases must also enter TRACK within
+400 ms, so their longest run is 470 ms. The template cases must enter TRACK
+within 1.5 s, which allows 0.5 s for the search of four channels, 512 symbols
+for timing lock, the minimum times of both FLL stages and the 256 symbols of
+COSTAS before phase lock, and their longest run is 3.5 s. A disabled channel (``+chans``) is
 not checked, and the record check then covers the enabled channels only.
 
 The make test forms of the line cases run channel 0 alone. Its looks are then
@@ -1555,8 +1569,8 @@ backend_uqpsk_arm       make test: UQPSK, Q 10 dB below I at Q rate ratios 1, 2,
                         within 2, every Q value comes 1 to 16 cycles after an I value of its
                         channel, and 2^n I values lie between consecutive Q values
 trials-sc-line45        the line cases at 45 dB-Hz, 1 s
-trials-sc-template      BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, up to
-                        3 s
+trials-sc-template      BPSK, QPSK and UQPSK at 1 ksym/s and 35 dB-Hz, template search, TRACK
+                        within 1.5 s and held 2 s, up to 3.5 s
 trials-sc-ratio         UQPSK at Q rate ratios 1, 2 and 4 with Q offsets 0 to 3
 trials-sc-ber           BPSK at 256 ksym/s for 0.8 s, channels 0 and 1 at 6.79 dB Eb/N0 and
                         channels 2 and 3 at 7.29 dB, as described below

@@ -479,9 +479,9 @@ A sequential unit, shared by the channels in turn (75 cycles each, 300 cycles pe
 
 in which m and P are in units of 256 LSB^2, and M4 is in the scale of m^2. For constant-envelope PSK
 in Gaussian noise 2 M2^2 - M4 equals the fourth power of the symbol amplitude, so P estimates S^2
-and m - P the noise power, both without bias. ``amp_o[c]`` is S in the scale of ``sym_iq_t.i``. It
-serves the soft gain, the normalization of every suppressed-carrier discriminator and FLL in
-tg_cloop, and fade detection in tg_sup.
+and m - P the noise power, both without bias down to the amplitudes given below. ``amp_o[c]`` is S
+in the scale of ``sym_iq_t.i``. It serves the soft gain, the normalization of every
+suppressed-carrier discriminator and FLL in tg_cloop, and fade detection in tg_sup.
 
 **Restarts.** With the full filter a step in amplitude or noise takes 18,900 symbols to settle to 1%
 (18.9 s at 1 ksym/s), so the means start again at each event that changes the amplitude of the
@@ -505,10 +505,19 @@ COAST sets ``amp_o[c]`` to 0 in the cycle after the state changes. The loops of 
 no update on an amplitude from before the event (a symbol with S = 0 gives zero terms), and the
 return test of tg_sup fails until the new S is published.
 
-At an Es/N0 of 5 dB or more and with timing lock held, S is within 20 % of the amplitude of the
-symbols 128 symbols after a restart, in at least 999 of 1000 restarts (0.81 to 1.14 of it at 5 dB
-and 0.94 to 1.06 at 12 dB, ``make demod-gear-model``). At 1 ksym/s this is 128 ms after the
-detection or the fade, and at 256 ksym/s 0.5 ms. The spread then falls as the running mean grows.
+At an Es/N0 of 5 dB or more, a symbol amplitude of at least 256 LSB and with timing lock held, S is
+within 20 % of the amplitude of the symbols 128 symbols after a restart, in at least 999 of 1000
+restarts (0.81 to 1.14 of it at 5 dB and 0.94 to 1.06 at 12 dB, ``make demod-gear-model``). At
+1 ksym/s this is 128 ms after the detection or the fade, and at 256 ksym/s 0.5 ms. The spread then
+falls as the running mean grows.
+
+M4 has no fraction bits, so for small symbols its steps of floor((x - M) 2^-k) stay at 0 or -1 once
+x / 2^k is below one, and M4 then reads low. S is unbiased with the full filter down to about
+181 LSB and reads high below it, by a factor of 1.08 at 128 LSB, 1.33 at 76 LSB and 1.24 at 34 LSB
+at 5 dB Es/N0 (``make demod-gear-model``). At 1 ksym/s and 35 dB-Hz the symbol amplitude is about
+34 LSB, so the SNR reads high and the gains normalized by S are low there once the shift exceeds
+about 8. At that amplitude and 5 dB, S reads 1.03 to 1.32 of the amplitude 128 symbols after a
+restart.
 
 Before timing lock, a symbol that spans a transition of random data at a timing error of tau
 symbols has abs(1 - 2 tau) times the amplitude of the others, so S^2 estimates abs(1 - 2 tau) times

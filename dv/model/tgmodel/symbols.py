@@ -10,6 +10,7 @@ import numpy as np
 from scipy.special import erfc, jv
 from scipy.stats import beta, binom
 
+from tgmodel import moments
 from tgmodel.dsp import FS, R_CH, Checker
 from tgmodel.plant import (IF_REF, MOD_BPSK, MOD_PM, MOD_QPSK, MOD_UQPSK, load_boundaries,
                            load_plant, load_symbols, uqpsk_amplitudes)
@@ -33,6 +34,9 @@ SNR_BOUND_DB = 1.0
 SNR_JUDGED_FROM = 2 / 3  # fraction of the run after which epochs are judged
 SOFT_BOUND_DB = 1.0
 HALF_SUM_BOUND = 1  # LSB between a symbol and the sum of its halves
+GEAR_ALLOWANCE = 0.01  # timing jitter, rounding and symbol Doppler on S
+SUP_PULL_IN = 2
+SUP_COAST = 4
 
 # Timing acquisition limit of the symbol synchronizer's specification,
 # symbols from the first channel sample to timing lock, from 3 dB Es/N0.
@@ -514,6 +518,94 @@ def check_snr(checks, channel, label):
                   float(np.max(np.abs(epochs - truth))), SNR_BOUND_DB)
 
 
+def gear_events(channel):
+    """State changes and fades that the bench wrote for the gear case."""
+    states, fades = [], []
+    for line in Path(channel.directory, f"{channel.stem}_demod.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == "state":
+            states.append((int(fields[1]), int(fields[2])))
+        elif fields and fields[0] == "fade":
+            fades.append(tuple(float(v) for v in fields[1:4]))
+    return states, fades
+
+
+def check_gear(checks, channel, label):
+    """S against the plant's amplitude a fixed number of symbols after each
+    entry to PULL_IN or COAST, and its hold of 0 after the entry."""
+    checker = checks.checker
+    params = channel.params
+    rate = true_rate(params, params["sym_rate"])
+    period = FS / rate
+    states, fades = gear_events(channel)
+    entries = [(cycle, state) for cycle, state in states if state in (SUP_PULL_IN, SUP_COAST)]
+    if not checker.true(f"{label} state entries in the bench file", len(entries) >= 3,
+                        f"{len(entries)} found"):
+        return
+    word = int(read_keys(Path(channel.directory, f"{channel.stem}_demod.txt"))["sym_rate_word"])
+    full = moments.expected_amplitude(params["amplitude"], word) / (1 + params.get("sym_doppler", 0))
+    status = channel.status
+    cycles, timing, amp = status[:, 0], status[:, 1], status[:, 3]
+
+    def level_db(cycle):
+        t = (cycle - channel.first_cycle) / FS
+        return -sum(depth for start, end, depth in fades if start <= t < end)
+
+    # every published S against the model of the means fed with the design's symbols
+    log_end = int(read_keys(Path(channel.directory, f"{channel.stem}_demod.txt"))["log_end"])
+    rows = channel.sym[channel.sym[:, 0] <= log_end + 2 * period]
+    model = moments.replay(rows[:, 0], rows[:, 1], rows[:, 2], rows[:, 3],
+                           [cycle for cycle, _ in entries])
+    lag = 0 if period > 4 * moments.ROUND_CYCLES else 2
+    mismatches = 0
+    compared = 0
+    for k in range(len(rows) - 1):
+        if rows[k + 1, 0] > log_end:
+            break
+        row = np.nonzero(cycles < rows[k + 1, 0])[0]
+        if len(row) == 0:
+            continue
+        candidates = model[max(0, k - lag):k + 1]
+        compared += 1
+        mismatches += int(amp[row[-1]] not in candidates)
+    checker.above(f"{label} published S compared with the model", compared, 100)
+    checker.equal(f"{label} published S different from the model of the means", mismatches, 0)
+
+    first = entries[0][0]
+    last_judged = entries[-1][0] + (moments.SPEC_SYMBOLS + 1) * period
+    span = (cycles >= first) & (cycles <= last_judged)
+    checker.true(f"{label} timing lock held over the entries", bool(np.all(timing[span] == 1)),
+                 f"{int(np.sum(timing[span] == 0))} rows without it")
+    before = amp[cycles <= first]
+    if len(before):
+        print(f"  info  {label}: S before the detection {int(before[-1])}, "
+              f"{20 * np.log10(max(before[-1], 1) / full):+.2f} dB against the plant after it")
+
+    for cycle, state in entries:
+        name = "PULL_IN" if state == SUP_PULL_IN else "COAST"
+        where = f"{label} {name} at {(cycle - channel.first_cycle) / FS * 1e3:.3f} ms"
+        after = (cycles > cycle) & (cycles <= cycle + 2 * period)
+        checker.true(f"{where}: S reads 0 within 2 symbols of the entry",
+                     bool(np.any(amp[after] == 0)))
+        early = (cycles > cycle) & (cycles < cycle + (2 ** moments.HOLD_LOG2 - 1) * period)
+        checker.true(f"{where}: S held at 0 for {2 ** moments.HOLD_LOG2 - 1} symbols",
+                     bool(np.all(amp[early] == 0)))
+        level = level_db(cycle + period)
+        esn0_db = esn0_truth_db(params) + level
+        expected = full * 10 ** (level / 20)
+        judged = cycle + (moments.SPEC_SYMBOLS + 1) * period
+        rows = np.nonzero(cycles <= judged)[0]
+        seen = float(amp[rows[-1]]) if len(rows) else 0.0
+        low, high = moments.restart_band(esn0_db, moments.SPEC_SYMBOLS, amplitude=expected)
+        low, high = low - GEAR_ALLOWANCE, high + GEAR_ALLOWANCE
+        ratio = seen / expected
+        print(f"  info  {where}: S {seen:.0f} against {expected:.1f} from the plant, ratio "
+              f"{ratio:.4f}, model band {low:.3f} to {high:.3f} at {esn0_db:.1f} dB Es/N0")
+        checker.true(f"{where}: S / plant amplitude {moments.SPEC_SYMBOLS} symbols after the "
+                     f"entry within the model band", low <= ratio <= high,
+                     f"{ratio:.4f} against {low:.3f} to {high:.3f}")
+
+
 def check_subcarrier(checks, channel, label):
     params = channel.params
     rate = true_rate(params, params["sc_sym_rate"])
@@ -542,6 +634,7 @@ CASES = {
     "uqpsk": check_uqpsk,
     "snr": check_snr,
     "subc": check_subcarrier,
+    "gear": check_gear,
 }
 
 

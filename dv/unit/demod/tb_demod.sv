@@ -14,6 +14,17 @@ module tb_demod;
   localparam int unsigned FirstFrame = ChanLatency + 3 * DecCh;
   localparam int unsigned MaxRuns = 3;
 
+  // gear case, in symbols of each channel's own rate
+  localparam int unsigned GearRise = 576;  // end of the search level, 6 dB down
+  localparam int unsigned GearFade = 720;  // start of the fade
+  localparam int unsigned GearBack = 880;  // end of the fade
+  localparam int unsigned GearLogEnd = 1024;
+  localparam int unsigned GearEntryDelay = 2;  // level change to PULL_IN
+  localparam int unsigned GearCoastDelay = 16;  // fade to COAST
+  localparam int unsigned GearTrackDelay = 136;  // PULL_IN to TRACK
+  localparam real GearDepthDb = 6.0;
+  localparam int unsigned MaxEvents = 8;
+
   // ===========================================================================
   // Clock, reset and design
   // ===========================================================================
@@ -78,6 +89,14 @@ module tb_demod;
   longint       soft_count   [NumChan];
   longint       sym_count    [NumChan];
   longint       snr_count    [NumChan];
+
+  // supervisor states driven by the gear case
+  bit           gear;
+  longint       event_cycle  [NumChan] [MaxEvents];
+  sup_state_e   event_state  [NumChan] [MaxEvents];
+  int unsigned  event_count  [NumChan];
+  int unsigned  event_next   [NumChan];
+  longint       log_end      [NumChan];
 
   // ===========================================================================
   // Cases
@@ -179,8 +198,57 @@ module tb_demod;
     run_cycles = longint'(60.0e-3 * Fs);
   endfunction
 
+  // cycle of channel c's sample at plant time t
+  function automatic longint plant_cycle(int c, real t);
+    return FirstFrame + CyclesPerSlot * c + longint'($floor(t * RateCh + 0.5)) * DecCh;
+  endfunction
+
+  function automatic void add_event(int c, real t, sup_state_e next);
+    event_cycle[c][event_count[c]] = plant_cycle(c, t);
+    event_state[c][event_count[c]] = next;
+    event_count[c]++;
+  endfunction
+
+  // BPSK and QPSK at 256 ksym/s, BPSK and UQPSK at 1 ksym/s, 12 dB Es/N0. The
+  // search level is 6 dB down, the detection follows its end, and a 6 dB fade
+  // is entered as COAST and left as PULL_IN.
+  function automatic void case_gear();
+    mod_e modulation[NumChan] = '{ModBpsk, ModQpsk, ModBpsk, ModUqpsk};
+    real  sym_rate  [NumChan] = '{256.0e3, 256.0e3, 1.0e3, 1.0e3};
+    real  period;
+    gear = 1'b1;
+    for (int c = 0; c < NumChan; c++) begin
+      signal[c]             = base_signal(modulation[c], sym_rate[c], 12.0);
+      signal[c].q_power_db  = -10.0;
+      signal[c].sym_phase0  = 0.35 + 0.15 * real'(c);
+      signal[c].sym_doppler = c % 2 == 0 ? 1.0e-4 : -1.0e-4;
+      soft_target[c]        = 48;
+      period                = 1.0 / sym_rate[c];
+      signal[c].fade_start.push_back(0.0);
+      signal[c].fade_end.push_back(GearRise * period);
+      signal[c].fade_depth_db.push_back(GearDepthDb);
+      signal[c].fade_start.push_back(GearFade * period);
+      signal[c].fade_end.push_back(GearBack * period);
+      signal[c].fade_depth_db.push_back(GearDepthDb);
+      event_count[c] = 0;
+      add_event(c, (GearRise + GearEntryDelay) * period, SupPullIn);
+      add_event(c, (GearRise + GearEntryDelay + GearTrackDelay) * period, SupTrack);
+      add_event(c, (GearFade + GearCoastDelay) * period, SupCoast);
+      add_event(c, (GearBack + GearEntryDelay) * period, SupPullIn);
+      add_event(c, (GearBack + GearEntryDelay + GearTrackDelay) * period, SupTrack);
+      log_end[c] = plant_cycle(c, GearLogEnd * period);
+    end
+    run_cycles = plant_cycle(NumChan - 1, (GearLogEnd + 16) * 1.0e-3) - FirstFrame;
+  endfunction
+
   function automatic void configure(int unsigned run);
-    runs         = 1;
+    runs = 1;
+    gear = 1'b0;
+    foreach (event_count[c]) begin
+      event_count[c] = 0;
+      event_next[c]  = 0;
+      log_end[c]     = 0;
+    end
     epoch_frames = longint'(10.0e-3 * RateCh);
     case (case_name)
       "bpsk_1k": case_bpsk(1.0e3, 360.0);
@@ -193,6 +261,7 @@ module tb_demod;
       end
       "snr": case_snr();
       "subc": case_subcarrier();
+      "gear": case_gear();
       default: begin
         tb_error($sformatf("unknown case %s", case_name));
         runs = 0;
@@ -204,7 +273,7 @@ module tb_demod;
       used[c]                   = signal[c] != null;
       cfg[c]                    = '0;
       cfg[c].enable             = used[c];
-      state[c]                  = SupTrack;
+      state[c]                  = gear ? SupSearch : SupTrack;
       loop_status[c]            = '0;
       loop_status[c].freq_lock  = 1'b1;
       loop_status[c].phase_lock = 1'b1;
@@ -254,6 +323,14 @@ module tb_demod;
       $fdisplay(fd, "sc_freq_word %0d", cfg[c].demod.sc_freq);
       $fdisplay(fd, "q_rate_log2 %0d", cfg[c].demod.q_rate_log2);
       $fdisplay(fd, "soft_target %0d", cfg[c].demod.soft_target);
+      foreach (signal[c].fade_start[k]) begin
+        $fdisplay(fd, "fade %.17g %.17g %.17g", signal[c].fade_start[k], signal[c].fade_end[k],
+                  signal[c].fade_depth_db[k]);
+      end
+      for (int k = 0; k < event_count[c]; k++) begin
+        $fdisplay(fd, "state %0d %0d", event_cycle[c][k], int'(event_state[c][k]));
+      end
+      if (gear) $fdisplay(fd, "log_end %0d", log_end[c]);
       $fclose(fd);
       $fdisplay(case_fd, "stem %s", stem(run, c));
       tb_info($sformatf(
@@ -365,7 +442,8 @@ module tb_demod;
       if (!used[k]) continue;
       if (status[k].timing_lock !== last_status[k].timing_lock ||
           status[k].sc_lock !== last_status[k].sc_lock ||
-          status[k].q_offset !== last_status[k].q_offset || epoch_now) begin
+          status[k].q_offset !== last_status[k].q_offset || epoch_now ||
+          (gear && cycle <= log_end[k] && status[k].amp !== last_status[k].amp)) begin
         write_status(k);
       end
     end
@@ -413,6 +491,12 @@ module tb_demod;
       // inputs for the coming cycle, time counts ADC samples from reset release
       cycle++;
       time_now <= TimeW'(cycle);
+      for (int k = 0; k < NumChan; k++) begin
+        if (event_next[k] < event_count[k] && cycle >= event_cycle[k][event_next[k]]) begin
+          state[k] <= event_state[k][event_next[k]];
+          event_next[k]++;
+        end
+      end
       slot = cycle - FirstFrame;
       if (slot >= 0 && slot % CyclesPerSlot == 0) begin
         c     = int'((slot / CyclesPerSlot) % NumChan);
