@@ -371,6 +371,10 @@ def report_amplitude(directory, c, params, label):
     state = status["state"]
     word = int(np.floor(params["sym_rate"] / R_CH * 2 ** 32 + 0.5))
     plant = moments.expected_amplitude(params["amplitude"], word)
+    if plant ** 2 < 4 * 4096:
+        print(f"    {label}: S of the plant {plant:.1f} is below the resolution of the status "
+              f"amplitude (S^2 / 2^12), not reported")
+        return
     after = moments.SPEC_SYMBOLS / params["sym_rate"] * FS
     for k in np.nonzero((state[1:] == SUP_PULL_IN) & (state[:-1] != SUP_PULL_IN))[0] + 1:
         rows = np.nonzero(status["cycle"] <= status["cycle"][k] + after)[0]
