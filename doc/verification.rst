@@ -1833,7 +1833,12 @@ slip            backend_slip_long: 1 kHz loop at 60 dB-Hz, one 1.0 rad tone, Dop
                 peak), positive on channels 0 and 2 and negative on 1 and 3. Ended 60 ms
                 after the pulse once TRACK holds. Every enabled channel must receive its
                 pulse. In make test (backend_slip) channel 0 runs alone, with its pulse
-                5 ms after its first TRACK entry
+                5 ms after its first TRACK entry. ``+slip_mod`` runs BPSK or QPSK at
+                256 ksym/s (60 and 70 dB-Hz) with a jump of 1/P cycle, ``+commit_mod``
+                commits a new modulation ``+commit_after_ms`` after the first TRACK
+                entry and times the pulse from the commit, ``+slip_sign=-1`` turns the
+                directions round, and ``+slip_clean`` keeps the timing and the stop rule
+                without applying the pulse
 fade            10 Hz, 100 Hz, 300 Hz and 1 kHz loops at 45, 45, 45 and 48 dB-Hz, Doppler
                 offset uniform in +-100 kHz at 10 kHz/s moving inwards, K = 2. A 60 dB
                 fade of 50 ms starts 60 ms after the channel's configured bandwidth is
@@ -1847,8 +1852,10 @@ fade            10 Hz, 100 Hz, 300 Hz and 1 kHz loops at 45, 45, 45 and 48 dB-Hz
 
 The expected slip count comes from the linear loop of the tg_cloop section
 (gains of 3.4.5, smoother and leak of 3.4.6) driven by the plant's phase
-pulse. For the 1 kHz loop it gives a phase deviation peak of +0.655 cycle, an
-undershoot of -0.302 cycle and a peak phase error of 0.91 rad, so the detector
+pulse, scaled to the jump of the modulation in force, and from the detector
+of tg_sup 3.5.7 in ``tgmodel.slip``. A run without a pulse expects none. For
+the 1 kHz loop it gives a phase deviation peak of +0.655 cycle, an undershoot
+of -0.302 cycle and a peak phase error of 0.91 rad, so the detector
 of 3.5.7 counts exactly one slip in the direction of the jump. The evaluation
 recomputes the count and requires it in the EvSlip events, their direction
 bits and the slip counter, with no slip event in TRACK before the pulse, TRACK
@@ -1860,18 +1867,33 @@ throughout and a carrier lock to the end.
 The following table lists the targets. N counts channel trials, four per run,
 and ``FIRST_SEED`` sets the first seed (1000 by default).
 
-==================== ===========================================================================
-Target               Runs
-==================== ===========================================================================
-backend_slip         make test: one slip run, seed 1, channel 0 alone (``+chans=1``), pulse 5 ms
-                     after the TRACK entry, on the bench without coverage
-backend_slip_long    one slip run, seed 1, four channels, on the bench with coverage
-trials-uc2 N=200     uc2 runs; prints the false-lock count per tone set against 1 % of 200
-trials-falselock     falselock runs (N = 100 by default); prints the share flagged and cleared
-                     within 1 s against 98 %
-trials-fade N=100    fade runs; prints the count regained from memory against 95 of 100
-trials-slip N=8      slip runs
-==================== ===========================================================================
+========================== =====================================================================
+Target                     Runs
+========================== =====================================================================
+backend_slip               make test: one slip run, seed 1, channel 0 alone (``+chans=1``), pulse
+                           5 ms after the TRACK entry, on the bench without coverage
+backend_slip_long          one slip run, seed 1, four channels, on the bench with coverage
+backend_slip_pm_up         make test-long from here to the clean runs, one run each of channel 0
+                           alone: a positive slip at +10 kHz/s in PM
+backend_slip_pm_down       a negative slip at -10 kHz/s in PM
+backend_slip_bpsk_up       as pm_up in BPSK, 20 ms after the TRACK entry
+backend_slip_bpsk_down     as pm_down in BPSK, 20 ms after the TRACK entry
+backend_slip_qpsk_up       as pm_up in QPSK, 20 ms after the TRACK entry
+backend_slip_qpsk_down     as pm_down in QPSK, 20 ms after the TRACK entry
+backend_slip_pm_bpsk       a positive slip at +10 kHz/s 100 ms after a PM to BPSK commit made
+                           10 ms after the TRACK entry
+backend_slip_bpsk_qpsk     a negative slip at -10 kHz/s 100 ms after a BPSK to QPSK commit made
+                           10 ms after the TRACK entry
+backend_slip_clean_<run>   pm, bpsk, qpsk, pm_bpsk and bpsk_qpsk without the pulse
+slip-set                   every run of the slip set, two at a time
+slip-handover              the detector's handover against the smoother transient of a load with
+                           a 1 kHz/s rate error, model only
+trials-uc2 N=200           uc2 runs; prints the false-lock count per tone set against 1 % of 200
+trials-falselock           falselock runs (N = 100 by default); prints the share flagged and
+                           cleared within 1 s against 98 %
+trials-fade N=100          fade runs; prints the count regained from memory against 95 of 100
+trials-slip N=8            slip runs
+========================== =====================================================================
 
 The forced false locks of make test are run as in 5.7.4, one force per run.
 

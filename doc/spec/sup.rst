@@ -614,13 +614,44 @@ BPSK, UQPSK  1/2 cycle    1024        512
 QPSK         1/4 cycle    512         256
 ============ ============ =========== ============
 
-The detector enters TRACK disarmed. It is also disarmed in the cycle a modulation commit is seen (3.5.8),
-and it then rearms at the first tick at which abs(phase_dev) is below the rearm level of the new
-modulation. This handover rule is needed because ``phase_dev`` is not cleared at the commit. Under a
-Doppler rate it holds a standing deviation (about 0.4 cycles at 10 kHz/s in the 100 Hz loop), which lies
-below the PM threshold but above the BPSK one, so an armed detector would count a slip as soon as the
-lock indicator holds after a PM to BPSK commit. While the standing deviation stays above the new rearm
-level, the detector stays disarmed and no slip is counted.
+The detector enters TRACK disarmed, and it is disarmed in the cycle a modulation commit is seen
+(3.5.8). These two are the handovers. ``phase_dev`` is not cleared at a commit, and after a load whose
+rate differs from the carrier's it follows the smoother's transient (tg_cloop 3.4.7), which can lie
+above the new modulation's threshold or rise through it. After a handover the detector therefore arms
+only once the smoother has settled, that is at the first tick in TRACK at which at least S ticks have
+passed since the last load or restore of the loop (a step keeps the smoother and does not count).
+After a slip it rearms at the first tick at which the smoother has settled and abs(phase_dev) is below
+the rearm level. A slip is counted only when abs(phase_dev) has been below the threshold at a tick
+since the detector was armed, so a deviation present at the arm is never counted. S depends on the
+smoother shift a of the applied bandwidth, as listed below.
+
+=========== ============ ========================
+Bandwidth   S (ticks)    Time
+=========== ============ ========================
+Bw10        2^17         1.44 s
+Bw30        2^16         719 ms
+Bw100       2^14         180 ms
+Bw300       2^13         89.9 ms
+Bw1000      2^11         22.5 ms
+Bw2000      2^10         11.2 ms
+=========== ============ ========================
+
+S is 2^(a+3) ticks, four time constants of the smoother's double pole. The transient after a load
+is linear in the rate error, so its shape does not depend on the error. It peaks at about 2^(a+2)
+ticks and falls from there on, so from S onward the deviation only falls and no crossing of the
+threshold is counted. The bound is unconditional: a handover arms the detector no later than S ticks
+after the last load or restore, and at once if that is older. Slips become countable once the
+deviation has fallen below the threshold. With the smoother settled the deviation is below 0.01 cycle
+(tg_cloop 3.4.7), below every rearm level, so in a settled loop the detector is armed and ready at the
+tick after a commit.
+
+In the 100 Hz loop a load rate error of 1 kHz/s gives a transient peak of 0.55 cycle at 90 ms in the
+model (``make slip-handover``). A detector armed at the load by the rearm level alone counts one false
+slip in PM, BPSK and QPSK. With the wait it counts none, and slips can be counted from 180 ms after
+the load in PM, 194 ms in BPSK and 247 ms in QPSK. A slip inside the transient before then is not
+counted. In PM the two FLL stages take at least 2048 ticks after the load, which is S at Bw1000,
+so a 1 kHz loop that starts PULL_IN at FLL_WIDE reaches TRACK with the smoother settled. After a line
+search the stages can end sooner, and the detector then arms up to 22.5 ms after the load.
 
 3.5.8 Modulation Commit
 -----------------------
@@ -703,8 +734,8 @@ follows a change of ``cfg_i`` one cycle later. No output of tg_sup depends combi
 
 The supervisor asserts that at most one strobe of a command is set, that ``acq_req_o.pending`` of a
 channel is low in every state but SEARCH, that a pending request carries the current generation outside
-the renewal cycle, that a slip is raised only in TRACK with the detector armed and that a commit
-disarms it, that a load is never issued while a look of the channel is
+the renewal cycle, that a slip is raised only in TRACK with the detector armed and primed, that a commit
+disarms it and that the detector arms only with the smoother settled, that a load is never issued while a look of the channel is
 granted and unanswered, and that the TRACK exit bound below holds. It also asserts that the commanded
 mode in PULL_IN is the one of the sub-mode (FLL_WIDE, FLL_NARROW, or PLL in PM and COSTAS otherwise, for
 the modulation in force) and that the mode in TRACK is PLL in PM and COSTAS otherwise. ``tg_sup_band``

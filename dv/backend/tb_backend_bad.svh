@@ -36,6 +36,16 @@ longint bad_slip_enter[NumChan];
 bit bad_slip_due[NumChan];
 bit bad_slip_done[NumChan];
 longint bad_slip_end[NumChan];
+real bad_slip_jump[NumChan];  // cycles, 1/P of the modulation at the pulse
+bit bad_slip_clean;  // the pulse is timed and noted but not applied
+
+// modulation commit a set time after the first TRACK entry, the slip then timed
+// from the commit
+mod_e bad_commit_mod[NumChan];
+real bad_commit_after_s[NumChan];  // -1 none
+longint bad_commit_enter[NumChan];
+bit bad_commit_due[NumChan];
+longint bad_commit_cycle[NumChan];
 
 // 50 ms fade once the configured bandwidth has been applied for a while
 real bad_fade_after_s[NumChan];  // -1 none
@@ -57,13 +67,17 @@ function automatic void bad_defaults();
   bad_stop_hold_s = tb_real_arg("stop_ms", 0.0) * 1.0e-3;
   bad_fade_len_s  = 0.05;
   bad_slip_steps  = int'(tb_real_arg("slip_half_ms", 2.0) * 1.0e-3 * RateCh + 0.5);
+  bad_slip_clean  = $test$plusargs("slip_clean");
   bad_stop        = 1'b0;
   for (int c = 0; c < NumChan; c++) begin
-    bad_force_after_s[c] = -1.0;
-    bad_force_state[c]   = SupTrack;
-    bad_slip_after_s[c]  = -1.0;
-    bad_slip_sign[c]     = 1;
-    bad_fade_after_s[c]  = -1.0;
+    bad_force_after_s[c]  = -1.0;
+    bad_force_state[c]    = SupTrack;
+    bad_slip_after_s[c]   = -1.0;
+    bad_slip_sign[c]      = 1;
+    bad_slip_jump[c]      = 1.0;
+    bad_commit_after_s[c] = -1.0;
+    bad_commit_mod[c]     = ModPm;
+    bad_fade_after_s[c]   = -1.0;
     for (int k = 0; k < MaxTone; k++) bad_force_n[c][k] = 0;
   end
 endfunction
@@ -157,6 +171,29 @@ endfunction
 
 `include "tb_backend_falselock.svh"
 
+// modulation named by a plusarg, PM when absent
+function automatic mod_e bad_mod_arg(string name, mod_e fallback);
+  string text;
+  if (!$value$plusargs({name, "=%s"}, text)) return fallback;
+  case (text)
+    "pm":    return ModPm;
+    "bpsk":  return ModBpsk;
+    "qpsk":  return ModQpsk;
+    "uqpsk": return ModUqpsk;
+    default: tb_error($sformatf("unknown modulation %s in +%s", text, name));
+  endcase
+  return fallback;
+endfunction
+
+// slip of the modulation: one cycle in PM, 1/P cycle in COSTAS
+function automatic real bad_jump(mod_e modulation);
+  case (modulation)
+    ModPm:   return 1.0;
+    ModQpsk: return 0.25;
+    default: return 0.5;
+  endcase
+endfunction
+
 // ===========================================================================
 // Cases
 // ===========================================================================
@@ -224,19 +261,38 @@ function automatic bit configure_bad(string name, tb_random rng, inout real run_
       bad_force_n[3][1] = -2;
     end
 
-    // one cycle of phase while locked in the 1 kHz loop at 60 dB-Hz, positive on
-    // channels 0 and 2, negative on 1 and 3, so +chans=2 keeps both directions
+    // One slip of the modulation's jump while locked in the 1 kHz loop, positive
+    // on channels 0 and 2, negative on 1 and 3, so +chans=2 keeps both
+    // directions. PM carries one tone of 1 rad at 60 dB-Hz. +slip_mod picks
+    // BPSK or QPSK at 256 ksym/s (60 and 70 dB-Hz), +commit_mod a commit
+    // +commit_after_ms after the first TRACK entry, and the slip then follows
+    // the commit by +slip_after_ms. +slip_sign=-1 turns every direction round.
     "slip": begin
       run_ms      = 300.0;
       case_k_log2 = 0;
       if (bad_stop_hold_s == 0.0) bad_stop_hold_s = 0.06;
       for (int c = 0; c < NumChan; c++) begin
-        add_tone(c, 0, ToneAHz, 1.0);
-        signal[c].cn0_db = 60.0;
-        cfg[c].loop.bw   = Bw1000;
+        mod_e first;
+        mod_e last;
+        first = bad_mod_arg("slip_mod", ModPm);
+        last  = bad_mod_arg("commit_mod", first);
         pm_doppler(rng, c, 60.0e3, 10.0e3);
+        if (first != ModPm || last != ModPm) begin
+          sc_channel(c, rng, first == ModPm ? last : first, ScHighRate,
+                     first == ModQpsk || last == ModQpsk ? 70.0 : 60.0);
+          signal[c].modulation = first;
+          cfg[c].modulation    = first;
+        end else begin
+          signal[c].cn0_db = 60.0;
+        end
+        if (first == ModPm) add_tone(c, 0, ToneAHz, 1.0);
+        cfg[c].loop.bw      = Bw1000;
         bad_slip_after_s[c] = tb_real_arg("slip_after_ms", 20.0) * 1.0e-3;
-        bad_slip_sign[c]    = c % 2 == 0 ? 1 : -1;
+        bad_slip_sign[c]    = (c % 2 == 0 ? 1 : -1) * tb_int_arg("slip_sign", 1);
+        if (last != first) begin
+          bad_commit_mod[c]     = last;
+          bad_commit_after_s[c] = tb_real_arg("commit_after_ms", 10.0) * 1.0e-3;
+        end
       end
     end
 
@@ -332,24 +388,32 @@ function automatic void bad_apply_slip(int c);
   real step_s;
   real half_s;
   real rate;
+  int  sign;
   step_s = real'(DecCh) * Ts;
   half_s = real'(bad_slip_steps) * step_s;
-  rate   = -real'(bad_slip_sign[c]) / (half_s * half_s);
-  signal[c].rate_time.push_back(plant[c].t + 0.5 * step_s);
-  signal[c].rate_value.push_back(plant[c].doppler_rate + rate);
-  signal[c].rate_time.push_back(plant[c].t + 0.5 * step_s + half_s);
-  signal[c].rate_value.push_back(plant[c].doppler_rate - rate);
-  signal[c].rate_time.push_back(plant[c].t + 0.5 * step_s + 2.0 * half_s);
-  signal[c].rate_value.push_back(plant[c].doppler_rate);
+  sign = bad_slip_clean ? 0 : bad_slip_sign[c];
+  bad_slip_jump[c] = bad_jump(cfg[c].modulation);
+  rate = -real'(sign) * bad_slip_jump[c] / (half_s * half_s);
+  if (sign != 0) begin
+    signal[c].rate_time.push_back(plant[c].t + 0.5 * step_s);
+    signal[c].rate_value.push_back(plant[c].doppler_rate + rate);
+    signal[c].rate_time.push_back(plant[c].t + 0.5 * step_s + half_s);
+    signal[c].rate_value.push_back(plant[c].doppler_rate - rate);
+    signal[c].rate_time.push_back(plant[c].t + 0.5 * step_s + 2.0 * half_s);
+    signal[c].rate_value.push_back(plant[c].doppler_rate);
+  end
   bad_slip_end[c] = now + longint'(2.0 * half_s * Fs);
   pm_note($sformatf(
-          "slip %0d %.17g %.17g %0d %0d %0d",
+          "slip %0d %.17g %.17g %0d %0d %0d %.17g %0d %0d",
           c,
           plant[c].t + step_s,
           half_s,
-          bad_slip_sign[c],
+          sign,
           now,
-          chan_status[c].slips
+          chan_status[c].slips,
+          bad_slip_jump[c],
+          cfg[c].modulation,
+          bad_commit_cycle[c]
           ));
 endfunction
 
@@ -431,6 +495,9 @@ always @(negedge clk) begin
       bad_slip_due[c]      = 1'b0;
       bad_slip_done[c]     = 1'b0;
       bad_slip_end[c]      = -1;
+      bad_commit_enter[c]  = -1;
+      bad_commit_due[c]    = 1'b0;
+      bad_commit_cycle[c]  = -1;
       bad_fade_enter[c]    = -1;
       bad_fade_done[c]     = 1'b0;
       bad_fade_end[c]      = -1;
@@ -458,8 +525,32 @@ always @(negedge clk) begin
       if (now == 0 && bad_slip_after_s[c] >= 0.0) begin
         pm_note($sformatf("slip_chan %0d %0d", c, cfg[c].enable));
       end
+      // commit a set time after the first TRACK entry, through the switch queue
+      // of the suppressed-carrier cases, so it is applied after the loop tick
+      if (bad_commit_after_s[c] >= 0.0 && !bad_commit_due[c]) begin
+        if (bad_commit_enter[c] < 0 && chan_status[c].state == SupTrack) begin
+          bad_commit_enter[c] = now;
+        end else if (bad_commit_enter[c] >= 0 &&
+                     now - bad_commit_enter[c] >= longint'(bad_commit_after_s[c] * Fs)) begin
+          sc_switch_t entry;
+          entry.chan       = ChanW'(c);
+          entry.cycle      = 64'(now);
+          entry.modulation = bad_commit_mod[c];
+          sc_switches.push_back(entry);
+          bad_commit_due[c] = 1'b1;
+        end
+      end
+      if (bad_commit_due[c] && bad_commit_cycle[c] < 0 && cfg[c].modulation == bad_commit_mod[c])
+      begin
+        bad_commit_cycle[c] = now;
+        pm_note($sformatf("commit %0d %0d %0d %0d", c, now, chan_status[c].state, bad_commit_mod[c]
+                ));
+      end
+
+      // slip a set time after the first TRACK entry, or after the commit
       if (bad_slip_after_s[c] >= 0.0 && !bad_slip_due[c]) begin
-        if (bad_slip_enter[c] < 0 && chan_status[c].state == SupTrack) begin
+        if (bad_slip_enter[c] < 0 && (bad_commit_after_s[c] >= 0.0 ? bad_commit_cycle[c] >= 0 :
+                                      chan_status[c].state == SupTrack)) begin
           bad_slip_enter[c] = now;
         end else if (bad_slip_enter[c] >= 0 &&
                      now - bad_slip_enter[c] >= longint'(bad_slip_after_s[c] * Fs)) begin

@@ -143,3 +143,56 @@ backend_slip_long_BENCH   := backend
 backend_slip_long_ARGS    := +seed=1 +case=slip
 backend_slip_long_POST    := $(PYTHON) -m tgmodel.loops check --case slip --dir $$TEST_DIR
 backend_slip_long_TIMEOUT := 3600
+
+# ============================================================================
+# Slips by modulation, under a rate and after commits
+# ============================================================================
+
+# Each slip runs channel 0 alone in the 1 kHz loop, 5 ms (PM) or 20 ms (BPSK,
+# QPSK) after its first TRACK entry, or 100 ms after a commit made 10 ms after
+# that entry. The line-search pull-in can end within 22.5 ms of its load, before
+# the handover may arm the detector, hence the later slip in BPSK and QPSK. A positive slip
+# rides on +10 kHz/s and a negative one on -10 kHz/s. The clean runs keep the
+# timing and stop rule of a slip without applying the pulse.
+SLIP_CHECK := $(PYTHON) -m tgmodel.loops check --case slip --dir $$TEST_DIR
+SLIP_ONE   := +seed=1 +case=slip +chans=1
+SLIP_PM    := $(SLIP_ONE) +slip_after_ms=5
+SLIP_SC    := $(SLIP_ONE) +slip_after_ms=20
+SLIP_UP    := +slip_sign=1 +rate_hz=10000
+SLIP_DOWN  := +slip_sign=-1 +rate_hz=-10000
+SLIP_AFTER := +commit_after_ms=10 +slip_after_ms=100
+
+SLIP_SET := backend_slip_pm_up backend_slip_pm_down backend_slip_bpsk_up backend_slip_bpsk_down \
+            backend_slip_qpsk_up backend_slip_qpsk_down backend_slip_pm_bpsk backend_slip_bpsk_qpsk \
+            backend_slip_clean_pm backend_slip_clean_bpsk backend_slip_clean_qpsk \
+            backend_slip_clean_pm_bpsk backend_slip_clean_bpsk_qpsk
+LONG_TESTS += $(SLIP_SET)
+
+backend_slip_pm_up_ARGS            := $(SLIP_PM) $(SLIP_UP) +offset_hz=-40000
+backend_slip_pm_down_ARGS          := $(SLIP_PM) $(SLIP_DOWN) +offset_hz=40000
+backend_slip_bpsk_up_ARGS          := $(SLIP_SC) $(SLIP_UP) +offset_hz=-60000 +slip_mod=bpsk
+backend_slip_bpsk_down_ARGS        := $(SLIP_SC) $(SLIP_DOWN) +offset_hz=60000 +slip_mod=bpsk
+backend_slip_qpsk_up_ARGS          := $(SLIP_SC) $(SLIP_UP) +offset_hz=-40000 +slip_mod=qpsk
+backend_slip_qpsk_down_ARGS        := $(SLIP_SC) $(SLIP_DOWN) +offset_hz=40000 +slip_mod=qpsk
+backend_slip_pm_bpsk_ARGS          := $(SLIP_ONE) $(SLIP_UP) +offset_hz=-40000 $(SLIP_AFTER) \
+                                      +commit_mod=bpsk
+backend_slip_bpsk_qpsk_ARGS        := $(SLIP_ONE) $(SLIP_DOWN) +offset_hz=60000 $(SLIP_AFTER) \
+                                      +slip_mod=bpsk +commit_mod=qpsk
+backend_slip_clean_pm_ARGS         := $(backend_slip_pm_up_ARGS) +slip_clean
+backend_slip_clean_bpsk_ARGS       := $(backend_slip_bpsk_up_ARGS) +slip_clean
+backend_slip_clean_qpsk_ARGS       := $(backend_slip_qpsk_up_ARGS) +slip_clean
+backend_slip_clean_pm_bpsk_ARGS    := $(backend_slip_pm_bpsk_ARGS) +slip_clean
+backend_slip_clean_bpsk_qpsk_ARGS  := $(backend_slip_bpsk_qpsk_ARGS) +slip_clean
+
+$(foreach t,$(SLIP_SET),$(eval $(t)_BENCH := backend_long)$(eval $(t)_POST = $$(SLIP_CHECK)) \
+  $(eval $(t)_TIMEOUT := 3600))
+
+# the whole set, two runs at a time
+.PHONY: slip-set
+slip-set:
+	@$(MAKE) --no-print-directory test-long LONG_TESTS="$(SLIP_SET)"
+
+# handover of the slip detector against the smoother transient of a load
+.PHONY: slip-handover
+slip-handover:
+	$(PYTHON) -m tgmodel.slip handover

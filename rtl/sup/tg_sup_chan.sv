@@ -520,6 +520,8 @@ module tg_sup_chan
       .tick_i      (tick_i),
       .track_i     (state_q == SupTrack && state_d == SupTrack),
       .commit_i    (commit),
+      .seed_i      (cmd_q.load || cmd_q.restore),
+      .bw_i        (loop_i.bw),
       .modulation_i(cfg_i.modulation),
       .phase_dev_i (loop_i.phase_dev),
       .phase_lock_i(loop_i.phase_lock),

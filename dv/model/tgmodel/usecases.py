@@ -806,20 +806,14 @@ def phase_dev_response(code, half_s, sign=1.0, span_s=0.15):
     return dev, worst
 
 
-def expected_slips(code, half_s, sign):
-    """Slip count of the detector of the sideband-test section (3.5.7) on the
-    linear loop's phase deviation: counted at half a cycle, rearmed below a
-    quarter."""
+def expected_slips(code, half_s, sign, jump=1.0):
+    """Slip count of the detector of the cycle slip section (tg_sup 3.5.7) on
+    the linear loop's phase deviation for a plant slip of jump cycles, with the
+    smoother settled before the pulse. A sign of 0 is a run without a pulse."""
+    from tgmodel.slip import detect
     dev, worst = phase_dev_response(code, half_s, sign)
-    count, armed, direction = 0, True, []
-    for value in dev:
-        if armed and abs(value) >= 0.5:
-            count += 1
-            direction.append(value > 0)
-            armed = False
-        elif not armed and abs(value) < 0.25:
-            armed = True
-    return count, direction, float(np.max(dev)), float(np.min(dev)), worst
+    count, direction = detect(dev * jump, jump)
+    return count, direction, float(np.max(dev)) * jump, float(np.min(dev)) * jump, worst * jump
 
 
 def evaluate_slip(directory, checker):
@@ -833,14 +827,25 @@ def evaluate_slip(directory, checker):
     checker.above("slip pulses applied", len(applied), 1)
     if "slip_chan" in notes:
         checker.equal("channels with a slip pulse, against the enabled channels", applied, enabled)
+    commits = {int(e[0]): (int(e[1]), int(e[3])) for e in notes.get("commit", [])}
     for entry in notes.get("slip", []):
         c, start, half = int(entry[0]), float(entry[1]), float(entry[2])
         sign, cycle, before = int(entry[3]), int(entry[4]), int(entry[5])
+        jump = float(entry[6]) if len(entry) > 6 else 1.0
         params = load_plant(directory, f"ch{c}")
         track = load_track(directory, c)
         code = info["chan"][c]["bw"]
-        name = f"slip {sign:+d} cycle, {label(directory, c, params)}"
-        count, direction, high, low, worst = expected_slips(code, half, float(sign))
+        name = (f"slip {sign * jump:+g} cycle, {label(directory, c, params)}" if sign else
+                f"no slip, {label(directory, c, params)}")
+        if len(entry) > 8 and int(entry[8]) >= 0:
+            committed, modulation = commits.get(c, (-1, -1))
+            gap = (cycle - committed) / FS
+            name += f", {gap * 1e3:.1f} ms after a commit to modulation {modulation}"
+            checker.equal(f"{name}: commit noted", committed, int(entry[8]))
+            checker.equal(f"{name}: modulation at the pulse", int(entry[7]), modulation)
+            checker.above(f"{name}: cycles from the commit to the pulse", cycle - committed,
+                          int(0.1 * FS))
+        count, direction, high, low, worst = expected_slips(code, half, float(sign), jump)
         slips = events_of(events, c, SRC_SUP, EV_SLIP)
         after = slips[slips[:, 0] >= cycle]
         earlier = slips[slips[:, 0] < cycle]
@@ -855,7 +860,7 @@ def evaluate_slip(directory, checker):
                 f"{[int(a) & 1 for a in after[:, 4]]}, counter +{total}, "
                 f"{len(earlier)} before, TRACK {in_track:.3f} after")
         print(f"backend slip: {name}: {text}")
-        good = (checker.equal(f"{name}: model slip count", count, 1)
+        good = (checker.equal(f"{name}: model slip count", count, 1 if sign else 0)
                 & checker.equal(f"{name}: slip events after the pulse", len(after), count)
                 & checker.equal(f"{name}: slip direction bits",
                                 [int(a) & 1 for a in after[:, 4]], [int(d) for d in direction])
