@@ -853,7 +853,9 @@ def evaluate_slip(directory, checker):
         t = seconds(track)
         tail = window(track, start)
         in_track = float(np.mean(tail["state"] == SUP_TRACK))
-        found = lock_time(tail)
+        # COSTAS holds any of its P lock points, so the error is taken P-fold
+        fold = dict(tail, error=tail["error"] * round(1.0 / jump))
+        found = lock_time(fold)
         total = counters[c][0] - before if c in counters else None
         text = (f"model: {count} slip, phase deviation {low:+.3f} to {high:+.3f} cycles, "
                 f"peak error {worst:.2f} rad; seen {len(after)} slip events "
