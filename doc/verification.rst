@@ -2133,7 +2133,10 @@ this change). Forced at 84.8 ms, 10 ms after the TRACK entry, the channel
 left TRACK for COAST 39.5 ms after the force with freq_lock set (EvLockLoss
 argument 2), was flagged in COAST with code 57 (-2f_A) 64.5 ms after the
 force and stepped to PULL_IN, had phase lock on the carrier from 80 ms and
-was in TRACK on the carrier from 97.4 ms after the force.
+was in TRACK on the carrier from 97.4 ms after the force. On the same RTL
+backend_falselock (flagged with code 56, 4.7 CPU minutes), backend_falselock_set
+(flagged with code 2, 4.4 CPU minutes) and backend_carrier_lock (no verdict in
+two tests, 4.4 CPU minutes) passed again.
 
 Of the trials targets only the first run of each was started, both with
 four channels per run. ``make trials-falselock-set RUNS=1 TRIALS_JOBS=1``
