@@ -1911,26 +1911,33 @@ not run in this round.
 With the handover rule of the tg_sup specification (3.5.7) backend_slip
 passes again, and the slip set of the following table was run one test at a
 time (``make run-test T=<name>``, seed 1, ``backend_long`` bench, channel 0
-alone, at a load average of 12 to 20 on 8 cores). Every forced run gave
-exactly one slip event in the direction of its jump and a counter increase
-of one, as the model predicts, with no slip event before the pulse, TRACK
-throughout and the carrier lock held to the end.
+alone, at a load average of 12 to 20 on 8 cores, bench built on the RTL of
+commit 40fb17c). Every forced run gave exactly one slip event in the
+direction of its jump and a counter increase of one, as the model predicts,
+with no slip event before the pulse, TRACK throughout and the carrier lock
+held to the end. Every clean run, timed and ended as its forced run, gave
+none.
 
-====================== ======== ======== ==========================================================
-Test                   Signal   CPU      Outcome
-====================== ======== ======== ==========================================================
-backend_slip           135 ms   4.7 min  pass, +1 cycle at -10 kHz/s, TRACK at 65.3 ms
-backend_slip_pm_up     135 ms   5.1 min  pass, +1 cycle at +10 kHz/s
-backend_slip_pm_down   135 ms   5.4 min  pass, -1 cycle at -10 kHz/s
-backend_slip_bpsk_up   140 ms   5.9 min  pass, +1/2 cycle at +10 kHz/s, TRACK at 55.5 ms
-backend_slip_bpsk_down 140 ms   5.0 min  pass, -1/2 cycle at -10 kHz/s
-backend_slip_qpsk_up   140 ms   5.3 min  pass, +1/4 cycle at +10 kHz/s
-backend_slip_qpsk_down 140 ms   5.2 min  pass, -1/4 cycle at -10 kHz/s
-backend_slip_pm_bpsk   240 ms   9.9 min  pass, TRACK at 65.3 ms, commit to BPSK at 75.3 ms, +1/2
-                                         cycle 100.0 ms after the commit
-backend_slip_bpsk_qpsk 230 ms   8.7 min  pass, TRACK at 53.0 ms, commit to QPSK at 63.0 ms, -1/4
-                                         cycle 100.0 ms after the commit
-====================== ======== ======== ==========================================================
+============================ ======== ======== =======================================================
+Test                         Signal   CPU      Outcome
+============================ ======== ======== =======================================================
+backend_slip                 135 ms   4.7 min  pass, +1 cycle at -10 kHz/s, TRACK at 65.3 ms
+backend_slip_pm_up           135 ms   5.1 min  pass, +1 cycle at +10 kHz/s
+backend_slip_pm_down         135 ms   5.4 min  pass, -1 cycle at -10 kHz/s
+backend_slip_bpsk_up         140 ms   5.9 min  pass, +1/2 cycle at +10 kHz/s, TRACK at 55.5 ms
+backend_slip_bpsk_down       140 ms   5.0 min  pass, -1/2 cycle at -10 kHz/s
+backend_slip_qpsk_up         140 ms   5.3 min  pass, +1/4 cycle at +10 kHz/s
+backend_slip_qpsk_down       140 ms   5.2 min  pass, -1/4 cycle at -10 kHz/s
+backend_slip_pm_bpsk         240 ms   9.9 min  pass, TRACK at 65.3 ms, commit to BPSK at 75.3 ms, +1/2 cycle
+                                               100.0 ms after the commit
+backend_slip_bpsk_qpsk       230 ms   8.7 min  pass, TRACK at 53.0 ms, commit to QPSK at 63.0 ms, -1/4 cycle
+                                               100.0 ms after the commit
+backend_slip_clean_pm        135 ms   4.7 min  pass, no slip event, counter unchanged
+backend_slip_clean_bpsk      140 ms   5.1 min  pass, no slip event, counter unchanged
+backend_slip_clean_qpsk      140 ms   5.3 min  pass, no slip event, counter unchanged
+backend_slip_clean_pm_bpsk   240 ms   9.0 min  pass, commit to BPSK at 75.3 ms, no slip event
+backend_slip_clean_bpsk_qpsk 230 ms   8.7 min  pass, commit to QPSK at 63.0 ms, no slip event
+============================ ======== ======== =======================================================
 
 The carrier-lock check of the slip runs takes the phase error P-fold, because
 a COSTAS loop may hold any of its P lock points. Before that change
@@ -1940,6 +1947,9 @@ again on the same run with the P-fold error. In these runs the 1 kHz loop
 leaves a smoother transient of under 0.01 cycle, so they show that the
 handover arms the detector in time, and not that it keeps a transient from
 being counted. That is shown by the model alone (``make slip-handover``).
+``make mutants MUTANTS=M60`` and ``MUTANTS=M61``, run on the rows' new lines,
+killed both rows on backend_slip again, M60 with the slip event's direction
+bit 0 and M61 with no slip event and no counter increase.
 
 ``make trials-falselock N=4`` ran one run (seed 1000), in which all four
 forces were flagged and cleared, back on the carrier 48 to 289 ms after the
