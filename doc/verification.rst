@@ -1949,7 +1949,10 @@ handover arms the detector in time, and not that it keeps a transient from
 being counted. That is shown by the model alone (``make slip-handover``).
 ``make mutants MUTANTS=M60`` and ``MUTANTS=M61``, run on the rows' new lines,
 killed both rows on backend_slip again, M60 with the slip event's direction
-bit 0 and M61 with no slip event and no counter increase.
+bit 0 and M61 with no slip event and no counter increase. M62 survives
+top_commit (dv/known_failures.txt). backend_slip_long, on the RTL of commit
+8553347, passed with one slip in its direction on each of the four channels
+(230 ms of signal, 17.7 CPU minutes).
 
 ``make trials-falselock N=4`` ran one run (seed 1000), in which all four
 forces were flagged and cleared, back on the carrier 48 to 289 ms after the
