@@ -2063,10 +2063,6 @@ backend_falselock_set_long make test-long: +f_A at 1.4 rad and 45 dB-Hz, -2f_A a
                            +f_A -f_B of tones A and B at 60 dB-Hz in TRACK, -f_A at 1.0 rad at
                            45 and at 60 dB-Hz in PULL_IN, and -2f_A at 1.4 rad and 60 dB-Hz in
                            TRACK 10 ms after the TRACK entry, six runs
-backend_falselock_coast    make test: the sixth run of backend_falselock_set_long alone, -2f_A at
-                           1.4 rad and 60 dB-Hz in TRACK 10 ms after the TRACK entry, which
-                           falls to COAST on the line and is tested there (tg_sup
-                           specification, 3.5.5.1)
 backend_carrier_lock       make test: tones at 100 and 50 kHz at 1.0 rad and 60 dB-Hz, two tests
 backend_carrier_lock_long  make test-long: 1.2 rad and one 200 kHz tone at 45 dB-Hz, tones A
                            and B and tones at 100 and 50 kHz at 1.0 rad at 60 dB-Hz, two tests
@@ -2138,18 +2134,6 @@ made by hand with the plusargs of the entry and stopped at 168 ms, entered
 TRACK at 74.8 ms, gave no verdict in its first test, and left TRACK for
 COAST 39.5 ms after the force, before its second test ended. The NCO stayed
 on the line to the end of the record without a flag.
-
-With the sideband test after a fall to COAST (tg_sup specification,
-3.5.5.1) that run passes as backend_falselock_coast (``make run-test
-T=backend_falselock_coast``, 195 ms of signal in 8.2 CPU minutes, commit of
-this change). Forced at 84.8 ms, 10 ms after the TRACK entry, the channel
-left TRACK for COAST 39.5 ms after the force with freq_lock set (EvLockLoss
-argument 2), was flagged in COAST with code 57 (-2f_A) 64.5 ms after the
-force and stepped to PULL_IN, had phase lock on the carrier from 80 ms and
-was in TRACK on the carrier from 97.4 ms after the force. On the same RTL
-backend_falselock (flagged with code 56, 4.7 CPU minutes), backend_falselock_set
-(flagged with code 2, 4.4 CPU minutes) and backend_carrier_lock (no verdict in
-two tests, 4.4 CPU minutes) passed again.
 
 Of the trials targets only the first run of each was started, both with
 four channels per run. ``make trials-falselock-set RUNS=1 TRIALS_JOBS=1``

@@ -82,8 +82,6 @@ TRACK      PULL_IN      sideband test fits a non-carrier pattern              st
 COAST      PULL_IN      carrier power test (3.5.5) passed for lc consecutive  FLL_NARROW, integrators kept
                         updates, after it has failed once in COAST or after
                         8192 ticks
-COAST      PULL_IN      sideband test after a fall (3.5.5.1) fits a           step by the implied offset, FLL_NARROW,
-                        non-carrier pattern                                   also EvFalseLock
 COAST      SEARCH       ``cfg.loop.coast_timeout`` ticks in COAST             load nominal, rate 0, HOLD, reacq
 ========== ============ ===================================================== ===========================================
 
@@ -288,40 +286,11 @@ of tg_cloop still hold the faded carrier for a few time constants after COAST is
 return waits until the test has failed at one update in COAST, or until 8192 ticks (89.9 ms) have
 passed there.
 
-3.5.5.1 Sideband Test after a Fall
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A lock held on a line well below the carrier can leave TRACK although the loop still follows the line.
-The lock filter of tg_cloop then falls faster than its normalizer, which still holds the carrier's
-power, and the channel enters COAST 30 to 58 ms after the lock moved (``make falselock-coast``). The
-power test of COAST compares the line with a reference taken on the carrier and never passes, so
-without a further rule the channel would stay on the line until the coast time-out.
-
-A channel in PM that enters COAST from TRACK with freq_lock set therefore asks for a sideband test
-(3.5.6) in COAST. The request is raised from the second cycle in COAST, so the one cycle without it
-discards any test begun in TRACK, and the new test is served ahead of channels that have had one. It
-is held while the channel stays in COAST with freq_lock set, and it ends when the channel leaves
-COAST. A false-lock verdict in COAST is handled as in
-TRACK: EvFalseLock with the code of the fit, a count, the step by -o_h* and PULL_IN at FLL_NARROW. A
-carrier verdict changes nothing, and the channel is tested again while the request holds. A fall
-with freq_lock low raises no request.
-
-The loop holds the restored frequency in COAST, so the test measures the line the channel was on at
-the fall. The setting generation rules of 3.5.8.1 apply unchanged: the request is low in the renewal
-cycle, which discards a test of the old setting, and a verdict presented there is ignored.
-
-The request cannot tell a fade from a weaker line in its first few hundred milliseconds, because
-freq_lock follows the narrow lag product of tg_cloop (shift 8, 90 ms), which keeps its phase until
-it has decayed into the noise of its block. A carrier that fades in TRACK therefore also enters COAST
-with freq_lock set, and its test runs on noise, where the fit can give a false-lock verdict and step
-the loop away from the carrier. At 45 dB-Hz freq_lock falls about 370 ms into a fade, and later at
-higher C/N0. The return from such a step is left to the PULL_IN time-out and a new search.
-
 3.5.6 Sideband Test
 -------------------
 
 In PM, while a channel is in TRACK with at least one tone enabled, the sideband test checks that the
-loop holds the carrier. A channel that has fallen to COAST is tested under the rule of 3.5.5.1. One test engine serves the eligible channels in turn. A channel that has had
+loop holds the carrier. One test engine serves the eligible channels in turn. A channel that has had
 no finished test since it entered TRACK is served ahead of the others, and the order is round robin
 among such channels as among the others. A test is finished when its fit has run to its end, whatever
 its verdict, and a discarded test does not count. The rule matters after a false-lock step. The channel
@@ -436,8 +405,8 @@ re-enters PULL_IN at FLL_NARROW. The step is formed from the tone set held since
 test and is registered when the fit ends, so a commit after that cannot change it.
 
 A test carries the setting generation (``cfg.gen``) of its channel at its start. It is discarded
-with no verdict, step or event when the channel's request falls (it leaves TRACK, or COAST when tested
-there), or when the generation of the channel moves on, before its fit ends. The channel is then tested again under its new setting in the usual
+with no verdict, step or event when the channel leaves TRACK, or when the generation of the channel
+moves on, before its fit ends. The channel is then tested again under its new setting in the usual
 order. The mixers, read-out and fit that a discarded test has begun run to their end, and the next
 test starts only after all of them are done, so that no sample, sum or power of the discarded test
 reaches the next channel. The wait is at most the fit time.
@@ -503,8 +472,7 @@ channels' tests, so its tests are at most 4 (25.0 + 1.1) = 105 ms apart, and 150
 the step and the pull-in from FLL_NARROW. A false lock that needs two tests is then back in TRACK on
 the carrier within 2 (105 + 150) = 510 ms, about half the 1 s of use case 2.
 
-The bound holds only while the loop keeps its lock on the false line. A channel that falls from
-such a lock to COAST is tested there (3.5.5.1). ``make run-test
+The bound holds only while the loop keeps its lock on the false line. ``make run-test
 T=backend_falselock`` fails on this RTL. Its channel 1, forced onto +2 f_1 of one tone of 1.4 rad at
 60 dB-Hz 10 ms after it entered TRACK, lost phase lock 32 ms after the force and went to COAST at
 38 ms, while its first test waited behind the tests of two channels that had entered TRACK before
@@ -722,7 +690,7 @@ handled by the following rules.
    sub-band sequence at sub-band 0. The next request is raised once the load has reached tg_cloop, as
    after every load in SEARCH. An extrapolation started under the old generation ends without the
    transition to PULL_IN.
-4. ``sbt_eligible_o[c]`` is low in the renewal cycle, in TRACK as in COAST, so tg_sup_sbt aborts any test of the channel and
+4. ``sbt_eligible_o[c]`` is low in the renewal cycle, so tg_sup_sbt aborts any test of the channel and
    counts it as untested. A false-lock verdict presented in the renewal cycle is ignored, because it was
    fitted under the old setting. A later verdict always comes from a test started under the current
    generation.
@@ -766,26 +734,23 @@ follows a change of ``cfg_i`` one cycle later. No output of tg_sup depends combi
 
 The supervisor asserts that at most one strobe of a command is set, that ``acq_req_o.pending`` of a
 channel is low in every state but SEARCH, that a pending request carries the current generation outside
-the renewal cycle, that a slip is raised only in TRACK with the detector armed and primed, that a
-commit disarms it and that the detector arms only with the smoother settled, that a load is never
-issued while a look of the channel is granted and unanswered, that the TRACK exit bound below holds,
-and that the request of a test after a fall is held only in COAST. It also asserts that the commanded
-mode in PULL_IN is the one of the sub-mode (FLL_WIDE, FLL_NARROW, or PLL in PM and COSTAS otherwise,
-for the modulation in force) and that the mode in TRACK is PLL in PM and COSTAS otherwise.
-``tg_sup_band`` asserts that no result arrives before the next centre has settled and that a negative
-sub-band is never sub-band 0.
+the renewal cycle, that a slip is raised only in TRACK with the detector armed and primed, that a commit
+disarms it and that the detector arms only with the smoother settled, that a load is never issued while a look of the channel is
+granted and unanswered, and that the TRACK exit bound below holds. It also asserts that the commanded
+mode in PULL_IN is the one of the sub-mode (FLL_WIDE, FLL_NARROW, or PLL in PM and COSTAS otherwise, for
+the modulation in force) and that the mode in TRACK is PLL in PM and COSTAS otherwise. ``tg_sup_band``
+asserts that no result arrives before the next centre has settled and that a negative sub-band is
+never sub-band 0.
 
 The proof in ``formal/sup_exit`` takes one channel's supervisor with free inputs. An observer counts
 the consecutive lock updates with the lock indicator low while ``state_o`` is TRACK. The proved
 properties are that this count never exceeds lc, and that the channel is not in TRACK in the cycle
 after the count reaches lc. A third property ties the count to the supervisor's own counter. All three
 are proved by k-induction of depth 4 for any ``lock_count`` held constant, with reset applied in the
-first cycle only. The same proof covers the other assertions of the channel supervisor and the slip
-detector, among them that the test request is low and no false-lock verdict is taken in the renewal
-cycle, in COAST as in TRACK. The harness leaves ``demod_i``, ``band_step_i`` and ``band_centre_i``
-unconnected, and the proof treats them as free inputs like the others. The assertions that depend on
-the acquisition and event handshakes, and the mode assertions, are left to simulation, because the
-proof drives those inputs freely.
+first cycle only. The harness leaves ``demod_i``, ``band_step_i`` and ``band_centre_i`` unconnected,
+and the proof treats them as free inputs like the others. The assertions that depend on the
+acquisition and event handshakes, and the mode assertions, are left to simulation, because the proof
+drives those inputs freely.
 
 ``tg_sup_sbt`` asserts that no sample is taken while the slots of the sample before run, that the
 slot register is one-hot or empty, that at most one channel gets a verdict in a cycle, that the

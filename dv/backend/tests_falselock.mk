@@ -23,15 +23,6 @@ backend_falselock_set_long_ARGS     = $(call FL_FORM_ARGS,backend_falselock_set_
 backend_falselock_set_long_POST     = $(call FL_FORM_CHECK,backend_falselock_set_long)
 backend_falselock_set_long_TIMEOUT := 7200
 
-# make test: the sixth run of the set's long form alone, -2f1 of one tone at
-# 1.4 rad and 60 dB-Hz forced 10 ms after the TRACK entry, which falls to COAST
-# on the line and is tested there
-TESTS += backend_falselock_coast
-backend_falselock_coast_BENCH   := backend_long
-backend_falselock_coast_ARGS     = $(call FL_FORM_ARGS,backend_falselock_coast)
-backend_falselock_coast_POST     = $(call FL_FORM_CHECK,backend_falselock_coast)
-backend_falselock_coast_TIMEOUT := 3600
-
 # make test: carrier lock of two tones of 1.8 rad at 60 dB-Hz, two tests
 TESTS += backend_carrier_lock
 backend_carrier_lock_BENCH   := backend_long

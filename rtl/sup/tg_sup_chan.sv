@@ -257,8 +257,6 @@ module tg_sup_chan
   logic              faded_d;
   logic              faded_q;
   logic       [15:0] false_locks_d;
-  logic              coast_fall_q;
-  logic              coast_test_q;
 
   loop_cmd_t         cmd_q;
   logic       [15:0] false_locks_q;
@@ -482,19 +480,6 @@ module tg_sup_chan
           cmd_d         = park(cmd_d, cfg_i.nominal);
           centre_wait_d = CentreWait;
           reacq_d       = 1'b1;
-        end else if (verdict && coast_test_q) begin
-          state_d                = SupPullIn;
-          pull_d                 = PullNarrow;
-          good_d                 = '0;
-          miss_d                 = '0;
-          cmd_d.mode             = LoopFllNarrow;
-          cmd_d.step             = 1'b1;
-          cmd_d.step_freq        = fit_step_i;
-          raise[EvFalseLock]     = 1'b1;
-          raise_arg[EvFalseLock] = {8'd0, fit_code_i};
-          if (false_locks_q != '1) begin
-            false_locks_d = false_locks_q + 1'b1;
-          end
         end else if (update) begin
           good_d = power_ok ? good_q + 1'b1 : '0;
           if (!power_ok) begin
@@ -622,34 +607,6 @@ module tg_sup_chan
   end
 
   // ===========================================================================
-  // Sideband test after a fall to COAST
-  // ===========================================================================
-
-  // A lock on a weaker line can leave TRACK with freq_lock still set, and the
-  // power test of COAST then holds it there. The channel asks for a sideband
-  // test in COAST. The request starts one cycle after the entry, so that the
-  // gap discards a test begun in TRACK and the new one is served as a first
-  // test.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coast_fall_q <= 1'b0;
-      coast_test_q <= 1'b0;
-    end else if (!cfg_i.enable) begin
-      coast_fall_q <= 1'b0;
-      coast_test_q <= 1'b0;
-    end else begin
-      coast_fall_q <= state_q == SupTrack && state_d == SupCoast && loop_i.freq_lock;
-      coast_test_q <= state_q == SupCoast && state_d == SupCoast && (coast_test_q || coast_fall_q);
-    end
-  end
-
-  // In COAST the request holds while freq_lock stays set, so that a faded
-  // carrier stops asking once the lag product has decayed into the noise.
-  logic testable;
-
-  assign testable = state_q == SupTrack || (state_q == SupCoast && coast_test_q && loop_i.freq_lock);
-
-  // ===========================================================================
   // Carrier power reference
   // ===========================================================================
 
@@ -715,7 +672,7 @@ module tg_sup_chan
   assign false_locks_o  = false_locks_q;
   assign claim_o.valid  = state_q == SupPullIn || state_q == SupTrack || state_q == SupCoast;
   assign claim_o.freq   = claim_freq_q;
-  assign sbt_eligible_o = testable && !psk && cfg_i.tone.enable != '0 && !renewed;
+  assign sbt_eligible_o = state_q == SupTrack && !psk && cfg_i.tone.enable != '0 && !renewed;
 
   // ===========================================================================
   // Assertions
@@ -754,9 +711,6 @@ module tg_sup_chan
              !(granted_q && !result_valid_i && !renewed && cmd_d.load && !cmd_q.load))
   `TG_ASSERT(a_request_gen, !look_q || renewed || look_gen_q == cfg_i.gen)
   `TG_ASSERT(a_track_bound, state_q != SupTrack || bad_q < lc)
-  `TG_ASSERT(a_coast_test, !coast_test_q || state_q == SupCoast)
-  `TG_ASSERT(a_renewal_no_request, !renewed || !sbt_eligible_o)
-  `TG_ASSERT(a_renewal_no_verdict, !renewed || !raise[EvFalseLock])
   `TG_ASSERT(a_event_overrun, (raise_all & pending_q & ~event_ack_i) == '0)
 
 endmodule

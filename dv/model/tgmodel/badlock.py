@@ -279,7 +279,6 @@ FORMS = {
     "backend_falselock_long": form("force", FALSELOCK_LONG, one_flag=True),
     "backend_falselock_set": form("force", [SET_SHORT]),
     "backend_falselock_set_long": form("force", SET_LONG + [SET_SHORT, late(SET_LONG[1], 10.0)]),
-    "backend_falselock_coast": form("force", [late(SET_LONG[1], 10.0)]),
     "backend_carrier_lock": form("carrier", [CARRIER_FORM]),
     "backend_carrier_lock_long": form("carrier", CARRIER_LONG),
 }
@@ -650,17 +649,12 @@ def print_coast(opts):
             f"COAST {coast_s * 1e3:5.1f} ms after the force"
         stays = "" if coast_s is None else \
             (", stays in COAST" if ratio < COAST_PASS * reference else ", returns to PULL_IN")
-        # tg_sup 3.5.5.1: the loop follows the line, so freq_lock is set at the
-        # fall and a test starts one cycle into COAST
-        if coast_s is not None:
-            stays += f", tested there by {(coast_s + ALONE_TEST_S) * 1e3:5.1f} ms"
         print(f"{line_text(f['line']):9s} {tone_text(f['tones']):32s} line "
               f"{10 * np.log10(ratio):6.1f} dB from the carrier, metric down to {lowest:5.3f}: "
               f"{held}{stays}")
     print(f"The first test that sees a forced line alone ends at most "
           f"{2 * ALONE_TEST_S * 1e3:.1f} ms after the force with the channel alone, and "
-          f"{5 * ALONE_TEST_S * 1e3:.0f} ms among four tracking channels. A test after a "
-          f"fall to COAST is served as a first test.")
+          f"{5 * ALONE_TEST_S * 1e3:.0f} ms among four tracking channels.")
     return 0
 
 
