@@ -2001,7 +2001,12 @@ slip            backend_slip_long: 1 kHz loop at 60 dB-Hz, one 1.0 rad tone, Dop
                 peak), positive on channels 0 and 2 and negative on 1 and 3. Ended 60 ms
                 after the pulse once TRACK holds. Every enabled channel must receive its
                 pulse. In make test (backend_slip) channel 0 runs alone, with its pulse
-                5 ms after its first TRACK entry
+                5 ms after its first TRACK entry. ``+slip_mod`` runs BPSK or QPSK at
+                256 ksym/s (60 and 70 dB-Hz) with a jump of 1/P cycle, ``+commit_mod``
+                commits a new modulation ``+commit_after_ms`` after the first TRACK
+                entry and times the pulse from the commit, ``+slip_sign=-1`` turns the
+                directions round, and ``+slip_clean`` keeps the timing and the stop rule
+                without applying the pulse
 fade            10 Hz, 100 Hz, 300 Hz and 1 kHz loops at 45, 45, 45 and 48 dB-Hz, Doppler
                 offset uniform in +-100 kHz at 10 kHz/s moving inwards, K = 2. A 60 dB
                 fade of 50 ms starts 60 ms after the channel's configured bandwidth is
@@ -2015,8 +2020,10 @@ fade            10 Hz, 100 Hz, 300 Hz and 1 kHz loops at 45, 45, 45 and 48 dB-Hz
 
 The expected slip count comes from the linear loop of the tg_cloop section
 (gains of 3.4.5, smoother and leak of 3.4.6) driven by the plant's phase
-pulse. For the 1 kHz loop it gives a phase deviation peak of +0.655 cycle, an
-undershoot of -0.302 cycle and a peak phase error of 0.91 rad, so the detector
+pulse, scaled to the jump of the modulation in force, and from the detector
+of tg_sup 3.5.7 in ``tgmodel.slip``. A run without a pulse expects none. For
+the 1 kHz loop it gives a phase deviation peak of +0.655 cycle, an undershoot
+of -0.302 cycle and a peak phase error of 0.91 rad, so the detector
 of 3.5.7 counts exactly one slip in the direction of the jump. The evaluation
 recomputes the count and requires it in the EvSlip events, their direction
 bits and the slip counter, with no slip event in TRACK before the pulse, TRACK
@@ -2028,18 +2035,33 @@ throughout and a carrier lock to the end.
 The following table lists the targets. N counts channel trials, four per run,
 and ``FIRST_SEED`` sets the first seed (1000 by default).
 
-==================== ===========================================================================
-Target               Runs
-==================== ===========================================================================
-backend_slip         make test: one slip run, seed 1, channel 0 alone (``+chans=1``), pulse 5 ms
-                     after the TRACK entry, on the bench without coverage
-backend_slip_long    one slip run, seed 1, four channels, on the bench with coverage
-trials-uc2 N=200     uc2 runs; prints the false-lock count per tone set against 1 % of 200
-trials-falselock     falselock runs (N = 100 by default); prints the share flagged and cleared
-                     within 1 s against 98 %
-trials-fade N=100    fade runs; prints the count regained from memory against 95 of 100
-trials-slip N=8      slip runs
-==================== ===========================================================================
+========================== =====================================================================
+Target                     Runs
+========================== =====================================================================
+backend_slip               make test: one slip run, seed 1, channel 0 alone (``+chans=1``), pulse
+                           5 ms after the TRACK entry, on the bench without coverage
+backend_slip_long          one slip run, seed 1, four channels, on the bench with coverage
+backend_slip_pm_up         make test-long from here to the clean runs, one run each of channel 0
+                           alone: a positive slip at +10 kHz/s in PM
+backend_slip_pm_down       a negative slip at -10 kHz/s in PM
+backend_slip_bpsk_up       as pm_up in BPSK, 20 ms after the TRACK entry
+backend_slip_bpsk_down     as pm_down in BPSK, 20 ms after the TRACK entry
+backend_slip_qpsk_up       as pm_up in QPSK, 20 ms after the TRACK entry
+backend_slip_qpsk_down     as pm_down in QPSK, 20 ms after the TRACK entry
+backend_slip_pm_bpsk       a positive slip at +10 kHz/s 100 ms after a PM to BPSK commit made
+                           10 ms after the TRACK entry
+backend_slip_bpsk_qpsk     a negative slip at -10 kHz/s 100 ms after a BPSK to QPSK commit made
+                           10 ms after the TRACK entry
+backend_slip_clean_<run>   pm, bpsk, qpsk, pm_bpsk and bpsk_qpsk without the pulse
+slip-set                   every run of the slip set, two at a time
+slip-handover              the detector's handover against the smoother transient of a load with
+                           a 1 kHz/s rate error, model only
+trials-uc2 N=200           uc2 runs; prints the false-lock count per tone set against 1 % of 200
+trials-falselock           falselock runs (N = 100 by default); prints the share flagged and
+                           cleared within 1 s against 98 %
+trials-fade N=100          fade runs; prints the count regained from memory against 95 of 100
+trials-slip N=8            slip runs
+========================== =====================================================================
 
 The forced false locks of make test are run as in 5.7.4, one force per run.
 
@@ -2053,6 +2075,52 @@ lock check needs 60 ms after the pulse. ``make mutants MUTANTS="M60 M61"``
 killed both rows on backend_slip. M60 gave the slip event with direction bit
 0, and M61 gave no slip event and no counter increase. backend_slip_long was
 not run in this round.
+
+With the handover rule of the tg_sup specification (3.5.7) backend_slip
+passes again, and the slip set of the following table was run one test at a
+time (``make run-test T=<name>``, seed 1, ``backend_long`` bench, channel 0
+alone, at a load average of 12 to 20 on 8 cores, bench built on the RTL of
+commit 40fb17c). Every forced run gave exactly one slip event in the
+direction of its jump and a counter increase of one, as the model predicts,
+with no slip event before the pulse, TRACK throughout and the carrier lock
+held to the end. Every clean run, timed and ended as its forced run, gave
+none.
+
+============================ ======== ======== =======================================================
+Test                         Signal   CPU      Outcome
+============================ ======== ======== =======================================================
+backend_slip                 135 ms   4.7 min  pass, +1 cycle at -10 kHz/s, TRACK at 65.3 ms
+backend_slip_pm_up           135 ms   5.1 min  pass, +1 cycle at +10 kHz/s
+backend_slip_pm_down         135 ms   5.4 min  pass, -1 cycle at -10 kHz/s
+backend_slip_bpsk_up         140 ms   5.9 min  pass, +1/2 cycle at +10 kHz/s, TRACK at 55.5 ms
+backend_slip_bpsk_down       140 ms   5.0 min  pass, -1/2 cycle at -10 kHz/s
+backend_slip_qpsk_up         140 ms   5.3 min  pass, +1/4 cycle at +10 kHz/s
+backend_slip_qpsk_down       140 ms   5.2 min  pass, -1/4 cycle at -10 kHz/s
+backend_slip_pm_bpsk         240 ms   9.9 min  pass, TRACK at 65.3 ms, commit to BPSK at 75.3 ms, +1/2 cycle
+                                               100.0 ms after the commit
+backend_slip_bpsk_qpsk       230 ms   8.7 min  pass, TRACK at 53.0 ms, commit to QPSK at 63.0 ms, -1/4 cycle
+                                               100.0 ms after the commit
+backend_slip_clean_pm        135 ms   4.7 min  pass, no slip event, counter unchanged
+backend_slip_clean_bpsk      140 ms   5.1 min  pass, no slip event, counter unchanged
+backend_slip_clean_qpsk      140 ms   5.3 min  pass, no slip event, counter unchanged
+backend_slip_clean_pm_bpsk   240 ms   9.0 min  pass, commit to BPSK at 75.3 ms, no slip event
+backend_slip_clean_bpsk_qpsk 230 ms   8.7 min  pass, commit to QPSK at 63.0 ms, no slip event
+============================ ======== ======== =======================================================
+
+The carrier-lock check of the slip runs takes the phase error P-fold, because
+a COSTAS loop may hold any of its P lock points. Before that change
+backend_slip_qpsk_down failed that check alone, its QPSK loop having locked
+half a cycle from the plant's carrier phase, and its post check was run
+again on the same run with the P-fold error. In these runs the 1 kHz loop
+leaves a smoother transient of under 0.01 cycle, so they show that the
+handover arms the detector in time, and not that it keeps a transient from
+being counted. That is shown by the model alone (``make slip-handover``).
+``make mutants MUTANTS=M60`` and ``MUTANTS=M61``, run on the rows' new lines,
+killed both rows on backend_slip again, M60 with the slip event's direction
+bit 0 and M61 with no slip event and no counter increase. M62 survives
+top_commit (dv/known_failures.txt). backend_slip_long, on the RTL of commit
+8553347, passed with one slip in its direction on each of the four channels
+(230 ms of signal, 17.7 CPU minutes).
 
 ``make trials-falselock N=4`` ran one run (seed 1000), in which all four
 forces were flagged and cleared, back on the carrier 48 to 289 ms after the
