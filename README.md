@@ -9,8 +9,7 @@ over AXI4-Stream. Software sees it through an APB4 register block. The
 suppressed-carrier path (BPSK, QPSK and UQPSK) is built from search to soft
 symbols. It locks at 256 ksym/s on the back-end bench and from the ADC port.
 At 1 ksym/s and 35 dB-Hz the template search detects but the pull-in does not
-close, and the BPSK BER misses its bound at one of two points (see the known
-issues).
+close (see the known issues).
 
 Test command: `make ci`
 
@@ -89,18 +88,22 @@ are listed under known issues with the target that measures them.
 | tg_front passband gain, ±10 MHz | within 0.02 dB of the model | within 1.3e-4 dB | `make test` (front_filter) |
 | tg_front alias response at -40 and +44 MHz | below -80 dB | -100.1 and -98.7 dB | `make test` (front_filter) |
 | tg_front AGC DAC words in closed loop | equal to the model | every word equal | `make test` (front_agc_step) |
+| tg_front AGC fields written from 2 cycles before to 2 after their read instants, assertions on | every output equal to the model, no assertion | every output equal in 80 trials, each trial's words different on the two sides of the read (commit 65d3f54) | `make test` (front_fields) |
 | tg_chan channel stream against the model | within 3 LSB | 2 LSB | `make test` (chan_filter) |
 | tg_chan branch outputs against the model | bit-exact | bit-exact | `make test` (chan_filter, chan_branch) |
 | tg_chan phase at the stated group delay | within 0.88 mrad | 2.2e-5 rad or less | `make test` (chan_branch) |
 | tg_acq FFT, periodogram, decisions, claim erasure beside the candidate pass, band-edge recentres, two tones at 1.8 rad with pair lines, pattern fit on kept positions with the floor subtracted | equal to the model | equal in 18 of 18 cases | `make test` (acq_*) |
 | tg_acq setting generation: changes while a request waits, while a look captures and while it is transformed | no result for the old setting, both channels detected after | 58 of 58 checks | `make test` (acq_gen) |
 | tg_acq PM carrier test with each line of one tone at 1.4 rad made the strongest in turn | the carrier detected | 90 of 90 checks | `make test` (acq_pm_first14) |
-| tg_acq PM carrier test, two tones at 1.8 rad with each line made the strongest, tones at 50 and 100 kHz, carriers at ±250 kHz with 100 and 200 kHz tones (DR24 to DR26) | the carrier detected | channel 3 of the two-tone case never detected; the 50 and 100 kHz case and the -250 kHz carrier detected on a line 561.6 and 561.7 bins from the carrier (miss) | `make test` (acq_pm_first18, acq_pm_harmonic, acq_pm_edge) |
+| tg_acq PM carrier test, two tones at 1.8 rad with each line made the strongest, tones at 50 and 100 kHz, carriers at ±250 kHz with 100 and 200 kHz tones (DR24 to DR26) | the carrier detected | two-tone case: every channel within 0.625 bin; ±250 kHz: channel 3 recentres on its 100 kHz line and is detected 0.51 bin from its carrier, channel 2 0.22 bin; 50 and 100 kHz both at 1.8 rad detected on the lower 100 kHz line 561.6 bins off (miss), the other two sets of that test on their carriers (commit e5fe61f) | `make test` (acq_pm_first18, acq_pm_edge, acq_pm_harmonic) |
 | tg_demod timing lock, BPSK at 1, 16 and 256 ksym/s, QPSK, UQPSK, symbol-clock offset 1e-4 | by the 512th symbol | at the 256th symbol in every case | `make test` (demod_*) |
 | tg_demod symbol errors after timing lock, 10 dB Es/N0 and above | within the theoretical rate at 1 dB less Es/N0 | 0 errors on every branch | `make test` (demod_*) |
 | tg_demod UQPSK Q boundary at ratios 1, 2 and 4, every start offset | Q data correct after alignment | 0 errors, reported offset equal to the plant's in 12 of 12 | `make test` (demod_uqpsk) |
 | tg_demod symbol SNR at 3, 10 and 17 dB Es/N0 | within 1 dB | 2.63, 9.73 and 16.83 dB, worst epoch 0.55 dB off | `make test` (demod_snr) |
 | tg_demod soft-symbol amplitude | within 1 dB of the target | within 0.15 dB | `make test` (demod_snr, demod_qpsk, demod_uqpsk) |
+| tg_demod symbol amplitude S after PULL_IN and COAST entries, 1 and 256 ksym/s, 12 dB Es/N0 (6 dB in the fade) | 0 for 16 symbols after the entry, within the model's 99.9 % band 128 symbols after it, every published S equal to the model | 0.930 to 1.022 of the plant's amplitude at 256 ksym/s, 0.930 to 0.956 at 1 ksym/s, 0.946 to 1.098 in the fade, 56 of 56 checks (commit 5e73faa) | `make test` (demod_gear) |
+| S after a restart of the means (model) | within 20 % 128 symbols after it, 5 dB Es/N0 and 256 LSB or more, 999 of 1000 restarts | 0.805 to 1.139 of the amplitude (commit 5e73faa) | `make demod-gear-model` |
+| tg_demod symbol timing error at the symbol end, 3, 10 and 17 dB Es/N0 | not bounded by the specification | 0.025, 0.012 and 0.005 symbols rms, against 0.055, 0.023 and 0.010 before the third gain step (commit 26a38d7) | `make test` (demod_snr) |
 | tg_demod PSK subcarrier, 16 ksym/s | lock and correct data | lock at 16.0 ms, 0 errors | `make test` (demod_subc) |
 | UQPSK Q boundary under noise, Q-arm Es/N0 -4.5 dB per I symbol, ratios 2 to 8 | offset steady after alignment | unchanged over 400,000 I symbols on 4 of 4 channels, every Q symbol equal to its mean | `make test` (demod_qarm_noise) |
 | tg_chan power law past its limits, x² and x⁴ | branch outputs equal to the model | equal, 4,400 to 6,700 samples per channel at the limit | `make test` (chan_power) |
@@ -112,10 +115,11 @@ are listed under known issues with the target that measures them.
 | Back end, Doppler count in TRACK | within each channel's bound, 0.063 to 0.10 cycles | 0.029 cycles or less (commit 095af33) | `make test-long` (backend_quick_long) |
 | Measurement records, five tones on every channel, 70 dB-Hz | phase within 6 sigma + 0.01 cycles, amplitude within 10 %, chain flags and range against the model | 0.011 cycles or less, 0.996 to 1.028, every flag and range equal, range within 0.0044 cycles (commit 095af33); passed again on commit b0717ad | `make test-long` (backend_meas_tones_long); `make test` (backend_meas_tones) runs every carrier on its nominal NCO word, 31 ms, and passed with 5 held records per channel |
 | Early PPS edges, withheld phase snapshot | PPS events, NO_PHASE records, channel order | as specified in every record | `make test` (backend_meas_events) |
+| Epoch schedule stopped and restarted 20 to 32,774 cycles after an epoch from the APB port, four channels, five tones | epochs placed by the restart rule, tone phase within 6 sigma + 0.01 cycles, amplitude within 10 %, range and flags as the model | every epoch by the rule, phase error 0.0060 cycles or less against 0.0206, amplitude within 2.6 %, range and flags equal, 90 of 90 checks (commit 65d3f54) | `make test` (top_restart) |
 | Forced false locks in TRACK, each in its own run of channel 0 alone: -f1 at 1.4 rad and 45 dB-Hz, +2f1 at 1.4 rad, +f1+f2 and -2f2 of two tones at 1.8 rad at 60 dB-Hz, seed 1 | flagged and back on the carrier within 1 s | 4 of 4, each flagged in its first test with its own code (commit f817153); the short form (+2f1) flagged with code 56 25 ms after the force and back in TRACK on the carrier 53 ms after it | `make test-long` (backend_falselock_long), `make test` (backend_falselock) |
 | Forced-lock set, one force per run of channel 0 alone | each flagged and back on the carrier within 1 s | -f1 at 1.0 rad and 60 dB-Hz in PULL_IN flagged with code 2 61 ms after the force, TRACK on the carrier at 89 ms (commit f817153); -2f1 at 1.4 rad forced 10 ms after the TRACK entry went to COAST 39.5 ms after the force and was never flagged (miss); the whole set has not been run | `make test` (backend_falselock_set), `make test-long` (backend_falselock_set_long) |
 | Carrier locks: 1.2 rad and a 200 kHz tone at 45 dB-Hz, two tones of 1.8 rad rms and 100 + 50 kHz at 1.0 rad at 60 dB-Hz, two sideband tests each | no false-lock verdict | none; TRACK on the carrier for 160 to 233 ms (four channels at once, commit 095af33); one lock per run: 100 + 50 kHz at 1.0 rad no verdict in two tests (commit f817153), the long form's fourth run not made | `make test` (backend_carrier_lock), `make test-long` (backend_carrier_lock_long) |
-| Sideband test as built, model, every force and carrier lock of the sets | forces flagged and cleared, no carrier verdict | 64 forces flagged and cleared in every trial; no carrier verdict in 2,000 tests per case except 100 + 50 kHz at 1.8 rad (23.3 % at 45 and 24.5 % at 60 dB-Hz, miss) | `make falselock-model` |
+| Sideband test as built, fixed-point model, back-end force and carrier sets | every force flagged, no carrier verdict | every force on a line of 30 dB-Hz or more flagged in 400 of 400 tests; no carrier lock flagged, 100 + 50 kHz at 1.8 rad included (commit cc99fc4) | `make falselock-model MODEL_TRIALS=400` |
 | Commits that retune a channel while its look waits, while it runs and while a forced sideband is tested, from the APB port | no stale verdict or event, the new setting acquires | locked 66 ms after each commit, 0.9, 3.0 and 1.6 Hz from the new carrier, 28 of 28 checks (commit 095af33) | `make test-long` (top_stale_long) |
 | A new nominal committed from the APB port while the channel's fourth look is transformed | no detection or lock state from the old look; fails with the generation compares removed | passed; failed on the deliberate-bug copy (commit 70fe66d) | `make test` (top_stale) |
 | Retune and tone commits during sideband tests of forced locks, back-end bench, including a commit just before the step | no false-lock event after the commit, the retuned channels back on the carrier | 15 of 15 checks; with the commit before the step no event and the carrier regained 84 ms after the enable (commit 095af33) | `make test-long` (backend_stale_long, backend_stale_fit_retune_long, backend_stale_fit_tone_long) |
@@ -123,21 +127,26 @@ are listed under known issues with the target that measures them.
 | tg_sup_fit against the specified extended fit (25 line and 4 floor positions, floor subtracted, one amplitude per hypothesis, margin 1/2) | every verdict, code and step as the fixed-point fit of the model, fit within 100,000 cycles | exact on every case, longest fit 71,494 cycles | `make test` (sup_fit_patterns, sup_fit_noise, sup_fit_scale, sup_fit_unused) |
 | tg_sup_sbt powers and flags, locks on first sidebands, ±2f_k lines and ±f_j±f_k, carrier locks at four tone sets, tones above 160 kHz | powers within 0.1 dB of the model, every lock line flagged with its code, no verdict on a carrier lock | within 0.004 dB, every line flagged with its own code, no carrier verdict | `make test` (sup_sbt_falselock, sup_sbt_falselock_noise, sup_sbt_rotate, sup_sbt_discard, sup_sbt_lines, sup_sbt_carrier, sup_sbt_high) |
 | tg_sup_sbt setting generation and step latch | no verdict from a test that a new generation falls in; a tone commit after the verdict leaves the step | none of 13 new generations inside a test judged valid; step unchanged in 4 of 4 | `make test` (sup_sbt_generation, sup_sbt_commit) |
-| tg_sup_sbt carrier locks of 100 and 50 kHz tones at 1.0 and 1.8 rad, 45 and 60 dB-Hz | no verdict | 1.8 rad at 60 dB-Hz flagged as +2f1 in 2 of 2 tests (miss) | `make test` (sup_sbt_harmonic) |
+| tg_sup_sbt carrier locks of 100 and 50 kHz tones at 1.0 and 1.8 rad, 45 and 60 dB-Hz | no verdict | no verdict in 8 of 8 tests, equal to the model (commit cc99fc4) | `make test` (sup_sbt_harmonic) |
+| Sideband position rule against the model (relations of two tones up to eighth order, 5 % separation rule), setup and fit times | every kept position, hypothesis and verdict as the model; setup within 1,200,000 and fit within 100,000 cycles | equal on every case; setup 655,906 and fit 81,301 cycles at most (commits 0233cf0 and cc99fc4) | `make test` (sup_fit_relations, sup_fit_noise) |
 | tg_cloop narrowing steps and FLL discriminators against the loop model | step times as specified, FLL output within 0.4 % + 4 LSB | every step on time, FLL within 0.23 % | `make test` (cloop_narrow, cloop_narrow_first, cloop_fll) |
+| freq_lock set test at P df Ts = 0.04, BPSK, QPSK and UQPSK at 5 and 10 dB Es/N0, 1 and 256 ksym/s (model) | set in fewer than 1e-3 of lock updates | 256 ksym/s: never set, set at zero error after a median of 32.5 ms (QPSK at 5 dB 48 ms, 95 % at 184 ms); 1 ksym/s: BPSK never set, UQPSK 2.9e-4 at 5 dB, QPSK 8.2e-2 at 5 dB and 1.4e-3 at 10 dB (miss), 95 % times to set 0.53 to 1.53 s (commit c659493) | `make cloop-freq-lock-set` |
+| freq_lock of the symbol indicators on the bench's symbols against the model | every tick equal outside two symbols of a change of the model's flag | 16 of 16 checks (commit 4e7193e) | `make test` (cloop_flock) |
 | Discriminator gain with the loop open, every loop, 35, 38 and 60 dB-Hz (symbol loops at 5, 8 and 30 dB Es/N0) | within 10 % of the specified value and across C/N0, 1-sigma error under 3 % | PLL 0.987, 1.006, 1.000; FLL_WIDE 1.073, 1.049, 1.000; FLL_NARROW 1.075, 1.039, 1.002; COSTAS BPSK, QPSK and UQPSK within 4.4 % of the model; symbol FLL_WIDE 0.983 to 1.012; symbol FLL_NARROW BPSK and UQPSK 0.979 to 1.006 (0.983 to 1.006 again on commit 2e771d2), QPSK 0.965, 0.955 and 0.984 with the error carried at a quarter (17 of 17 checks, commit 0ee83b0); the other rows from an earlier run, 151 of 153 checks | `make cloop-gain` (QPSK row with `CLOOP_GAIN_ARGS="--kinds qpsknarrow"`) |
-| Extended sideband test in the reference model, use case 2 tone sets at 45, 55 and 60 dB-Hz, 25 ms per position, margin 1/2 | false locks cleared within two tests in 98 %, a carrier lock moved in well under 1 % of tests | every line cleared within two tests, no carrier lock moved in 25,000 tests per case; the present test in the same model clears two-tone locks within two tests in 50 % at 55 dB-Hz and moves a carrier lock in 19.7 % at 45 dB-Hz | `make sb-model SB_TRIALS=5000 SB_ARGS=--lines` |
+| Extended sideband test in the reference model with the position rules, use case 2 tone sets, 25 ms per position, margin 1/2 | false locks cleared within two tests in 98 %, a carrier lock moved in well under 1 % of tests | every line cleared within two tests, 0 of 5,000 carrier tests moved in every case, worst single test 0.20 % (+f1 at 1.4 rad, 40 dB-Hz) (commit cc99fc4) | `make sb-model SB_TRIALS=1000 SB_ARGS="--lines --old-ms --new-ms 25 --margins 2"` |
 | Forced false locks on first sidebands, 2f lines and cross products, TRACK and PULL_IN | 98 % flagged and cleared within 1 s | 4 of 4 in one run (seed 1000), cleared 48 to 289 ms after the force | `make trials-falselock N=2 TRIALS_JOBS=1` (one run finished) |
 | Use case 1, one searching channel, 38 dB-Hz, ±250 kHz, 10 kHz/s, 1.0 rad tone | phase lock within 400 ms in 95 of 100 | 7 of 7 finished trials, locked at 120 to 220 ms (the eighth stopped unfinished) | `make trials-uc1 N=8` |
 | Use case 1 from the ADC port, 38 dB-Hz, +208.5 kHz, -10 kHz/s, 1.0 rad tone, four frames per look | phase lock within 400 ms, one trial within 15 minutes | locked at 133.0 ms, every record check passed, 13.5 CPU minutes on the coverage bench (commit 095af33) | `make test-long` (top_uc1_long) |
 | Use case 1 from the ADC port, first look, carrier at -238 kHz | the first detection or recentre names the carrier's bin within 2 bins | recentre at 23.2 ms on bin 1335 against 1334.8, 3.1 CPU minutes (commit 5a273b9) | `make test` (top_uc1) |
-| PM search per look, use case 1 carrier within ±208.5 kHz, K = 4 (model) | carrier detected, no false candidate | detection 0.40 to 0.59 per look at 35 dB-Hz and 0.995 to 1.000 at 38 and 41 dB-Hz, no false candidate passing in more than 1 % of looks; two tones at 1.8 rad 0.005 at 38 dB-Hz | `make acq-stats` |
+| PM search per look, use case 1 carrier within ±208.5 kHz, K = 4 (model) | carrier detected, no false candidate | detection 0.400 to 0.590 per look at 35 dB-Hz, 0.995 at 38 and 1.000 at 41 dB-Hz, no false candidate passing in more than 1 % of looks; two tones at 1.8 rad 0.000 to 0.005 at 38 and 0.275 to 0.400 at 41 dB-Hz (commit e5fe61f) | `make acq-stats` |
 | One trial of each use case from the ADC port, 3 jobs | each use case's acceptance, set within 30 minutes on eight cores | every use case passed: use case 1 locked at 133 ms; use case 2 forced line flagged with its own code 44.5 ms after the force; use case 3 delay and range passed; use case 4 locked at 79 ms and decided at 198 ms, 0 errors in 6,368 symbols; use case 5 passed; 73.4 CPU minutes, 48.5 minutes on 2 jobs under a load of 10 to 20 (commit 175f023; not timed on eight idle cores) | `make top-usecases UC_JOBS=2` |
 | Signal levels from the ADC to the acquisition and loop branches, top bench against the model, 38 dB-Hz | within the model's figures | within about 3 % at every stage (probe run, not a registered test) | `make chan-levels` |
 | Lock bits of the status and records in IDLE and SEARCH | 0 | 0 in every status poll and record of the top tests | `make test` (top_delay, top_index14, top_range) |
 | rms phase error, 2 kHz loop, 51 dB-Hz | within 15 % of linear PLL theory | 0.1629 rad against 0.1647 rad, ratio 0.989 | `make trials-rms RMS_CODES=5` (run cut to 320 ms, one frame per look) |
 | Use case 2 acquisition, one tone 0.8 to 1.4 rad or two tones at 1.8 rad | sideband false lock in under 1 % of 200 trials | 0 of 4 | `make trials-uc2 N=4` |
-| One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials (earlier release); channel 0 alone, one positive slip event and a counter step of one (commit a7a0cb0) | `make test-long` (backend_slip_long), `make trials-slip N=4`, `make test` (backend_slip) |
+| One cycle of plant phase while locked, 1 kHz loop | exactly one slip in its direction | 4 of 4 channels, and 4 of 4 trials (earlier release); channel 0 alone, one positive slip event and a counter step of one, 4.7 CPU minutes; four channels passed again (commit 40fb17c) | `make test` (backend_slip), `make test-long` (backend_slip_long), `make trials-slip N=4` |
+| One slip of the modulation's jump in the 1 kHz loop, channel 0 alone: PM, BPSK and QPSK at +10 and -10 kHz/s, and 100 ms after a PM to BPSK and a BPSK to QPSK commit | each counted once in its direction, none in a clean run of the same length | 8 of 8 counted once in the jump's direction, 5 clean runs counted none (commit 40fb17c, checks of 369ca74) | `make test-long` (backend_slip_*), `make slip-set` |
+| Slip detector handover after a load with a 1 kHz/s rate error, 100 Hz loop (model) | no false slip, detector armed again | no false slip in PM, BPSK and QPSK (the former rule counted one in each), slips countable 180, 194 and 247 ms after the load | `make slip-handover` |
 | Suppressed carrier, BPSK at 256 ksym/s, 60 dB-Hz, ±250 kHz, 10 kHz/s | TRACK within 400 ms | 4 of 4, TRACK at 183 to 267 ms, every check passed (commit 095af33) | `make test-long` (backend_bpsk_line_long) |
 | Suppressed carrier, BPSK at 256 ksym/s, channel 0 alone inside sub-band 0, held 40 ms | TRACK within 400 ms | passed every check (commit a7a0cb0) | `make test` (backend_bpsk_line) |
 | Suppressed carrier, QPSK at 256 ksym/s, 70 dB-Hz | TRACK within 400 ms | 4 of 4, TRACK at 205 to 260 ms, every check passed (commit 095af33) | `make test-long` (backend_qpsk_line_long) |
@@ -148,9 +157,9 @@ are listed under known issues with the target that measures them.
 | UQPSK phase steps of 50.6 to 84.4° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, end phases 0.13, 0.12, 0.20 and 0.01° from the 0/180° grid; the 73.1 and 84.4° channels left TRACK for COAST 6.1 ms after the step, were back at 558.2 and 560.3 ms and were judged after their return | `make trials-sc-step SC_STEP_RUNS=1 SC_FIRST_SEED=2` |
 | UQPSK phase steps of 85.1 to 89.3° in TRACK, 20 dB Es/N0 (DR18) | none ends at 90° | none at 90°, end phases within 0.14° of the 0/180° grid, back in TRACK 112 to 118 ms after the step | `make trials-sc-step90 SC_STEP90_RUNS=1` |
 | BPSK to QPSK commit and back in TRACK, 256 ksym/s, 60 dB-Hz (DR22) | no phase step or lock loss | 4 of 4 kept TRACK with both locks, no lock-loss or slip event, phase excursions 0.0051 to 0.0094 cycles (earlier release); with the switches applied after each channel's loop tick, every channel raised one commit event per switch with its modulations, 66 of 66 checks (commit a7a0cb0) | `make trials-sc-commit` (seed 1) |
-| Template search, BPSK at 1 ksym/s, 35 dB-Hz | lock from ±250 kHz at 10 kHz/s | 4 of 4 detected at 0.35 to 0.47 s with 77 Hz rms of residual, 0 of 4 in TRACK, cycle watchdog at 2.14 s (miss) | `make trials-sc-template SC_TEMPLATE_MODS=bpsk` |
+| Template search, BPSK at 1 ksym/s, 35 dB-Hz | TRACK from ±250 kHz at 10 kHz/s, held 2 s | detected at 0.35 to 0.47 s with 82 Hz rms residual, 0 of 4 in TRACK, every PULL_IN ended on its time-out, detected again at 0.97 to 1.22 s, run ended at its 1.525 s lock limit (miss, commit 58da415) | `make trials-sc-template SC_TEMPLATE_MODS=bpsk` |
 | Template search residual per look, 1 ksym/s, 35, 38 and 41 dB-Hz (model) | well inside the FLL_WIDE range (Rs/4) | BPSK 93, 63 and 53 Hz rms, QPSK 105, 73 and 61, UQPSK 95, 72 and 49; false detection per look 1.6e-16 at 1 ksym/s | `make sc-template-looks` |
-| BPSK BER at 256 ksym/s, loops closed, 6.79 and 7.29 dB Eb/N0 | within 0.5 dB of theory, at least 100 errors per point | 426 errors in 274,902 symbols (1.55e-3, loss 0.38 dB) and 290 in 284,759 (1.02e-3, loss 0.52 dB, miss) | `make trials-sc-ber` (seed 1) |
+| BPSK BER at 256 ksym/s, loops closed, 6.29, 6.79 and 7.29 dB Eb/N0, two seeds pooled | within 0.5 dB of theory, at least 100 errors per point | 411 errors in 171,354 symbols (2.40e-3, loss 0.29 dB), 201 in 163,704 (1.23e-3, 0.18 dB) and 232 in 323,807 (0.72e-3, 0.23 dB), 0.5 s of signal per seed (commit 71ad335) | `make trials-sc-ber SC_BER_RUNS=1 SC_FIRST_SEED=1` and `SC_FIRST_SEED=2` with `SC_ARGS=+run_ms=500`, pooled by `make trials-sc-ber-report` |
 | Soft-symbol records from the ADC port, PM with an 8 ksym/s subcarrier | header, count, timestamp and data against the plant | 0 errors in 608 symbols, record age 30.8 to 31.3 symbols | `make test` (top_subc) |
 | Tone-phase deviation against theory at 45, 55 and 65 dB-Hz | within 1 dB | +0.40, -0.06 and -0.58 dB | `make backend-tonedev` |
 | Absent or inconsistent minor tone | ambiguity flag and no range | flag and no range in every record | `make backend-ambig` |
@@ -177,8 +186,10 @@ are listed under known issues with the target that measures them.
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front placement, ideal clocks, before hold repair | no negative setup slack at 10.714 ns | 14,551 cells, setup +1.424 ns slow and +4.492 ns fast, hold -0.081 ns slow and -0.322 ns fast | `make place UNIT=tg_front` |
-| tg_front layout | every net routed, no router DRC violation, no negative slack at either corner | 15,579 cells, 0 unrouted, 0 violations, setup +1.97 ns slow, hold +0.042 ns fast | `make pnr UNIT=tg_front` |
+| tg_front layout, ADC and DAC ports timed against the pin budget | every net routed, no router DRC violation, no negative slack at either corner | 15,563 cells, 0 unrouted, 0 violations, setup +1.971 ns slow, hold +0.044 ns fast; at the pins setup +4.709 ns and hold +0.105 ns at the fast corner (commit eab7b8c, sign-off timing from the constraints of this release) | `make pnr UNIT=tg_front` |
+| Pin paths of tg_csr (APB) and tg_meas (DDS) after synthesis, ideal clocks | no negative setup slack; hold is repaired in the layout | tg_csr setup +1.555 ns slow, hold -0.343 ns; tg_meas setup +6.233 ns, hold -0.020 ns (RTL of eab7b8c) | `make synth UNIT=tg_csr`, `make synth UNIT=tg_meas` (summary `synth_*_pin_*`) |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.64 ns) and tg_meas (+0.76 ns), missed by tg_chan -0.091, tg_rng -0.467, tg_demod -0.801, tg_acq -4.53, tg_sup -4.81, tg_cloop -5.03 and tg_out -28.65 ns (doc/physical.rst 2.2) | `make synth-hier` (unit runs, commit f991254) |
+| Unit synthesis runs on the RTL of this release, slow corner | no negative setup slack at 10.714 ns, the area budgets of the architecture | tg_cloop -2.628 ns, 3.58 mm² (commit 4e7193e); tg_sup -3.701 ns, 2.39 mm² (commit cc99fc4); tg_acq -5.593 ns, 3.81 mm² with its SRAM macros (commit e5fe61f); tg_meas +1.630 ns, 0.69 mm² (commit c5b5c64), each before the other lines of work were merged (miss but tg_meas) | `make synth UNIT=<unit>` |
 | Cell area of every unit after synthesis, SRAM macros left out | the budgets of the architecture, 9.4 mm² in all | met by tg_front (0.19 mm²); tg_chan 2.38, tg_acq 2.25, tg_cloop 3.58, tg_sup 2.06, tg_demod 3.17, tg_rng 1.86, tg_meas 0.67, tg_csr 1.55, tg_out 1.40 mm² (miss) | `make synth-hier` (commit f991254) |
 | Full-size synthesis from the units' netlists | finishes, timed at both corners | 1,604,522 cells, 21.25 mm² with 2.14 mm² of SRAM macros, setup -28.654 ns slow (tg_out) and -6.144 ns fast, about 65 minutes on two jobs | `make synth-hier` (commit f991254) |
 | tg_rng placement, before hold repair | no negative setup slack | -0.453 ns setup, -0.089 ns hold, 92,711 cells, on the RTL before its CORDIC sign-fill fix (miss) | `make place UNIT=tg_rng` |
@@ -208,31 +219,29 @@ Each line gives an open item and its reason. Tests and planted faults
 that fail today are also named in `dv/known_failures.txt`, so that they are
 reported without failing `make test` or `make mutants`.
 
-- The slip detector is disarmed at every modulation commit and rearms only
-  when the phase deviation falls below the new modulation's rearm level. The
-  0.27 to 0.42 cycles of deviation seen at the PM to BPSK commit are not a
-  standing deviation: with the carrier's rate loaded, `make cloop-ramp`
-  measures at most 0.00024 cycle at +10 and -10 kHz/s, and the RTL matches a
-  float replay of the specified smoother within one LSB on every tick. They
-  are the smoother settling after a load whose rate is wrong: a 1 kHz/s rate
-  error gives 0.48 cycle 87 ms after the load and stays above the BPSK rearm
-  level until 235 ms. A commit inside that transient leaves the detector
-  disarmed. Seeding the smoother at the PLL entry was tried and did not help.
-  A handover rule that arms the detector only once the smoother has settled
-  is not built, and backend_slip has no forced slip after a commit or under
-  a rate yet.
+- After a TRACK entry or a commit the slip detector arms only 2^(a+3) loop
+  ticks after the last load or restore, once the smoother has settled (tg_sup
+  specification, slip detection). A slip inside the smoother transient before
+  then is not counted; at 100 Hz with a 1 kHz/s rate error that is up to
+  194 ms after the load in BPSK (`make slip-handover`). The slip set runs in
+  the 1 kHz loop, where the transient stays under 0.01 cycle, so only the
+  model shows the rule handling a transient. The planted fault M62 (the
+  commit disarm removed) survives top_commit, whose commit falls inside the
+  settling wait, and is waived as the second of the two allowed.
 - A lock forced onto a line about 7 dB or more below the carrier (±2f1 at
   0.8, 1.0 and 1.4 rad, -f1 at 0.8 rad and 45 dB-Hz) leaves TRACK for COAST
   30 to 58 ms after the force, because the lock filter falls faster than its
   normaliser (`make falselock-coast`). COAST's return test then compares the
   line's power with a reference taken on the carrier, so the channel stays
-  on the line and the lock is never flagged. A channel alone forced at its
-  TRACK entry is flagged 25 ms after the force (backend_falselock), but
-  forced 10 ms later it is not (the sixth run of backend_falselock_set_long,
-  a known failure), and among four channels a test can wait about 131 ms.
-  The fix, a sideband test for a channel that falls from TRACK to COAST with
-  freq_lock set, is not built. Every force and carrier lock now has its own
-  run, so no outcome depends on another force.
+  on the line and the lock is never flagged (the sixth run of
+  backend_falselock_set_long, a known failure). A sideband test for a
+  channel that falls from TRACK to COAST with freq_lock set was built and
+  flagged that force 64.5 ms after it, but it is not in this release: a
+  carrier that fades in TRACK falls to COAST the same way, and on noise alone
+  the fit gives a false-lock verdict in 31 to 55 % of tests (reference model,
+  use case 2 tone sets), which would step a fading channel off its carrier.
+  The test needs a condition that the lines are present before it can be
+  used there. Among four channels a test in TRACK can wait about 131 ms.
 - In the line search a noise candidate in the inner guard band of sub-band
   ±1 is reported for recentring toward the nominal, which costs a dwell.
   The line search at 256 ksym/s detects only from about 55 dB-Hz (x²) and
@@ -241,33 +250,38 @@ reported without failing `make test` or `make mutants`.
   run. The return from COAST at line rates, with the reduced FLL gains, and
   freq_lock at 1 ksym/s and 5 dB Es/N0 have not been tested.
 - Use case 4 at 1 ksym/s and 35 dB-Hz (`make trials-sc-template
-  SC_TEMPLATE_MODS=bpsk`) is a miss after two attempts. With the triangle
-  template of two cascaded moving sums and the interpolated peak (DR20,
-  DR28) the BPSK run detected on all four channels between 0.35 and 0.47 s,
-  with 77 Hz rms of loop residual (largest 160 Hz) against Rs/4 (250 Hz).
-  The symbol FLL_WIDE then swung by about ±400 Hz, one channel ran away to
-  9 kHz, every PULL_IN ended on its time-out, and the bench's cycle
-  watchdog ended the run at 2.14 s. A loop model of the symbol FLL_WIDE
-  from the tg_cloop specification at 1 ksym/s and 5 dB Es/N0 gives 77 to
-  95 Hz rms and no runaway. The loop terms are divided by the symbol
-  amplitude S, which settles to 1 % only after about 18,900 symbols, so an S
-  below the true amplitude at the pull-in entry is the suspected cause. It
-  has not been checked. The QPSK and UQPSK template trials and the template
-  at 16 and 32 ksym/s on the RTL have not been run.
-- The BPSK BER at 256 ksym/s (`make trials-sc-ber`, seed 1) is a miss at
-  7.29 dB Eb/N0: the loss is 0.52 dB (95 % 0.42 to 0.61 dB), against
-  0.38 dB at 6.79 dB. Zero soft values are counted as errors and add about
-  0.07 dB. The loss grows with Eb/N0, which points to the symbol timing or
-  the integration window rather than phase noise. The second seed has not
-  been run.
+  SC_TEMPLATE_MODS=bpsk`) is a miss after three attempts. The symbol
+  amplitude S now restarts with a gear at every PULL_IN and COAST entry and
+  reads 0 for 16 symbols after it (demod_gear), yet in the run of commit
+  58da415 the FLL_WIDE frequency of three of four channels moved 0.2 to
+  1.5 ms after the PULL_IN entry, while S was 0, by up to ±2 kHz within
+  16 ms, and ran away to tens of kHz. A low S at the pull-in entry is
+  therefore not the cause, and what moves the symbol FLL_WIDE at 1 ksym/s
+  without the S-normalized terms has not been found. Every PULL_IN ended on
+  its time-out. The lock time of the template search, TRACK within 1.5 s,
+  is set in doc/verification.rst from the design's own timings and is not a
+  requirement figure. The QPSK and UQPSK template trials and the template at
+  16 and 32 ksym/s on the RTL have not been run.
+- The BPSK BER trial was run at 0.5 s of signal per seed instead of 0.8 s.
+  Seed 1 alone holds 78 errors at 6.79 dB and passes only when pooled with
+  seed 2 (`make trials-sc-ber-report`, commit 71ad335). The loss came mostly
+  from the symbol timing jitter, which a third gain step of the timing loop
+  now halves. The model (`make ber-model`) puts the remaining loss at about
+  0.05 dB for the boundary sample split and 0.07 dB for zero soft values, and
+  the measured losses lie about 0.1 dB above the model's for a reason not
+  found. The default form of the target in one job has not been run.
 
-- In QPSK near 5 dB Es/N0 the freq_lock set test passes at 4.8 % of symbols
-  with an error of P df Ts = 0.04, eight times its set level, against 5.7 %
-  with no error (`make cloop-freq-lock-set`). At 1 ksym/s a freq_lock set
-  this way lasts a median of 37 lock updates, so tg_sup can enter COSTAS
-  with that error. phase_lock never sets at that error in the model, so the
-  channel comes back through the phase stage. At 256 ksym/s the median is
-  under one lock update.
+- The freq_lock set test refuses an error of P df Ts = 0.04 at every point
+  at 256 ksym/s and in BPSK and UQPSK at 1 ksym/s. In QPSK at 1 ksym/s
+  freq_lock reads set in 8.2 % of lock updates at 5 dB Es/N0 and 0.14 % at
+  10 dB, against 0.1 % (`make cloop-freq-lock-set`, commit c659493, which
+  fails on these two points), a miss after two attempts. A filter long
+  enough to refuse it there would take 16 s. In QPSK at 1 ksym/s the 95 %
+  time to set plus the 256 symbols of COSTAS reaches the end of the template
+  trial's lock time. The first freq_lock after a load now comes 128 + 2^13
+  symbols (32.5 ms) after the load at 256 ksym/s instead of 8.5 ms, and the
+  carrier-path indicators are kept that much longer after a PLL to COSTAS
+  switch. The long line tests have not been rerun with the change.
 - The symbol FLL_NARROW error now leaves the symbol pipeline at a quarter
   and is limited at ±64 rad, so its QPSK gain at 5 dB Es/N0 reads 0.965
   (`make cloop-gain`). It has not been measured at 1 ksym/s, where an update
@@ -300,29 +314,28 @@ reported without failing `make test` or `make mutants`.
   line-search crossover and above about 58 ksym/s the outer part of its ±Rs/2
   range pulls in at a limited rate. The timing-lock indicator needs a symbol
   SNR above 0 dB, so at 35 dB-Hz it cannot set at the highest symbol rates.
-- The symbol amplitude S settles to 1 % in 18,900 symbols, so at low symbol
-  rates it follows a fade slowly, and the supervisor's return test in COAST
-  uses it. A modulation commit between PM and a suppressed-carrier mode
-  during COAST keeps the power reference of the other kind of amplitude.
+- Below a symbol amplitude of about 180 LSB, S reads high because the M4
+  mean has no fraction bits: 1.24 times the amplitude at 34 LSB, the symbol
+  level at 1 ksym/s and 35 dB-Hz, and 1.33 at 76 LSB (`make
+  demod-gear-model`). The SNR and the loop gains normalized by S are wrong
+  there. After a long COAST the return test follows S at the gear reached in
+  COAST. A modulation commit between PM and a suppressed-carrier mode during
+  COAST keeps the power reference of the other kind of amplitude.
 - UQPSK soft symbols of the I arm sit 0.4 dB below the target with Q 10 dB
   down, because one gain serves both arms. The PSK subcarrier loop and the
   Costas loops leave the data sign ambiguous. The UQPSK Q boundary sums
   average over 256 updates per position, so after a slip of the I count the
   offset follows with a time constant of 256 x 2^n I symbols (2 s at
   1 ksym/s and a ratio of 8), which has not been measured.
-- The position rules of the extended sideband test are built only in part.
-  The RTL leaves a position out when another line position lies within
-  160 Hz of it and when it falls out of band, and measures the floor at
-  fixed positions of ±750 and ±850 kHz. The specification's coincidence
-  rule over the whole spectrum up to eighth order, its widest-gap floor
-  placement and its 5 % separation rule are not built. sup_sbt_harmonic
-  fails: a carrier lock of 100 and 50 kHz tones at 1.8 rad is flagged as
-  +2f1 in both of its tests, because the positions at ±150 and ±200 kHz also
-  carry third and fourth orders of the 50 kHz tone. On the back-end bench
-  (`trials-carrier-lock`, first run, stopped at 1.21 s) such a channel was
-  stepped off the carrier at each of its six stays, about every 150 ms, and
-  stepped back 37 ms later. The model of the test as built gives a verdict on
-  that carrier in 23 to 25 % of tests (`make falselock-model`).
+- The floor positions of the sideband test are fixed at ±750 and ±850 kHz.
+  The widest-gap placement of the specification is not built, because with
+  five tones it needs a sort over about 217,000 line offsets and must be
+  restated first. The coincidence rule covers lines of two tones up to
+  eighth order, and lines that meet through three or more tones are not
+  covered. 100 and 50 kHz tones keep no position and give no verdict at 1.0
+  and 1.8 rad, so such a channel has no false-lock protection. The position
+  setup runs at every test start. `trials-carrier-lock` has not been rerun
+  with the rule.
 - The SBT_WINDOW field of LOOP_DWELL has no effect, because the extended
   sideband test integrates every position over a fixed 25 ms window.
 - The setting generation (DR27) is built: tg_csr advances it, tg_acq
@@ -335,26 +348,18 @@ reported without failing `make test` or `make mutants`.
   top_stale_long disable the channel, which discards the look or test by
   itself, so they pass on that copy and do not show the generation. The
   long forms have not been run since the short forms were made.
-- With two tones at 1.8 rad the PM search detected in 0.005 of looks at
-  38 dB-Hz and 0.28 to 0.40 at 41 dB-Hz (`make acq-stats`), because the
-  largest single line carries only 0.115 of the power. These rates were
-  taken before the present pattern fit of tg_acq, and `make acq-stats` has
-  not been rerun on it. tg_acq keeps the pattern verdict for tones in a
-  ratio of 1, 2 or 3 and leaves out of the fit the positions where two lines
-  of the set meet. With 50 and 100 kHz tones both at 1.8 rad, higher orders
-  fall on the kept positions and the leading hypotheses score within 4/64
-  bit, so channel 0 of acq_pm_harmonic is detected 561.6 bins from its
-  carrier. With 100 and 200 kHz tones a candidate on a 100 kHz line keeps
-  two positions and has no verdict, so channel 3 of acq_pm_edge is detected
-  on that line (561.7 bins off). In acq_pm_first18 channel 3 is never
-  detected, because -2F_1 is out of band and the +2F_1 line lies half a bin
-  off the grid, leaving two hypotheses within 1/64 bit. In all three tests
-  every per-look result equals the reference model's, so the open point is
-  the rule of the specification (measuring each position as the larger
-  two-bin sum, and recentring when fewer than three positions are kept,
-  were tried in the model only). The PM cycle count
-  with five tones (about 13,100) is counted from the sequencer's steps, not
-  measured.
+- With two tones at 1.8 rad the PM search detects in 0.000 to 0.005 of looks
+  at 38 dB-Hz and 0.275 to 0.400 at 41 dB-Hz (`make acq-stats`), because
+  the largest single line carries only 0.115 of the power. tg_acq measures
+  every pattern position but the candidate as two bins against twice the
+  floor, and recentres on a candidate that the band edge leaves with fewer
+  than three kept positions, so acq_pm_first18 and acq_pm_edge pass. With 50
+  and 100 kHz tones both at 1.8 rad every position and line lies on
+  multiples of 50 kHz, the fit cannot resolve the phase between the tones,
+  and channel 0 of acq_pm_harmonic is detected 561.6 bins from its carrier
+  (a known failure after three attempts). The sideband test's higher-order
+  rule would leave no verdict there. The PM cycle count with five tones
+  (about 13,100) is counted from the sequencer's steps, not measured.
 - The ratio test takes the candidate's power as P[x] plus its larger
   neighbour, because at -10 kHz/s the carrier moves 1.26 bins during a
   four-frame look (63 % of use case 1 looks passed with P[x] alone, 100 %
@@ -462,7 +467,22 @@ reported without failing `make test` or `make mutants`.
   30 multipliers where one update's datapath needs far fewer, and tg_demod
   and tg_rng keep their per-channel state in flip-flops, because the
   shared-multiplier datapath and the state banks of those units are not
-  built.
+  built. Unit runs on the RTL of this release (`make synth UNIT=<unit>`)
+  give tg_cloop -2.628 ns (the lag-filter difference, after its gears were
+  registered a stage earlier), tg_sup -3.701 ns (from cfg_i into the slip
+  counter of tg_sup_chan) with 2.39 mm², 16 % more than before for the
+  eighth-order Bessel table and the position setup, and tg_acq -5.593 ns,
+  about 1 ns worse than before the two-bin position powers, from the fit's
+  position counter (fanout 243 before buffering). tg_demod was not
+  synthesized after its third timing gain step (36 more flip-flops). These
+  unit runs are outside `make synth-hier`, which has not been rerun.
+- Pin timing (interface section 1.1) is met in the tg_front layout and after
+  synthesis of tg_csr and tg_meas (setup; their hold at the pins, -0.343 and
+  -0.020 ns with ideal clocks, is left to the hold repair of a layout that
+  has not been run). The pin paths of tg_out and of the full-size tg_top
+  have not been timed with the board budget, because `make synth-hier` was
+  not rerun. The budget's device figures are the ones the interface states
+  as assumptions, not those of a chosen ADC, DAC, DDS or host.
 - Layout is complete for tg_front only. The tg_csr layout is a miss
   after three runs: its third run passed global routing with +0.006 ns
   setup and +0.199 ns hold slack and was stopped 59 minutes into the first
@@ -472,8 +492,8 @@ reported without failing `make test` or `make mutants`.
   synthesis with +0.01 ns setup slack and 5,664 hold buffers, and its third
   run was still in detailed routing with 26,789 violations after the first
   optimization pass, so tg_meas stands as a layout miss after three runs.
-  No unit but tg_front meets its budgets, so no new layout was started; the
-  full-size synthesis ran in its place. KLayout DRC and LVS sign-off and
+  No unit but tg_front meets its budgets, so the only new layout is that
+  of tg_front against the pin budget. KLayout DRC and LVS sign-off and
   gate-level simulation of the routed netlists have not been run.
 - The planted-fault table holds 45 rows (deliberate test faults, each
   applied to a copy). M1, M9, M11, M20 and M39 are proven equivalent by
@@ -510,11 +530,13 @@ reported without failing `make test` or `make mutants`.
   forms of the stale, falselock-set, carrier-lock, SC line, top_index14,
   top_range, top_delay, top_smoke, top_reset and top_uc1 tests has been run
   since the short forms were made.
-- Writing EPOCH_STEP to 0 and back within about 1,500 cycles of an epoch
-  fires the tg_rng_ref assertion a_no_restart_while_busy. The specification
-  gives no least spacing between the last epoch before a stop and the first
-  after a restart, so the top bench restarts the schedule only 2^16 cycles
-  after reset.
+- The top bench's cases other than top_restart start the schedule 2^16
+  cycles after reset. top_restart stops and restarts it 20 to 32,774 cycles
+  after an epoch with the channels in SEARCH on their nominal words, so the
+  loop fields and carrier phase of a locked channel are not compared across
+  a restart. A valid PPS edge that restarts a running schedule takes the same
+  rule but has not been simulated at the top level, where the one-second PPS
+  period is too long to run.
 - Bench writes that the interface does not allow and that are not fixed:
   the top bench's global setup programs EPOCH_STEP for 100 epochs per second
   with EPOCH_COUNT 10, and its PSTRB check leaves BLOCK_LOG2 at 26 until the
