@@ -515,9 +515,9 @@ reported without failing `make test` or `make mutants`.
   length kept as `<name>_long` under `make test-long`, but several short
   forms stay above the 4 CPU minutes aimed at: top_subc 14.2 (no short form,
   because its soft-symbol check needs about 135 ms), top_delay 11.4,
-  top_index14 and top_range 10.4, top_commit 9.3, backend_carrier_lock and
-  backend_slip 5.8, backend_falselock 5.6, backend_falselock_set 5.2 and
-  backend_quick 4.7 (dv/run_minutes.txt). A top-level run needs about 66 ms
+  top_index14 and top_range 10.4, top_commit 9.3, backend_carrier_lock 5.8,
+  backend_falselock 5.6, demod_gear 5.5, backend_falselock_set 5.2,
+  backend_slip and backend_quick 4.7 (dv/run_minutes.txt). A top-level run needs about 66 ms
   of signal for its lock. top_stall has no long form.
 - What the short forms leave to the long forms: the short top_smoke,
   top_reset and top_uc1 end before the channel can lock, so the records in
