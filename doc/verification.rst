@@ -2842,13 +2842,16 @@ times the CPU time and was not pursued, and ``--threads 4`` was not tried.
 ------------------
 
 ``make test`` builds its benches with coverage, unique X and
-``OPT_FAST=-O2``. Twelve back-end tests run on ``backend_long``, the same
+``OPT_FAST=-O2``. Ten back-end tests run on ``backend_long``, the same
 bench without coverage, and ``make coverage`` leaves them out by name:
-backend_quick, backend_slip, backend_falselock, backend_falselock_set,
-backend_carrier_lock, the three line tests and the four stale cases with a
-sideband test (backend_stale, backend_stale_nominal, backend_stale_fit_retune
-and backend_stale_fit_tone). The long forms of ``make test-long`` keep the
-bench of their former registration. The statistical trials and every
+backend_quick, backend_slip, backend_falselock_set, the three line tests and
+the four stale cases with a sideband test (backend_stale,
+backend_stale_nominal, backend_stale_fit_retune and backend_stale_fit_tone).
+backend_falselock and backend_carrier_lock run on the bench with coverage,
+because the sideband tests they take through the position setup and fit on
+the back end raise the branch figure above its floor (91.6 % with them and
+89.2 % without, both counted on the runs of the release commit). The long forms of ``make test-long`` keep the bench
+of their former registration. The statistical trials and every
 single run outside ``make test`` use the trial bench of the rule for
 ``build/trial/<bench>/stamp``, without coverage and with X fast. A mutant row
 builds the bench of its test in its copy without coverage and with unique X,

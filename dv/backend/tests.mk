@@ -125,7 +125,7 @@ trials-slip: $(BUILD)/trial/backend/stamp
 # make test: a forced false lock on -f1 of one tone at 1.4 rad and 45 dB-Hz in
 # TRACK, alone on channel 0, and a slip each way
 TESTS += backend_falselock backend_slip
-backend_falselock_BENCH   := backend_long
+backend_falselock_BENCH   := backend
 backend_falselock_ARGS     = $(call FL_FORM_ARGS,backend_falselock)
 backend_falselock_POST     = $(call FL_FORM_CHECK,backend_falselock)
 backend_falselock_TIMEOUT := 3600

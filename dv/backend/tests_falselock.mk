@@ -25,7 +25,7 @@ backend_falselock_set_long_TIMEOUT := 7200
 
 # make test: carrier lock of two tones of 1.8 rad at 60 dB-Hz, two tests
 TESTS += backend_carrier_lock
-backend_carrier_lock_BENCH   := backend_long
+backend_carrier_lock_BENCH   := backend
 backend_carrier_lock_ARGS     = $(call FL_FORM_ARGS,backend_carrier_lock)
 backend_carrier_lock_POST     = $(call FL_FORM_CHECK,backend_carrier_lock)
 backend_carrier_lock_TIMEOUT := 3600

@@ -197,8 +197,8 @@ are listed under known issues with the target that measures them.
 | tg_demod and tg_rng outputs after the timing changes against the RTL before | identical | identical over meas_tones, bpsk_line, qpsk_line and uqpsk_line (60 ms) and uqpsk_arm | `make trace-compare TRACE_REF=<rev>` |
 | tg_chan outputs with the third half-band line in SRAM against the RTL before | identical | identical in the branch, filter and nco cases; the reset case differs only in samples the specification leaves undefined after a reset; run before both filter engines shared one product and rounding module, after which the chan tests pass against the model | `make trace-compare TRACE_BENCH=chan TRACE_INPUT=<vectors>` |
 | tg_chan placement, ideal clocks, before hold repair | no negative setup slack | 117,412 cells, 1.76 mm², setup +0.463 ns slow and +3.623 ns fast, hold -0.362 ns slow and -0.319 ns fast; area budget 1.5 mm² missed | `make place UNIT=tg_chan FLOW_CORES=1` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 97.9 % of lines, 90.2 % of branches, 10 of 10 cover points (the twelve tests on the bench without coverage left out; commit 8ed1736) | `make coverage` (run of `.ci/run`) |
-| Planted faults, 45 rows | every fault killed or proven equivalent, at most two waived | 38 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37 and M32; see the known issues), commit 8ed1736 | `make ci` (run of `.ci/run`), `make mutants` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 98.1 % of lines, 91.6 % of branches, 10 of 10 cover points (the ten tests on the bench without coverage left out; the coverage of the tests of commit 1b91c02, with backend_falselock and backend_carrier_lock rerun on the bench with coverage) | `make coverage` |
+| Planted faults, 52 rows | every fault killed or proven equivalent, at most two waived | 45 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37 and M62; see the known issues), commit 1b91c02 | `make ci` (run of `.ci/run`), `make mutants` |
 
 Every `make test` result in this table passed, or failed as listed, in the
 run of `.ci/run` on commit 8ed1736. A figure names the commit it was read
@@ -495,29 +495,28 @@ reported without failing `make test` or `make mutants`.
   No unit but tg_front meets its budgets, so the only new layout is that
   of tg_front against the pin budget. KLayout DRC and LVS sign-off and
   gate-level simulation of the routed netlists have not been run.
-- The planted-fault table holds 45 rows (deliberate test faults, each
+- The planted-fault table holds 52 rows (deliberate test faults, each
   applied to a copy). M1, M9, M11, M20 and M39 are proven equivalent by
-  Yosys scripts under formal/mutants that `make mutants` runs, 39 are killed
-  by their tests, and M37 survives and is waived: its dwell count is now read
-  from the head of the rotating loop-state bank, which holds the served
+  Yosys scripts under formal/mutants that `make mutants` runs, 45 are killed
+  by their tests, and two survive and are waived. M37: its dwell count is
+  read from the head of the rotating loop-state bank, which holds the served
   channel's value over the cycles the fault can reach, so the fault changes
-  no output. The rows on lines that moved in this release carry their faults
-  to the lines that now do those jobs, and M48 to M50 and M60 to M62 are new
-  rows on the RAM line of tg_chan, the generation abort of the sideband test
-  and the slip detector. In the release run M6 (acq_pm) and M32 (acq_probe)
-  were counted as killed by a post check that failed on the model fault
-  described below. Rerun after the fix (`make mutants MUTANTS="M6 M32"`), M6
-  is killed and M32 survives: its fault, moved to the probe's slot-end
-  compare when the probe was rewritten, leaves acq_probe passing, and why
-  has not been analysed. M32 is therefore waived as the second of the two
-  allowed, so the count stands at 38 killed, 5 proven and 2 waived.
+  no output. M62: the commit disarm of the slip detector removed, which
+  top_commit cannot see because its commit falls inside the handover's
+  settling wait, where the detector is disarmed anyway. Rows on lines that
+  moved carry their faults to the lines that now do those jobs, and M70 to
+  M76 are new rows on the sideband position setup and fit, the freq_lock
+  filter, the acquisition's two-bin powers and recentre, and the symbol
+  amplitude restart. M32 is killed again by acq_probe after the pattern
+  fit's change, for a reason not analysed.
 - Every long test of `make test` now has a short form, with its former
   length kept as `<name>_long` under `make test-long`, but several short
   forms stay above the 4 CPU minutes aimed at: top_subc 14.2 (no short form,
   because its soft-symbol check needs about 135 ms), top_delay 11.4,
-  top_index14 and top_range 10.4, top_commit 9.3, backend_carrier_lock 5.8,
-  backend_falselock 5.6, demod_gear 5.5, backend_falselock_set 5.2,
-  backend_slip and backend_quick 4.7 (dv/run_minutes.txt). A top-level run needs about 66 ms
+  backend_falselock 11.4 and backend_carrier_lock 11.2 (on the bench with
+  coverage), top_index14 and top_range 10.4, top_commit 9.3, demod_gear 5.5,
+  backend_falselock_set 5.2, backend_slip and backend_quick 4.7
+  (dv/run_minutes.txt). A top-level run needs about 66 ms
   of signal for its lock. top_stall has no long form.
 - What the short forms leave to the long forms: the short top_smoke,
   top_reset and top_uc1 end before the channel can lock, so the records in
@@ -525,8 +524,9 @@ reported without failing `make test` or `make mutants`.
   one channel inside sub-band 0, so sub-band stepping and four channels
   sharing the look queue are tested only by the long forms;
   backend_meas_tones starts every carrier on its nominal NCO word and does
-  no acquisition. backend_quick, backend_slip, the falselock tests and the
-  sideband stale cases run on the bench without coverage. None of the long
+  no acquisition. backend_quick, backend_slip, backend_falselock_set, the
+  line tests and the sideband stale cases run on the bench without coverage.
+  None of the long
   forms of the stale, falselock-set, carrier-lock, SC line, top_index14,
   top_range, top_delay, top_smoke, top_reset and top_uc1 tests has been run
   since the short forms were made.
@@ -546,16 +546,17 @@ reported without failing `make test` or `make mutants`.
   cases were rewritten, which has not been rechecked. The modulation,
   bandwidth and tone-index commits of the back-end bench now follow the
   interface.
-- The run of `.ci/run` on a clean clone of commit 8ed1736 took 3,378 s
-  (`ci: 3378 s`, 56 minutes) on 8 cores, with the pool of 151 jobs at
-  2,812 s and the bench builds at 525 s, against the goal of 60 minutes and
-  the aim of 30. For its first 15 minutes a stray `make test` on four jobs
-  and a one-core layout ran beside it, so the figure is high by an unknown
-  amount, and it has not been timed on eight idle cores. Lint and elab were
-  clean, `make formal` passed 3 of 3, coverage was 97.9 % of lines and
-  90.2 % of branches with 10 of 10 cover points, which leaves the branch
-  figure just above its 90 % floor now that twelve back-end tests run on the
-  bench without coverage, and `make test` gave 101 passed and 4 failed, the
-  four listed (acq_pm_first18, acq_pm_harmonic, acq_pm_edge and
-  sup_sbt_harmonic). After that run only the README and the documents
-  changed. A machine twice as slow would take about 110 minutes.
+- The run of `.ci/run` on a clean clone of commit 1b91c02 took 3,180 s
+  (`ci: 3180 s`, 53 minutes) on 8 cores, against the goal of 60 minutes and
+  the aim of 30, with the bench builds at 443 s. Lint and elab were clean,
+  `make formal` passed 3 of 3, `make test` gave 109 passed and 1 failed (the
+  listed acq_pm_harmonic), and the planted faults gave 45 killed, 5 proven
+  and 2 waived. The run failed on branch coverage, 89.2 % against its 90 %
+  floor, because the new sideband position setup and fit add about 3,600
+  branches that the unit tests reach only in part. backend_falselock and
+  backend_carrier_lock now run on the bench with coverage. Rerun there on
+  the same RTL, they pass and give 98.1 % of lines and 91.6 % of branches
+  over the same test list that `make coverage` takes, with every other
+  test's coverage from that run. `.ci/run` has not been run again after this
+  change, which adds about 11 CPU minutes to the pool. After that only the
+  README and the documents changed.
