@@ -201,17 +201,16 @@ are listed under known issues with the target that measures them.
 | Planted faults, 52 rows | every fault killed or proven equivalent, at most two waived | 45 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37 and M62; see the known issues), commit 1b91c02 | `make ci` (run of `.ci/run`), `make mutants` |
 
 Every `make test` result in this table passed, or failed as listed, in the
-run of `.ci/run` on commit 8ed1736. A figure names the commit it was read
-from where that differs: commit 095af33 for the earlier release, and the
-commits of the lines of work merged into 8ed1736 for the short and long test
-forms, the stale, falselock and SC commit runs, `cloop-gain` and
-`top-usecases`, whose RTL equals that of 8ed1736 in the unit each measures.
-The synthesis figures come from `make synth-hier` on commit f991254, before
-the tg_acq change of this release, which only removes logic. The trace
-comparisons, the placement of tg_chan and the BER, step, fade, DDS,
-tone-deviation, ambiguity, rms, slip trial and group-delay sweep figures ran
-on the RTL of earlier releases. No other trial target or single run outside
-`make test` has been rerun.
+run of `.ci/run` on commit 1b91c02, the merge of this release's lines of
+work. A figure names the commit it was read from where that differs: the
+commits of those lines of work for the runs made on them before the merge,
+whose RTL equals that of 1b91c02 in the unit each measures unless the row
+says otherwise, and earlier commits for earlier releases. The figures of
+earlier commits (`cloop-gain`, `top-usecases`, the long forms, the trace
+comparisons, the placement of tg_chan, and the step, fade, DDS,
+tone-deviation, ambiguity, rms, slip trial and group-delay sweep figures)
+ran on the RTL of earlier releases and have not been rerun. The full-size
+synthesis figures come from `make synth-hier` on commit f991254.
 
 ## Known issues
 
