@@ -204,8 +204,8 @@ Every `make test` result in this table passed, or failed as listed, in the
 run of `.ci/run` on commit 1b91c02, the merge of this release's lines of
 work. A figure names the commit it was read from where that differs: the
 commits of those lines of work for the runs made on them before the merge,
-whose RTL equals that of 1b91c02 in the unit each measures unless the row
-says otherwise, and earlier commits for earlier releases. The figures of
+on RTL that differs from 1b91c02 by the other lines of work, and earlier
+commits for earlier releases. The figures of
 earlier commits (`cloop-gain`, `top-usecases`, the long forms, the trace
 comparisons, the placement of tg_chan, and the step, fade, DDS,
 tone-deviation, ambiguity, rms, slip trial and group-delay sweep figures)
