@@ -42,7 +42,7 @@ module tg_sup_fit
   localparam int unsigned EnergyW = 30;
   localparam int unsigned ResW = 40;
   localparam int unsigned CrossShift = 14;
-  localparam int unsigned OffW = 36;
+  localparam int unsigned OffW = LineOffW;
   localparam int unsigned MinPos = 3;
 
   typedef enum logic [4:0] {
@@ -195,9 +195,7 @@ module tg_sup_fit
       en, prior_q
   );
 
-  tg_sup_fit_step #(
-      .OffW(OffW)
-  ) u_step (
+  tg_sup_fit_step u_step (
       .freq_i    (tone_i.freq),
       .a_tone_i  (outer_line.tone),
       .a_order_i (outer_line.order),
@@ -210,8 +208,8 @@ module tg_sup_fit
   // The offsets are registered and compared in the next cycle, while the
   // walk issues the next pair. A result is taken only in the state that
   // issued it, and the one issued in a state's last cycle is dropped.
-  localparam logic signed [OffW-1:0] BandWord = OffW'(736_280_111);
-  localparam logic signed [OffW-1:0] NearWord = OffW'(117_805);
+  localparam logic signed [OffW-1:0] BandWord = OffW'(BandTone);
+  localparam logic signed [OffW-1:0] NearWord = OffW'(NearTone);
 
   logic signed [OffW-1:0] outer_q;
   logic signed [OffW-1:0] inner_q;

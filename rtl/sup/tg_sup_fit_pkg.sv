@@ -36,6 +36,29 @@ package tg_sup_fit_pkg;
   } line_t;
 
   // ===========================================================================
+  // Line offsets
+  // ===========================================================================
+
+  // offsets in tone words, passband of 1.0 MHz and 4/T = 160 Hz
+  localparam int unsigned LineOffW = ToneFreqW + 4;
+  localparam int BandTone = 736_280_111;
+  localparam int NearTone = 117_805;
+
+  // one tone term of a line offset, order -2 to 2
+  function automatic logic signed [LineOffW-1:0] line_term(input logic [ToneFreqW-1:0] freq,
+                                                           input logic signed [ToneW-1:0] order);
+    logic signed [LineOffW-1:0] value;
+    value = LineOffW'(freq);
+    unique case (order)
+      3'sd1:   return value;
+      -3'sd1:  return -value;
+      3'sd2:   return value <<< 1;
+      -3'sd2:  return -(value <<< 1);
+      default: return '0;
+    endcase
+  endfunction
+
+  // ===========================================================================
   // Decoders
   // ===========================================================================
 

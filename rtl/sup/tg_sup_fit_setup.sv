@@ -38,7 +38,7 @@ module tg_sup_fit_setup
   localparam int unsigned PosW = LinePosW;
   localparam logic [SetW-1:0] PowOne = SetW'((1 << SetW) - 1);
   localparam logic [MulW-1:0] Move = MulW'(1311);  // 0.02, Q0.16
-  localparam logic signed [SumW-1:0] NearWord = SumW'(117_805);
+  localparam logic signed [SumW-1:0] NearWord = SumW'(NearTone);
 
   typedef logic signed [OrdW-1:0] ord_t;
   typedef ord_t [NumTone-1:0] vec_t;
@@ -184,21 +184,8 @@ module tg_sup_fit_setup
   // Band of every position, one per cycle through a four-stage pipeline
   // ahead of the walk. The offset is kept out of the walk's own cycles,
   // because decode, offset and compare in one cycle would not meet the clock.
-  localparam int unsigned OffW = ToneFreqW + 4;
-  localparam logic signed [OffW-1:0] BandWord = OffW'(736_280_111);
-
-  function automatic logic signed [OffW-1:0] term(input logic [ToneFreqW-1:0] freq,
-                                                  input logic signed [2:0] order);
-    logic signed [OffW-1:0] value;
-    value = OffW'(freq);
-    unique case (order)
-      3'sd1:   return value;
-      -3'sd1:  return -value;
-      3'sd2:   return value <<< 1;
-      -3'sd2:  return -(value <<< 1);
-      default: return '0;
-    endcase
-  endfunction
+  localparam int unsigned OffW = LineOffW;
+  localparam logic signed [OffW-1:0] BandWord = OffW'(BandTone);
 
   logic                                band_walk_q;
   logic        [        2:0]           band_v_q;
@@ -226,7 +213,7 @@ module tg_sup_fit_setup
       band_pos_q[2] <= band_pos_q[1];
       band_line_q   <= pline;
       for (int i = 0; i < 2; i++) begin
-        band_term_q[i] <= term(tone_i.freq[band_line_q.tone[i]], band_line_q.order[i]);
+        band_term_q[i] <= line_term(tone_i.freq[band_line_q.tone[i]], band_line_q.order[i]);
       end
       band_sum_q <= band_term_q[0] + band_term_q[1];
       if (band_v_q[2]) begin

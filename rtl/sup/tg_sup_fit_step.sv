@@ -4,9 +4,8 @@
 
 module tg_sup_fit_step
   import tg_pkg::*;
-#(
-    parameter int unsigned OffW = 36
-) (
+  import tg_sup_fit_pkg::*;
+(
     input logic [NumTone-1:0][ToneFreqW-1:0] freq_i,
 
     // each line is at most two tone terms of order -2 to 2
@@ -15,37 +14,23 @@ module tg_sup_fit_step
     input logic        [1:0][2:0] b_tone_i,
     input logic signed [1:0][2:0] b_order_i,
 
-    output logic signed [OffW-1:0] a_offset_o,
-    output logic signed [OffW-1:0] b_offset_o
+    output logic signed [LineOffW-1:0] a_offset_o,
+    output logic signed [LineOffW-1:0] b_offset_o
 );
 
   `include "tg_assert.svh"
 
-  function automatic logic signed [OffW-1:0] term(input logic [ToneFreqW-1:0] freq,
-                                                  input logic signed [2:0] order);
-    logic signed [OffW-1:0] value;
-    value = OffW'(freq);
-    unique case (order)
-      3'sd0:   return '0;
-      3'sd1:   return value;
-      -3'sd1:  return -value;
-      3'sd2:   return value <<< 1;
-      -3'sd2:  return -(value <<< 1);
-      default: return '0;
-    endcase
-  endfunction
-
-  assign a_offset_o = term(
+  assign a_offset_o = line_term(
       freq_i[a_tone_i[0]], a_order_i[0]
-  ) + term(
+  ) + line_term(
       freq_i[a_tone_i[1]], a_order_i[1]
   );
-  assign b_offset_o = term(
+  assign b_offset_o = line_term(
       freq_i[b_tone_i[0]], b_order_i[0]
-  ) + term(
+  ) + line_term(
       freq_i[b_tone_i[1]], b_order_i[1]
   );
 
-  `TG_ASSERT_INIT(a_offset_width, OffW >= ToneFreqW + 3)
+  `TG_ASSERT_INIT(a_offset_width, LineOffW >= ToneFreqW + 3)
 
 endmodule
