@@ -24,13 +24,6 @@ set io_latency 0.60
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source $io_latency [get_clocks clk_io]
 
-# Ports at the chip pins face the ADC, the AGC DAC, the DDS, the APB host and
-# the stream sink, which launch and capture against the clock at clk_i. They
-# refer to clk_board, which has no latency.
-create_clock -name clk_board -period $clk_period
-set_clock_uncertainty -setup 0.25 [get_clocks clk_board]
-set_clock_uncertainty -hold  0.05 [get_clocks clk_board]
-
 # ============================================================================
 # Board budget at the pins
 # ============================================================================
@@ -93,6 +86,38 @@ switch -- [current_design] {
   }
 }
 set board_ports [concat $adc_ports $dac_ports $host_in $host_out $dds_ports $pps_port]
+
+# The designs that face the pins, with the port groups each must have. A
+# design outside this list has no board port, and one inside it that misses a
+# group stops here, so that a renamed port cannot drop its pin timing.
+array set board_groups {
+  tg_top   {adc_ports dac_ports host_in host_out dds_ports pps_port}
+  tg_front {adc_ports dac_ports}
+  tg_csr   {host_in host_out}
+  tg_out   {host_in host_out}
+  tg_meas  {dds_ports}
+  tg_core  {dds_ports}
+}
+set design [current_design]
+if {[info exists board_groups($design)]} {
+  foreach group $board_groups($design) {
+    if {[llength [set $group]] == 0} {
+      error "constraint.sdc: $design has no $group"
+    }
+  }
+} elseif {[llength $board_ports] > 0} {
+  error "constraint.sdc: $design has board ports but is not listed as facing the pins"
+}
+
+# Ports at the chip pins face the ADC, the AGC DAC, the DDS, the APB host and
+# the stream sink, which launch and capture against the clock at clk_i. They
+# refer to clk_board, which has no latency and exists only in a design with
+# such ports.
+if {[llength $board_ports] > 0} {
+  create_clock -name clk_board -period $clk_period
+  set_clock_uncertainty -setup 0.25 [get_clocks clk_board]
+  set_clock_uncertainty -hold  0.05 [get_clocks clk_board]
+}
 
 proc drop_ports {ports drop} {
   foreach port $drop {

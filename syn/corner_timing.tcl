@@ -31,10 +31,13 @@ proc report_corners {summary prefix} {
 }
 
 # Worst slacks of the paths from and to the pins (clock clk_board) as
-# <prefix>_<corner>_pin_<check>_ws, where the design has such ports.
+# <prefix>_<corner>_pin_<check>_ws. The constraint file creates clk_board only
+# in a design with pin-facing ports, so a design without it writes no pin rows,
+# and a design with it whose pin ports give no path stops with an error.
 proc report_pins {summary prefix} {
   set board [get_clocks -quiet clk_board]
   if {[llength $board] == 0} {
+    puts "==== no pin-facing ports, no pin rows"
     return
   }
   foreach corner {slow fast} {
