@@ -108,8 +108,8 @@ staging buffer, and restarts the sequence number and the overflow counter at zer
 progress at the pins when rst_ni falls is abandoned. An APB transfer may start in the first cycle
 after reset ends. A master that holds PSEL and PENABLE through the reset is answered in the normal
 way once reset ends. Its access is decoded in the cycle after the second rising edge of clk_i
-after rst_ni rises (cycle 0 of the sample count, specification 3.8.2), and PREADY is high in the
-cycle after that.
+after rst_ni rises, and PREADY is high in the cycle after that (cycle 0 of the sample count,
+specification 3.8.2).
 
 3 APB Slave
 ===========
