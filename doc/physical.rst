@@ -110,10 +110,25 @@ sees pessimistic hold at its outputs.
 Ports that face a device on the board refer to clk_board, the clock at the
 clk_i pin, because those devices launch and capture against that edge. The
 constraint file builds their delays from the device timing, trace delay and
-skew given in the interface section 1.1. These are every port of tg_top but
-clk_i and rst_ni, and the ADC and DAC ports of tg_front (adc_data_i, adc_or_i
-and agc_dac_o), which connect straight to the pins. pps_i is asynchronous and
-enters a synchronizer, so its delays only bound the wire to the first stage.
+skew given in the interface section 1.1. The following table lists the
+designs that have such ports. clk_board is created only in these designs, and
+a listed design that lacks one of its port groups stops in the constraint
+file. In every other unit all ports refer to clk_io, and the timing scripts
+write no pin figures.
+
+========= =====================================================================
+Design    Pin-facing ports
+========= =====================================================================
+tg_top    every port but clk_i and rst_ni
+tg_front  adc_data_i, adc_or_i, agc_dac_o
+tg_csr    the APB ports and irq_o
+tg_out    axis_tdata_o, axis_tvalid_o, axis_tlast_o, axis_tready_i
+tg_meas   dds_word_o, dds_valid_o
+tg_core   dds_word_o, dds_valid_o
+========= =====================================================================
+
+pps_i is asynchronous and enters a synchronizer, so at tg_top its delays only
+bound the wire to the first stage.
 
 Inside a unit, rst_ni carries the output of the reset synchronizer in tg_top,
 so its release is timed (recovery and removal) like any input. At tg_top the
