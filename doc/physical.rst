@@ -114,7 +114,11 @@ skew given in the interface section 1.1. The following table lists the
 designs that have such ports. clk_board is created only in these designs, and
 a listed design that lacks one of its port groups stops in the constraint
 file. In every other unit all ports refer to clk_io, and the timing scripts
-write no pin figures.
+write no pin figures. A design with clk_board whose pin ports give no timed
+path stops in the timing script. Both stops were shown on tg_front's netlist
+with altered copies of the constraint file (an ADC port pattern that matches
+nothing, and false paths from and to clk_board), and a copy that lists
+tg_chan_branch with ADC ports stopped the same way.
 
 ========= =====================================================================
 Design    Pin-facing ports
@@ -143,13 +147,13 @@ placement.
 ------------
 
 The following table gives the figures measured for tg_front on the RTL and
-constraints of commit eab7b8c, with the ADC and DAC ports timed against the
+constraints of commit ab1aa53, with the ADC and DAC ports timed against the
 pin budget of the interface section 1.1. The synthesis figures come from
 ``make synth UNIT=tg_front`` and the layout figures from ``make pnr
-UNIT=tg_front`` (``summary.txt``), with slacks from parasitics extracted after
-detailed routing. The pin figures are the worst slacks of the paths from
-adc_data_i and adc_or_i and to agc_dac_o. Slacks are worst values over all
-paths, in ns.
+UNIT=tg_front FLOW_CORES=4`` (``summary.txt``), with slacks from parasitics
+extracted after detailed routing. The pin figures are the worst slacks of the
+paths from adc_data_i and adc_or_i and to agc_dac_o. Slacks are worst values
+over all paths, in ns.
 
 ============================ ============ =====================
 Figure                       Value        Make target
@@ -158,38 +162,33 @@ cells after synthesis        14,456       make synth
 cell area after synthesis    193,717 um²  make synth
 setup slack, slow            2.097        make synth
 setup slack, fast            4.487        make synth
-hold slack, slow             -0.277       make synth
-hold slack, fast             -0.462       make synth
+hold slack, slow             -0.327       make synth
+hold slack, fast             -0.512       make synth
 die                          779 x 779 um make pnr
-cells after layout           15,563       make pnr
-cell area after layout       212,294 um²  make pnr
+cells after layout           15,565       make pnr
+cell area after layout       212,305 um²  make pnr
 core utilization             38.5 %       make pnr
 signal nets, unrouted        15,463, 0    make pnr
 router DRC violations        0            make pnr
-routed wirelength            352,370 um   make pnr
-setup slack, slow            1.971        make pnr
-setup slack, fast            4.709        make pnr
-hold slack, slow             0.385        make pnr
-hold slack, fast             0.044        make pnr
-pin setup slack, slow        4.834        make pnr
-pin setup slack, fast        4.709        make pnr
-pin hold slack, slow         0.872        make pnr
-pin hold slack, fast         0.105        make pnr
+routed wirelength            352,450 um   make pnr
+setup slack, slow            1.969        make pnr
+setup slack, fast            4.712        make pnr
+hold slack, slow             0.388        make pnr
+hold slack, fast             0.046        make pnr
+pin setup slack, slow        4.836        make pnr
+pin setup slack, fast        4.712        make pnr
+pin hold slack, slow         0.868        make pnr
+pin hold slack, fast         0.107        make pnr
 ============================ ============ =====================
 
 Hold slack after synthesis is taken with ideal clocks, before hold repair, so a
-negative value there is expected. The layout meets setup and hold at both
-corners, at the pins as well as inside. The fast-corner hold slack of 0.044 ns
-is positive but below the 0.2 ns margin that hold repair aims at. The layout
-was run with the pin ports referred to clk_board without clock uncertainty,
-and its sign-off timing (``syn/layout_check.tcl``) was then taken again from
-the present constraint file, which adds 0.25 ns of setup and 0.05 ns of hold
-uncertainty at the pins. Both give the same worst slacks over all paths, and
-the pin figures come from the second. The detailed
-router cleared its violations in five passes (7,450, 3,425, 3,179, 271 and
-none), and the antenna repair that followed was routed clean in three more
-rounds, in about 1.8 hours of routing on two cores of a loaded machine
-(2 hours for the whole run).
+negative value there is expected, and its worst path runs to agc_dac_o. The
+layout meets setup and hold at both corners, at the pins as well as inside.
+The fast-corner hold slack of 0.046 ns is positive but below the 0.2 ns margin
+that hold repair aims at. The detailed router cleared its violations in six
+passes (7,476, 3,443, 3,020, 241, 1 and none), and the two antenna repairs
+that followed were routed clean in three and two more passes. The whole run
+took 22 minutes on four cores, of which 18 minutes were routing.
 
 The leaf buffers of the clock tree drive up to 21 sinks each against the
 platform's fanout limit of 8, which the sign-off report lists. Clock tree
@@ -200,63 +199,74 @@ capacitance violation.
 ---------------------------
 
 The following table gives the synthesis figures of every unit on the RTL of
-commit f991254 (2.6), each from the unit run of ``make -j2
-synth-hier`` (2.6), which runs ``make synth UNIT=<unit>`` and writes its
-``summary.txt`` and ``synth_timing.rpt``. Area is the cell area with the
-SRAM macros left out, as the area budgets of the architecture count it, and
-buffers are the sg13g2_buf cells that the mapping places for fan-out. Slack
-is the worst setup slack at the slow corner in ns, with ideal clocks and data
-pins only. The macro areas come from the rounded figures of the flow's
-statistics.
+commit 8cb76d8, each from the unit run of ``make -j3 synth-hier`` (2.6),
+which runs ``make synth UNIT=<unit>`` and writes its ``summary.txt`` and
+``synth_timing.rpt``. Area is the cell area with the SRAM macros left out,
+as the area budgets of the architecture count it, and buffers are the
+sg13g2_buf cells that the mapping places for fan-out. Slack is the worst
+setup slack at the slow corner in ns, with ideal clocks and data pins only.
+The macro areas come from the rounded figures of the flow's statistics.
 
 ========= ========= ============ ============ ============ ======== =================================== =====================================
 Unit      Cells     Area (um²)   Budget (um²) Buffers      Slack    Worst path start                    Worst path end
 ========= ========= ============ ============ ============ ======== =================================== =====================================
 tg_front  14,456    193,717      250,000      16,047       +2.097   cfg_i[41]                           u_agc.err_q[15]
-tg_chan   201,892   2,375,195    1,500,000    765,089      -0.091   u_power.u_mul_qu.u_mul_lo.b_q[7]    u_power.u_mul_qu.u_mul_lo.prod_q
-tg_acq    207,569   2,249,837    1,500,000    805,113      -4.530   power_shift_q[0]                    look_freq_q[39]
-tg_cloop  315,280   3,577,549    1,000,000    1,232,000    -5.031   u_sym.chan_q[30]                    u_sym.u_ind.ferr_q[53]
-tg_sup    186,626   2,060,703    800,000      725,174      -4.813   u_sbt.u_pair.first_o[0]             u_sbt.u_fit.kept_q[37]
-tg_demod  287,795   3,168,585    1,200,000    1,081,237    -0.801   u_subc.u_mul_update_freq.b_q[8]     u_subc.u_mul_update_freq.prod_q
+tg_chan   202,202   2,379,115    1,500,000    766,610      +0.158   g_lane[0].u_lane...u_mul_lo.a_q[2]  g_lane[0].u_lane...u_mul_lo.prod_q
+tg_acq    208,886   2,261,194    1,500,000    803,145      -5.593   u_pm.pos_q[1]                       u_pm.pos_q[0]
+tg_cloop  315,844   3,583,405    1,000,000    1,237,000    -2.628   u_sym.chan_q[30]                    u_sym.lag_diff_im16_q[27]
+tg_sup    218,575   2,400,611    800,000      844,631      -3.559   acq_i[130]                          g_chan[3].u_chan.centre_q[38]
+tg_demod  286,877   3,165,385    1,200,000    1,070,481    -0.272   u_mul_re_sin.b_q[2]                 u_mul_re_sin.prod_q
 tg_rng    161,692   1,855,150    800,000      636,909      -0.467   u_polar.u_cordic.x_q[16]            u_polar.u_cordic.y_q[35]
-tg_meas   45,809    672,648      500,000      124,566      +0.758   time_o[3]                           time_o[62]
-tg_csr    92,867    1,552,958    1,000,000    620,800      +2.641   paddr_i[5]                          prdata_o[1]
+tg_meas   46,775    691,906      500,000      135,873      +1.630   u_dds.u_scale_mul.b_q[17]           u_dds.u_scale_mul.prod_q
+tg_csr    92,867    1,552,958    1,000,000    620,800      +1.555   paddr_i[5]                          prdata_o[1]
 tg_out    90,495    1,397,873    800,000      414,070      -28.654  u_sym.rd_ptr_q[0]                   u_event.queue_q[1][431]
 ========= ========= ============ ============ ============ ======== =================================== =====================================
 
-Only tg_front meets its area budget, and tg_front, tg_meas and tg_csr meet
-the clock after synthesis. tg_out misses it by 28.7 ns on a path from the
-read pointer of its soft-symbol staging to its event queue. Its row in the
-earlier table (+0.599 ns) was taken on the RTL of an earlier release, and
-which change made the path, and what lies on it, has not been analysed. tg_acq and
-tg_sup hold constant tables (2,048 x 17, and 4,096 x 16 for the Bessel table
-of orders 0 to 8) and tg_acq a 256 x 58 register array that the flow's memory
-check counts as memories, so both are synthesized with
-``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 bits. tg_acq holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²),
-tg_out one RM_IHPSG13_1P_2048x64_c2_bm_bist (0.49 mm²) and tg_chan two
+Only tg_front meets its area budget, and tg_front, tg_chan, tg_meas and
+tg_csr meet the clock after synthesis. tg_out misses it by 28.7 ns on a path
+from the read pointer of its soft-symbol staging to its event queue, which
+has not been analysed. tg_acq and tg_sup hold constant tables (2,048 x 17,
+and 4,096 x 16 for the Bessel table of orders 0 to 8) and tg_acq a 256 x 58
+register array that the flow's memory check counts as memories, so both are
+synthesized with ``SYNTH_MEMORY_MAX_BITS`` raised to 65,536 bits. tg_acq
+holds six RM_IHPSG13_1P_4096x16_c3_bm_bist (1.55 mm²), tg_out one
+RM_IHPSG13_1P_2048x64_c2_bm_bist (0.49 mm²) and tg_chan two
 RM_IHPSG13_1P_64x64_c2_bm_bist (0.10 mm²).
 
 Global placement removes the mapping's buffers and inserts its own, so the
 cell count and area after placement are well below those after synthesis
-(tg_chan 117,412 cells and 1.76 mm² after placement against 201,892 and
-2.38 mm²). The budgets are set on the synthesis figure, and every unit but tg_front
-misses its budget under that measure even with the buffers left out. tg_chan
-comes closest, at 1.61 mm² without them.
+(tg_chan 117,412 cells and 1.76 mm² after placement of an earlier release,
+against 201,892 and 2.38 mm² after its synthesis). The budgets are set on
+the synthesis figure, and every unit but tg_front misses its budget under
+that measure even with the buffers left out. tg_chan comes closest, at
+1.61 mm² without them.
 
-The worst paths of the units rebuilt in this release are described in their
-own sections: tg_cloop in 2.2.1, tg_chan in 2.3 and tg_demod and tg_rng in
-2.9. In tg_acq the worst path runs from the power-law shift register, 244
-loads, into the look frequency. In tg_sup it ran from the first-sideband
-flags of the shared tone pair, 38 loads, through the fit's position
-decoders to its kept-position register, and the channel register of the
-sideband test (2,178 loads before) is no longer on a failing path, because
-the tone set is captured through one-hot copies of it. The fit now
-registers the line offsets before it compares them, and with the position
-setup of the sideband test and the Bessel table of orders 0 to 8 tg_sup maps
-to 217,997 cells and 2,391,683 um² with a slow-corner setup slack of
--3.701 ns (``make synth UNIT=tg_sup``, commit cc99fc4). Its worst path then
-runs from ``cfg_i`` into the slip counter of a channel. The table above keeps
-the figures of the whole run.
+The worst path of tg_acq runs through the position counter of its pattern
+fit (fanout 243 before buffering), and that of tg_sup from the acquisition
+report into the centre register of a channel. tg_cloop's runs from the
+channel register of its symbol path into the lag-filter difference, whose
+gears are registered a stage before it. tg_demod's and tg_meas's worst
+paths are tg_mul products, and tg_chan's is a half product of its filter
+lanes. tg_csr's worst path is the APB read path, timed against the pin
+budget. Sections 2.2.1, 2.3 and 2.9 describe the earlier rebuilds of
+tg_cloop, tg_chan, tg_demod and tg_rng.
+
+The following table gives the pin figures of the units that face the pins,
+from the same runs. Slacks are worst values in ns over the paths from and to
+the pin-facing ports, with ideal clocks, so hold is taken before hold repair.
+
+========= ============= ============= ============= =============
+Unit      Setup, slow   Hold, slow    Setup, fast   Hold, fast
+========= ============= ============= ============= =============
+tg_front  +4.364        -0.327        +4.487        -0.512
+tg_meas   +6.233        +0.157        +6.423        -0.020
+tg_csr    +1.555        -0.343        +3.871        -0.520
+tg_out    +3.853        -0.335        +4.856        -0.516
+tg_top    +1.555        -0.343        +3.871        -0.520
+========= ============= ============= ============= =============
+
+The tg_top row comes from the joined netlist of 2.6. The units without
+pin-facing ports write no pin figures, and their timing reports say so.
 
 2.2.1 tg_cloop Restructure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,37 +507,36 @@ the unit instances, which the join removes, because the units were
 synthesized with those defaults. The target fails if a netlist, a module or a
 timing figure is missing.
 
-The target was run twice with two jobs on a loaded machine: on the RTL of
-commit 9709b03, before this release's unit changes, in about 75 minutes, and
-on the RTL of this release (commit f991254) in about 65 minutes. The longest
-unit (tg_cloop) took 13 minutes of mapping and the joined timing about one
-minute. Commit f991254 differs from the release only in tg_chan, whose two
-filter engines later came to share one module for their products, sums and
-rounding, with the same logic. The following table gives the full-size
-figures of both runs. The
-unit figures of the second run are those of 2.2.
+The target was run on the RTL of commit 9709b03 in about 75 minutes and on
+that of commit f991254 in about 65 minutes, each with two jobs on a loaded
+machine, and on the RTL of commit 8cb76d8 with three jobs in 24 minutes
+(68 CPU minutes), while a layout of tg_front ran on four other cores. The
+mapping of the longest units (tg_cloop and tg_demod) took about 6 minutes
+in the last run, and the joined timing about one minute. The following table gives the full-size figures of the
+three runs. The unit figures of the last run are those of 2.2.
 
-============================== ============== ============== =================
-Figure                         9709b03        f991254        Make target
-============================== ============== ============== =================
-cells                          1,633,384      1,604,522      make synth-hier
-cell area with macros (um²)    21,739,490     21,247,600     make synth-hier
-SRAM macros (um²)              2,042,000      2,143,000      make synth-hier
-buffers of the mapping (um²)   6,564,338      6,421,005      make synth-hier
-setup slack, slow (ns)         -107.868       -28.654        make synth-hier
-setup slack, fast (ns)         -39.229        -6.144         make synth-hier
-hold slack, slow (ns)          -0.563         -0.768         make synth-hier
-hold slack, fast (ns)          -0.370         -0.370         make synth-hier
-============================== ============== ============== =================
+============================== ============== ============== ============== =================
+Figure                         9709b03        f991254        8cb76d8        Make target
+============================== ============== ============== ============== =================
+cells                          1,633,384      1,604,522      1,638,710      make synth-hier
+cell area with macros (um²)    21,739,490     21,247,600     21,624,699     make synth-hier
+SRAM macros (um²)              2,042,000      2,143,000      2,143,000      make synth-hier
+buffers of the mapping (um²)   6,564,338      6,421,005      6,545,566      make synth-hier
+setup slack, slow (ns)         -107.868       -28.654        -28.654        make synth-hier
+setup slack, fast (ns)         -39.229        -6.144         -6.144         make synth-hier
+hold slack, slow (ns)          -0.563         -0.768         -0.768         make synth-hier
+hold slack, fast (ns)          -0.370         -0.370         -0.520         make synth-hier
+pin setup slack, slow (ns)     not timed      not timed      +1.555         make synth-hier
+pin hold slack, fast (ns)      not timed      not timed      -0.520         make synth-hier
+============================== ============== ============== ============== =================
 
 The worst setup path of the first run lies in tg_cloop and that of the
-second in tg_out, each the unit's own worst path, and the worst hold slack
-is taken before hold repair. The paths between units have not been listed
-apart from the others. Without its macros the full-size design takes
-19.1 mm² of cells, twice the 9.4 mm² of the architecture's budget, and
-6.42 mm² of that are the mapping's buffers. tg_csr grew from 88,390 to
-92,867 cells with the setting generation, whose change detector compares
-the shadow and active nominal frequency and tone fields of every channel.
+later runs in tg_out, each the unit's own worst path, and the worst hold
+slack is taken before hold repair. The paths between units have not been
+listed apart from the others. Without its macros the full-size design takes
+19.5 mm² of cells, about twice the 9.4 mm² of the architecture's budget, and
+6.55 mm² of that are the mapping's buffers. The pin figures of tg_top equal
+those of tg_csr in 2.2, whose APB ports wire straight to the pins.
 
 2.7 Gate-Level Check
 --------------------

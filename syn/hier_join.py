@@ -79,8 +79,9 @@ def summary(args):
             (item.split("=", 1) for item in args.unit)]
     rows.append(("glue", *stat(args.glue_reports)))
     timing = read_pairs(os.path.join(args.summary, "synth_summary.txt"))
-    wanted = [f"synth_{corner}_{check}_ws" for corner in ("slow", "fast")
-              for check in ("setup", "hold")]
+    # tg_top faces the pins, so its pin rows are required as well
+    wanted = [f"synth_{corner}_{kind}{check}_ws" for kind in ("", "pin_")
+              for corner in ("slow", "fast") for check in ("setup", "hold")]
     missing = [key for key in wanted if key not in timing]
     if missing:
         sys.exit(f"hier_join: timing summary lacks {' '.join(missing)}")

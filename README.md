@@ -186,12 +186,12 @@ are listed under known issues with the target that measures them.
 | tg_front synthesis, slow corner | no negative setup slack at 10.714 ns | 14,456 cells, +2.10 ns | `make synth UNIT=tg_front` |
 | tg_front netlist from X | every control output known after reset | passes | `make gls UNIT=tg_front` |
 | tg_front placement, ideal clocks, before hold repair | no negative setup slack at 10.714 ns | 14,551 cells, setup +1.424 ns slow and +4.492 ns fast, hold -0.081 ns slow and -0.322 ns fast | `make place UNIT=tg_front` |
-| tg_front layout, ADC and DAC ports timed against the pin budget | every net routed, no router DRC violation, no negative slack at either corner | 15,563 cells, 0 unrouted, 0 violations, setup +1.971 ns slow, hold +0.044 ns fast; at the pins setup +4.709 ns and hold +0.105 ns at the fast corner (commit eab7b8c, sign-off timing from the constraints of this release) | `make pnr UNIT=tg_front` |
-| Pin paths of tg_csr (APB) and tg_meas (DDS) after synthesis, ideal clocks | no negative setup slack; hold is repaired in the layout | tg_csr setup +1.555 ns slow, hold -0.343 ns; tg_meas setup +6.233 ns, hold -0.020 ns (RTL of eab7b8c) | `make synth UNIT=tg_csr`, `make synth UNIT=tg_meas` (summary `synth_*_pin_*`) |
-| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.10 ns), tg_csr (+2.64 ns) and tg_meas (+0.76 ns), missed by tg_chan -0.091, tg_rng -0.467, tg_demod -0.801, tg_acq -4.53, tg_sup -4.81, tg_cloop -5.03 and tg_out -28.65 ns (doc/physical.rst 2.2) | `make synth-hier` (unit runs, commit f991254) |
-| Unit synthesis runs on the RTL of this release, slow corner | no negative setup slack at 10.714 ns, the area budgets of the architecture | tg_cloop -2.628 ns, 3.58 mm² (commit 4e7193e); tg_sup -3.701 ns, 2.39 mm² (commit cc99fc4); tg_acq -5.593 ns, 3.81 mm² with its SRAM macros (commit e5fe61f); tg_meas +1.630 ns, 0.69 mm² (commit c5b5c64), each before the other lines of work were merged (miss but tg_meas) | `make synth UNIT=<unit>` |
-| Cell area of every unit after synthesis, SRAM macros left out | the budgets of the architecture, 9.4 mm² in all | met by tg_front (0.19 mm²); tg_chan 2.38, tg_acq 2.25, tg_cloop 3.58, tg_sup 2.06, tg_demod 3.17, tg_rng 1.86, tg_meas 0.67, tg_csr 1.55, tg_out 1.40 mm² (miss) | `make synth-hier` (commit f991254) |
-| Full-size synthesis from the units' netlists | finishes, timed at both corners | 1,604,522 cells, 21.25 mm² with 2.14 mm² of SRAM macros, setup -28.654 ns slow (tg_out) and -6.144 ns fast, about 65 minutes on two jobs | `make synth-hier` (commit f991254) |
+| tg_front layout, ADC and DAC ports timed against the pin budget | every net routed, no router DRC violation, no negative slack at either corner | 15,565 cells, 0 unrouted, 0 violations, setup +1.969 ns slow, hold +0.046 ns fast; at the pins setup +4.712 ns and hold +0.107 ns at the fast corner (commit ab1aa53) | `make pnr UNIT=tg_front FLOW_CORES=4` |
+| Pin paths after synthesis, ideal clocks (doc/physical.rst 2.2) | no negative setup slack; hold is repaired in the layout | setup met by every design that faces the pins: tg_csr and the full-size tg_top +1.555 ns (APB read), tg_out +3.853 ns, tg_front +4.364 ns, tg_meas +6.233 ns, slow corner; hold before repair down to -0.520 ns at the fast corner (tg_top, APB outputs) | `make synth-hier` (commit 8cb76d8, summaries `synth_*_pin_*`) |
+| Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.097 ns), tg_meas (+1.630 ns), tg_csr (+1.555 ns) and tg_chan (+0.158 ns), missed by tg_demod -0.272, tg_rng -0.467, tg_cloop -2.628, tg_sup -3.559, tg_acq -5.593 and tg_out -28.654 ns (doc/physical.rst 2.2) | `make synth-hier` (unit runs, commit 8cb76d8) |
+| Timing scripts in a design with and without pin-facing ports | every unit synthesizes and is timed, pin figures only where the design faces the pins | the ten units and tg_top of `make synth-hier` and tg_chan_branch finish and write their summaries; pin figures for tg_front, tg_meas, tg_csr, tg_out and tg_top, none for the other six units and tg_chan_branch (85,810 cells, +0.348 ns) | `make synth-hier`, `make synth UNIT=tg_chan_branch` (commit 177feb4) |
+| Cell area of every unit after synthesis, SRAM macros left out | the budgets of the architecture, 9.4 mm² in all | met by tg_front (0.19 mm²); tg_chan 2.38, tg_acq 2.26, tg_cloop 3.58, tg_sup 2.40, tg_demod 3.17, tg_rng 1.86, tg_meas 0.69, tg_csr 1.55, tg_out 1.40 mm² (miss) | `make synth-hier` (commit 8cb76d8) |
+| Full-size synthesis from the units' netlists | finishes, timed at both corners | 1,638,710 cells, 21.62 mm² with 2.14 mm² of SRAM macros, setup -28.654 ns slow (tg_out) and -6.144 ns fast, 24 minutes on three jobs | `make synth-hier` (commit 8cb76d8) |
 | tg_rng placement, before hold repair | no negative setup slack | -0.453 ns setup, -0.089 ns hold, 92,711 cells, on the RTL before its CORDIC sign-fill fix (miss) | `make place UNIT=tg_rng` |
 | tg_cloop outputs on rotating state banks against the RTL before | identical, cycle stamps included | identical over the PM quick case (120 ms) and the bpsk_fll, qpsk_fll and uqpsk_step cases (40 ms), seed 1 | `make trace-compare TRACE_REF=<rev>` (the symbol cases run by hand with the same two benches) |
 | tg_demod and tg_rng outputs after the timing changes against the RTL before | identical | identical over meas_tones, bpsk_line, qpsk_line and uqpsk_line (60 ms) and uqpsk_arm | `make trace-compare TRACE_REF=<rev>` |
@@ -209,8 +209,9 @@ commits for earlier releases. The figures of
 earlier commits (`cloop-gain`, `top-usecases`, the long forms, the trace
 comparisons, the placement of tg_chan, and the step, fade, DDS,
 tone-deviation, ambiguity, rms, slip trial and group-delay sweep figures)
-ran on the RTL of earlier releases and have not been rerun. The full-size
-synthesis figures come from `make synth-hier` on commit f991254.
+ran on the RTL of earlier releases and have not been rerun. The synthesis
+figures come from `make synth-hier` on commit 8cb76d8, whose RTL is that of
+this release.
 
 ## Known issues
 
@@ -446,42 +447,31 @@ reported without failing `make test` or `make mutants`.
   saturation helpers of tg_cloop now sit in tg_cloop_pkg, and the one-hot
   channel reads of tg_demod and tg_rng use pick_hot of tg_math_pkg.
 - Timing after synthesis (doc/physical.rst 2.2, `make synth-hier`) is
-  missed by seven of ten units: tg_chan (-0.091 ns, an x⁴ half product),
+  missed by six of ten units: tg_demod (-0.272 ns, a tg_mul product),
   tg_rng (-0.467 ns, the CORDIC rotation through its one-hot shifter and a
-  45-bit adder), tg_demod (-0.801 ns, tg_mul products, two of which share
-  the operand registers of one tg_sincos output), tg_acq (-4.53 ns, the
-  power-law shift into the look frequency), tg_sup (-4.81 ns, the shared
-  tone pair through the fit's decoders), tg_cloop (-5.03 ns, the symbol
-  path's channel register through select, gear, shift and add, and a
-  32 x 14 restore product above the 18 x 18 rule) and tg_out (-28.65 ns,
-  from the soft-symbol staging's read pointer to the event queue, found by
-  the full-size run and not analysed). tg_chan, tg_cloop, tg_sup, tg_acq,
-  tg_demod and tg_rng are after their second attempt at this release's
-  budgets, tg_out after none. Only tg_front and tg_chan (+0.463 ns) have
-  been placed on their present RTL; the others were not placed, because
-  their synthesis fails. Cell area without the SRAM macros misses its
-  budget in every unit but tg_front, 19.1 mm² in all against 9.4 mm², of
-  which 6.42 mm² are the mapping's buffers, which placement removes and
-  replaces by its own (tg_chan 1.76 mm² after placement). tg_cloop keeps
-  30 multipliers where one update's datapath needs far fewer, and tg_demod
-  and tg_rng keep their per-channel state in flip-flops, because the
-  shared-multiplier datapath and the state banks of those units are not
-  built. Unit runs on the RTL of this release (`make synth UNIT=<unit>`)
-  give tg_cloop -2.628 ns (the lag-filter difference, after its gears were
-  registered a stage earlier), tg_sup -3.701 ns (from cfg_i into the slip
-  counter of tg_sup_chan) with 2.39 mm², 16 % more than before for the
-  eighth-order Bessel table and the position setup, and tg_acq -5.593 ns,
-  about 1 ns worse than before the two-bin position powers, from the fit's
-  position counter (fanout 243 before buffering). tg_demod was not
-  synthesized after its third timing gain step (36 more flip-flops). These
-  unit runs are outside `make synth-hier`, which has not been rerun.
-- Pin timing (interface section 1.1) is met in the tg_front layout and after
-  synthesis of tg_csr and tg_meas (setup; their hold at the pins, -0.343 and
-  -0.020 ns with ideal clocks, is left to the hold repair of a layout that
-  has not been run). The pin paths of tg_out and of the full-size tg_top
-  have not been timed with the board budget, because `make synth-hier` was
-  not rerun. The budget's device figures are the ones the interface states
-  as assumptions, not those of a chosen ADC, DAC, DDS or host.
+  45-bit adder), tg_cloop (-2.628 ns, from the symbol path's channel
+  register into the lag-filter difference), tg_sup (-3.559 ns, from the
+  acquisition report into a channel's centre register), tg_acq (-5.593 ns,
+  from the pattern fit's position counter, fanout 243 before buffering) and
+  tg_out (-28.654 ns, from the soft-symbol staging's read pointer to the
+  event queue, not analysed). tg_cloop also keeps a 32 x 14 restore product
+  above the 18 x 18 rule. tg_cloop, tg_sup, tg_acq, tg_demod and tg_rng are
+  after their second attempt at this release's budgets, tg_out after none.
+  Only tg_front and tg_chan (+0.463 ns, on an earlier release) have been
+  placed; the others were not placed, because their synthesis fails. Cell
+  area without the SRAM macros misses its budget in every unit but
+  tg_front, 19.5 mm² in all against 9.4 mm², of which 6.55 mm² are the
+  mapping's buffers, which placement removes and replaces by its own
+  (tg_chan 1.76 mm² after placement). tg_cloop keeps 30 multipliers where
+  one update's datapath needs far fewer, and tg_demod and tg_rng keep their
+  per-channel state in flip-flops, because the shared-multiplier datapath
+  and the state banks of those units are not built.
+- Pin timing (interface section 1.1) is met in the tg_front layout, and its
+  setup is met after synthesis by every design that faces the pins. Their
+  hold at the pins (down to -0.520 ns at the fast corner, with ideal clocks)
+  is left to the hold repair of layouts that have not been run. The
+  budget's device figures are the ones the interface states as
+  assumptions, not those of a chosen ADC, DAC, DDS or host.
 - Layout is complete for tg_front only. The tg_csr layout is a miss
   after three runs: its third run passed global routing with +0.006 ns
   setup and +0.199 ns hold slack and was stopped 59 minutes into the first
