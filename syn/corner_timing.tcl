@@ -60,3 +60,12 @@ proc report_pins {summary prefix} {
   }
 }
 
+# Pin rows, then the summary closed. The summary is closed before an error
+# from the pin report stops the run, so that it keeps the rows written so far.
+proc finish_summary {summary prefix} {
+  set failed [catch {report_pins $summary $prefix} message]
+  close $summary
+  if {$failed} {
+    error $message
+  }
+}

@@ -47,10 +47,4 @@ set summary [open $::env(TG_SUMMARY) w]
 puts $summary "layout_signal_nets $signal_nets"
 puts $summary "layout_unrouted_nets $unrouted"
 report_corners $summary layout
-# The summary is closed before an error stops the run, so that it keeps the
-# rows written so far.
-if {[catch {report_pins $summary layout} message]} {
-  close $summary
-  error $message
-}
-close $summary
+finish_summary $summary layout

@@ -34,10 +34,4 @@ foreach corner {slow fast} {
     puts $summary [format "synth_%s_%s_ws %.3f" $corner $check $worst]
   }
 }
-# The summary is closed before an error stops the run, so that it keeps the
-# rows written so far.
-if {[catch {report_pins $summary synth} message]} {
-  close $summary
-  error $message
-}
-close $summary
+finish_summary $summary synth
