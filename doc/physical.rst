@@ -188,7 +188,9 @@ The fast-corner hold slack of 0.046 ns is positive but below the 0.2 ns margin
 that hold repair aims at. The detailed router cleared its violations in six
 passes (7,476, 3,443, 3,020, 241, 1 and none), and the two antenna repairs
 that followed were routed clean in three and two more passes. The whole run
-took 22 minutes on four cores, of which 18 minutes were routing.
+took 22 minutes on four cores, of which 18 minutes were routing. The
+sign-off timing (``syn/layout_check.tcl``) was taken again on the routed
+layout with the timing scripts of commit cb9eb48 and gave the same figures.
 
 The leaf buffers of the clock tree drive up to 21 sinks each against the
 platform's fanout limit of 8, which the sign-off report lists. Clock tree
