@@ -197,15 +197,15 @@ are listed under known issues with the target that measures them.
 | tg_demod and tg_rng outputs after the timing changes against the RTL before | identical | identical over meas_tones, bpsk_line, qpsk_line and uqpsk_line (60 ms) and uqpsk_arm | `make trace-compare TRACE_REF=<rev>` |
 | tg_chan outputs with the third half-band line in SRAM against the RTL before | identical | identical in the branch, filter and nco cases; the reset case differs only in samples the specification leaves undefined after a reset; run before both filter engines shared one product and rounding module, after which the chan tests pass against the model | `make trace-compare TRACE_BENCH=chan TRACE_INPUT=<vectors>` |
 | tg_chan placement, ideal clocks, before hold repair | no negative setup slack | 117,412 cells, 1.76 mm², setup +0.463 ns slow and +3.623 ns fast, hold -0.362 ns slow and -0.319 ns fast; area budget 1.5 mm² missed | `make place UNIT=tg_chan FLOW_CORES=1` |
-| Line and branch coverage of `make test` | 90 % each, every cover point hit | 98.1 % of lines, 91.6 % of branches, 10 of 10 cover points (the ten tests on the bench without coverage left out; the coverage of the tests of commit 1b91c02, with backend_falselock and backend_carrier_lock rerun on the bench with coverage) | `make coverage` |
-| Planted faults, 52 rows | every fault killed or proven equivalent, at most two waived | 45 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37 and M62; see the known issues), commit 1b91c02 | `make ci` (run of `.ci/run`), `make mutants` |
+| Line and branch coverage of `make test` | 90 % each, every cover point hit | 98.2 % of lines, 91.7 % of branches, 10 of 10 cover points (the ten tests on the bench without coverage left out), commit a98b71e | `make coverage` |
+| Planted faults, 52 rows | every fault killed or proven equivalent, at most two waived | 45 killed, 5 proven equivalent (M1, M9, M11, M20, M39), 2 waived (M37 and M62; see the known issues), commit a98b71e | `make ci` (run of `.ci/run`), `make mutants` |
 
 Every `make test` result in this table passed, or failed as listed, in the
-run of `.ci/run` on commit 1b91c02, the merge of this release's lines of
-work. A figure names the commit it was read from where that differs: the
-commits of those lines of work for the runs made on them before the merge,
-on RTL that differs from 1b91c02 by the other lines of work, and earlier
-commits for earlier releases. The figures of
+run of `.ci/run` on commit a98b71e, whose RTL is that of this release. A
+figure names the commit it was read from where that differs: the commits of
+the lines of work merged at 1b91c02 for the runs made on them before the
+merge, on RTL that differs from this release by the other lines of work,
+and earlier commits for earlier releases. The figures of
 earlier commits (`cloop-gain`, `top-usecases`, the long forms, the trace
 comparisons, the placement of tg_chan, and the step, fade, DDS,
 tone-deviation, ambiguity, rms, slip trial and group-delay sweep figures)
@@ -535,17 +535,11 @@ reported without failing `make test` or `make mutants`.
   cases were rewritten, which has not been rechecked. The modulation,
   bandwidth and tone-index commits of the back-end bench now follow the
   interface.
-- The run of `.ci/run` on a clean clone of commit 1b91c02 took 3,180 s
-  (`ci: 3180 s`, 53 minutes) on 8 cores, against the goal of 60 minutes and
-  the aim of 30, with the bench builds at 443 s. Lint and elab were clean,
-  `make formal` passed 3 of 3, `make test` gave 109 passed and 1 failed (the
-  listed acq_pm_harmonic), and the planted faults gave 45 killed, 5 proven
-  and 2 waived. The run failed on branch coverage, 89.2 % against its 90 %
-  floor, because the new sideband position setup and fit add about 3,600
-  branches that the unit tests reach only in part. backend_falselock and
-  backend_carrier_lock now run on the bench with coverage. Rerun there on
-  the same RTL, they pass and give 98.1 % of lines and 91.6 % of branches
-  over the same test list that `make coverage` takes, with every other
-  test's coverage from that run. `.ci/run` has not been run again after this
-  change, which adds about 11 CPU minutes to the pool. After that only the
-  README and the documents changed.
+- The run of `.ci/run` on a clean clone of commit a98b71e took 2,783 s
+  (`ci: 2783 s`, 46 minutes) on 8 cores, against the goal of 60 minutes and
+  the aim of 30. Lint and elab were clean, `make formal` passed 3 of 3,
+  `make test` gave 109 passed and 1 failed (the listed acq_pm_harmonic),
+  coverage was 98.2 % of lines and 91.7 % of branches, and the planted
+  faults gave 45 killed, 5 proven and 2 waived. After that only the timing
+  scripts, which `make ci` does not run, the README and the documents
+  changed.
