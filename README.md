@@ -189,7 +189,7 @@ are listed under known issues with the target that measures them.
 | tg_front layout, ADC and DAC ports timed against the pin budget | every net routed, no router DRC violation, no negative slack at either corner | 15,565 cells, 0 unrouted, 0 violations, setup +1.969 ns slow, hold +0.046 ns fast; at the pins setup +4.712 ns and hold +0.107 ns at the fast corner (layout of commit ab1aa53, sign-off timing taken again with the scripts of commit cb9eb48, same figures) | `make pnr UNIT=tg_front FLOW_CORES=4` |
 | Pin paths after synthesis, ideal clocks (doc/physical.rst 2.2) | no negative setup slack; hold is repaired in the layout | setup met by every design that faces the pins: tg_csr and the full-size tg_top +1.555 ns (APB read), tg_out +3.853 ns, tg_front +4.364 ns, tg_meas +6.233 ns, slow corner; hold before repair down to -0.520 ns at the fast corner (tg_top, APB outputs) | `make synth-hier` (commit 8cb76d8, summaries `synth_*_pin_*`) |
 | Synthesis of every unit, slow corner | no negative setup slack at 10.714 ns | met by tg_front (+2.097 ns), tg_meas (+1.630 ns), tg_csr (+1.555 ns) and tg_chan (+0.158 ns), missed by tg_demod -0.272, tg_rng -0.467, tg_cloop -2.628, tg_sup -3.559, tg_acq -5.593 and tg_out -28.654 ns (doc/physical.rst 2.2) | `make synth-hier` (unit runs, commit 8cb76d8) |
-| Timing scripts in a design with and without pin-facing ports | every unit synthesizes and is timed, pin figures only where the design faces the pins | the ten units and tg_top of `make synth-hier` and tg_chan_branch finish and write their summaries; pin figures for tg_front, tg_meas, tg_csr, tg_out and tg_top, none for the other six units and tg_chan_branch (85,810 cells, +0.348 ns) | `make synth-hier`, `make synth UNIT=tg_chan_branch` (commit 177feb4) |
+| Timing scripts in a design with and without pin-facing ports | every unit synthesizes and is timed, pin figures only where the design faces the pins | the ten units and tg_top of `make synth-hier` and tg_chan_branch finish and write their summaries; pin figures for tg_front, tg_meas, tg_csr, tg_out and tg_top, none for the other six units and tg_chan_branch (85,810 cells, +0.348 ns) | `make synth-hier` (commit 8cb76d8), `make synth UNIT=tg_chan_branch` (commit 177feb4; both with the same timing scripts) |
 | Cell area of every unit after synthesis, SRAM macros left out | the budgets of the architecture, 9.4 mm² in all | met by tg_front (0.19 mm²); tg_chan 2.38, tg_acq 2.26, tg_cloop 3.58, tg_sup 2.40, tg_demod 3.17, tg_rng 1.86, tg_meas 0.69, tg_csr 1.55, tg_out 1.40 mm² (miss) | `make synth-hier` (commit 8cb76d8) |
 | Full-size synthesis from the units' netlists | finishes, timed at both corners | 1,638,710 cells, 21.62 mm² with 2.14 mm² of SRAM macros, setup -28.654 ns slow (tg_out) and -6.144 ns fast, 24 minutes on three jobs | `make synth-hier` (commit 8cb76d8) |
 | tg_rng placement, before hold repair | no negative setup slack | -0.453 ns setup, -0.089 ns hold, 92,711 cells, on the RTL before its CORDIC sign-fill fix (miss) | `make place UNIT=tg_rng` |
